@@ -1,0 +1,942 @@
+// Loop processor: discriminators and loop filters for every dump of the chain
+//
+// Jobs enter on a 16-cycle grid and each runs the same fixed schedule, so the CORDIC, the gain
+// multiplier and the wide adders are shared between jobs without arbitration. A job's fields and
+// results live in one of four contexts, which are also the output queue. A slot's loop state is read
+// when its job enters and written to the slot's spare copy when the job completes, and the integrity
+// verdict on the write-back port decides whether that copy becomes the committed one.
+module bk_loop
+  import bk_pkg::*;
+#(
+    parameter bk_cfg_t CFG = BK_CFG_PRODUCT,
+    parameter type dump_t = bk_dump_t,
+    parameter type loop_out_t = bk_loop_out_t
+) (
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    job_valid,
+    output logic                                                    job_ready,
+    input  dump_t                                                   job_dump,
+    input  bk_loop_mode_e                                           job_mode,
+    input  bk_loop_mode_e                                           job_rel_mode,
+    input  logic          [   COEF_SET_W-1:0]                       job_pull_in_set,
+    input  logic          [   COEF_SET_W-1:0]                       job_track_set,
+    input  logic          [NUM_COEF_SETS-1:0][COEF_WORDS-1:0][31:0] coef_sets,
+    output logic                                                    out_valid,
+    input  logic                                                    out_ready,
+    output loop_out_t                                               out,
+    input  logic                                                    wb_valid,
+    input  logic          [       SLOT_W-1:0]                       wb_slot,
+    input  logic                                                    wb_accept
+);
+
+  localparam int unsigned NUM_SLOTS = CFG.lanes * CFG.slots_per_lane;
+  localparam int unsigned SLOT_INDEX_W = $clog2(NUM_SLOTS);
+  localparam int unsigned SLOT_FLAGS = 2 ** SLOT_INDEX_W;
+  localparam int unsigned RAM_DEPTH = 2 * NUM_SLOTS;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned GRID = 16;
+  localparam int unsigned NUM_CTX = 4;
+  localparam int unsigned CTX_W = 2;
+  localparam int unsigned TERM_W = 64;
+
+  // Schedule steps, counted from the cycle after acceptance
+  localparam int unsigned STEP_STATE = 0;
+  localparam int unsigned STEP_PROMPT_IN = 1;
+  localparam int unsigned STEP_SLAVE_IN = 2;
+  localparam int unsigned STEP_EARLY_IN = 3;
+  localparam int unsigned STEP_LATE_IN = 4;
+  localparam int unsigned STEP_PROMPT_OUT = 20;
+  localparam int unsigned STEP_SLAVE_OUT = 21;
+  localparam int unsigned STEP_EARLY_OUT = 22;
+  localparam int unsigned STEP_LATE_OUT = 23;
+  localparam int unsigned STEP_RATIO_OUT = 42;
+  localparam int unsigned STEP_ISSUE_PLL_K3 = 21;
+  localparam int unsigned STEP_ISSUE_FLL_K2 = 22;
+  localparam int unsigned STEP_ISSUE_PLL_K2 = 23;
+  localparam int unsigned STEP_ISSUE_FLL_K1 = 24;
+  localparam int unsigned STEP_ISSUE_PLL_K1 = 25;
+  localparam int unsigned STEP_ISSUE_REL_K2 = 26;
+  localparam int unsigned STEP_ISSUE_REL_K1 = 27;
+  localparam int unsigned STEP_ISSUE_DLL_K2 = 44;
+  localparam int unsigned STEP_ISSUE_DLL_K1 = 45;
+  localparam int unsigned STEP_ISSUE_AID = 46;
+  localparam int unsigned MAC_LATENCY = 6;
+  localparam int unsigned SUM_LATENCY = 3;
+  localparam int unsigned STEP_ACC_SUM = 29;
+  localparam int unsigned STEP_VEL_SUM = 32;
+  localparam int unsigned STEP_CARR_SUM = 35;
+  localparam int unsigned STEP_REL_SUM = 33;
+  localparam int unsigned STEP_REL_OUT_SUM = 36;
+  localparam int unsigned STEP_CODE_SUM = 52;
+  localparam int unsigned STEP_RATE_SUM = 55;
+  localparam int unsigned STEP_ACC_DONE = STEP_ACC_SUM + SUM_LATENCY;
+  localparam int unsigned STEP_VEL_DONE = STEP_VEL_SUM + SUM_LATENCY;
+  localparam int unsigned STEP_CARR_DONE = STEP_CARR_SUM + SUM_LATENCY;
+  localparam int unsigned STEP_REL_DONE = STEP_REL_SUM + SUM_LATENCY;
+  localparam int unsigned STEP_REL_OUT_DONE = STEP_REL_OUT_SUM + SUM_LATENCY;
+  localparam int unsigned STEP_FINAL = STEP_RATE_SUM + SUM_LATENCY;
+  localparam int unsigned PIPE_LEN = STEP_FINAL + 1;
+
+  // Coefficient words
+  localparam int unsigned WORD_PLL_K1 = 0;
+  localparam int unsigned WORD_PLL_K2 = 1;
+  localparam int unsigned WORD_PLL_K3 = 2;
+  localparam int unsigned WORD_FLL_K1 = 3;
+  localparam int unsigned WORD_FLL_K2 = 4;
+  localparam int unsigned WORD_DLL_K1 = 5;
+  localparam int unsigned WORD_DLL_K2 = 6;
+  localparam int unsigned WORD_AID = 7;
+  localparam int unsigned WORD_REL_K1 = 8;
+  localparam int unsigned WORD_REL_K2 = 9;
+
+  // CORDIC operations
+  typedef enum logic [2:0] {
+    OP_PROMPT = 3'd0,
+    OP_SLAVE  = 3'd1,
+    OP_EARLY  = 3'd2,
+    OP_LATE   = 3'd3,
+    OP_RATIO  = 3'd4
+  } cordic_op_e;
+
+  typedef struct packed {
+    cordic_op_e op;
+    logic [CTX_W-1:0] ctx;
+    logic signed [4:0] shift;
+  } cordic_tag_t;
+
+  // Loop state word, parity on top
+  typedef struct packed {
+    logic parity;
+    logic [GEN_W-1:0] generation;
+    logic [15:0] angle;
+    logic signed [63:0] rel;
+    logic [63:0] code;
+    logic signed [63:0] vel;
+    logic signed [47:0] acc;
+  } state_t;
+
+  localparam int unsigned STATE_W = $bits(state_t);
+
+  // Helpers
+  function automatic logic [31:0] denormalize(input logic [17:0] magnitude,
+                                              input logic signed [4:0] shift);
+    logic [33:0] wide;
+    logic [ 4:0] left;
+    if (!shift[4]) begin
+      return 32'(magnitude >> shift);
+    end
+    left = -shift;
+    wide = 34'(magnitude) << left;
+    return wide[33:32] != '0 ? '1 : wide[31:0];
+  endfunction
+
+  // Angle modulo half a cycle, as a quarter-cycle error
+  function automatic logic signed [15:0] fold(input logic [14:0] angle_low);
+    return {angle_low[14], angle_low};
+  endfunction
+
+  // Grid and contexts
+  logic               running;
+  logic [        3:0] phase;
+  logic [  CTX_W-1:0] ctx_head;
+  logic [  CTX_W-1:0] ctx_tail;
+  logic [    CTX_W:0] ctx_count;
+  logic               accept;
+  logic               pop;
+  logic [NUM_CTX-1:0] ctx_done;
+
+  assign job_ready = running && phase == '0 && ctx_count < (CTX_W + 1)'(NUM_CTX);
+  assign accept    = job_valid && job_ready;
+  assign out_valid = ctx_done[ctx_head];
+  assign pop       = out_valid && out_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running   <= 1'b0;
+      phase     <= '0;
+      ctx_head  <= '0;
+      ctx_tail  <= '0;
+      ctx_count <= '0;
+    end else begin
+      running <= 1'b1;
+      phase   <= phase + 1'b1;
+      if (accept) begin
+        ctx_tail <= ctx_tail + 1'b1;
+      end
+      if (pop) begin
+        ctx_head <= ctx_head + 1'b1;
+      end
+      ctx_count <= ctx_count + (CTX_W + 1)'(accept) - (CTX_W + 1)'(pop);
+    end
+  end
+
+  // Schedule pipe
+  logic             pipe_valid[PIPE_LEN];
+  logic [CTX_W-1:0] pipe_ctx  [PIPE_LEN];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid <= '{default: 1'b0};
+    end else begin
+      pipe_valid[0] <= accept;
+      for (int unsigned step = 1; step < PIPE_LEN; step++) begin
+        pipe_valid[step] <= pipe_valid[step-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pipe_ctx[0] <= ctx_tail;
+    for (int unsigned step = 1; step < PIPE_LEN; step++) begin
+      pipe_ctx[step] <= pipe_ctx[step-1];
+    end
+  end
+
+  // Per-slot flags
+  logic [  SLOT_FLAGS-1:0] slot_committed;
+  logic [  SLOT_FLAGS-1:0] slot_known;
+  logic [  SLOT_FLAGS-1:0] slot_chained;
+  logic [  SLOT_FLAGS-1:0] slot_fresh;
+  logic [SLOT_INDEX_W-1:0] job_slot;
+  logic [SLOT_INDEX_W-1:0] verdict_slot;
+  logic                    fresh_valid;
+  logic [SLOT_INDEX_W-1:0] fresh_slot;
+  logic                    fresh_value;
+
+  assign job_slot     = job_dump.slot[SLOT_INDEX_W-1:0];
+  assign verdict_slot = wb_slot[SLOT_INDEX_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_committed <= '0;
+      slot_known     <= '0;
+      slot_chained   <= '0;
+      slot_fresh     <= '0;
+    end else begin
+      if (fresh_valid) begin
+        slot_fresh[fresh_slot] <= fresh_value;
+      end
+      if (wb_valid && wb_accept) begin
+        slot_committed[verdict_slot] <= !slot_committed[verdict_slot];
+        slot_known[verdict_slot]     <= 1'b1;
+        slot_chained[verdict_slot]   <= 1'b1;
+      end else if (wb_valid) begin
+        slot_chained[verdict_slot] <= 1'b0;
+        if (slot_fresh[verdict_slot]) begin
+          slot_known[verdict_slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // State RAM
+  logic                    state_re;
+  logic   [RAM_ADDR_W-1:0] state_raddr;
+  state_t                  state_rdata;
+  logic                    state_we;
+  logic   [RAM_ADDR_W-1:0] state_waddr;
+  state_t                  state_wdata;
+
+  assign state_re    = accept;
+  assign state_raddr = {job_slot, slot_committed[job_slot]};
+
+  bk_ram_1r1w #(
+      .WIDTH(STATE_W),
+      .DEPTH(RAM_DEPTH)
+  ) u_state_ram (
+      .clk  (clk),
+      .re   (state_re),
+      .raddr(state_raddr),
+      .rdata(state_rdata),
+      .we   (state_we),
+      .waddr(state_waddr),
+      .wdata(state_wdata)
+  );
+
+  // Context fields
+  logic          [        SLOT_W-1:0] ctx_slot       [NUM_CTX];
+  bk_role_e                           ctx_role       [NUM_CTX];
+  logic          [         GEN_W-1:0] ctx_generation [NUM_CTX];
+  logic          [SAMPLE_INDEX_W-1:0] ctx_index      [NUM_CTX];
+  logic                               ctx_pair       [NUM_CTX];
+  bk_loop_mode_e                      ctx_mode       [NUM_CTX];
+  bk_loop_mode_e                      ctx_rel_mode   [NUM_CTX];
+  logic          [    COEF_SET_W-1:0] ctx_carr_set   [NUM_CTX];
+  logic          [    COEF_SET_W-1:0] ctx_rel_set    [NUM_CTX];
+  logic                               ctx_spare      [NUM_CTX];
+  logic signed   [   CARR_FREQ_W-1:0] ctx_carr_freq  [NUM_CTX];
+  logic          [   CODE_RATE_W-1:0] ctx_code_rate  [NUM_CTX];
+  logic signed   [   CARR_FREQ_W-1:0] ctx_rel_freq   [NUM_CTX];
+  logic signed   [   CARR_FREQ_W-1:0] ctx_rel_step   [NUM_CTX];
+  logic signed   [              47:0] ctx_acc        [NUM_CTX];
+  logic signed   [              63:0] ctx_vel        [NUM_CTX];
+  logic          [              63:0] ctx_code       [NUM_CTX];
+  logic signed   [              63:0] ctx_rel        [NUM_CTX];
+  logic          [              15:0] ctx_angle      [NUM_CTX];
+  logic                               ctx_chain_ok   [NUM_CTX];
+  logic                               ctx_state_error[NUM_CTX];
+  logic signed   [              15:0] ctx_carr_disc  [NUM_CTX];
+  logic signed   [              15:0] ctx_freq_disc  [NUM_CTX];
+  logic signed   [              15:0] ctx_code_disc  [NUM_CTX];
+  logic signed   [              15:0] ctx_rel_disc   [NUM_CTX];
+  logic          [              31:0] ctx_prompt_mag [NUM_CTX];
+  logic          [              31:0] ctx_slave_mag  [NUM_CTX];
+
+  // Flags of the slot at acceptance
+  logic                               front_known;
+  logic                               front_chained;
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      front_known   <= slot_known[job_slot];
+      front_chained <= slot_chained[job_slot];
+    end
+  end
+
+  // Stored state check
+  logic [CTX_W-1:0] state_ctx;
+  logic             parity_ok;
+  logic             use_stored;
+  logic             state_error;
+
+  assign state_ctx = pipe_ctx[STEP_STATE];
+  assign parity_ok = ^state_rdata == 1'b0;
+  assign use_stored  = front_known && parity_ok
+                    && state_rdata.generation == ctx_generation[state_ctx];
+  assign state_error = front_known && !parity_ok;
+
+  assign fresh_valid = pipe_valid[STEP_STATE];
+  assign fresh_slot = ctx_slot[state_ctx][SLOT_INDEX_W-1:0];
+  assign fresh_value = !use_stored;
+
+  // CORDIC issue
+  logic                    cordic_in_valid;
+  logic                    cordic_in_linear;
+  logic signed [     19:0] cordic_in_x;
+  logic signed [     19:0] cordic_in_y;
+  cordic_tag_t             cordic_in_tag;
+  logic                    cordic_out_valid;
+  logic                    cordic_out_linear;
+  logic signed [     15:0] cordic_out_angle;
+  logic        [     17:0] cordic_out_mag;
+  logic                    cordic_out_x_zero;
+  cordic_tag_t             cordic_out_tag;
+  logic        [     17:0] early_mag;
+
+  logic                    issue_valid;
+  logic        [      1:0] issue_vector;
+  logic signed [     15:0] issue_norm_i;
+  logic signed [     15:0] issue_norm_q;
+  logic signed [      4:0] issue_shift;
+  logic        [CTX_W-1:0] issue_ctx;
+  logic                    issue_ratio;
+
+  bk_loop_norm u_norm (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .load        (accept),
+      .prompt_i    (job_dump.prompt_i),
+      .prompt_q    (job_dump.prompt_q),
+      .slave_i     (job_dump.slave_i),
+      .slave_q     (job_dump.slave_q),
+      .early_i     (job_dump.early_i),
+      .early_q     (job_dump.early_q),
+      .late_i      (job_dump.late_i),
+      .late_q      (job_dump.late_q),
+      .start       (pipe_valid[STEP_STATE]),
+      .prompt_step (pipe_valid[STEP_PROMPT_IN]),
+      .slave_step  (pipe_valid[STEP_SLAVE_IN]),
+      .early_step  (pipe_valid[STEP_EARLY_IN]),
+      .late_step   (pipe_valid[STEP_LATE_IN]),
+      .pair        (ctx_pair[pipe_ctx[STEP_SLAVE_IN]]),
+      .issue_valid (issue_valid),
+      .issue_vector(issue_vector),
+      .issue_i     (issue_norm_i),
+      .issue_q     (issue_norm_q),
+      .issue_shift (issue_shift)
+  );
+
+  // The four vectors of a job leave in consecutive steps, so the step gives the context
+  assign issue_ctx   = pipe_ctx[STEP_PROMPT_IN+32'(issue_vector)];
+  assign issue_ratio = cordic_out_valid && cordic_out_tag.op == OP_LATE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cordic_in_valid <= 1'b0;
+    end else begin
+      cordic_in_valid <= issue_valid || issue_ratio;
+    end
+  end
+
+  // Two guard bits on circular inputs. The ratio takes the magnitudes as they are, and their sum
+  // stays below 2^18.
+  always_ff @(posedge clk) begin
+    if (issue_ratio) begin
+      cordic_in_linear <= 1'b1;
+      cordic_in_x      <= 20'(early_mag) + 20'(cordic_out_mag);
+      cordic_in_y      <= 20'(early_mag) - 20'(cordic_out_mag);
+      cordic_in_tag    <= '{op: OP_RATIO, ctx: cordic_out_tag.ctx, shift: '0};
+    end else begin
+      cordic_in_linear <= 1'b0;
+      cordic_in_x <= {{2{issue_norm_i[15]}}, issue_norm_i, 2'b00};
+      cordic_in_y <= {{2{issue_norm_q[15]}}, issue_norm_q, 2'b00};
+      cordic_in_tag <= '{
+          op: cordic_op_e'({1'b0, issue_vector}),
+          ctx: issue_ctx,
+          shift: issue_shift
+      };
+    end
+  end
+
+  bk_cordic #(
+      .TAG_W($bits(cordic_tag_t))
+  ) u_cordic (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (cordic_in_valid),
+      .in_linear (cordic_in_linear),
+      .in_x      (cordic_in_x),
+      .in_y      (cordic_in_y),
+      .in_tag    (cordic_in_tag),
+      .out_valid (cordic_out_valid),
+      .out_linear(cordic_out_linear),
+      .out_angle (cordic_out_angle),
+      .out_mag   (cordic_out_mag),
+      .out_x_zero(cordic_out_x_zero),
+      .out_tag   (cordic_out_tag)
+  );
+
+  // Discriminators
+  logic        [CTX_W-1:0] result_ctx;
+  logic        [     15:0] prompt_angle;
+  logic        [     14:0] angle_step;
+  logic signed [     15:0] carr_error;
+  logic signed [     15:0] freq_error;
+  logic signed [     15:0] code_error;
+  logic signed [     15:0] rel_error;
+  logic        [     31:0] result_mag;
+
+  assign result_ctx = cordic_out_tag.ctx;
+  assign angle_step = 15'(cordic_out_angle - ctx_angle[result_ctx]);
+  assign result_mag = denormalize(cordic_out_mag, cordic_out_tag.shift);
+
+  always_ff @(posedge clk) begin
+    if (cordic_out_valid) begin
+      case (cordic_out_tag.op)
+        OP_PROMPT: begin
+          prompt_angle <= cordic_out_angle;
+          carr_error   <= fold(cordic_out_angle[14:0]);
+          freq_error   <= ctx_chain_ok[result_ctx] ? fold(angle_step) : '0;
+          rel_error    <= '0;
+        end
+        OP_SLAVE: begin
+          rel_error <= cordic_out_angle - prompt_angle;
+        end
+        OP_EARLY: begin
+          early_mag <= cordic_out_mag;
+        end
+        OP_RATIO: begin
+          code_error <= cordic_out_x_zero ? '0 : cordic_out_angle;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Gain issue, one word per step
+  localparam int unsigned NUM_ISSUES = 10;
+  localparam int unsigned ISSUE_STEP[NUM_ISSUES] = '{
+      STEP_ISSUE_PLL_K3,
+      STEP_ISSUE_FLL_K2,
+      STEP_ISSUE_PLL_K2,
+      STEP_ISSUE_FLL_K1,
+      STEP_ISSUE_PLL_K1,
+      STEP_ISSUE_REL_K2,
+      STEP_ISSUE_REL_K1,
+      STEP_ISSUE_DLL_K2,
+      STEP_ISSUE_DLL_K1,
+      STEP_ISSUE_AID
+  };
+  localparam int unsigned ISSUE_WORD[NUM_ISSUES] = '{
+      WORD_PLL_K3,
+      WORD_FLL_K2,
+      WORD_PLL_K2,
+      WORD_FLL_K1,
+      WORD_PLL_K1,
+      WORD_REL_K2,
+      WORD_REL_K1,
+      WORD_DLL_K2,
+      WORD_DLL_K1,
+      WORD_AID
+  };
+
+  logic                     gain_issue;
+  logic        [       3:0] gain_word;
+  logic        [ CTX_W-1:0] gain_ctx;
+  logic                     mac_out_valid;
+  logic signed [TERM_W-1:0] mac_out_term;
+  logic                     mac_out_round;
+  logic        [       3:0] mac_out_tag;
+  logic signed [      31:0] carr_delta;
+
+  always_comb begin
+    gain_issue = 1'b0;
+    gain_word  = '0;
+    gain_ctx   = '0;
+    for (int unsigned issue = 0; issue < NUM_ISSUES; issue++) begin
+      if (pipe_valid[ISSUE_STEP[issue]]) begin
+        gain_issue = 1'b1;
+        gain_word  = 4'(ISSUE_WORD[issue]);
+        gain_ctx   = pipe_ctx[ISSUE_STEP[issue]];
+      end
+    end
+  end
+
+  bk_loop_gains u_gains (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .coef_sets   (coef_sets),
+      .issue       (gain_issue),
+      .issue_word  (gain_word),
+      .carrier_set (ctx_carr_set[gain_ctx]),
+      .relative_set(ctx_rel_set[gain_ctx]),
+      .carr_error  (carr_error),
+      .freq_error  (freq_error),
+      .code_error  (code_error),
+      .rel_error   (rel_error),
+      .carr_delta  (carr_delta),
+      .term_valid  (mac_out_valid),
+      .term_word   (mac_out_tag),
+      .term_value  (mac_out_term),
+      .term_round  (mac_out_round)
+  );
+
+  // Old state, read from its context a cycle ahead so that the context select is off the adder path
+  logic signed [47:0] old_acc;
+  logic signed [63:0] old_vel;
+  logic        [63:0] old_code;
+  logic signed [63:0] old_rel;
+
+  always_ff @(posedge clk) begin
+    if (pipe_valid[STEP_ACC_SUM-1]) begin
+      old_acc <= ctx_acc[pipe_ctx[STEP_ACC_SUM-1]];
+    end
+    if (pipe_valid[STEP_VEL_SUM-1]) begin
+      old_vel <= ctx_vel[pipe_ctx[STEP_VEL_SUM-1]];
+    end
+    if (pipe_valid[STEP_CODE_SUM-1]) begin
+      old_code <= ctx_code[pipe_ctx[STEP_CODE_SUM-1]];
+    end
+    if (pipe_valid[STEP_REL_SUM-1]) begin
+      old_rel <= ctx_rel[pipe_ctx[STEP_REL_SUM-1]];
+    end
+  end
+
+  // Filters
+  logic               acc_done;
+  logic               vel_done;
+  logic               carr_done;
+  logic               delta_done;
+  logic               code_done;
+  logic               rate_done;
+  logic               rel_done;
+  logic               rel_out_done;
+  logic signed [47:0] acc_next;
+  logic signed [63:0] vel_next;
+  logic signed [31:0] carr_next;
+  logic        [63:0] code_next;
+  logic        [31:0] rate_next;
+  logic signed [63:0] rel_next;
+  logic signed [31:0] rel_freq_next;
+  logic signed [31:0] old_carr_freq;
+
+  always_ff @(posedge clk) begin
+    if (pipe_valid[STEP_CARR_DONE-1]) begin
+      old_carr_freq <= ctx_carr_freq[pipe_ctx[STEP_CARR_DONE-1]];
+    end
+  end
+
+  bk_loop_filter u_filter (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .term_valid   (mac_out_valid),
+      .term_word    (mac_out_tag),
+      .term_value   (mac_out_term),
+      .term_round   (mac_out_round),
+      .acc_start    (pipe_valid[STEP_ACC_SUM]),
+      .code_start   (pipe_valid[STEP_CODE_SUM]),
+      .rel_start    (pipe_valid[STEP_REL_SUM]),
+      .old_acc      (old_acc),
+      .old_vel      (old_vel),
+      .old_code     (old_code),
+      .old_rel      (old_rel),
+      .old_carr_freq(old_carr_freq),
+      .acc_done     (acc_done),
+      .vel_done     (vel_done),
+      .carr_done    (carr_done),
+      .delta_done   (delta_done),
+      .code_done    (code_done),
+      .rate_done    (rate_done),
+      .rel_done     (rel_done),
+      .rel_out_done (rel_out_done),
+      .acc_next     (acc_next),
+      .vel_next     (vel_next),
+      .carr_next    (carr_next),
+      .carr_delta   (carr_delta),
+      .code_next    (code_next),
+      .rate_next    (rate_next),
+      .rel_next     (rel_next),
+      .rel_freq_next(rel_freq_next)
+  );
+
+  // Mode decode per step
+  logic [CTX_W-1:0] acc_ctx;
+  logic [CTX_W-1:0] vel_ctx;
+  logic [CTX_W-1:0] carr_ctx;
+  logic [CTX_W-1:0] rel_ctx;
+  logic [CTX_W-1:0] rel_out_ctx;
+  logic [CTX_W-1:0] final_ctx;
+  logic             rel_closed_state;
+  logic             rel_seed_state;
+  logic             rel_closed_out;
+  logic             rel_seed_out;
+
+  assign acc_ctx = pipe_ctx[STEP_ACC_DONE];
+  assign vel_ctx = pipe_ctx[STEP_VEL_DONE];
+  assign carr_ctx = pipe_ctx[STEP_CARR_DONE];
+  assign rel_ctx = pipe_ctx[STEP_REL_DONE];
+  assign rel_out_ctx = pipe_ctx[STEP_REL_OUT_DONE];
+  assign final_ctx = pipe_ctx[STEP_FINAL];
+  assign rel_closed_state = ctx_pair[rel_ctx]
+                         && (ctx_rel_mode[rel_ctx] == LOOP_PULL_IN
+                          || ctx_rel_mode[rel_ctx] == LOOP_TRACK);
+  assign rel_seed_state = ctx_pair[rel_ctx] && ctx_rel_mode[rel_ctx] == LOOP_SEED;
+  assign rel_closed_out   = ctx_pair[rel_out_ctx]
+                         && (ctx_rel_mode[rel_out_ctx] == LOOP_PULL_IN
+                          || ctx_rel_mode[rel_out_ctx] == LOOP_TRACK);
+  assign rel_seed_out = ctx_pair[rel_out_ctx] && ctx_rel_mode[rel_out_ctx] == LOOP_SEED;
+
+  // Context writes
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      ctx_slot[ctx_tail]       <= job_dump.slot;
+      ctx_role[ctx_tail]       <= job_dump.role;
+      ctx_generation[ctx_tail] <= job_dump.generation;
+      ctx_index[ctx_tail]      <= job_dump.index;
+      ctx_pair[ctx_tail]       <= job_dump.role == ROLE_MASTER || job_dump.role == ROLE_SLAVE;
+      ctx_mode[ctx_tail]       <= job_mode;
+      ctx_rel_mode[ctx_tail]   <= job_rel_mode;
+      ctx_carr_set[ctx_tail]   <= job_mode == LOOP_PULL_IN ? job_pull_in_set : job_track_set;
+      ctx_rel_set[ctx_tail]    <= job_rel_mode == LOOP_PULL_IN ? job_pull_in_set : job_track_set;
+      ctx_spare[ctx_tail]      <= !slot_committed[job_slot];
+      ctx_carr_freq[ctx_tail]  <= job_dump.carr_freq;
+      ctx_code_rate[ctx_tail]  <= job_dump.code_rate;
+      ctx_rel_freq[ctx_tail]   <= job_dump.rel_freq;
+      ctx_rel_step[ctx_tail]   <= '0;
+      ctx_rel_disc[ctx_tail]   <= '0;
+      ctx_slave_mag[ctx_tail]  <= '0;
+    end
+
+    // Old state, or the initial state from the dump's NCO words
+    if (pipe_valid[STEP_STATE]) begin
+      ctx_acc[state_ctx] <= use_stored ? state_rdata.acc : '0;
+      ctx_vel[state_ctx] <= use_stored ? state_rdata.vel : {ctx_carr_freq[state_ctx], 32'b0};
+      ctx_code[state_ctx] <= use_stored ? state_rdata.code : {ctx_code_rate[state_ctx], 32'b0};
+      ctx_rel[state_ctx] <= use_stored ? state_rdata.rel : {ctx_rel_freq[state_ctx], 32'b0};
+      ctx_angle[state_ctx] <= state_rdata.angle;
+      ctx_chain_ok[state_ctx] <= use_stored && front_chained;
+      ctx_state_error[state_ctx] <= state_error;
+    end
+
+    // Discriminators and magnitudes
+    if (cordic_out_valid && cordic_out_tag.op == OP_PROMPT) begin
+      ctx_angle[result_ctx]      <= cordic_out_angle;
+      ctx_carr_disc[result_ctx]  <= fold(cordic_out_angle[14:0]);
+      ctx_freq_disc[result_ctx]  <= ctx_chain_ok[result_ctx] ? fold(angle_step) : '0;
+      ctx_prompt_mag[result_ctx] <= result_mag;
+    end
+    if (cordic_out_valid && cordic_out_tag.op == OP_SLAVE) begin
+      ctx_rel_disc[result_ctx]  <= cordic_out_angle - prompt_angle;
+      ctx_slave_mag[result_ctx] <= result_mag;
+    end
+    if (cordic_out_valid && cordic_out_tag.op == OP_RATIO) begin
+      ctx_code_disc[result_ctx] <= cordic_out_x_zero ? '0 : cordic_out_angle;
+    end
+
+    // Filter results, held in coast
+    if (pipe_valid[STEP_ACC_DONE] && ctx_mode[acc_ctx] != LOOP_COAST) begin
+      ctx_acc[acc_ctx] <= acc_next;
+    end
+    if (pipe_valid[STEP_VEL_DONE] && ctx_mode[vel_ctx] != LOOP_COAST) begin
+      ctx_vel[vel_ctx] <= vel_next;
+    end
+    if (pipe_valid[STEP_CARR_DONE] && ctx_mode[carr_ctx] != LOOP_COAST) begin
+      ctx_carr_freq[carr_ctx] <= carr_next;
+    end
+    if (pipe_valid[STEP_REL_DONE] && rel_closed_state) begin
+      ctx_rel[rel_ctx] <= rel_next;
+    end else if (pipe_valid[STEP_REL_DONE] && rel_seed_state) begin
+      ctx_rel[rel_ctx] <= {ctx_rel_freq[rel_ctx], 32'b0};
+    end
+    if (pipe_valid[STEP_REL_OUT_DONE] && rel_closed_out) begin
+      ctx_rel_freq[rel_out_ctx] <= rel_freq_next;
+    end
+    if (pipe_valid[STEP_REL_OUT_DONE] && rel_seed_out) begin
+      ctx_rel_step[rel_out_ctx] <= {ctx_rel_disc[rel_out_ctx], 16'b0};
+    end
+    if (pipe_valid[STEP_FINAL] && ctx_mode[final_ctx] != LOOP_COAST) begin
+      ctx_code_rate[final_ctx] <= rate_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_done <= '0;
+    end else begin
+      if (pipe_valid[STEP_FINAL]) begin
+        ctx_done[final_ctx] <= 1'b1;
+      end
+      if (pop) begin
+        ctx_done[ctx_head] <= 1'b0;
+      end
+    end
+  end
+
+  // New state into the spare copy, written a cycle after the result is ready
+  state_t new_state;
+
+  always_comb begin
+    new_state.acc        = ctx_acc[final_ctx];
+    new_state.vel        = ctx_vel[final_ctx];
+    new_state.code       = ctx_mode[final_ctx] == LOOP_COAST ? ctx_code[final_ctx] : code_next;
+    new_state.rel        = ctx_rel[final_ctx];
+    new_state.angle      = ctx_angle[final_ctx];
+    new_state.generation = ctx_generation[final_ctx];
+    new_state.parity     = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_we <= 1'b0;
+    end else begin
+      state_we <= pipe_valid[STEP_FINAL];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_valid[STEP_FINAL]) begin
+      state_waddr        <= {ctx_slot[final_ctx][SLOT_INDEX_W-1:0], ctx_spare[final_ctx]};
+      state_wdata        <= new_state;
+      state_wdata.parity <= ^new_state;
+    end
+  end
+
+  // Result
+  always_comb begin
+    out                = '0;
+    out.slot           = ctx_slot[ctx_head];
+    out.role           = ctx_role[ctx_head];
+    out.generation     = ctx_generation[ctx_head];
+    out.index          = ctx_index[ctx_head];
+    out.carr_disc      = ctx_carr_disc[ctx_head];
+    out.freq_disc      = ctx_freq_disc[ctx_head];
+    out.code_disc      = ctx_code_disc[ctx_head];
+    out.rel_disc       = ctx_rel_disc[ctx_head];
+    out.prompt_mag     = ctx_prompt_mag[ctx_head];
+    out.slave_mag      = ctx_slave_mag[ctx_head];
+    out.carr_freq      = ctx_carr_freq[ctx_head];
+    out.code_rate      = ctx_code_rate[ctx_head];
+    out.rel_freq       = ctx_rel_freq[ctx_head];
+    out.rel_phase_step = ctx_rel_step[ctx_head];
+    out.prompt_angle   = ctx_angle[ctx_head];
+    out.state_error    = ctx_state_error[ctx_head];
+  end
+
+`ifndef SYNTHESIS
+  // Handshakes
+  property p_out_held;
+    @(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
+        out
+    );
+  endproperty
+  a_out_held :
+  assert property (p_out_held);
+
+  property p_ready_on_grid;
+    @(posedge clk) disable iff (!rst_n) job_ready |-> phase == '0;
+  endproperty
+  a_ready_on_grid :
+  assert property (p_ready_on_grid);
+
+  property p_one_job_per_grid;
+    @(posedge clk) disable iff (!rst_n) accept |=> (!accept) [* GRID - 1];
+  endproperty
+  a_one_job_per_grid :
+  assert property (p_one_job_per_grid);
+
+  property p_job_known;
+    @(posedge clk) disable iff (!rst_n) accept |-> !$isunknown(
+        {job_dump, job_mode, job_rel_mode, job_pull_in_set, job_track_set}
+    );
+  endproperty
+  a_job_known :
+  assert property (p_job_known);
+
+  property p_job_role;
+    @(posedge clk) disable iff (!rst_n) accept |-> job_dump.role != ROLE_OFF;
+  endproperty
+  a_job_role :
+  assert property (p_job_role);
+
+  property p_job_slot_range;
+    @(posedge clk) disable iff (!rst_n) accept |-> 32'(job_dump.slot) < NUM_SLOTS;
+  endproperty
+  a_job_slot_range :
+  assert property (p_job_slot_range);
+
+  property p_verdict_slot_range;
+    @(posedge clk) disable iff (!rst_n) wb_valid |-> 32'(wb_slot) < NUM_SLOTS;
+  endproperty
+  a_verdict_slot_range :
+  assert property (p_verdict_slot_range);
+
+  property p_ctx_count;
+    @(posedge clk) disable iff (!rst_n) ctx_count <= (CTX_W + 1)'(NUM_CTX);
+  endproperty
+  a_ctx_count :
+  assert property (p_ctx_count);
+
+  property p_done_in_use;
+    @(posedge clk) disable iff (!rst_n) out_valid |-> ctx_count != '0;
+  endproperty
+  a_done_in_use :
+  assert property (p_done_in_use);
+
+  // The fixed schedule puts every CORDIC and multiplier result in its step
+  property p_prompt_step;
+    @(posedge clk) disable iff (!rst_n)
+      cordic_out_valid && cordic_out_tag.op == OP_PROMPT |->
+        pipe_valid[STEP_PROMPT_OUT] && pipe_ctx[STEP_PROMPT_OUT] == result_ctx;
+  endproperty
+  a_prompt_step :
+  assert property (p_prompt_step);
+
+  property p_slave_step;
+    @(posedge clk) disable iff (!rst_n)
+      cordic_out_valid && cordic_out_tag.op == OP_SLAVE |->
+        pipe_valid[STEP_SLAVE_OUT] && pipe_ctx[STEP_SLAVE_OUT] == result_ctx;
+  endproperty
+  a_slave_step :
+  assert property (p_slave_step);
+
+  property p_early_step;
+    @(posedge clk) disable iff (!rst_n)
+      cordic_out_valid && cordic_out_tag.op == OP_EARLY |->
+        pipe_valid[STEP_EARLY_OUT] && pipe_ctx[STEP_EARLY_OUT] == result_ctx;
+  endproperty
+  a_early_step :
+  assert property (p_early_step);
+
+  property p_late_step;
+    @(posedge clk) disable iff (!rst_n)
+      cordic_out_valid && cordic_out_tag.op == OP_LATE |->
+        pipe_valid[STEP_LATE_OUT] && pipe_ctx[STEP_LATE_OUT] == result_ctx;
+  endproperty
+  a_late_step :
+  assert property (p_late_step);
+
+  property p_ratio_step;
+    @(posedge clk) disable iff (!rst_n)
+      cordic_out_valid && cordic_out_tag.op == OP_RATIO |->
+        pipe_valid[STEP_RATIO_OUT] && pipe_ctx[STEP_RATIO_OUT] == result_ctx;
+  endproperty
+  a_ratio_step :
+  assert property (p_ratio_step);
+
+  property p_every_ratio_arrives;
+    @(posedge clk) disable iff (!rst_n)
+      pipe_valid[STEP_RATIO_OUT] |-> cordic_out_valid && cordic_out_tag.op == OP_RATIO;
+  endproperty
+  a_every_ratio_arrives :
+  assert property (p_every_ratio_arrives);
+
+  property p_ratio_is_linear;
+    @(posedge clk) disable iff (!rst_n)
+      cordic_out_valid |-> cordic_out_linear == (cordic_out_tag.op == OP_RATIO);
+  endproperty
+  a_ratio_is_linear :
+  assert property (p_ratio_is_linear);
+
+  property p_sums_on_step;
+    @(posedge clk) disable iff (!rst_n)
+      acc_done == pipe_valid[STEP_ACC_DONE] && vel_done == pipe_valid[STEP_VEL_DONE]
+      && carr_done == pipe_valid[STEP_CARR_DONE] && rel_done == pipe_valid[STEP_REL_DONE]
+      && rel_out_done == pipe_valid[STEP_REL_OUT_DONE] && code_done == pipe_valid[STEP_RATE_SUM]
+      && rate_done == pipe_valid[STEP_FINAL] && delta_done == pipe_valid[STEP_CARR_DONE+3];
+  endproperty
+  a_sums_on_step :
+  assert property (p_sums_on_step);
+
+  property p_aid_step;
+    @(posedge clk) disable iff (!rst_n)
+      pipe_valid[STEP_CODE_SUM] |-> mac_out_valid && mac_out_tag == 4'(WORD_AID);
+  endproperty
+  a_aid_step :
+  assert property (p_aid_step);
+
+  property p_carr_term_step;
+    @(posedge clk) disable iff (!rst_n)
+      pipe_valid[STEP_ISSUE_PLL_K3 + MAC_LATENCY] |-> mac_out_valid && mac_out_tag == 4'(WORD_PLL_K3);
+  endproperty
+  a_carr_term_step :
+  assert property (p_carr_term_step);
+
+  // Every job leaves in order, and each verdict belongs to a result already taken
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [SAMPLE_INDEX_W-1:0] index;
+  } order_t;
+
+  order_t order_queue[$];
+  logic [SLOT_FLAGS-1:0] slot_in_flight;
+  logic [SLOT_FLAGS-1:0] slot_awaiting_verdict;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_queue.delete();
+      slot_in_flight        <= '0;
+      slot_awaiting_verdict <= '0;
+    end else begin
+      if (pop) begin
+        if (order_queue.size() == 0) begin
+          $error("bk_loop: result with no job");
+        end else begin
+          if (order_queue[0].slot != out.slot || order_queue[0].index != out.index) begin
+            $error("bk_loop: result out of order (slot %0d, expected slot %0d)", out.slot,
+                   order_queue[0].slot);
+          end
+          void'(order_queue.pop_front());
+        end
+        slot_awaiting_verdict[out.slot[SLOT_INDEX_W-1:0]] <= 1'b1;
+      end
+      if (accept) begin
+        order_queue.push_back('{slot: job_dump.slot, index: job_dump.index});
+        if (slot_in_flight[job_slot]) begin
+          $error("bk_loop: job for slot %0d before the verdict on its previous job", job_dump.slot);
+        end
+        slot_in_flight[job_slot] <= 1'b1;
+      end
+      if (wb_valid) begin
+        if (!slot_awaiting_verdict[verdict_slot] && !(pop && out.slot == wb_slot)) begin
+          $error("bk_loop: verdict for slot %0d with no result taken", wb_slot);
+        end
+        slot_awaiting_verdict[verdict_slot] <= 1'b0;
+        slot_in_flight[verdict_slot]        <= 1'b0;
+      end
+    end
+  end
+`endif
+
+endmodule
