@@ -184,6 +184,9 @@ package bk_pkg;
     logic signed [CARR_FREQ_W-1:0] carr_freq;
     logic [CODE_RATE_W-1:0] code_rate;
     logic signed [CARR_FREQ_W-1:0] rel_freq;
+    logic [SEC_LEN_W-1:0] sec_count;
+    logic sec_sync;
+    logic full_periods;
   } bk_dump_t;
 
   // Loop update, due UPDATE_DELAY samples after its dump
@@ -197,6 +200,9 @@ package bk_pkg;
     logic signed [CARR_FREQ_W-1:0] rel_freq;
     logic signed [CARR_FREQ_W-1:0] rel_phase_step;
     logic [PERIODS_W-1:0] epoch_adjust;
+    logic [SEC_LEN_W-1:0] sec_adjust;
+    logic sec_sync;
+    logic full_periods;
   } bk_update_t;
 
   // Restart of a slot: channel start or acquisition handoff
@@ -244,6 +250,8 @@ package bk_pkg;
     logic [CODE_RATE_W-1:0] code_rate;
     logic signed [CARR_FREQ_W-1:0] rel_freq;
     logic signed [CARR_FREQ_W-1:0] rel_phase_step;
+    logic signed [15:0] prompt_angle;
+    logic state_error;
   } bk_loop_out_t;
 
   // Channel states
@@ -324,6 +332,23 @@ package bk_pkg;
     logic [31:0] second_power;
   } bk_acq_bin_t;
 
+  // Slot status read by the host
+  typedef struct packed {
+    bk_role_e role;
+    logic [2:0] state;
+    logic [GEN_W-1:0] generation;
+    logic phase_lock;
+    logic valid;
+    logic bit_sync;
+    logic sec_sync;
+    logic freq_lock;
+    logic config_pending;
+    logic restart_pending;
+    logic [15:0] cn0;
+    logic [31:0] slip_count;
+    logic [31:0] late_count;
+  } bk_slot_status_t;
+
   // Measurement record, 64 bytes in eight 64-bit words
   typedef struct packed {
     logic [63:0] word7;
@@ -344,5 +369,28 @@ package bk_pkg;
   function automatic int unsigned slot_offset(input int unsigned slot, input bk_cfg_t cfg);
     return slot % cfg.slots_per_lane;
   endfunction
+
+  // Slot status as of its last dump at or before an epoch, read for measurement records
+  typedef struct packed {
+    logic [2:0] state;
+    logic [GEN_W-1:0] generation;
+    logic valid;
+    logic phase_lock;
+    logic bit_sync;
+    logic sec_sync;
+    logic slip;
+    logic [15:0] cn0;
+    logic [31:0] slip_count;
+    logic locked;
+    logic [SAMPLE_INDEX_W-1:0] lock_start;
+  } bk_meas_status_t;
+
+  // Reacquisition request of a LOST master or single
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [SAMPLE_INDEX_W-1:0] index;
+    logic signed [CARR_FREQ_W-1:0] carr_freq;
+    logic [CODE_RATE_W-1:0] code_rate;
+  } bk_reacq_t;
 
 endpackage
