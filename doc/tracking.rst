@@ -1,0 +1,689 @@
+Tracking lanes
+==============
+
+The correlator (bk_corr) runs four lanes of ``SLOTS_PER_LANE`` slots. Slot s
+sits in lane ``s / SLOTS_PER_LANE`` at offset ``s % SLOTS_PER_LANE``. In every
+frame each lane visits its slots in offset order, one per core cycle, and a
+visit processes exactly one sample (the frame's sample) for that slot: it reads
+the slot's tables, applies whatever has fallen due, wipes the carrier off the
+sample, correlates it against the code replicas, advances the NCOs, dumps at the
+end of an integration and writes the tables back. The code unit (bk_code) sits
+inside bk_corr. It holds the per-lane code RAMs, generates Gold codes, keeps
+the chip windows and serves the host and the acquisition unit from the RAM
+cycles that the lanes leave free.
+
+Everything below is bit exact. A transaction-level model that follows it
+reproduces every dump, snapshot, event and counter of the RTL. Where this
+section says "sample k" it means the sample whose 48-bit index is k, and all
+index arithmetic is modulo 2^48.
+
+Ports
+-----
+
+The unit takes its message types as type parameters, with the defaults from
+``bk_pkg``. ``LANES`` is 4 and ``SLOTS`` is ``4 x SLOTS_PER_LANE``. All ports
+are in the core clock domain and sampled on the rising edge of ``clk``.
+
+==============================  ===  =============================  ==============================================  ==================
+Port                            Dir  Width or type                  Meaning                                         Handshake
+==============================  ===  =============================  ==============================================  ==================
+``clk``                         in   1                              core clock
+``rst_n``                       in   1                              core reset, active low, asynchronous
+``frame_start``                 in   1                              first cycle of a frame (frame_cycle 0)
+``frame_cycle``                 in   ``FRAME_CYCLE_W``              cycle within the frame
+``frame``                       in   ``frame_t``                    sample index, blank flags, four streams         stable for a frame
+``commit_valid``                in   1                              host commit offered                             valid/ready
+``commit_ready``                out  1                              commit taken
+``commit``                      in   ``commit_t``                   slot, pair, start, apply index, two configs
+``restart_valid``               in   1                              handoff restart offered                         valid/ready
+``restart_ready``               out  1                              restart taken
+``restart``                     in   ``restart_t``                  slot, apply index, carrier and code rate
+``update_valid``                in   1                              loop update offered                             valid/ready
+``update_ready``                out  1                              update taken
+``update``                      in   ``update_t``                   loop update
+``code_req_valid``              in   1                              host code RAM access offered                    valid/ready
+``code_req_ready``              out  1                              access taken
+``code_req``                    in   ``code_req_t``                 write flag, lane, word, data
+``code_rsp_valid``              out  1                              response, two cycles after the RAM access       pulse
+``code_rsp``                    out  ``code_rsp_t``                 read data and parity error
+``tap_table``                   in   ``tap_entry_t [16]``           Gold tap table                                  static
+``sec_table``                   in   ``sec_entry_t [8]``            secondary-code table                            static
+``epoch_arm``                   in   1                              snapshots enabled                               level
+``epoch_index``                 in   48                             epoch sample                                    level
+``dump_valid``                  out  1                              dump offered                                    valid/ready
+``dump_ready``                  in   1                              dump taken
+``dump``                        out  ``dump_t``                     single or pair dump
+``snapshot_valid``              out  ``LANES``                      one snapshot per lane                           pulse, no ready
+``snapshot``                    out  ``snapshot_t [LANES]``         slot state after the epoch sample
+``event_valid``                 out  1                              event offered                                   valid/ready
+``event_ready``                 in   1                              event taken
+``event_out``                   out  ``event_t``                    type, slot, detail, sample index
+``state_error_valid``           out  ``LANES``                      channel-state parity error, one per lane        pulse, no ready
+``state_error_slot``            out  ``LANES`` x 7                  slot of the error
+``state_error_table``           out  ``LANES`` x 3                  table of the error (see Parity)
+``status_slot``                 in   7                              slot to read back
+``status_role``                 out  2                              active role of that slot                        one cycle later
+``status_generation``           out  4                              current generation of that slot                 one cycle later
+``status_config_pending``       out  1                              a commit waits to be applied                    one cycle later
+``status_restart_pending`` out  1    a restart waits to be applied  one cycle later
+``overrun_count``               out  32                             dumps dropped by a full lane FIFO
+``late_count``                  out  32                             loop updates applied late
+``discard_count``               out  32                             loop updates discarded
+``state_parity_count``          out  32                             channel-state parity errors
+``code_parity_count``           out  32                             code parity errors on lane reads
+``event_drop_count``            out  32                             events lost at a busy event source
+``acq_copy_start``              in   1                              start copying a memory code                     pulse
+``acq_copy_lane``               in   2                              lane to copy from
+``acq_copy_code``               in   4                              memory code to copy (0 to 13)
+``acq_copy_busy``               out  1                              copy in progress                                level
+``acq_copy_error``              out  1                              the last copy met a parity error                level
+``acq_code_src``                in   1                              0 copied memory code, 1 Gold                    static in a job
+``acq_code_index``              in   4                              tap table entry for Gold                        static in a job
+``acq_code_length``             in   14                             code length in chips                            static in a job
+``acq_lfsr1_init``              in   14                             first register initial state                    static in a job
+``acq_lfsr2_init``              in   14                             second register initial state                   static in a job
+``acq_code_restart``            in   1                              go to chip 0                                    pulse
+``acq_code_advance``            in   1                              go to the next chip                             pulse
+``acq_code_chip``               out  1                              chip at the current position                    one cycle later
+==============================  ===  =============================  ==============================================  ==================
+
+While ``rst_n`` is low, and in the first cycle after it rises, every ready and
+every valid output is low. The counters wrap and are cleared only by reset.
+``commit_ready`` is low in any cycle in which ``restart_valid`` is high, so a
+handoff and a commit offered together are taken handoff first.
+``restart_ready`` and ``update_ready`` have no other condition.
+``code_req_ready`` is described under Code RAM access.
+
+The unit expects what the host interface guarantees: commits that pass the
+host's refusal rules (a pair names an even master and a SLAVE second config,
+a single is never MASTER or SLAVE) and codes of at least 4 chips. Shorter
+codes are not supported.
+
+Frames and visits
+-----------------
+
+``frame_cycle`` counts 0 to ``FRAME_CYCLES - 1`` and ``frame`` is stable from
+``frame_cycle`` 0 to the end of the frame. In frame k every lane visits its slot
+at offset c in the cycle where ``frame_cycle`` equals c. That cycle is the
+slot's *read cycle* for sample k. The visit copies the frame into its pipeline
+in the read cycle, so the sample it uses is always the frame in which it was
+read, even though the visit finishes after the next frame has started. The
+cycles from ``SLOTS_PER_LANE`` to ``FRAME_CYCLES - 1`` are idle.
+
+The lane pipeline has ten stages, S0 to S9. With C the read cycle, stage Sn
+works in cycle C + n.
+
+=====  ================================================================================
+Stage  Work
+=====  ================================================================================
+S0     read the state, active config, shadow config, update and restart tables, take
+       the slot's flags and copy the frame
+S1     parity checks, low words of the due tests of the update and the restart,
+       generation check
+S2     high words of the due tests
+S3     apply config, restart and update, with the period and secondary-code adjust
+S4     code fraction add, carrier add (low word), relative increment, early and late
+       fractions, next chip index, Gold step, slave wipe phase, secondary chip
+S5     carrier add (high word), relative add (low word), epoch and dump decision,
+       code RAM read, carrier table lookup
+S6     chip from the RAM and its parity, chip window, replicas, relative add (high
+       word), wipe products, commits at the dump, flag updates, active config
+       write-back
+S7     wipe sums, slave snapshot phase (low word)
+S8     accumulate, slave snapshot phase (high word)
+S9     dump into the lane FIFO, write-back of the state, snapshot
+=====  ================================================================================
+
+The state is written back in cycle C + 9 and read again for the next sample in
+cycle C + ``FRAME_CYCLES``, which is at least C + 16, so a visit always sees the
+previous visit's write-back.
+
+================================================  ===========================================
+Latency                                           Cycles
+================================================  ===========================================
+frame taken by the slot                           C (``frame_cycle`` equal to the offset)
+wipe and accumulation of that sample              C + 6 to C + 8
+dump of a single into its lane FIFO               C + 9
+pair dump into the lane FIFO (C is the master's)  C + 10
+``dump_valid``, FIFO and output register empty    push cycle + 3 (C + 12 single, C + 13 pair)
+snapshot of the slot on ``snapshot_valid``        C + 10
+flag updates (pending, restart, sequence, role)   C + 6
+================================================  ===========================================
+
+Slots and pairs
+---------------
+
+A slot's role is OFF, SINGLE, MASTER or SLAVE. Pairs are (2j, 2j + 1). A
+master sits at the even slot and its slave at the odd one.
+
+A single or master is *running* from the visit at which a restart applies to
+it until it is turned OFF or made a slave. A single or master that has left OFF but has had no
+restart yet is *idle*. Idle and OFF slots accumulate nothing, never dump, and
+have their state written back as all zeros, so a slot that starts has a carrier
+phase of zero. A slave is running in a visit when its own role is SLAVE and its
+master slot is a running MASTER in the same frame. Otherwise it is idle and its
+state is held unchanged.
+
+A master dumps as a pair when the role of the slot after it, as seen in the
+master's read cycle, is SLAVE. Otherwise it runs and dumps alone, and its dump
+has role SINGLE. A slave never dumps on its own.
+
+Slot state
+----------
+
+Each slot has one state word, kept in a 1R1W RAM per lane. A single or master
+uses the fields below. A slave uses only ``rel_phase``, ``rel_freq``,
+``prompt_i``, ``prompt_q`` and ``degraded``.
+
+==================  =====  ============================================================
+Field               Bits   Meaning
+==================  =====  ============================================================
+carr_phase          64     carrier phase, 32 integer and 32 fraction bits, in cycles
+carr_freq           32     signed carrier frequency word, cycles per sample x 2^32
+chip                14     prompt chip index n
+chip_frac           32     prompt chip fraction, chips x 2^32
+code_rate           32     unsigned code rate word, chips per sample x 2^32
+window              3      chips n - 1, n and n + 1
+lfsr1, lfsr2        14     Gold registers at chip n + 1
+lfsr1_count         14     chips since the first register was last loaded, at chip n + 1
+periods_done        5      code epochs since the integration started
+samples             22     samples since the integration started
+sec_count           8      secondary chip index of the current primary period
+sec_sync            1      secondary code applied to the replicas
+full_periods        1      integrate the configured periods (0 means one period)
+rel_phase           48     signed relative phase, 16 integer and 32 fraction bits
+rel_freq            32     signed relative frequency word
+early, prompt,      6x32   signed accumulators, I and Q of each
+late I and Q
+generation          4      generation of the last restart applied
+degraded            1      a parity error hit this integration
+==================  =====  ============================================================
+
+The NCO words a slot runs on (``carr_freq``, ``code_rate``, ``rel_freq``) are
+kept in its state. The same words in the config are loaded only by a restart
+(carrier and code) or when a slave is initialized (relative).
+
+Each slot also has a few flags in flip-flops, all cleared by reset: the active
+role, running, config pending, pair pending (the pending commit is a pair
+commit), restart pending, the current generation, the update entry's sequence
+bit and the sequence bit recorded by the lane.
+
+Carrier NCO
+-----------
+
+The carrier phase used for sample k is the phase before the visit's add. The
+visit then adds the sign-extended frequency word::
+
+    carr_phase(k + 1) = (carr_phase(k) + sext64(carr_freq)) mod 2**64
+
+``carr_freq`` here is the word in effect in visit k, that is, after any update
+or restart applied in that visit. The phase is never reset while the slot runs,
+so it is zero at the restart that started the slot plus the sum of every
+frequency word since. A restart loads a new frequency word but keeps the phase.
+
+The wipe uses the top six bits of the phase fraction, ``i = carr_phase[31:26]``,
+as an index into a 64-entry table of cosines and sines of amplitude 31, taken
+at the middle of each phase step::
+
+    COS[i] = round(31 * cos(2 * pi * (i + 0.5) / 64))
+    SIN[i] = round(31 * sin(2 * pi * (i + 0.5) / 64)) = COS[(i - 16) mod 64]
+
+No value falls on a half, so the rounding direction never matters. Entries 0 to
+15 of ``COS`` are 31, 31, 30, 29, 28, 27, 25, 23, 21, 18, 16, 13, 10, 8, 5, 2,
+and the table has the symmetries ``COS[31 - i] = -COS[i]`` and
+``COS[63 - i] = COS[i]``.
+
+Code NCO and chip window
+------------------------
+
+The code phase is a chip index n (0 to ``code_length - 1``, with
+``code_length`` at most 16,383) and a 32-bit fraction f. The replicas of
+sample k use the phase before the add. The add is::
+
+    f_sum = f + code_rate                    # 33 bits
+    advance = f_sum >= 2**32
+    f = f_sum mod 2**32
+    if advance:
+        n = 0 if n + 1 >= code_length else n + 1
+    epoch = advance and (old n) + 1 >= code_length
+
+The code rate is below 1 chip per sample, so n moves by at most one chip. The
+host limits it to 0.75 chip per sample (0xC0000000), which bounds the code RAM
+reads (see Code RAM access). A visit with ``epoch`` set ends a primary code
+period: sample k is the last sample of that period.
+
+The window holds the chips n - 1, n and n + 1 of the code (indices modulo
+``code_length``). On an advance it shifts to (n, n + 1, c(n + 2)), where
+c(n + 2) is the chip two ahead of the old n, fetched in the same visit with one
+code RAM read or one Gold step. The window written back by a visit is therefore
+always the window of the written-back phase.
+
+At a restart the phase becomes chip 0 with zero fraction and the window becomes
+(c(0), c(0), c(1)). The chip before chip 0 is not generated at a restart, so the
+first chip duplicates into that place. After the first code epoch the window
+holds the true last chip. The code RAM read or the Gold steps for the restart
+happen in the restart's own visit, in time for its replicas.
+
+Replicas
+--------
+
+With h = ``min(spacing, 16) x 2**27`` (half the early-minus-late spacing, in
+fraction units), the three replicas of sample k pick their chip and their own
+fraction like this::
+
+    early: (cy, fe) = divmod(f + h, 2**32);   chip_e = window[n + 1] if cy else window[n]
+    prompt:           fp = f;                 chip_p = window[n]
+    late:  fl = (f - h) mod 2**32;            chip_l = window[n - 1] if f < h else window[n]
+
+Each replica bit is then::
+
+    r_x = chip_x ^ (boc & fx[31]) ^ (sec_enable & sec_sync & sec_chip)
+    sec_chip = sec_table[sec_index].chips[sec_count[6:0]]
+
+A replica bit of 0 stands for +1 and 1 for -1. BOC(1,1) uses the top bit of
+each replica's own fraction, so the subcarrier is +1 in the first half of a
+chip and -1 in the second. Every replica of a sample uses the secondary chip of
+that sample's primary period, including an early replica that has crossed into
+the next period. Spacing 0 makes the three replicas equal.
+
+Code generation
+---------------
+
+A Gold code uses the tap table entry ``code_index``. Its register length is
+``n = TAP_LENGTH`` clamped to 2..14, and the states, taps and initial states are
+masked to n bits. Each register shifts right with the parity of its state and
+its taps entering at the top, and outputs its bit 0::
+
+    step(x, taps) = (x >> 1) | (parity(x & taps) << (n - 1))
+    chip(j) = reg1(j)[0] ^ reg2(j)[0]
+
+Both registers hold their initial states at chip 0 of every period. For
+j >= 1::
+
+    reg2(j) = step(reg2(j - 1), taps2)
+    count = lfsr1_count(j - 1) + 1
+    if reset_count != 0 and count == reset_count:
+        reg1(j) = lfsr1_init;  lfsr1_count(j) = 0
+    else:
+        reg1(j) = step(reg1(j - 1), taps1);  lfsr1_count(j) = count
+
+The lane keeps reg1, reg2 and lfsr1_count of chip n + 1 in the state. When the
+next chip to generate has index 0 (the window is crossing the code epoch), both
+registers and the count are loaded from the config instead of stepped. A
+restart loads the states of chip 0 and takes one step to chip 1.
+
+A memory code uses ``code_index`` 0 to 13 of the lane's code RAM. Chip j is bit
+``j mod 32`` of word ``128 x code_index + (j mod 4096) / 32``. A code index of
+14 or 15 reads no RAM and gives chip 0 everywhere. The RAM word layout and
+parity are those of the host interface (chips in bits 31:0, even parity of bits
+15:0 in bit 32 and of bits 31:16 in bit 33).
+
+Wipe and accumulation
+---------------------
+
+A visit uses stream ``2 x antenna + band`` of its own config. With I and Q the
+signed 4-bit sample and i the carrier index, the wiped sample is::
+
+    wi = I * COS[i] + Q * SIN[i]
+    wq = Q * COS[i] - I * SIN[i]
+
+Both are exact (at most 352 in magnitude) and nothing is rounded. For every
+replica x of the slot, ``acc_x_i += wi`` and ``acc_x_q += wq`` if ``r_x`` is 0,
+and both are subtracted if it is 1. The accumulators are signed 32-bit and wrap
+modulo 2^32. With the integration limited to 2^21 samples they cannot wrap.
+
+If the frame has ``blank`` or ``blanked`` set, nothing is accumulated, and
+every NCO, counter and epoch advances exactly as for a real sample.
+
+Slaves
+------
+
+A slave has no code state. In its visit it takes the prompt replica bit and the
+carrier phase of sample k that its master produced one cycle earlier. Its wipe
+phase is ``carr_phase_master(k) + sext64(rel_phase(k))`` (only the fraction
+matters), it accumulates only ``prompt_i`` and ``prompt_q``, and it advances its
+relative phase::
+
+    rel_phase(k + 1) = (rel_phase(k) + sext48(rel_freq) + sext48(step)) mod 2**48
+
+``rel_freq`` is the word in effect in visit k and ``step`` is the relative
+phase step of a loop update applied to the pair in visit k (0 otherwise). The
+relative phase and frequency are in carrier units (cycles x 2^32 and cycles per
+sample x 2^32).
+
+A slave is initialized when its master restarts and when its own role becomes
+SLAVE from another role. Initialization sets ``rel_phase`` to 0, loads
+``rel_freq`` from the slave's config, and clears its accumulators and the
+degraded flag. An idle slave holds its state.
+
+Integration and dumps
+---------------------
+
+The integration of a running single or master spans ``P`` primary periods,
+with ``P = periods`` (from the config) when ``full_periods`` is 1 and ``P = 1``
+otherwise. Every restart clears ``full_periods``, so a slot dumps every period
+until a loop update sets it. In the visit of sample k::
+
+    samples_now = samples + 1                          # this sample included
+    if epoch and periods_done + 1 >= P and samples_now >= 512:
+        dump;  periods_done = 0;  samples = 0
+    else:
+        if epoch: periods_done = min(periods_done + 1, 31)
+        samples = min(samples_now, 2**22 - 1)
+    if epoch:
+        sec_count = 0 if sec_count + 1 >= SEC_LENGTH else sec_count + 1
+
+``SEC_LENGTH`` is the length of the slot's secondary-code table entry. The
+secondary count runs whether or not the code is enabled.
+
+A configuration whose integration would be shorter than the minimum dump period
+of 512 samples is not refused. The dump waits for the first code epoch at
+which the integration holds 512 samples or more, so it covers a whole number of
+periods and ``periods`` in the dump says how many. With one period of 300
+samples, for example, the slot dumps every second period.
+
+A dump contains the accumulations of every sample from the first sample after
+the previous dump (or from the restart's sample) up to and including sample k.
+The accumulators then restart from zero with sample k + 1.
+
+==================  ==========================================================================
+Dump field          Value
+==================  ==========================================================================
+slot                the single or master
+role                MASTER for a pair dump, SINGLE for a single or a master dumping alone
+generation          the slot's state ``generation``
+index               k, the epoch sample
+periods             ``min(periods_done + 1, 31)``
+samples             ``samples_now``
+degraded            a parity error in this integration (master or slave for a pair)
+early..late         the six accumulators of the single or master including sample k
+slave_i, slave_q    the slave's prompt accumulators including sample k, 0 for a single
+carr_freq           the carrier word in effect in visit k
+code_rate           the code rate in effect in visit k
+rel_freq            the slave's relative word in effect in visit k, 0 for a single
+sec_count           the secondary chip index of the period that ended at sample k
+sec_sync            ``sec_sync`` in visit k
+full_periods        ``full_periods`` in visit k
+==================  ==========================================================================
+
+A master decides its dump in its own visit and its slave dumps in the next
+cycle with it. The lane holds the master's part for one cycle and pushes one
+pair dump in the slave's S9.
+
+Every lane has a dump FIFO of ``SLOTS_PER_LANE`` entries. A push that finds
+``SLOTS_PER_LANE`` dumps stored (an entry popped in the same cycle does not make
+room) is dropped. It increments ``overrun_count`` and queues a ``DUMP_OVERRUN``
+event. A round-robin arbiter takes dumps from the lane FIFOs into one output
+register. After it has taken from lane L it looks at lanes L + 1, L + 2, L + 3
+and L in that order, starting from lane 0 after reset. A pop is made in a cycle
+in which no pop is in flight and the output register is empty or being taken,
+and the popped dump reaches ``dump_valid`` two cycles later. Dumps of one lane
+leave in the order they were made.
+
+Loop updates
+------------
+
+Each slot has one update entry. A loop update names a single or master and
+carries a generation, an apply sample and new values. bk_corr makes the entry's
+sequence bit itself, so the ``seq`` field of the input is not used.
+
+An update taken in cycle T is checked in cycle T + 1 against the slot's current
+generation. If they differ it is discarded, ``discard_count`` increments and
+nothing is stored. Otherwise it is written into the entry, replacing any update
+that had not yet applied, and becomes visible to visits whose read cycle is
+T + 2 or later.
+
+A visit that sees a stored update does this with it:
+
+* if the slot is not a running single or master, the update is dropped and
+  counted in ``discard_count``
+* if k is before the apply sample (``(k - apply_index) mod 2**48`` is 2^47 or
+  more), it waits
+* if its generation differs from the slot's current generation as seen in the
+  read cycle, it is dropped and counted in ``discard_count``
+* otherwise it applies in visit k. If k is not the apply sample it is also
+  late: ``late_count`` increments and a ``LATE_UPDATE`` event is queued with
+  the samples late (``k - apply_index``, saturated at 65,535) in its detail.
+
+An update applies at most once. Applying it sets, before the visit's adds:
+
+=================  =========================================================================
+Update field       Effect
+=================  =========================================================================
+carr_freq          new carrier word (used for the add of this visit)
+code_rate          new code rate (used for the add of this visit)
+rel_freq           new relative word of the slave, if the master has a running slave
+rel_phase_step     added once to the slave's relative phase in this visit's add
+epoch_adjust       ``t = periods_done + epoch_adjust``, less ``P`` once if ``t >= P``,
+                   then ``periods_done = min(t, 31)``
+sec_adjust         ``t = sec_count + sec_adjust``, less ``SEC_LENGTH`` once if
+                   ``t >= SEC_LENGTH``, then ``sec_count = t mod 256``
+sec_sync           replaces ``sec_sync``
+full_periods       replaces ``full_periods``
+=================  =========================================================================
+
+``P`` in the epoch adjust uses the ``full_periods`` of the update. Both adjusts
+count relative to wherever the counters stand, so an adjust of a periods makes
+the integration behave as if it had started a periods earlier. The sample of
+the apply visit itself is wiped and correlated with the phases from before the
+update.
+
+Restarts
+--------
+
+Each slot has one restart entry. A restart comes from a commit with ``start``
+set (the carrier and code words of the first config, at the commit's apply
+index) or from a handoff on the restart port. A restart taken in cycle T is
+written in cycle T + 1, replacing any restart that has not applied, and bumps
+the slot's current generation. It is visible to visits whose read cycle is
+T + 2 or later. The generation of the input is not used, and the entry stores
+the bumped value.
+
+A visit that sees a pending restart with k at or after its apply sample applies
+it. If the slot has a commit pending, the commit applies first (see below).
+Then, if the slot is a single or master, the restart:
+
+* makes the slot running and copies the entry's generation into the state
+* sets the code phase to chip 0 with zero fraction and the window to
+  (c(0), c(0), c(1)), loading the Gold registers from the config
+* clears ``periods_done``, ``samples``, ``sec_count``, ``sec_sync``,
+  ``full_periods``, ``degraded`` and the accumulators
+* loads ``carr_freq`` and ``code_rate`` from the entry, keeping the carrier
+  phase
+* initializes the slave, if the slot is a master followed by a SLAVE.
+
+The sample of the restart visit is the first sample of the new integration and
+uses the new code phase. A restart that falls due in an OFF or SLAVE slot is
+consumed and does nothing else.
+
+Between the write and the apply of a restart the slot runs on its present
+NCOs. Its dumps still carry the old generation, so their updates are discarded.
+
+Commits
+-------
+
+A commit taken in cycle T writes its shadow config (both for a pair) in cycle
+T + 1 and sets the pending flag of its slot there, together with a pair flag
+when ``pair`` is 1. A commit replaces any commit to the same slot that has not
+applied. A visit whose read cycle is T + 2 or later sees it.
+
+A pending commit applies in the first visit that sees it and in which:
+
+* the slot is OFF or idle, at once, before the sample is processed
+* a restart applies, at once, before the restart
+* the slot dumps, after the dump, so the config takes effect from sample k + 1
+
+A pair commit is decided in the master's visit and both slots apply in the
+same frame. When the master applies at once, the slave applies at once in its
+visit. When the master applies at its dump, the slave applies at the end of its
+visit. The slave's config is the one read in the master's read cycle. If the
+odd slot also has a commit of its own that it sees, that one applies after
+the pair's.
+
+When a commit is written to a slot in any cycle from its read cycle to S6 of
+that visit, the visit does not clear the pending flag. That is the rule behind
+"a commit in the cycle of the slot's dump applies at the following dump". The
+same holds for restarts and updates, so an entry is always applied exactly
+once or replaced.
+
+Applying a config copies the shadow into the active config. The slot's state
+changes only with the role:
+
+==============================  =====================================================
+Role change                     State
+==============================  =====================================================
+to OFF                          not running, state written back as zeros
+OFF or SLAVE to SINGLE/MASTER   idle until a restart, state zeros
+SINGLE and MASTER among them    unchanged (a running slot keeps running)
+any other role to SLAVE         slave initialized
+no change                       unchanged
+==============================  =====================================================
+
+A config that changes the code of a running slot without a restart takes
+effect from the next chip fetched.
+
+Order within a visit
+--------------------
+
+The steps of one visit, for a single or master, are:
+
+1. parity checks and their consequences (see Parity)
+2. a pending commit that applies at once
+3. a due restart
+4. a stored update (drop, wait or apply)
+5. if the slot is not running, write zeros and stop
+6. replicas from the phase of sample k
+7. wipe and accumulate (unless blank)
+8. carrier, code and relative adds
+9. epoch, period and secondary counters, and the dump decision
+10. a pending commit that applies at the dump.
+
+A slave does step 1, the pair's and its own at-once commits, the
+initialization on its master's restart, then steps 6 to 9 with its master's
+replica, dumps if its master dumped, and finally the end-of-visit commits.
+
+Parity
+------
+
+Every word of the state, active config, shadow config, update and restart
+tables carries one even parity bit, written with the word and checked when the
+word is read. A table is checked only when its word is in use: the state and
+active config for every slot that is not OFF, the update entry when an update is
+stored, the restart entry when a restart is pending, and the shadow when a
+commit is applied or a reload needs it.
+
+An error in the state, active config, update or restart table of slot s:
+
+* pulses its lane's ``state_error_valid`` with the slot and the table (0
+  state, 1 active config, 2 shadow, 3 update, 4 restart, the lowest number when
+  several fail), increments ``state_parity_count`` and queues a
+  ``STATE_PARITY`` event with detail 0
+* reloads the active config from the shadow in the same visit, or, if the
+  shadow fails its check too, turns the slot OFF and sets detail bit 0
+* drops a bad update or restart entry
+* sets ``degraded``, so the slot's next dump is marked.
+
+An error in the shadow when a commit applies turns the slot OFF, in the same
+way, with table 2 and detail bit 0 set. The integrity manager then takes the
+slot through its recovery path. The error is reported in S4 for checks made in
+S3 and in S6 for a commit applied at a dump. When two visits of one lane report
+in the same cycle, the error port shows the S4 one and the other appears only
+as its event.
+
+Code RAM access
+---------------
+
+Each lane has a one-port code RAM of 1,792 words of 34 bits. A lane reads it in
+S5 of a visit that advances its chip or applies a restart, for a memory code
+with index 0 to 13. A bad parity on that read queues a ``CODE_PARITY`` event
+(the reading slot, detail ``{lane, word}`` in bits 12:0), increments
+``code_parity_count`` and sets ``degraded``. The chip is used as read.
+
+The lane always has priority. A host request is first taken into a holding
+register: ``code_req_ready`` is high while that register is empty or is being
+emptied in the same cycle. The held access then goes to the lane RAM in the
+first cycle in which the lane does not read and its turn comes (host and copy
+take turns when both wait for the same lane, the one not served last going
+first), and ``code_rsp_valid`` follows two cycles after that access. With no
+lane read in the way, a request taken in cycle T is answered in cycle T + 3. A write stores the chips with fresh parity bits and responds with
+zero data. A word address of 1,792 or more reaches no RAM, and reads 0 with no
+parity error. With code rates at most 0.75 chip per sample a slot reads at most
+3 times in 4 frames, so a host access waits at most 4 frames, unless restarts
+apply in those frames (each takes one more read).
+
+Acquisition code source
+-----------------------
+
+``acq_copy_start`` copies memory code ``acq_copy_code`` from lane
+``acq_copy_lane`` into a 4,096-chip buffer, reading the 128 words in order in
+free RAM cycles. ``acq_copy_busy`` is high until the last word is stored.
+``acq_copy_error`` is set by a parity error on any copied word and cleared by
+the next start. A start while busy restarts the copy.
+
+The source outputs one chip at a time. After ``acq_code_restart`` in cycle t,
+``acq_code_chip`` in cycle t + 1 is chip 0. After ``acq_code_advance`` in cycle
+t it is the next chip, wrapping to chip 0 after ``acq_code_length - 1``. A
+restart wins over an advance in the same cycle. With ``acq_code_src`` 1 the
+chips come from a Gold pair built exactly as for a lane, from tap entry
+``acq_code_index`` and the two initial states. With 0 they come from the copy
+buffer.
+
+Epoch snapshots
+---------------
+
+While ``epoch_arm`` is high, every visit whose sample equals ``epoch_index``
+(both sampled in the read cycle) sends a snapshot on its lane's stream. It is
+formed in S9 and presented one cycle later, in cycle C + 10, so each lane
+streams all its slots in slot order within one frame. The values
+are the slot's state after sample k, meaning the values its visit writes back:
+the code phase and carrier phase of sample k + 1 and the NCO words in effect in
+visit k.
+
+===========  ===============================================  =========================================
+Field        Single or master                                 Slave
+===========  ===============================================  =========================================
+slot, role   the slot and its active role                     the slot and SLAVE
+chip,        ``chip`` and ``chip_frac`` after the add         its master's
+chip_frac
+carr_phase   ``carr_phase(k + 1)``                            master's ``carr_phase(k + 1)`` plus
+                                                              ``sext64(rel_phase(k + 1))``
+carr_freq,   the words in effect in visit k                   its master's
+code_rate
+rel_phase    0                                                ``rel_phase(k + 1)``
+===========  ===============================================  =========================================
+
+An OFF or idle slot sends zeros with its role. An idle slave sends its held
+relative phase and zeros elsewhere.
+
+Events
+------
+
+Each lane has five event sources, each with one holding register: dump
+overruns, late updates, parity errors found in S3, shadow errors found in S6,
+and code parity errors. A free output register takes the first held event in
+the order of type number (lower first), then lane, then S3 before S6, and
+offers it on ``event_out`` until ``event_ready``. An event that finds its
+holding register full, and not being emptied in that cycle, is lost and counted
+in ``event_drop_count``. The sample index of an event is the k of the visit
+that made it.
+
+================  ==================================  =======================================
+Type              Slot                                Detail
+================  ==================================  =======================================
+DUMP_OVERRUN      the single or master of the dump    [1:0] lane
+LATE_UPDATE       the slot                            [15:0] samples late
+STATE_PARITY      the slot                            [0] shadow bad too, slot turned OFF
+CODE_PARITY       the reading slot                    [10:0] word, [12:11] lane
+================  ==================================  =======================================
+
+A copy read with a parity error raises no event. It sets ``acq_copy_error``.
+
+Status read port
+----------------
+
+``status_slot`` selects a slot. In the next cycle ``status_role`` shows its
+active role, ``status_generation`` its current generation (bumped by every
+restart written, so it can be ahead of the generation in its dumps), and the
+two pending flags.
+
+.. end of tracking specification

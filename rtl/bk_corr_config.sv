@@ -1,0 +1,398 @@
+// Commits, restarts and loop updates into the lanes' entry tables, and the per-slot flags
+//
+// Every transfer taken in cycle T is written in cycle T + 1: the shadow, update or restart entry in
+// its lane's RAM and the matching flag here. The lanes read the flags in each visit's read cycle and
+// hand back clears, sequence records and role changes in S6. A write to a slot whose visit is between
+// its read cycle and S6 keeps that visit from clearing the flag it has just set again.
+module bk_corr_config
+  import bk_pkg::*;
+  import bk_corr_pkg::*;
+#(
+    parameter bk_cfg_t CFG = BK_CFG_PRODUCT,
+    parameter type commit_t = bk_commit_t,
+    parameter type restart_t = bk_restart_t,
+    parameter type update_t = bk_update_t,
+    localparam int unsigned LANES = CFG.lanes,
+    localparam int unsigned SLOTS_PER_LANE = CFG.slots_per_lane,
+    localparam int unsigned SLOTS = LANES * SLOTS_PER_LANE
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic         [FRAME_CYCLE_W-1:0] frame_cycle,
+    input  logic                             commit_valid,
+    output logic                             commit_ready,
+    input  commit_t                          commit,
+    input  logic                             restart_valid,
+    output logic                             restart_ready,
+    input  restart_t                         restart,
+    input  logic                             update_valid,
+    output logic                             update_ready,
+    input  update_t                          update,
+    output slot_flags_t  [        SLOTS-1:0] flags,
+    input  flag_update_t [        LANES-1:0] flag_update,
+    output entry_write_t [        LANES-1:0] entry_write,
+    output logic                             update_discard,
+    input  logic         [       SLOT_W-1:0] status_slot,
+    output bk_role_e                         status_role,
+    output logic         [        GEN_W-1:0] status_generation,
+    output logic                             status_config_pending,
+    output logic                             status_restart_pending
+);
+
+  localparam int unsigned STALE_STAGES = 7;
+  localparam int unsigned LAST = STALE_STAGES - 1;
+  localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
+
+  logic alive;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive <= 1'b0;
+    end else begin
+      alive <= 1'b1;
+    end
+  end
+
+  // A handoff offered in the same cycle goes first
+  assign commit_ready  = alive && !restart_valid;
+  assign restart_ready = alive;
+  assign update_ready  = alive;
+
+  // Taken transfers, written one cycle later
+  // The handoff's generation and the update's sequence bit are made here, so their input fields go unread
+  logic commit_write;
+  commit_t commit_q;
+  logic handoff_write;
+  /* verilator lint_off UNUSEDSIGNAL */
+  restart_t handoff_q;
+  update_t update_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic update_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_write  <= 1'b0;
+      handoff_write <= 1'b0;
+      update_write  <= 1'b0;
+    end else begin
+      commit_write  <= commit_valid && commit_ready;
+      handoff_write <= restart_valid && restart_ready;
+      update_write  <= update_valid && update_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_valid && commit_ready) begin
+      commit_q <= commit;
+    end
+    if (restart_valid && restart_ready) begin
+      handoff_q <= restart;
+    end
+    if (update_valid && update_ready) begin
+      update_q <= update;
+    end
+  end
+
+  // Slot positions of the writes
+  logic [LANE_W-1:0] commit_lane;
+  logic [SLOT_W-1:0] commit_offset;
+  logic [LANE_W-1:0] handoff_lane;
+  logic [SLOT_W-1:0] handoff_offset;
+  logic [LANE_W-1:0] update_lane;
+  logic [SLOT_W-1:0] update_offset;
+  logic restart_write;
+  logic [LANE_W-1:0] restart_lane;
+  logic [SLOT_W-1:0] restart_offset;
+  logic [SLOT_W-1:0] restart_slot;
+  logic [SLOT_W-1:0] update_slot;
+
+  assign commit_lane = lane_of(commit_q.slot, SLOTS_PER_LANE);
+  assign commit_offset = offset_of(commit_q.slot, SLOTS_PER_LANE);
+  assign handoff_lane = lane_of(handoff_q.slot, SLOTS_PER_LANE);
+  assign handoff_offset = offset_of(handoff_q.slot, SLOTS_PER_LANE);
+  assign update_lane = lane_of(update_q.slot, SLOTS_PER_LANE);
+  assign update_offset = offset_of(update_q.slot, SLOTS_PER_LANE);
+  assign update_slot = update_q.slot;
+
+  // The two restart sources never write in one cycle, because a commit waits for a handoff
+  assign restart_write = handoff_write || (commit_write && commit_q.start);
+  assign restart_lane = handoff_write ? handoff_lane : commit_lane;
+  assign restart_offset = handoff_write ? handoff_offset : commit_offset;
+  assign restart_slot = handoff_write ? handoff_q.slot : commit_q.slot;
+
+  // Per-slot flags
+  bk_role_e [SLOTS-1:0] role;
+  logic [SLOTS-1:0] run;
+  logic [SLOTS-1:0] pending;
+  logic [SLOTS-1:0] pair_pending;
+  logic [SLOTS-1:0] restart_pending;
+  logic [SLOTS-1:0] entry_seq;
+  logic [SLOTS-1:0] record_seq;
+  logic [SLOTS-1:0][GEN_W-1:0] generation;
+
+  logic restart_slot_valid;
+  logic update_slot_valid;
+  logic commit_slot_valid;
+  logic update_accepted;
+  logic [SLOT_INDEX_W-1:0] commit_index;
+  logic [SLOT_INDEX_W-1:0] restart_index;
+  logic [SLOT_INDEX_W-1:0] update_index;
+
+  assign commit_index = SLOT_INDEX_W'(commit_q.slot);
+  assign restart_index = SLOT_INDEX_W'(restart_slot);
+  assign update_index = SLOT_INDEX_W'(update_slot);
+
+  assign commit_slot_valid = 32'(commit_q.slot) < SLOTS;
+  assign restart_slot_valid = 32'(restart_slot) < SLOTS;
+  assign update_slot_valid = 32'(update_slot) < SLOTS;
+  // Table reads select by equality, so no index can pass the end of a table of SLOTS entries
+  logic [GEN_W-1:0] update_slot_generation;
+  logic [GEN_W-1:0] restart_slot_generation;
+  logic update_slot_record;
+
+  always_comb begin
+    update_slot_generation = '0;
+    restart_slot_generation = '0;
+    update_slot_record = 1'b0;
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      if (update_index == SLOT_INDEX_W'(i)) begin
+        update_slot_generation = generation[i];
+        update_slot_record = record_seq[i];
+      end
+      if (restart_index == SLOT_INDEX_W'(i)) begin
+        restart_slot_generation = generation[i];
+      end
+    end
+  end
+
+  assign update_accepted = update_write && update_slot_valid &&
+      update_q.generation == update_slot_generation;
+  assign update_discard = update_write && !update_accepted;
+
+  // Entry writes
+  logic [GEN_W-1:0] restart_generation;
+
+  assign restart_generation = restart_slot_generation + 1'b1;
+
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      entry_write[l] = '0;
+      entry_write[l].shadow_pair = commit_offset[SLOT_W-1:1];
+      entry_write[l].shadow_even = commit_q.first;
+      entry_write[l].shadow_odd = commit_q.pair ? commit_q.second : commit_q.first;
+      entry_write[l].update_offset = update_offset;
+      entry_write[l].update.generation = update_q.generation;
+      entry_write[l].update.apply_index = update_q.apply_index;
+      entry_write[l].update.carr_freq = update_q.carr_freq;
+      entry_write[l].update.code_rate = update_q.code_rate;
+      entry_write[l].update.rel_freq = update_q.rel_freq;
+      entry_write[l].update.rel_phase_step = update_q.rel_phase_step;
+      entry_write[l].update.epoch_adjust = update_q.epoch_adjust;
+      entry_write[l].update.sec_adjust = update_q.sec_adjust;
+      entry_write[l].update.sec_sync = update_q.sec_sync;
+      entry_write[l].update.full_periods = update_q.full_periods;
+      entry_write[l].restart_offset = restart_offset;
+      entry_write[l].restart.generation = restart_generation;
+      if (handoff_write) begin
+        entry_write[l].restart.apply_index = handoff_q.apply_index;
+        entry_write[l].restart.carr_freq   = handoff_q.carr_freq;
+        entry_write[l].restart.code_rate   = handoff_q.code_rate;
+      end else begin
+        entry_write[l].restart.apply_index = commit_q.apply_index;
+        entry_write[l].restart.carr_freq   = commit_q.first.carr_freq;
+        entry_write[l].restart.code_rate   = commit_q.first.code_rate;
+      end
+      if (commit_write && commit_slot_valid && commit_lane == LANE_W'(l)) begin
+        entry_write[l].shadow_even_we = commit_q.pair || !commit_offset[0];
+        entry_write[l].shadow_odd_we  = commit_q.pair || commit_offset[0];
+      end
+      entry_write[l].update_we = update_accepted && update_lane == LANE_W'(l);
+      entry_write[l].restart_we = restart_write && restart_slot_valid && restart_lane == LANE_W'(l);
+    end
+  end
+
+  // Visits between their read cycle and S6, for the stale rule
+  logic [STALE_STAGES-1:0] visit_valid;
+  logic [STALE_STAGES-1:0][SLOT_W-1:0] visit_offset;
+  logic [LANES-1:0][STALE_STAGES-1:0] stale_config;
+  logic [LANES-1:0][STALE_STAGES-1:0] stale_restart;
+  logic [LANES-1:0][STALE_STAGES-1:0] stale_update;
+  logic [LANES-1:0][STALE_STAGES-1:0] hit_config;
+  logic [LANES-1:0][STALE_STAGES-1:0] hit_restart;
+  logic [LANES-1:0][STALE_STAGES-1:0] hit_update;
+
+  always_comb begin
+    visit_valid[0]  = 32'(frame_cycle) < SLOTS_PER_LANE;
+    visit_offset[0] = SLOT_W'(frame_cycle);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visit_valid[STALE_STAGES-1:1]  <= '0;
+      visit_offset[STALE_STAGES-1:1] <= '0;
+    end else begin
+      visit_valid[STALE_STAGES-1:1]  <= visit_valid[STALE_STAGES-2:0];
+      visit_offset[STALE_STAGES-1:1] <= visit_offset[STALE_STAGES-2:0];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      for (int unsigned j = 0; j < STALE_STAGES; j++) begin
+        hit_config[l][j] = visit_valid[j] && commit_write && commit_slot_valid &&
+            commit_lane == LANE_W'(l) && commit_offset == visit_offset[j];
+        hit_restart[l][j] = visit_valid[j] && restart_write && restart_slot_valid &&
+            restart_lane == LANE_W'(l) && restart_offset == visit_offset[j];
+        hit_update[l][j] = visit_valid[j] && update_accepted && update_lane == LANE_W'(l) &&
+            update_offset == visit_offset[j];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_config  <= '0;
+      stale_restart <= '0;
+      stale_update  <= '0;
+    end else begin
+      for (int unsigned l = 0; l < LANES; l++) begin
+        stale_config[l][0]  <= 1'b0;
+        stale_restart[l][0] <= 1'b0;
+        stale_update[l][0]  <= 1'b0;
+        for (int unsigned j = 1; j < STALE_STAGES; j++) begin
+          stale_config[l][j]  <= stale_config[l][j-1] || hit_config[l][j-1];
+          stale_restart[l][j] <= stale_restart[l][j-1] || hit_restart[l][j-1];
+          stale_update[l][j]  <= stale_update[l][j-1] || hit_update[l][j-1];
+        end
+      end
+    end
+  end
+
+  // Flag registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      role <= '{default: ROLE_OFF};
+      run <= '0;
+      pending <= '0;
+      pair_pending <= '0;
+      restart_pending <= '0;
+      entry_seq <= '0;
+      record_seq <= '0;
+      generation <= '0;
+    end else begin
+      // Lane requests, unless a write has landed since the visit's read cycle
+      for (int unsigned l = 0; l < LANES; l++) begin
+        for (int unsigned o = 0; o < SLOTS_PER_LANE; o++) begin
+          if (flag_update[l].valid && flag_update[l].offset == SLOT_W'(o)) begin
+            role[l*SLOTS_PER_LANE+o] <= flag_update[l].role;
+            run[l*SLOTS_PER_LANE+o]  <= flag_update[l].run;
+            if (flag_update[l].clear_pending && !stale_config[l][LAST] && !hit_config[l][LAST]) begin
+              pending[l*SLOTS_PER_LANE+o] <= 1'b0;
+              pair_pending[l*SLOTS_PER_LANE+o] <= 1'b0;
+            end
+            if (flag_update[l].clear_restart && !stale_restart[l][LAST] && !hit_restart[l][LAST]) begin
+              restart_pending[l*SLOTS_PER_LANE+o] <= 1'b0;
+            end
+            if (flag_update[l].record_update && !stale_update[l][LAST] && !hit_update[l][LAST]) begin
+              record_seq[l*SLOTS_PER_LANE+o] <= entry_seq[l*SLOTS_PER_LANE+o];
+            end
+          end
+        end
+      end
+
+      // Writes set their flags, and a set wins over a clear in the same cycle
+      if (commit_write && commit_slot_valid) begin
+        pending[commit_index] <= 1'b1;
+        pair_pending[commit_index] <= commit_q.pair;
+      end
+      if (restart_write && restart_slot_valid) begin
+        restart_pending[restart_index] <= 1'b1;
+        generation[restart_index] <= restart_generation;
+      end
+      if (update_accepted) begin
+        entry_seq[update_index] <= ~update_slot_record;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      flags[s].role = role[s];
+      flags[s].run = run[s];
+      flags[s].pending = pending[s];
+      flags[s].pair_pending = pair_pending[s];
+      flags[s].restart_pending = restart_pending[s];
+      flags[s].update_pending = entry_seq[s] != record_seq[s];
+      flags[s].generation = generation[s];
+    end
+  end
+
+  // Status read port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_role <= ROLE_OFF;
+      status_generation <= '0;
+      status_config_pending <= 1'b0;
+      status_restart_pending <= 1'b0;
+    end else begin
+      status_role <= ROLE_OFF;
+      status_generation <= '0;
+      status_config_pending <= 1'b0;
+      status_restart_pending <= 1'b0;
+      for (int unsigned i = 0; i < SLOTS; i++) begin
+        if (32'(status_slot) == i) begin
+          status_role <= role[i];
+          status_generation <= generation[i];
+          status_config_pending <= pending[i];
+          status_restart_pending <= restart_pending[i];
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  property p_commit_held;
+    @(posedge clk) disable iff (!rst_n) commit_valid && !commit_ready |=> commit_valid && $stable(
+        commit
+    );
+  endproperty
+  a_commit_held :
+  assume property (p_commit_held);
+
+  property p_restart_held;
+    @(posedge clk) disable iff (!rst_n) restart_valid && !restart_ready |=> restart_valid && $stable(
+        restart
+    );
+  endproperty
+  a_restart_held :
+  assume property (p_restart_held);
+
+  property p_one_restart_write;
+    @(posedge clk) disable iff (!rst_n) !(handoff_write && commit_write && commit_q.start);
+  endproperty
+  a_one_restart_write :
+  assert property (p_one_restart_write);
+
+  // Lane requests come from the visit whose read cycle was six cycles ago
+  for (genvar l = 0; l < LANES; l++) begin : g_check
+    property p_request_in_step;
+      @(posedge clk) disable iff (!rst_n) flag_update[l].valid |->
+          visit_valid[STALE_STAGES-1] && flag_update[l].offset == visit_offset[STALE_STAGES-1];
+    endproperty
+    a_request_in_step :
+    assert property (p_request_in_step);
+  end
+
+  // A master's slave slot is never a master, and a pair pending flag sits on an even slot
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    if (s % 2 == 1) begin : g_odd
+      property p_odd_not_master;
+        @(posedge clk) disable iff (!rst_n) role[s] != ROLE_MASTER && !pair_pending[s];
+      endproperty
+      a_odd_not_master :
+      assert property (p_odd_not_master);
+    end
+  end
+`endif
+
+endmodule
