@@ -1,0 +1,71 @@
+"""Command line of the model: python -m bk_model scenario ..."""
+
+import argparse
+import sys
+
+from . import scenario
+
+
+def scenario_command(args):
+    model, code_specs = scenario.build(
+        baseline=args.baseline,
+        yaw_rate=args.yaw_rate,
+        cn0=args.cn0,
+        blockage=scenario.parse_duration(args.blockage),
+        blockage_start=scenario.parse_duration(args.blockage_start),
+        seconds=scenario.parse_duration(args.seconds),
+        seed=args.seed,
+        satellites=args.satellites,
+        short=args.short,
+        noise_sigma=args.noise_sigma,
+        dc=tuple(float(v) for v in args.dc.split(",")),
+        pulse_rate=args.pulse_rate,
+        pulse_samples=args.pulse_samples,
+        pulse_amplitude=args.pulse_amplitude,
+        pulse_bands=tuple(int(b) for b in args.pulse_bands.split(",")),
+        gaps=scenario.parse_gaps(args.gaps),
+        data=not args.no_data,
+        secondary=not args.no_secondary,
+        if_hz=(args.if0, args.if1),
+    )
+    out = scenario.write(model, code_specs, args.out, scenario.parse_duration(args.seconds),
+                         truth_step=args.truth_step, short=args.short)
+    print(f"wrote {out}")
+    return 0
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python -m bk_model")
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    cmd = commands.add_parser("scenario", help="write four IF streams and truth")
+    cmd.add_argument("--baseline", type=float, default=2.0, help="baseline length in m")
+    cmd.add_argument("--yaw-rate", type=float, default=30.0, help="degrees per second")
+    cmd.add_argument("--cn0", type=float, default=45.0, help="dB-Hz, every satellite")
+    cmd.add_argument("--blockage", default="0", help="secondary-antenna blockage, e.g. 50ms")
+    cmd.add_argument("--blockage-start", default="100ms")
+    cmd.add_argument("--seconds", default="0.25")
+    cmd.add_argument("--seed", type=int, default=1)
+    cmd.add_argument("--satellites", type=int, default=1)
+    cmd.add_argument("--short", action="store_true", help="short codes for top-level tests")
+    cmd.add_argument("--out", default="build/scenario")
+    cmd.add_argument("--truth-step", type=int, default=None, help="samples between truth rows")
+    cmd.add_argument("--noise-sigma", type=float, default=2.0, help="LSB per component")
+    cmd.add_argument("--dc", default="0,0", help="I,Q offset in LSB on every stream")
+    cmd.add_argument("--pulse-rate", type=float, default=0.0, help="pulses per second")
+    cmd.add_argument("--pulse-samples", type=int, default=20)
+    cmd.add_argument("--pulse-amplitude", type=float, default=40.0, help="LSB")
+    cmd.add_argument("--pulse-bands", default="1")
+    cmd.add_argument("--gaps", default="", help="fe_valid low, START:LENGTH,... in samples")
+    cmd.add_argument("--no-data", action="store_true")
+    cmd.add_argument("--no-secondary", action="store_true")
+    cmd.add_argument("--if0", type=float, default=1.25e6, help="band 0 IF in Hz")
+    cmd.add_argument("--if1", type=float, default=-2.5e6, help="band 1 IF in Hz")
+    cmd.set_defaults(handler=scenario_command)
+
+    args = parser.parse_args(argv)
+    return args.handler(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,221 @@
+"""Bit-exact model of the sample ingress: fe word format, FIFO, frames and DC removal."""
+
+from bisect import bisect_right
+from dataclasses import dataclass, field
+
+import numpy as np
+
+FIFO_DEPTH = 16
+PRIME_LEVEL = 8
+NUM_STREAMS = 4
+SAMPLE_INDEX_BITS = 48
+COUNTER_BITS = 32
+DC_ACC_BITS = 24
+DC_FRACTION_BITS = 16
+
+
+# fe word format
+
+def pack_word(iq):
+    """Pack samples of shape (4, 2) (I, Q per stream) into one fe_data word."""
+    word = 0
+    for stream in range(NUM_STREAMS):
+        i_value, q_value = int(iq[stream][0]), int(iq[stream][1])
+        word |= ((i_value & 0xF) << (8 * stream + 4)) | ((q_value & 0xF) << (8 * stream))
+    return word
+
+
+def unpack_word(word):
+    """Return the samples of one fe_data word as a (4, 2) int array."""
+    nibbles = np.array([(word >> (4 * n)) & 0xF for n in range(2 * NUM_STREAMS)], dtype=np.int64)
+    nibbles = np.where(nibbles >= 8, nibbles - 16, nibbles)
+    return np.stack([nibbles[1::2], nibbles[0::2]], axis=-1)
+
+
+def pack_streams(iq):
+    """Pack int samples of shape (4, N, 2) into N fe_data words (uint32)."""
+    iq = np.asarray(iq, dtype=np.int64) & 0xF
+    words = np.zeros(iq.shape[1], dtype=np.uint64)
+    for stream in range(NUM_STREAMS):
+        words |= (iq[stream, :, 0].astype(np.uint64) << np.uint64(8 * stream + 4))
+        words |= (iq[stream, :, 1].astype(np.uint64) << np.uint64(8 * stream))
+    return words.astype(np.uint32)
+
+
+def unpack_streams(words):
+    """Unpack N fe_data words into samples of shape (4, N, 2), int8."""
+    words = np.asarray(words, dtype=np.uint64)
+    iq = np.zeros((NUM_STREAMS, len(words), 2), dtype=np.int8)
+    for stream in range(NUM_STREAMS):
+        for component, shift in ((0, 8 * stream + 4), (1, 8 * stream)):
+            nibble = ((words >> np.uint64(shift)) & np.uint64(0xF)).astype(np.int16)
+            iq[stream, :, component] = np.where(nibble >= 8, nibble - 16, nibble)
+    return iq
+
+
+# Fixed-point helpers
+
+def wrap_signed(value, bits):
+    mask = (1 << bits) - 1
+    value &= mask
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def saturate(value, low=-8, high=7):
+    return max(low, min(high, value))
+
+
+# DC removal
+
+class DcRemoval:
+    """Running-mean DC removal of the eight components (four streams, I and Q)."""
+
+    def __init__(self, shift=0):
+        self.shift = shift
+        self.acc = [[0, 0] for _ in range(NUM_STREAMS)]
+
+    def reset(self):
+        self.acc = [[0, 0] for _ in range(NUM_STREAMS)]
+
+    def step_component(self, stream, component, sample):
+        acc = self.acc[stream][component]
+        rounded_mean = (acc + (1 << (DC_FRACTION_BITS - 1))) >> DC_FRACTION_BITS
+        output = sample if self.shift == 0 else saturate(sample - rounded_mean)
+        update = ((sample << DC_FRACTION_BITS) - acc) >> self.shift
+        self.acc[stream][component] = wrap_signed(acc + update, DC_ACC_BITS)
+        return output
+
+    def step(self, blank, iq):
+        """Process one frame. Blank frames give zeros and leave the state alone."""
+        if blank:
+            return np.zeros((NUM_STREAMS, 2), dtype=np.int64)
+        out = np.zeros((NUM_STREAMS, 2), dtype=np.int64)
+        for stream in range(NUM_STREAMS):
+            for component in range(2):
+                out[stream, component] = self.step_component(stream, component,
+                                                             int(iq[stream][component]))
+        return out
+
+    def step_word(self, blank, word):
+        return 0 if blank else pack_word(self.step(False, unpack_word(word)))
+
+
+def dc_remove_words(blanks, words, shift):
+    """DC removal over a frame sequence given as blank flags and fe_data words."""
+    model = DcRemoval(shift)
+    return [model.step_word(bool(blank), int(word)) for blank, word in zip(blanks, words)]
+
+
+# Frames
+
+@dataclass
+class Frame:
+    index: int
+    blank: bool
+    word: int
+
+
+def entry_sequence(valid, words):
+    """What the fe side writes into the FIFO, one entry per fe_clk edge."""
+    return [(not bool(v), int(w) if v else 0) for v, w in zip(valid, words)]
+
+
+def align_frames(frames, entry_words, valid):
+    """Map every non-blank frame to the fe entry it carries.
+
+    entry_words must be unique among the valid entries, which test streams
+    guarantee by numbering their words. Returns the entry index per frame
+    (None for blank frames) and a list of frames that match no entry.
+    """
+    lookup = {}
+    for k, (v, word) in enumerate(zip(valid, entry_words)):
+        if v:
+            if int(word) in lookup:
+                raise ValueError(f"entry word {int(word):08x} is not unique")
+            lookup[int(word)] = k
+    mapping = []
+    unknown = []
+    for frame in frames:
+        if frame.blank:
+            mapping.append(None)
+        elif frame.word in lookup:
+            mapping.append(lookup[frame.word])
+        else:
+            mapping.append(None)
+            unknown.append(frame)
+    return mapping, unknown
+
+
+def unique_words(count, seed=1):
+    """count distinct 32-bit words that look random, so each entry can be recognised."""
+    multiplier = 0x9E3779B1
+    offset = (seed * 0x85EBCA77) & 0xFFFFFFFF
+    index = np.arange(count, dtype=np.uint64)
+    return ((index * np.uint64(multiplier) + np.uint64(offset)) & np.uint64(0xFFFFFFFF)).astype(np.uint32)
+
+
+# Timed FIFO
+
+@dataclass
+class FifoResult:
+    frames: list
+    underflows: int
+    overflows: int
+    gap_entries: int
+    dropped: list = field(default_factory=list)
+    underflow_frames: list = field(default_factory=list)
+
+
+def simulate_fifo(write_times, entries, frame_times, read_sees_write_after, write_sees_read_after,
+                  depth=FIFO_DEPTH, prime=PRIME_LEVEL):
+    """Event model of the elastic buffer.
+
+    write_times and frame_times are increasing times in one unit. Each side
+    sees the other's pointer only after the given delay, which stands for
+    its synchronizer and is not fixed by the specification. A frame start
+    reads the FIFO as it looked a moment before it. Returns the frames as
+    (blank, word, entry index or None).
+    """
+    written_at = []
+    popped_at = []
+    fifo = []
+    frames = []
+    dropped = []
+    underflow_frames = []
+    primed = False
+    underflows = overflows = gaps = 0
+    w = f = 0
+    written = popped = 0
+    while f < len(frame_times):
+        if w < len(write_times) and write_times[w] < frame_times[f]:
+            now = write_times[w]
+            popped_seen = bisect_right(popped_at, now - write_sees_read_after)
+            if written - popped_seen >= depth:
+                overflows += 1
+                dropped.append(w)
+            else:
+                fifo.append((w, entries[w]))
+                written += 1
+                written_at.append(now)
+            w += 1
+            continue
+        now = frame_times[f]
+        written_seen = bisect_right(written_at, now - read_sees_write_after)
+        level = written_seen - popped
+        if not primed and level >= prime:
+            primed = True
+        if primed and level > 0:
+            index, (blank, word) = fifo.pop(0)
+            popped += 1
+            popped_at.append(now)
+            if blank:
+                gaps += 1
+            frames.append((blank, word if not blank else 0, index))
+        else:
+            if primed:
+                underflows += 1
+                underflow_frames.append(f)
+                primed = False
+            frames.append((True, 0, None))
+        f += 1
+    return FifoResult(frames, underflows, overflows, gaps, dropped, underflow_frames)
