@@ -126,12 +126,13 @@ Timing
 
 A free-running 4-bit phase counter is cleared by reset and counts every cycle,
 so it is 0 in the first cycle after reset is released and in every 16th cycle
-after that. job_ready is high only in a cycle where the phase is 0 and fewer
-than four jobs are held. A job is held from the cycle it is accepted until its
-result is taken. Counting the first cycle after reset is released as cycle 0,
-job_ready is low in cycles 0 to 15 and can first be high in cycle 16. So a job is accepted at most once every 16 cycles, and exactly
-once every 16 cycles while jobs are offered and out_ready stays high. Jobs are
-never reordered.
+after that. job_ready is high only in a cycle where the phase is 0, the unit
+has been out of reset for at least one cycle and fewer than four jobs are
+held. A job is held from the cycle it is accepted until its result is taken.
+Counting the first cycle after reset is released as cycle 0, job_ready is low
+in cycles 0 to 15 and can first be high in cycle 16. So a job is accepted at
+most once every 16 cycles, and exactly once every 16 cycles while jobs are
+offered and out_ready stays high. Jobs are never reordered.
 
 The result of a job accepted in cycle ``c`` is presented from cycle ``c + 60``
 on. Every job takes exactly this long, and nothing inside the unit stalls. The
