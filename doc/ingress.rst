@@ -1,0 +1,258 @@
+Sample ingress (bk_fe)
+======================
+
+bk_fe moves the front-end samples from the ``fe_clk`` domain into the core and
+hands one sample of all four streams to the lanes and the capture unit in
+every frame. On the sample side every ``fe_clk`` edge writes one entry into a
+16-entry asynchronous FIFO, and a gap at the port (``fe_valid`` low) writes a
+blank entry, so every sample period still takes one entry. On the core side a
+free-running frame timer pops one entry per frame once the FIFO has primed,
+removes the DC from each component and holds the result in the frame register
+for the whole frame. The port-level rules (priming, underflow, the DC formula,
+the counters) are in the interface specification.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Module
+     - Clock
+     - Contents
+   * - ``bk_fe_write``
+     - fe_clk
+     - Forms the entry (blank flag, samples zeroed on a gap), drives the
+       FIFO's write enable and turns each dropped write into a flip of the
+       overflow toggle.
+   * - ``bk_async_fifo``
+     - both
+     - 16 entries of 33 bits with Gray-coded pointers. Read data shows the
+       oldest entry while the FIFO is not empty.
+   * - ``bk_fe_read``
+     - clk
+     - The primed flag, the pop decision, the entry register, the overflow
+       synchronizer and the three counters with their pulses.
+   * - ``bk_fe_timer``
+     - clk
+     - ``frame_cycle``, ``frame_start``, the decoded pop and last-cycle
+       strobes, and the 48-bit sample index. The index increment runs in two
+       registered 24-bit halves and is loaded at the frame boundary.
+   * - ``bk_fe_dc``
+     - clk
+     - Eight copies, one per stream and component. The output register of
+       each copy is that component's sample in the frame register.
+
+A frame, cycle by cycle
+-----------------------
+
+Everything on the core side is tied to ``frame_cycle``. The pop is decided two
+cycles before the frame boundary, so that the new frame is complete in the
+cycle that shows ``frame_start``. ``frame_start`` is therefore not delayed
+against ``frame_cycle``. In the test build (``FRAME_CYCLES`` = 16) the pop is
+decided at cycle 14, and in the product at cycle 26.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - ``frame_cycle``
+     - What happens
+   * - ``FRAME_CYCLES - 2``
+     - Pop decision. Primed and not empty pops the oldest entry, primed and
+       empty is an underflow and clears primed, not primed gives a blank
+       frame. The popped entry (or a blank one) is registered.
+   * - ``FRAME_CYCLES - 1``
+     - The DC stage reads ``dc_shift`` and the accumulators and writes the
+       corrected samples into the frame register. The blank flag and the
+       incremented index load at the same edge.
+   * - 0
+     - ``frame_start``. ``frame`` holds the new index, blank flag and samples
+       and keeps them until the next boundary. An underflow or gap of this
+       frame shows in its count and in ``underflow_pulse`` from this cycle.
+   * - 1 and 2
+     - The accumulator update runs in three registered steps (difference,
+       shift, add) and the new value is in place from cycle 2, well before the
+       next sample arrives at ``FRAME_CYCLES - 1``.
+
+Because ``dc_shift`` is read in the last cycle of a frame, a new shift is used
+from the next frame boundary after it reaches the port. With a shift of 0 the
+output bypasses the correction, but the accumulator still follows the
+samples, so switching from 0 to another shift starts from the last sample
+rather than from the old mean.
+
+In reset ``frame_cycle`` is 0 and ``frame_start`` is high. The first cycle out
+of core reset is cycle 0 of the frame with index 0, and that frame is always
+blank because nothing can have primed yet.
+
+Latency
+-------
+
+From the pop decision to the frame output is two core cycles. From the port
+it depends on the FIFO level, which priming sets to 8 entries. The first entry
+after priming was written 7 sample periods before the entry that completed
+the level, and the pop then waits for the pointer synchronizer, the next pop
+strobe and the two cycles above. That entry therefore reaches the frame
+output between 7 sample periods and 8 sample periods plus about five core
+cycles after its ``fe_clk`` edge. At a steady sample rate the level and so the
+latency then stay where they are. After an underflow the FIFO primes again at
+8, which brings the latency back to within one sample of its earlier value.
+
+As an example from the unit bench at ``FRAME_CYCLES`` = 16, with a core period
+of 1,746 ps and ``fe_clk`` at 27,936 ps, one run primed at a latency of
+205,746 ps, which is 7.36 sample periods, and kept it for all 298 samples
+(``make test BENCH=fe TESTCASE=continuous SEED=1``).
+
+Clock and reset crossings
+-------------------------
+
+Only three things cross between the domains:
+
+* the FIFO pointers, inside ``bk_async_fifo``, as Gray codes through
+  two-stage synchronizers;
+* the overflow event, as a toggle flop in the fe domain that is read through a
+  two-stage ``bk_sync`` and compared with its previous value in the core
+  domain, which gives one ``overflow_pulse`` per dropped write;
+* the resets, through ``bk_reset_sync`` in each direction.
+
+The toggle carries one event per ``fe_clk`` cycle at most, which the core
+side resolves in three cycles, so it is safe as long as ``clk`` is at least
+three times ``fe_clk``. The design has 16 or 28.
+
+The FIFO combines the two resets itself, each side through its own
+synchronizer, so either reset empties it. The toggle and its synchronizer use
+a reset of their own that either domain asserts at once and that each side
+releases on its own clock. We do this because the toggle goes back to 0 in an
+fe reset, and a core-side copy that stayed at 1 would report a false
+overflow. The counters and pulses themselves are cleared by core reset only.
+
+Note that the FIFO's write side leaves reset two ``fe_clk`` edges after
+``fe_rst_n`` rises at bk_fe, so the samples at those two edges are ignored and
+the first entry comes from the third edge. After a core reset the sample side
+likewise waits for the core reset to pass its synchronizer before it writes.
+
+Resets of one domain
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * -
+     - fe reset alone
+     - Core reset alone
+   * - Frame timer and index
+     - Keep running.
+     - Restart at index 0 in the first cycle out of reset.
+   * - FIFO
+     - Emptied. Writes resume at the third edge.
+     - Emptied. Nothing is written until the core reset has passed the
+       synchronizer.
+   * - Primed and frames
+     - Unchanged, so the next pop finds the FIFO empty, counts one underflow
+       and primes again. Frames in between are blank.
+     - Cleared, so frames are blank until the FIFO has 8 entries.
+   * - DC accumulators
+     - Kept.
+     - Cleared.
+   * - Counters
+     - Kept.
+     - Cleared.
+
+What the counters count
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Counter
+     - One count for
+     - Visible
+   * - ``underflow_count``
+     - a frame whose pop found the FIFO empty while primed
+     - in that frame's ``frame_start`` cycle, with ``underflow_pulse``
+   * - ``gap_count``
+     - a popped entry that was written while ``fe_valid`` was low
+     - in that frame's ``frame_start`` cycle
+   * - ``overflow_count``
+     - a write dropped because the FIFO was full
+     - three to four core cycles after the ``fe_clk`` edge, with
+       ``overflow_pulse``
+
+A blank frame while not primed counts nothing, so after an underflow the
+frames that wait for 8 entries add to none of the counters. A gap entry is
+counted only when it is popped. An entry that an fe reset flushes is never
+counted.
+
+Known weaknesses
+~~~~~~~~~~~~~~~~
+
+* An overflow in the last two or three core cycles before ``fe_rst_n`` falls
+  is lost, because the reset clears the synchronizer that carries it.
+* The FIFO pointers are cleared asynchronously. If ``fe_rst_n`` falls within
+  the pop cycle, that one frame can hold a corrupt entry.
+* The upper half of the index increment first matters after 2^24 frames
+  (about 0.8 s), which no simulation reaches. The step-by-one rule is
+  asserted but is only exercised on the lower half.
+
+Assertions
+----------
+
+Each module ends with concurrent assertions. Among them: no pop while not
+primed or while the FIFO is empty, pops only on the pop strobe, primed set
+only at a level of 8, ``frame_cycle`` steps by one and wraps at
+``FRAME_CYCLES``, ``frame_start`` exactly at cycle 0, the index steps by one
+per frame and holds otherwise, the frame is stable outside ``frame_start``,
+blank entries and frames carry zero samples, no write is enabled into a full
+FIFO, the FIFO is empty while the sample side sees the core in reset, each
+counter steps with its pulse, and the DC accumulator stays within the range
+of the mean and is complete before the next sample.
+
+Unit bench
+----------
+
+``dv/benches/fe`` drives random samples and gaps at the port with ``fe_clk``
+at ``FRAME_CYCLES`` core periods, or 7% slower or faster, and resets either
+domain in the middle of a frame. It records every sample written and every
+frame, and replays them against the formulas of the interface specification:
+each frame's index, which entry it took (in order, with skips only where an
+overflow or an fe reset explains them), the corrected samples from a Python
+DC model, the primed, underflow and gap behaviour, the pulses against the
+counters, and the latency after each priming. Every run ends by stopping
+``fe_clk`` and draining the FIFO, so that every written sample is accounted
+for. New shifts are written in the first, a middle or the last cycle of a
+frame, so the cycle in which ``dc_shift`` is read is checked too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Case
+   * - ``continuous``
+     - Nominal rate, no gaps, changing shifts. One priming, no counts, a
+       constant latency.
+   * - ``gaps``
+     - 20% gaps with bursts. The gap count matches the blank entries popped.
+   * - ``underflow_slow_clock``
+     - ``fe_clk`` 7% slow. At least three underflows, nothing lost, priming
+       latencies within one sample of each other.
+   * - ``overflow_fast_clock``
+     - ``fe_clk`` 7% fast. Every missing sample is an overflow count.
+   * - ``fe_reset_mid_traffic``
+     - fe reset alone. Index and DC state kept, one underflow, priming again.
+   * - ``fe_reset_with_overflow``
+     - fe reset while the FIFO overflows, taken with an odd overflow count. No
+       false overflow while the FIFO refills.
+   * - ``core_reset_mid_traffic``
+     - Core reset alone. Frame timer, index, counters and DC state restart,
+       nothing written during the reset is used.
+   * - ``fe_reset_first_entry``
+     - The first entry after an fe reset is the sample of the third edge.
+
+All eight pass with ``make test BENCH=fe`` at ``FRAME_CYCLES`` = 16 for seeds
+1 to 6. The bench declares only the test size. The product frame of 28 was run
+with the same tests by overriding the ``FRAME_CYCLES`` parameter outside the
+make flow, for seeds 1 to 3.

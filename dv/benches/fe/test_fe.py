@@ -1,0 +1,668 @@
+"""Unit tests of bk_fe against the ingress arithmetic."""
+
+import random
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
+from tbutil import start_from_random_state, watchdog
+
+NUM_STREAMS = 4
+FIFO_DEPTH = 16
+PRIME_LEVEL = 8
+CORE_PERIOD_PS = 1746
+ACC_BITS = 24
+
+# Core cycles from the pop decision to frame_start, as documented for bk_fe
+POP_LEAD = 2
+
+# fe_clk edges after a core reset release whose samples may or may not be written
+SETTLE_EDGES = 3
+
+# fe_clk edges after fe_rst_n rises whose samples are ignored, because the FIFO's write side leaves
+# reset through its own two-stage synchronizer
+FE_RESET_IGNORED_EDGES = 2
+
+
+# Ingress arithmetic, written from the formulas
+
+
+def sat4(value):
+    return max(-8, min(7, value))
+
+
+def wrap_signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def nibble(word, position):
+    value = (word >> (4 * position)) & 0xF
+    return value - 16 if value & 0x8 else value
+
+
+class DcModel:
+    """Running mean per stream and component, acc = mean * 2^16 in 24 bits."""
+
+    def __init__(self):
+        self.acc = [0] * (2 * NUM_STREAMS)
+
+    def apply(self, word, shift):
+        out = 0
+        for position in range(2 * NUM_STREAMS):
+            x = nibble(word, position)
+            acc = self.acc[position]
+            y = x if shift == 0 else sat4(x - ((acc + (1 << 15)) >> 16))
+            self.acc[position] = wrap_signed(acc + (((x << 16) - acc) >> shift), ACC_BITS)
+            out |= (y & 0xF) << (4 * position)
+        return out
+
+    def preview(self, word, shift):
+        saved = list(self.acc)
+        out = self.apply(word, shift)
+        self.acc = saved
+        return out
+
+
+@dataclass
+class Entry:
+    time: int
+    valid: int
+    data: int
+    status: str  # "yes", "no" or "settle"
+
+
+@dataclass
+class Frame:
+    time: int
+    index: int
+    blank: int
+    stream: int
+    underflows: int
+    overflows: int
+    gaps: int
+    primed: int
+    shift: int
+
+
+@dataclass
+class Epoch:
+    start: int
+    reset_time: int
+    frames: list = field(default_factory=list)
+    underflow_pulses: int = 0
+    overflow_pulses: int = 0
+    overflow_pulse_times: list = field(default_factory=list)
+
+
+class Ingress:
+    """Drives the fe port and resets, and records both sides of bk_fe."""
+
+    def __init__(self, dut, fe_period_ps, gap_chance=0.0):
+        self.dut = dut
+        self.frame_cycles = frame_cycles(dut)
+        self.fe_period_ps = fe_period_ps
+        self.gap_chance = gap_chance
+        self.gap_burst = 0
+        self.entries = []
+        self.epochs = []
+        self.fe_resets = []
+        self.shift_plan = {}
+        self.initial_shift = 0
+        self.frame_count = 0
+        self.errors = []
+        self.core_high_edges = 0
+        self.fe_high_edges = 0
+        self.fe_clock = None
+
+    def fail(self, message):
+        self.errors.append(message)
+        self.dut._log.error(message)
+
+    async def start(self):
+        dut = self.dut
+        dut.fe_valid.value = 0
+        dut.fe_data.value = 0
+        dut.dc_shift.value = self.initial_shift
+        await start_from_random_state(dut, ["clk", "fe_clk"], ["rst_n", "fe_rst_n"])
+        await Timer(100, unit="ps")
+        Clock(dut.clk, CORE_PERIOD_PS, unit="ps").start(start_high=False)
+        await Timer(random.randrange(1, self.fe_period_ps), unit="ps")
+        self.fe_clock = Clock(dut.fe_clk, self.fe_period_ps, unit="ps")
+        self.fe_clock.start(start_high=False)
+        cocotb.start_soon(self.drive_fe())
+        cocotb.start_soon(self.watch_fe())
+        cocotb.start_soon(self.watch_core())
+        cocotb.start_soon(self.drive_shift())
+        await ClockCycles(dut.fe_clk, 3)
+        if random.random() < 0.5:
+            await self.release_core()
+            await ClockCycles(dut.fe_clk, random.randrange(1, 4))
+            await self.release_fe()
+        else:
+            await self.release_fe()
+            await ClockCycles(dut.clk, random.randrange(1, 40))
+            await self.release_core()
+
+    async def release_core(self):
+        await RisingEdge(self.dut.clk)
+        await Timer(100, unit="ps")
+        self.dut.rst_n.value = 1
+
+    async def release_fe(self):
+        await RisingEdge(self.dut.fe_clk)
+        await Timer(100, unit="ps")
+        self.dut.fe_rst_n.value = 1
+
+    def now(self):
+        return get_sim_time(unit="ps")
+
+    # Stimulus
+
+    async def drive_fe(self):
+        dut = self.dut
+        quiet_edges = 0
+        while True:
+            await FallingEdge(dut.fe_clk)
+            running = int(dut.rst_n.value) and int(dut.fe_rst_n.value)
+            quiet_edges = quiet_edges + 1 if running else 0
+            # Samples around a reset are always valid, so every one of them is told apart by its data
+            if quiet_edges <= SETTLE_EDGES + 1:
+                valid = 1
+            elif self.gap_burst > 0:
+                self.gap_burst -= 1
+                valid = 0
+            elif random.random() < self.gap_chance:
+                valid = 0
+                if random.random() < 0.1:
+                    self.gap_burst = random.randrange(3, 20)
+            else:
+                valid = 1
+            dut.fe_valid.value = valid
+            dut.fe_data.value = random.getrandbits(32)
+
+    async def drive_shift(self):
+        """Changes dc_shift at the start, middle or last cycle of the planned frames."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.frame_start)
+            planned = self.shift_plan.get(self.frame_count)
+            if planned is None:
+                continue
+            shift, cycle = planned
+            if cycle:
+                await ClockCycles(dut.clk, cycle)
+            dut.dc_shift.value = shift
+
+    async def fe_reset(self, fe_cycles):
+        dut = self.dut
+        await RisingEdge(dut.frame_start)
+        await ClockCycles(dut.clk, self.frame_cycles // 2)
+        await Timer(random.randrange(1, CORE_PERIOD_PS), unit="ps")
+        asserted = self.now()
+        dut.fe_rst_n.value = 0
+        await ClockCycles(dut.fe_clk, fe_cycles)
+        await self.release_fe()
+        self.fe_resets.append((asserted, self.now()))
+
+    async def core_reset(self, core_cycles):
+        dut = self.dut
+        await RisingEdge(dut.frame_start)
+        await ClockCycles(dut.clk, self.frame_cycles // 2)
+        await Timer(random.randrange(1, CORE_PERIOD_PS), unit="ps")
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, core_cycles)
+        await self.release_core()
+
+    async def stop_fe_and_drain(self):
+        """Stops fe_clk so every written entry is either consumed or was dropped."""
+        self.fe_clock.stop()
+        await ClockCycles(self.dut.clk, (FIFO_DEPTH + 4) * self.frame_cycles)
+
+    async def run_frames(self, frames):
+        await ClockCycles(self.dut.clk, frames * self.frame_cycles)
+
+    # Monitors
+
+    async def watch_fe(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.fe_clk)
+            core_up = int(dut.rst_n.value)
+            fe_up = int(dut.fe_rst_n.value)
+            self.core_high_edges = self.core_high_edges + 1 if core_up else 0
+            self.fe_high_edges = self.fe_high_edges + 1 if fe_up else 0
+            if not core_up or not fe_up or self.fe_high_edges <= FE_RESET_IGNORED_EDGES:
+                status = "no"
+            elif self.core_high_edges <= SETTLE_EDGES:
+                status = "settle"
+            else:
+                status = "yes"
+            self.entries.append(
+                Entry(self.now(), int(dut.fe_valid.value), int(dut.fe_data.value), status)
+            )
+
+    async def watch_core(self):
+        dut = self.dut
+        fc = self.frame_cycles
+        in_reset = True
+        reset_time = 0
+        previous = None
+        # dc_shift is read in the last cycle of a frame and used for the next one
+        frame_shift = 0
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.rst_n.value):
+                if not in_reset:
+                    reset_time = self.now()
+                in_reset = True
+                continue
+            sample = {
+                "cycle": int(dut.frame_cycle.value),
+                "start": int(dut.frame_start.value),
+                "index": int(dut.frame_index.value),
+                "blank": int(dut.frame_blank.value),
+                "blanked": int(dut.frame_blanked.value),
+                "stream": int(dut.frame_stream.value),
+                "underflows": int(dut.underflow_count.value),
+                "overflows": int(dut.overflow_count.value),
+                "gaps": int(dut.gap_count.value),
+                "underflow_pulse": int(dut.underflow_pulse.value),
+                "overflow_pulse": int(dut.overflow_pulse.value),
+                "primed": int(dut.primed.value),
+                "shift": int(dut.dc_shift.value),
+            }
+            now = self.now()
+            if in_reset:
+                in_reset = False
+                self.epochs.append(Epoch(start=now, reset_time=reset_time))
+                self.frame_count = 0
+                if sample["cycle"] != 0 or not sample["start"]:
+                    self.fail(f"{now}: first cycle after core reset is not frame_cycle 0 with frame_start")
+                for name in ("underflows", "overflows", "gaps", "primed", "index"):
+                    if sample[name] != 0:
+                        self.fail(f"{now}: {name} is {sample[name]} in the first cycle after core reset")
+            else:
+                if sample["cycle"] != (previous["cycle"] + 1) % fc:
+                    self.fail(f"{now}: frame_cycle {previous['cycle']} then {sample['cycle']}")
+                if not sample["start"]:
+                    for name in ("index", "blank", "stream"):
+                        if sample[name] != previous[name]:
+                            self.fail(f"{now}: frame {name} changed inside the frame")
+                for name, pulse in (("underflows", "underflow_pulse"), ("overflows", "overflow_pulse")):
+                    step = (sample[name] - previous[name]) % (1 << 32)
+                    if step != sample[pulse]:
+                        self.fail(f"{now}: {name} stepped by {step} with pulse {sample[pulse]}")
+            if sample["start"] != (sample["cycle"] == 0):
+                self.fail(f"{now}: frame_start {sample['start']} at frame_cycle {sample['cycle']}")
+            if sample["blanked"]:
+                self.fail(f"{now}: frame.blanked set")
+            epoch = self.epochs[-1]
+            epoch.underflow_pulses += sample["underflow_pulse"]
+            epoch.overflow_pulses += sample["overflow_pulse"]
+            if sample["overflow_pulse"]:
+                epoch.overflow_pulse_times.append(now)
+            if sample["start"]:
+                epoch.frames.append(
+                    Frame(
+                        now,
+                        sample["index"],
+                        sample["blank"],
+                        sample["stream"],
+                        sample["underflows"],
+                        sample["overflows"],
+                        sample["gaps"],
+                        sample["primed"],
+                        frame_shift,
+                    )
+                )
+                self.frame_count += 1
+            if sample["cycle"] == fc - 1:
+                frame_shift = sample["shift"]
+            previous = sample
+
+    # Checking
+
+    def check(self):
+        """Replays every epoch against the written entries and returns a summary."""
+        summary = {"consumed": 0, "gaps": 0, "underflows": 0, "drops": 0}
+        summary.update(primes=[], latency=[], skipped=[], consumed_times=[])
+        for number, epoch in enumerate(self.epochs):
+            last = number + 1 == len(self.epochs)
+            following = None if last else self.epochs[number + 1].reset_time
+            self.check_epoch(epoch, following, summary)
+        # The first entry after priming was written 7 samples before the one that completed the
+        # level, and the pop waits for the synchronizer, the next pop strobe and POP_LEAD cycles
+        low = (PRIME_LEVEL - 1) * self.fe_period_ps
+        high = PRIME_LEVEL * self.fe_period_ps + 6 * CORE_PERIOD_PS
+        for latency in summary["primes"]:
+            if not low <= latency <= high:
+                self.fail(f"latency {latency} ps after priming is outside {low}..{high} ps")
+        if summary["skipped"]:
+            self.dut._log.info("entries not consumed: %s", summary["skipped"][:20])
+        if self.errors:
+            shown = "\n".join(self.errors[:20])
+            raise AssertionError(f"{len(self.errors)} errors, first ones:\n{shown}")
+        return summary
+
+    def first_entry_after(self, time):
+        for position, entry in enumerate(self.entries):
+            if entry.time >= time:
+                return position
+        return len(self.entries)
+
+    def check_epoch(self, epoch, end_time, summary):
+        tc = CORE_PERIOD_PS
+        model = DcModel()
+        position = self.first_entry_after(epoch.reset_time)
+        primed = False
+        drops = 0
+        flushed = 0
+        previous_frame = None
+        pending_resets = [
+            r for r in self.fe_resets if r[0] > epoch.start and (end_time is None or r[0] < end_time)
+        ]
+        overflows = epoch.frames[-1].overflows if epoch.frames else 0
+        for number, frame in enumerate(epoch.frames):
+            pop_time = frame.time - POP_LEAD * tc
+            if frame.index != number:
+                self.fail(f"{frame.time}: frame {number} of the epoch has index {frame.index}")
+            while pending_resets and pending_resets[0][0] < pop_time:
+                after_reset = self.first_entry_after(pending_resets.pop(0)[0])
+                flushed += sum(1 for e in self.entries[position:after_reset] if e.status == "yes")
+                position = max(position, after_reset)
+            before = previous_frame or Frame(0, 0, 1, 0, 0, 0, 0, 0, 0)
+            underflow = frame.underflows - before.underflows
+            gap = frame.gaps - before.gaps
+            if underflow not in (0, 1) or gap not in (0, 1) or underflow + gap > 1:
+                self.fail(f"{frame.time}: underflow step {underflow}, gap step {gap}")
+            if frame.blank and frame.stream != 0:
+                self.fail(f"{frame.time}: blank frame with samples {frame.stream:#x}")
+
+            if underflow:
+                summary["underflows"] += 1
+                if not primed:
+                    self.fail(f"{frame.time}: underflow counted while not primed")
+                if not frame.blank:
+                    self.fail(f"{frame.time}: underflow frame is not blank")
+                if frame.primed:
+                    self.fail(f"{frame.time}: still primed after an underflow")
+                # Entries dropped on overflow also wait here, because nothing later was read
+                waiting = [
+                    e for e in self.entries[position:] if e.status == "yes" and e.time < pop_time - 3 * tc
+                ]
+                if len(waiting) > max(0, overflows - drops):
+                    self.fail(f"{frame.time}: underflow while an entry of {waiting[0].time} waits")
+                primed = False
+            elif gap or not frame.blank:
+                found = self.match(frame, position, model, gap)
+                if found is None:
+                    self.fail(f"{frame.time}: frame {number} matches no entry from {position} on")
+                    previous_frame = frame
+                    continue
+                skipped = [e for e in self.entries[position:found] if e.status == "yes"]
+                drops += len(skipped)
+                summary["skipped"].extend(e.time for e in skipped)
+                entry = self.entries[found]
+                if gap:
+                    summary["gaps"] += 1
+                else:
+                    model.apply(entry.data, frame.shift)
+                summary["consumed"] += 1
+                summary["consumed_times"].append(entry.time)
+                summary["latency"].append(frame.time - entry.time)
+                if not frame.primed:
+                    self.fail(f"{frame.time}: entry consumed but primed is low")
+                if not primed:
+                    summary["primes"].append(frame.time - entry.time)
+                    self.check_priming(found, pop_time, previous_frame, epoch)
+                primed = True
+                position = found + 1
+            elif primed:
+                self.fail(f"{frame.time}: blank frame while primed, with no underflow or gap counted")
+            previous_frame = frame
+
+        tail = []
+        if end_time is None:
+            tail = [e for e in self.entries[position:] if e.status == "yes"]
+            drops += len(tail)
+        final = epoch.frames[-1] if epoch.frames else None
+        if final is not None:
+            # Entries dropped just before an fe reset are flushed with the FIFO and cannot be told
+            # from entries that were in it, so there the count is only bounded.
+            if end_time is None and not drops <= final.overflows <= drops + flushed:
+                self.fail(
+                    f"epoch at {epoch.start}: {drops} entries missing, {flushed} flushed, "
+                    f"overflow_count {final.overflows}, unread at the end {[e.time for e in tail[:4]]}"
+                )
+            if epoch.underflow_pulses != final.underflows:
+                self.fail(
+                    f"epoch at {epoch.start}: {epoch.underflow_pulses} underflow pulses, "
+                    f"count {final.underflows}"
+                )
+            if end_time is None and epoch.overflow_pulses != final.overflows:
+                self.fail(
+                    f"epoch at {epoch.start}: {epoch.overflow_pulses} overflow pulses, "
+                    f"count {final.overflows}"
+                )
+        for asserted, released in self.fe_resets:
+            quiet_from = asserted + CORE_PERIOD_PS
+            quiet_to = released + PRIME_LEVEL * self.fe_period_ps
+            early = [t for t in epoch.overflow_pulse_times if quiet_from < t < quiet_to]
+            if early:
+                self.fail(f"overflow pulse at {early[0]} while refilling after the fe reset at {asserted}")
+        summary["drops"] += drops
+        summary["flushed"] = summary.get("flushed", 0) + flushed
+        summary.setdefault("final", []).append(final)
+
+    def match(self, frame, position, model, gap):
+        for candidate in range(position, min(len(self.entries), position + 3 * FIFO_DEPTH)):
+            entry = self.entries[candidate]
+            if entry.status == "no" or entry.time >= frame.time:
+                continue
+            if gap and not entry.valid:
+                return candidate
+            if not gap and entry.valid and model.preview(entry.data, frame.shift) == frame.stream:
+                return candidate
+        return None
+
+    def check_priming(self, found, pop_time, previous_frame, epoch):
+        tc = CORE_PERIOD_PS
+        window = self.entries[found : found + PRIME_LEVEL]
+        if len(window) < PRIME_LEVEL or any(e.status != "yes" for e in window):
+            return
+        eighth = window[-1].time
+        if eighth > pop_time - 2 * tc:
+            self.fail(f"{pop_time}: primed before the entry of {eighth} completed the level")
+        if previous_frame is not None and previous_frame.time > epoch.start:
+            previous_pop = previous_frame.time - POP_LEAD * tc
+            if previous_pop > eighth + 5 * tc:
+                self.fail(f"{pop_time}: the pop at {previous_pop} already had {PRIME_LEVEL} entries")
+
+
+def frame_cycles(dut):
+    return int(dut.FRAME_CYCLES.value)
+
+
+def fe_period(dut, ratio=1.0):
+    return int(round(frame_cycles(dut) * CORE_PERIOD_PS * ratio))
+
+
+def random_shift_plan(ingress, frames):
+    """New shifts every 40 frames or so, written in the first, a middle or the last frame cycle."""
+    plan = {}
+    cycles = [0, ingress.frame_cycles // 2, ingress.frame_cycles - 1]
+    for frame in range(0, frames, 40):
+        shift = random.choice([0, 1, 2, 3, 4, 5, 8, 12, 15])
+        plan[frame + random.randrange(1, 20)] = (shift, random.choice(cycles))
+    ingress.shift_plan = plan
+
+
+def log_summary(dut, summary):
+    latency = summary["latency"]
+    dut._log.info(
+        "consumed %d, gaps %d, underflows %d, dropped %d, latency %s..%s ps, priming latencies %s",
+        summary["consumed"],
+        summary["gaps"],
+        summary["underflows"],
+        summary["drops"],
+        min(latency) if latency else "-",
+        max(latency) if latency else "-",
+        summary["primes"],
+    )
+
+
+@cocotb.test()
+async def continuous(dut):
+    """Every fe edge valid at the nominal rate: no gaps, underflows or overflows, exact DC output."""
+    cocotb.start_soon(watchdog(dut.clk, 40_000))
+    ingress = Ingress(dut, fe_period(dut))
+    random_shift_plan(ingress, 300)
+    ingress.initial_shift = 3
+    await ingress.start()
+    await ingress.run_frames(300)
+    await ingress.stop_fe_and_drain()
+    summary = ingress.check()
+    log_summary(dut, summary)
+    assert summary["consumed"] > 250
+    assert summary["gaps"] == 0 and summary["drops"] == 0
+    assert summary["underflows"] == 1, "underflow before the drain at the nominal rate"
+    assert len(summary["primes"]) == 1
+    steady = summary["latency"][:-FIFO_DEPTH]
+    assert max(steady) - min(steady) <= CORE_PERIOD_PS, "latency moved at the nominal rate"
+
+
+@cocotb.test()
+async def gaps(dut):
+    """fe_valid low at random and in bursts: blank entries are counted and leave the DC state alone."""
+    cocotb.start_soon(watchdog(dut.clk, 40_000))
+    ingress = Ingress(dut, fe_period(dut), gap_chance=0.2)
+    random_shift_plan(ingress, 300)
+    ingress.initial_shift = 2
+    await ingress.start()
+    await ingress.run_frames(300)
+    await ingress.stop_fe_and_drain()
+    summary = ingress.check()
+    log_summary(dut, summary)
+    assert summary["gaps"] > 30
+    final = summary["final"][-1]
+    assert final.gaps == summary["gaps"], f"gap_count {final.gaps}, gap entries consumed {summary['gaps']}"
+    assert summary["drops"] == 0
+    assert summary["underflows"] == 1, "underflow before the drain at the nominal rate"
+
+
+@cocotb.test()
+async def underflow_slow_clock(dut):
+    """fe_clk 7% slow: the FIFO drains, underflows are counted and the reader re-centers at 8."""
+    cocotb.start_soon(watchdog(dut.clk, 60_000))
+    ingress = Ingress(dut, fe_period(dut, 1.07), gap_chance=0.05)
+    random_shift_plan(ingress, 450)
+    await ingress.start()
+    await ingress.run_frames(450)
+    await ingress.stop_fe_and_drain()
+    summary = ingress.check()
+    log_summary(dut, summary)
+    final = summary["final"][-1]
+    assert summary["underflows"] >= 3, f"only {summary['underflows']} underflows"
+    assert final.underflows == summary["underflows"]
+    assert summary["drops"] == 0
+    primes = summary["primes"]
+    spread = max(primes) - min(primes)
+    assert spread <= ingress.fe_period_ps, f"latencies after priming {primes} differ by more than a sample"
+
+
+@cocotb.test()
+async def overflow_fast_clock(dut):
+    """fe_clk 7% fast: writes into the full FIFO are dropped and each one is counted once."""
+    cocotb.start_soon(watchdog(dut.clk, 60_000))
+    ingress = Ingress(dut, fe_period(dut, 0.93), gap_chance=0.05)
+    random_shift_plan(ingress, 450)
+    await ingress.start()
+    await ingress.run_frames(450)
+    await ingress.stop_fe_and_drain()
+    summary = ingress.check()
+    log_summary(dut, summary)
+    final = summary["final"][-1]
+    assert final.overflows >= 5, f"only {final.overflows} overflows"
+    assert final.overflows == summary["drops"]
+    assert summary["underflows"] == 1, "underflow before the drain while the sample side runs fast"
+
+
+@cocotb.test()
+async def fe_reset_mid_traffic(dut):
+    """An fe reset alone empties the FIFO, the core keeps its frames, index and DC state."""
+    cocotb.start_soon(watchdog(dut.clk, 50_000))
+    ingress = Ingress(dut, fe_period(dut), gap_chance=0.1)
+    random_shift_plan(ingress, 320)
+    await ingress.start()
+    await ingress.run_frames(150)
+    await ingress.fe_reset(random.randrange(2, 6))
+    await ingress.run_frames(150)
+    await ingress.stop_fe_and_drain()
+    summary = ingress.check()
+    log_summary(dut, summary)
+    assert len(ingress.epochs) == 1, "an fe reset restarted the core frames"
+    assert summary["underflows"] >= 2, "no underflow after the fe reset emptied the FIFO"
+    assert len(summary["primes"]) >= 2
+    primes = summary["primes"]
+    assert max(primes) - min(primes) <= ingress.fe_period_ps, f"latencies after priming {primes}"
+
+
+@cocotb.test()
+async def fe_reset_with_overflow(dut):
+    """An fe reset while the FIFO overflows: the cleared toggle must not show up as an overflow."""
+    cocotb.start_soon(watchdog(dut.clk, 60_000))
+    ingress = Ingress(dut, fe_period(dut, 0.93), gap_chance=0.05)
+    await ingress.start()
+    await ingress.run_frames(200)
+    while int(dut.overflow_count.value) % 2 == 0:
+        await RisingEdge(dut.overflow_pulse)
+    await ingress.fe_reset(random.randrange(2, 6))
+    await ingress.run_frames(100)
+    await ingress.stop_fe_and_drain()
+    summary = ingress.check()
+    log_summary(dut, summary)
+    assert summary["final"][-1].overflows > 1
+    assert summary["underflows"] >= 2
+
+
+@cocotb.test()
+async def core_reset_mid_traffic(dut):
+    """A core reset alone restarts frames, index, counters and DC state, and nothing is written meanwhile."""
+    cocotb.start_soon(watchdog(dut.clk, 50_000))
+    ingress = Ingress(dut, fe_period(dut), gap_chance=0.1)
+    ingress.initial_shift = 4
+    ingress.shift_plan = {100: (6, 0)}
+    await ingress.start()
+    await ingress.run_frames(150)
+    await ingress.core_reset(random.randrange(20, 200))
+    await ingress.run_frames(150)
+    await ingress.stop_fe_and_drain()
+    summary = ingress.check()
+    log_summary(dut, summary)
+    assert len(ingress.epochs) == 2
+    assert len(ingress.epochs[1].frames) > 100
+    assert summary["final"][0].underflows == 0
+
+
+@cocotb.test()
+async def fe_reset_first_entry(dut):
+    """After an fe reset the first entry is the sample of the third fe_clk edge, and none is lost."""
+    cocotb.start_soon(watchdog(dut.clk, 50_000))
+    ingress = Ingress(dut, fe_period(dut))
+    await ingress.start()
+    await ingress.run_frames(100)
+    await ingress.fe_reset(3)
+    await ingress.run_frames(60)
+    await ingress.stop_fe_and_drain()
+    summary = ingress.check()
+    released = ingress.fe_resets[0][1]
+    after = [e.time for e in ingress.entries if e.time > released]
+    first = min(t for t in summary["consumed_times"] if t > released)
+    assert first == after[FE_RESET_IGNORED_EDGES], (
+        f"first entry after the fe reset is from edge {after.index(first) + 1}, "
+        f"want edge {FE_RESET_IGNORED_EDGES + 1}"
+    )

@@ -1,0 +1,254 @@
+// Sample ingress
+//
+// The sample side writes one FIFO entry per fe_clk edge, blank when fe_valid is low. The core side runs
+// a free frame timer and, once the FIFO has primed, takes one entry per frame, removes the DC per
+// component and holds the result in the frame register for the whole frame. Either reset clears both
+// FIFO pointers, each side through its own reset synchronizer.
+module bk_fe
+  import bk_pkg::*;
+#(
+    parameter bk_cfg_t CFG = BK_CFG_PRODUCT,
+    parameter type frame_t = bk_frame_t,
+    localparam int unsigned FE_DATA_W = NUM_STREAMS * $bits(bk_iq_t),
+    localparam int unsigned DC_SHIFT_W = 4,
+    localparam int unsigned FE_COUNT_W = 32
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       fe_clk,
+    input  logic                       fe_rst_n,
+    input  logic                       fe_valid,
+    input  logic   [    FE_DATA_W-1:0] fe_data,
+    input  logic   [   DC_SHIFT_W-1:0] dc_shift,
+    output logic                       frame_start,
+    output logic   [FRAME_CYCLE_W-1:0] frame_cycle,
+    output frame_t                     frame,
+    output logic                       underflow_pulse,
+    output logic                       overflow_pulse,
+    output logic   [   FE_COUNT_W-1:0] underflow_count,
+    output logic   [   FE_COUNT_W-1:0] overflow_count,
+    output logic   [   FE_COUNT_W-1:0] gap_count,
+    output logic                       primed
+);
+
+  localparam int unsigned FIFO_DEPTH_LOG2 = 4;
+  localparam int unsigned PRIME_LEVEL = 8;
+
+  typedef struct packed {
+    logic blank;
+    bk_iq_t [NUM_STREAMS-1:0] stream;
+  } fe_entry_t;
+
+  // Frame latency
+  // We take the pop decision POP_LEAD cycles before the frame boundary and register the entry. In
+  // the last cycle of the frame the DC removal writes its result into the frame register, so the
+  // frame is complete when frame_start is presented and frame_start is not delayed. The shift is
+  // read in that last cycle too, which keeps a new DC_SHIFT within one frame of its write.
+  localparam int unsigned POP_LEAD = 2;
+
+  logic core_run_fe;
+  logic fe_run_core;
+  logic fe_either_rst_n;
+  logic core_either_rst_n;
+
+  logic wr_en;
+  logic wr_full;
+  logic [FIFO_DEPTH_LOG2:0] wr_level;
+  fe_entry_t wr_entry;
+  logic rd_en;
+  logic rd_empty;
+  logic [FIFO_DEPTH_LOG2:0] rd_level;
+  fe_entry_t rd_entry;
+  logic overflow_toggle;
+
+  logic pop;
+  logic frame_last;
+  logic [SAMPLE_INDEX_W-1:0] index;
+  logic entry_load;
+  logic entry_blank;
+  bk_iq_t [NUM_STREAMS-1:0] entry_stream;
+  logic frame_blank;
+  bk_iq_t [NUM_STREAMS-1:0] frame_stream;
+
+  // Resets seen across domains
+  // The overflow toggle and its synchronizer are cleared by either reset, asserted at once in both
+  // domains and released on each side's own clock, so a reset of one domain never shows up as an
+  // overflow. The FIFO combines the two resets itself.
+  bk_reset_sync u_core_to_fe_reset (
+      .clk      (fe_clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(core_run_fe)
+  );
+
+  bk_reset_sync u_fe_to_core_reset (
+      .clk      (clk),
+      .rst_n_in (fe_rst_n),
+      .rst_n_out(fe_run_core)
+  );
+
+  assign fe_either_rst_n   = fe_rst_n && core_run_fe;
+  assign core_either_rst_n = rst_n && fe_run_core;
+
+  // Sample side
+  bk_fe_write u_write (
+      .fe_clk         (fe_clk),
+      .fe_rst_n       (fe_either_rst_n),
+      .fe_valid       (fe_valid),
+      .fe_stream      (fe_data),
+      .wr_full        (wr_full),
+      .wr_en          (wr_en),
+      .wr_blank       (wr_entry.blank),
+      .wr_stream      (wr_entry.stream),
+      .overflow_toggle(overflow_toggle)
+  );
+
+  // Elastic FIFO
+  bk_async_fifo #(
+      .WIDTH     ($bits(fe_entry_t)),
+      .DEPTH_LOG2(FIFO_DEPTH_LOG2)
+  ) u_fifo (
+      .wr_clk  (fe_clk),
+      .wr_rst_n(fe_rst_n),
+      .wr_en   (wr_en),
+      .wr_data (wr_entry),
+      .wr_full (wr_full),
+      .wr_level(wr_level),
+      .rd_clk  (clk),
+      .rd_rst_n(rst_n),
+      .rd_en   (rd_en),
+      .rd_data (rd_entry),
+      .rd_empty(rd_empty),
+      .rd_level(rd_level)
+  );
+
+  // Frame timer
+  bk_fe_timer #(
+      .CFG     (CFG),
+      .POP_LEAD(POP_LEAD)
+  ) u_timer (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .frame_cycle(frame_cycle),
+      .frame_start(frame_start),
+      .frame_last (frame_last),
+      .pop        (pop),
+      .index      (index)
+  );
+
+  // Core side
+  bk_fe_read #(
+      .DEPTH_LOG2 (FIFO_DEPTH_LOG2),
+      .PRIME_LEVEL(PRIME_LEVEL),
+      .COUNT_W    (FE_COUNT_W)
+  ) u_read (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .either_rst_n   (core_either_rst_n),
+      .pop            (pop),
+      .rd_empty       (rd_empty),
+      .rd_level       (rd_level),
+      .rd_blank       (rd_entry.blank),
+      .rd_stream      (rd_entry.stream),
+      .rd_en          (rd_en),
+      .overflow_toggle(overflow_toggle),
+      .entry_load     (entry_load),
+      .entry_blank    (entry_blank),
+      .entry_stream   (entry_stream),
+      .primed         (primed),
+      .underflow_pulse(underflow_pulse),
+      .overflow_pulse (overflow_pulse),
+      .underflow_count(underflow_count),
+      .overflow_count (overflow_count),
+      .gap_count      (gap_count)
+  );
+
+  // DC removal into the frame register
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
+    bk_fe_dc #(
+        .SHIFT_W(DC_SHIFT_W)
+    ) u_dc_i (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .load     (entry_load),
+        .blank    (entry_blank),
+        .sample   (entry_stream[s].i),
+        .shift    (dc_shift),
+        .corrected(frame_stream[s].i)
+    );
+
+    bk_fe_dc #(
+        .SHIFT_W(DC_SHIFT_W)
+    ) u_dc_q (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .load     (entry_load),
+        .blank    (entry_blank),
+        .sample   (entry_stream[s].q),
+        .shift    (dc_shift),
+        .corrected(frame_stream[s].q)
+    );
+  end
+
+  // Frame register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_blank <= 1'b1;
+    end else if (frame_last) begin
+      frame_blank <= entry_blank;
+    end
+  end
+
+  always_comb begin
+    frame         = '0;
+    frame.index   = index;
+    frame.blank   = frame_blank;
+    frame.blanked = 1'b0;
+    frame.stream  = frame_stream;
+  end
+
+`ifndef SYNTHESIS
+  property p_frame_stable;
+    @(posedge clk) disable iff (!rst_n) !frame_start |-> $stable(
+        frame_blank
+    ) && $stable(
+        frame_stream
+    ) && $stable(
+        index
+    );
+  endproperty
+  a_frame_stable :
+  assert property (p_frame_stable);
+
+  property p_blank_frame_is_zero;
+    @(posedge clk) disable iff (!rst_n) frame.blank |-> frame.stream == '0;
+  endproperty
+  a_blank_frame_is_zero :
+  assert property (p_blank_frame_is_zero);
+
+  property p_no_write_when_full;
+    @(posedge fe_clk) disable iff (!fe_either_rst_n)
+      wr_en |-> wr_level < (FIFO_DEPTH_LOG2 + 1)'(2 ** FIFO_DEPTH_LOG2);
+  endproperty
+  a_no_write_when_full :
+  assert property (p_no_write_when_full);
+
+  property p_fifo_empty_in_core_reset;
+    @(posedge fe_clk) !core_run_fe |=> wr_level == '0;
+  endproperty
+  a_fifo_empty_in_core_reset :
+  assert property (p_fifo_empty_in_core_reset);
+
+  property p_load_at_boundary;
+    @(posedge clk) disable iff (!rst_n) entry_load == frame_last;
+  endproperty
+  a_load_at_boundary :
+  assert property (p_load_at_boundary);
+
+  property p_pop_leads_frame;
+    @(posedge clk) disable iff (!rst_n) pop |-> ##POP_LEAD frame_start;
+  endproperty
+  a_pop_leads_frame :
+  assert property (p_pop_leads_frame);
+`endif
+
+endmodule
