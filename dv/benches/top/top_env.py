@@ -195,6 +195,14 @@ class Top:
                     hold_fe_reset=False, during_reset=None, settle_frames=24):
         self.fe_period = fe_period
         self.drive_idle_inputs()
+
+        # The simulator applies an asynchronous reset only on its falling edge, so power-up
+        # gives both resets one before any clock runs, as a level reset would act in silicon
+        self.dut.rst_n.value = 1
+        self.dut.fe_rst_n.value = 1
+        await Timer(1, unit="ps")
+        self.dut.rst_n.value = 0
+        self.dut.fe_rst_n.value = 0
         await Timer(1, unit="ps")
         Clock(self.dut.clk, CORE_PS, unit="ps").start(start_high=False)
         if fe_phase is None:

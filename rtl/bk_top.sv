@@ -1,0 +1,541 @@
+// Banksia-GNSS baseband top
+module bk_top
+  import bk_pkg::*;
+#(
+    parameter int unsigned SLOTS_PER_LANE = 28,
+    localparam bk_cfg_t CFG = SLOTS_PER_LANE == 4 ? BK_CFG_TEST : BK_CFG_PRODUCT
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic fe_clk,
+    input logic fe_rst_n,
+
+    input logic        fe_valid,
+    input logic [31:0] fe_data,
+
+    input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [            2:0] s_axil_awprot,
+    input  logic                   s_axil_awvalid,
+    output logic                   s_axil_awready,
+    input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [            3:0] s_axil_wstrb,
+    input  logic                   s_axil_wvalid,
+    output logic                   s_axil_wready,
+    output logic [            1:0] s_axil_bresp,
+    output logic                   s_axil_bvalid,
+    input  logic                   s_axil_bready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic [            2:0] s_axil_arprot,
+    input  logic                   s_axil_arvalid,
+    output logic                   s_axil_arready,
+    output logic [AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [            1:0] s_axil_rresp,
+    output logic                   s_axil_rvalid,
+    input  logic                   s_axil_rready,
+
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic                  m_axi_awlock,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [           7:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+
+    output logic irq
+);
+
+  localparam int unsigned NUM_RINGS = 3;
+  localparam int unsigned RING_INDEX_W = 16;
+  localparam int unsigned UNIT_COUNTERS = 12;
+  localparam int unsigned NUM_PARTNERS = MAX_SLOTS / 2;
+  localparam int unsigned PAIR_W = SLOT_W - 1;
+  localparam int unsigned RESULT_BIN_W = 6;
+  localparam int unsigned SLOT_STATUS_W = 96;
+  localparam logic [7:0] RECORD_BEATS_MINUS_ONE = 8'd7;
+  localparam logic [2:0] BEAT_SIZE_8_BYTES = 3'd3;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  if (SLOTS_PER_LANE != 4 && SLOTS_PER_LANE != 28) begin : g_bad_size
+    $error("bk_top builds with 28 slots per lane, or 4 for tests; got %0d", SLOTS_PER_LANE);
+  end
+
+  // Reset release
+  logic core_rst_n;
+  logic fe_side_rst_n;
+
+  bk_reset_sync u_core_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(core_rst_n)
+  );
+
+  bk_reset_sync u_fe_reset (
+      .clk      (fe_clk),
+      .rst_n_in (fe_rst_n),
+      .rst_n_out(fe_side_rst_n)
+  );
+
+  // Sample ingress
+  logic frame_start;
+  logic [FRAME_CYCLE_W-1:0] frame_cycle;
+  bk_frame_t frame;
+  logic underflow_pulse;
+  logic overflow_pulse;
+  logic [31:0] underflow_count;
+  logic [31:0] overflow_count;
+  logic [31:0] gap_count;
+  logic primed;
+  logic [3:0] dc_shift;
+  logic core_enable;
+
+  bk_fe #(
+      .CFG    (CFG),
+      .frame_t(bk_frame_t)
+  ) u_fe (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .fe_clk         (fe_clk),
+      .fe_rst_n       (fe_side_rst_n),
+      .fe_valid       (fe_valid),
+      .fe_data        (fe_data),
+      .dc_shift       (dc_shift),
+      .frame_start    (frame_start),
+      .frame_cycle    (frame_cycle),
+      .frame          (frame),
+      .underflow_pulse(underflow_pulse),
+      .overflow_pulse (overflow_pulse),
+      .underflow_count(underflow_count),
+      .overflow_count (overflow_count),
+      .gap_count      (gap_count),
+      .primed         (primed)
+  );
+
+  // Soft enable, taken at frame boundaries
+  // The enable is sampled in the last cycle of a frame so the frame seen downstream never changes
+  // in the middle.
+  logic frame_enable;
+  bk_frame_t lane_frame;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      frame_enable <= 1'b0;
+    end else if (frame_cycle == FRAME_CYCLE_W'(CFG.frame_cycles - 1)) begin
+      frame_enable <= core_enable;
+    end
+  end
+
+  always_comb begin
+    lane_frame = frame;
+    if (!frame_enable) begin
+      lane_frame.blank   = 1'b1;
+      lane_frame.blanked = 1'b0;
+      lane_frame.stream  = '0;
+    end
+  end
+
+  // Host registers
+  logic event_pushed;
+  logic event_dropped;
+  logic [NUM_RINGS-1:0] ring_advanced;
+  logic [NUM_RINGS-1:0] ring_dropped;
+  logic acq_done;
+  logic epoch_taken;
+  logic epoch_skipped;
+  logic event_valid;
+  bk_event_t event_head;
+  logic event_pop;
+  logic [UNIT_COUNTERS-1:0][31:0] unit_counters;
+  logic [SAMPLE_INDEX_W-1:0] epoch_next;
+  logic [31:0] epoch_period;
+  logic epoch_enable;
+  logic [SAMPLE_INDEX_W-1:0] epoch_last;
+  logic commit_valid;
+  logic commit_ready;
+  bk_commit_t commit;
+  logic status_req_valid;
+  logic [SLOT_W-1:0] status_req_slot;
+  logic status_rsp_valid;
+  logic [SLOT_STATUS_W-1:0] status_rsp;
+  logic code_req_valid;
+  logic code_req_ready;
+  bk_code_req_t code_req;
+  logic code_rsp_valid;
+  bk_code_rsp_t code_rsp;
+  bk_tap_entry_t [NUM_TAP_ENTRIES-1:0] tap_table;
+  bk_sec_entry_t [NUM_SEC_ENTRIES-1:0] sec_table;
+  logic [NUM_COEF_SETS-1:0][COEF_WORDS-1:0][31:0] coef_sets;
+  logic [NUM_THRESHOLD_WORDS-1:0][31:0] thresholds;
+  logic [31:0] band_ratio;
+  logic [NUM_PARTNERS-1:0] partner_enable;
+  logic [NUM_PARTNERS-1:0][PAIR_W-1:0] partner_pair;
+  logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] ring_base;
+  logic [NUM_RINGS-1:0][RING_INDEX_W-1:0] ring_size;
+  logic [NUM_RINGS-1:0][RING_INDEX_W-1:0] ring_read_index;
+  logic [NUM_RINGS-1:0] ring_enable;
+  logic [NUM_RINGS-1:0] ring_error_clear;
+  logic [NUM_RINGS-1:0][RING_INDEX_W-1:0] ring_write_index;
+  logic [NUM_RINGS-1:0] ring_error;
+  logic [NUM_RINGS-1:0][31:0] ring_drop_count;
+  logic [3:0] dma_awcache;
+  logic [2:0] dma_awprot;
+  logic [2:0] dma_outstanding;
+  logic job_valid;
+  logic job_ready;
+  bk_acq_job_t job;
+  logic job_queue_full;
+  logic [3:0] job_queue_level;
+  logic acq_busy;
+  logic capture_valid;
+  logic capture_reacq;
+  logic [1:0] capture_stream;
+  logic [31:0] reacq_delay;
+  logic result_req_valid;
+  logic [RESULT_BIN_W-1:0] result_req_bin;
+  logic result_rsp_valid;
+  bk_acq_bin_t result_rsp;
+
+  bk_host_regs #(
+      .CFG        (CFG),
+      .commit_t   (bk_commit_t),
+      .code_req_t (bk_code_req_t),
+      .code_rsp_t (bk_code_rsp_t),
+      .event_t    (bk_event_t),
+      .acq_job_t  (bk_acq_job_t),
+      .acq_bin_t  (bk_acq_bin_t),
+      .tap_entry_t(bk_tap_entry_t),
+      .sec_entry_t(bk_sec_entry_t)
+  ) u_host (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awprot   (s_axil_awprot),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arprot   (s_axil_arprot),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .core_enable     (core_enable),
+      .dc_shift        (dc_shift),
+      .primed          (primed),
+      .sample_index    (frame.index),
+      .underflow_count (underflow_count),
+      .overflow_count  (overflow_count),
+      .gap_count       (gap_count),
+      .event_pushed    (event_pushed),
+      .event_dropped   (event_dropped),
+      .ring_advanced   (ring_advanced),
+      .ring_dropped    (ring_dropped),
+      .acq_done        (acq_done),
+      .epoch_taken     (epoch_taken),
+      .epoch_skipped   (epoch_skipped),
+      .irq             (irq),
+      .event_valid     (event_valid),
+      .event_head      (event_head),
+      .event_pop       (event_pop),
+      .unit_counters   (unit_counters),
+      .epoch_next      (epoch_next),
+      .epoch_period    (epoch_period),
+      .epoch_enable    (epoch_enable),
+      .epoch_last      (epoch_last),
+      .commit_valid    (commit_valid),
+      .commit_ready    (commit_ready),
+      .commit          (commit),
+      .status_req_valid(status_req_valid),
+      .status_req_slot (status_req_slot),
+      .status_rsp_valid(status_rsp_valid),
+      .status_rsp      (status_rsp),
+      .code_req_valid  (code_req_valid),
+      .code_req_ready  (code_req_ready),
+      .code_req        (code_req),
+      .code_rsp_valid  (code_rsp_valid),
+      .code_rsp        (code_rsp),
+      .tap_table       (tap_table),
+      .sec_table       (sec_table),
+      .coef_sets       (coef_sets),
+      .thresholds      (thresholds),
+      .band_ratio      (band_ratio),
+      .partner_enable  (partner_enable),
+      .partner_pair    (partner_pair),
+      .ring_base       (ring_base),
+      .ring_size       (ring_size),
+      .ring_read_index (ring_read_index),
+      .ring_enable     (ring_enable),
+      .ring_error_clear(ring_error_clear),
+      .ring_write_index(ring_write_index),
+      .ring_error      (ring_error),
+      .ring_drop_count (ring_drop_count),
+      .dma_awcache     (dma_awcache),
+      .dma_awprot      (dma_awprot),
+      .dma_outstanding (dma_outstanding),
+      .job_valid       (job_valid),
+      .job_ready       (job_ready),
+      .job             (job),
+      .job_queue_full  (job_queue_full),
+      .job_queue_level (job_queue_level),
+      .acq_busy        (acq_busy),
+      .capture_valid   (capture_valid),
+      .capture_reacq   (capture_reacq),
+      .capture_stream  (capture_stream),
+      .reacq_delay     (reacq_delay),
+      .result_req_valid(result_req_valid),
+      .result_req_bin  (result_req_bin),
+      .result_rsp_valid(result_rsp_valid),
+      .result_rsp      (result_rsp)
+  );
+
+  // Lanes and code RAMs
+  logic dump_valid;
+  logic dump_ready;
+  bk_dump_t dump;
+  logic [CFG.lanes-1:0] snapshot_valid;
+  bk_snapshot_t [CFG.lanes-1:0] snapshot;
+  logic corr_event_valid;
+  logic corr_event_ready;
+  bk_event_t corr_event;
+  logic [CFG.lanes-1:0] state_error_valid;
+  logic [CFG.lanes-1:0][SLOT_W-1:0] state_error_slot;
+  bk_corr_pkg::table_e [CFG.lanes-1:0] state_error_table;
+  logic update_valid;
+  logic update_ready;
+  bk_update_t update;
+  logic restart_valid;
+  logic restart_ready;
+  bk_restart_t restart;
+  logic epoch_arm;
+  logic [SAMPLE_INDEX_W-1:0] epoch_index;
+  bk_role_e status_role;
+  logic [GEN_W-1:0] status_generation;
+  logic status_config_pending;
+  logic status_restart_pending;
+  logic [bk_corr_pkg::COUNT_W-1:0] overrun_count;
+  logic [bk_corr_pkg::COUNT_W-1:0] late_count;
+  logic [bk_corr_pkg::COUNT_W-1:0] discard_count;
+  logic [bk_corr_pkg::COUNT_W-1:0] state_parity_count;
+  logic [bk_corr_pkg::COUNT_W-1:0] code_parity_count;
+  logic [bk_corr_pkg::COUNT_W-1:0] corr_event_drop_count;
+  logic acq_copy_start;
+  logic [LANE_W-1:0] acq_copy_lane;
+  logic [TAP_INDEX_W-1:0] acq_copy_code;
+  logic acq_copy_busy;
+  logic acq_copy_error;
+  bk_code_src_e acq_code_src;
+  logic [TAP_INDEX_W-1:0] acq_code_index;
+  logic [CHIP_W-1:0] acq_code_length;
+  logic [LFSR_W-1:0] acq_lfsr1_init;
+  logic [LFSR_W-1:0] acq_lfsr2_init;
+  logic acq_code_restart;
+  logic acq_code_advance;
+  logic acq_code_chip;
+
+  bk_corr #(
+      .CFG        (CFG),
+      .frame_t    (bk_frame_t),
+      .commit_t   (bk_commit_t),
+      .restart_t  (bk_restart_t),
+      .update_t   (bk_update_t),
+      .code_req_t (bk_code_req_t),
+      .code_rsp_t (bk_code_rsp_t),
+      .dump_t     (bk_dump_t),
+      .snapshot_t (bk_snapshot_t),
+      .event_t    (bk_event_t),
+      .tap_entry_t(bk_tap_entry_t),
+      .sec_entry_t(bk_sec_entry_t)
+  ) u_corr (
+      .clk                   (clk),
+      .rst_n                 (core_rst_n),
+      .frame_start           (frame_start),
+      .frame_cycle           (frame_cycle),
+      .frame                 (lane_frame),
+      .commit_valid          (commit_valid),
+      .commit_ready          (commit_ready),
+      .commit                (commit),
+      .restart_valid         (restart_valid),
+      .restart_ready         (restart_ready),
+      .restart               (restart),
+      .update_valid          (update_valid),
+      .update_ready          (update_ready),
+      .update                (update),
+      .code_req_valid        (code_req_valid),
+      .code_req_ready        (code_req_ready),
+      .code_req              (code_req),
+      .code_rsp_valid        (code_rsp_valid),
+      .code_rsp              (code_rsp),
+      .tap_table             (tap_table),
+      .sec_table             (sec_table),
+      .epoch_arm             (epoch_arm),
+      .epoch_index           (epoch_index),
+      .dump_valid            (dump_valid),
+      .dump_ready            (dump_ready),
+      .dump                  (dump),
+      .snapshot_valid        (snapshot_valid),
+      .snapshot              (snapshot),
+      .event_valid           (corr_event_valid),
+      .event_ready           (corr_event_ready),
+      .event_out             (corr_event),
+      .state_error_valid     (state_error_valid),
+      .state_error_slot      (state_error_slot),
+      .state_error_table     (state_error_table),
+      .status_slot           (status_req_slot),
+      .status_role           (status_role),
+      .status_generation     (status_generation),
+      .status_config_pending (status_config_pending),
+      .status_restart_pending(status_restart_pending),
+      .overrun_count         (overrun_count),
+      .late_count            (late_count),
+      .discard_count         (discard_count),
+      .state_parity_count    (state_parity_count),
+      .code_parity_count     (code_parity_count),
+      .event_drop_count      (corr_event_drop_count),
+      .acq_copy_start        (acq_copy_start),
+      .acq_copy_lane         (acq_copy_lane),
+      .acq_copy_code         (acq_copy_code),
+      .acq_copy_busy         (acq_copy_busy),
+      .acq_copy_error        (acq_copy_error),
+      .acq_code_src          (acq_code_src),
+      .acq_code_index        (acq_code_index),
+      .acq_code_length       (acq_code_length),
+      .acq_lfsr1_init        (acq_lfsr1_init),
+      .acq_lfsr2_init        (acq_lfsr2_init),
+      .acq_code_restart      (acq_code_restart),
+      .acq_code_advance      (acq_code_advance),
+      .acq_code_chip         (acq_code_chip)
+  );
+
+  // Slot status readback, answered the cycle after the request
+  bk_slot_status_t slot_status;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      status_rsp_valid <= 1'b0;
+    end else begin
+      status_rsp_valid <= status_req_valid;
+    end
+  end
+
+  always_comb begin
+    slot_status = '0;
+    slot_status.role = status_role;
+    slot_status.generation = status_generation;
+    slot_status.config_pending = status_config_pending;
+    slot_status.restart_pending = status_restart_pending;
+  end
+
+  assign status_rsp = SLOT_STATUS_W'(slot_status);
+
+  // Dump chain
+  // Until the chain lands, dumps are taken and dropped and no update or restart is written.
+  assign dump_ready = 1'b1;
+  assign update_valid = 1'b0;
+  assign update = '0;
+  assign restart_valid = 1'b0;
+  assign restart = '0;
+  assign corr_event_ready = 1'b1;
+  assign event_valid = 1'b0;
+  assign event_head = '0;
+  assign event_pushed = 1'b0;
+  assign event_dropped = 1'b0;
+  assign unit_counters = '0;
+
+  // Acquisition code source, idle until the acquisition chain lands
+  assign acq_copy_start = 1'b0;
+  assign acq_copy_lane = '0;
+  assign acq_copy_code = '0;
+  assign acq_code_src = CODE_SRC_MEMORY;
+  assign acq_code_index = '0;
+  assign acq_code_length = '0;
+  assign acq_lfsr1_init = '0;
+  assign acq_lfsr2_init = '0;
+  assign acq_code_restart = 1'b0;
+  assign acq_code_advance = 1'b0;
+
+  // Measurement epochs
+  assign epoch_arm = 1'b0;
+  assign epoch_index = '0;
+  assign epoch_taken = 1'b0;
+  assign epoch_skipped = 1'b0;
+  assign epoch_last = '0;
+
+  // Acquisition
+  assign job_ready = 1'b1;
+  assign job_queue_full = 1'b0;
+  assign job_queue_level = '0;
+  assign acq_busy = 1'b0;
+  assign capture_valid = 1'b0;
+  assign capture_reacq = 1'b0;
+  assign capture_stream = '0;
+  assign acq_done = 1'b0;
+  assign result_rsp_valid = result_req_valid;
+  assign result_rsp = '0;
+
+  // DMA engine
+  assign ring_write_index = '0;
+  assign ring_error = '0;
+  assign ring_drop_count = '0;
+  assign ring_advanced = '0;
+  assign ring_dropped = '0;
+  assign dma_outstanding = '0;
+
+  assign m_axi_awid = '0;
+  assign m_axi_awaddr = '0;
+  assign m_axi_awlen = RECORD_BEATS_MINUS_ONE;
+  assign m_axi_awsize = BEAT_SIZE_8_BYTES;
+  assign m_axi_awburst = BURST_INCR;
+  assign m_axi_awlock = 1'b0;
+  assign m_axi_awcache = dma_awcache;
+  assign m_axi_awprot = dma_awprot;
+  assign m_axi_awvalid = 1'b0;
+  assign m_axi_wdata = '0;
+  assign m_axi_wstrb = '1;
+  assign m_axi_wlast = 1'b0;
+  assign m_axi_wvalid = 1'b0;
+  assign m_axi_bready = 1'b1;
+
+  // Signals whose consumers are not built yet
+  logic unused_until_units;
+  assign unused_until_units = ^{
+    underflow_pulse, overflow_pulse, event_pop, epoch_next, epoch_period, job_valid, epoch_enable,
+    coef_sets, thresholds, dump_valid, dump, snapshot_valid, snapshot, corr_event, corr_event_valid,
+    state_error_valid, state_error_slot, state_error_table, update_ready, restart_ready,
+    overrun_count, late_count, discard_count, state_parity_count, code_parity_count,
+    corr_event_drop_count, acq_copy_busy, acq_copy_error, acq_code_chip,
+    band_ratio, partner_enable, partner_pair, ring_base, ring_size, ring_read_index, ring_enable,
+    ring_error_clear, job, reacq_delay, result_req_bin, m_axi_awready, m_axi_wready, m_axi_bid,
+    m_axi_bresp, m_axi_bvalid
+  };
+
+`ifndef SYNTHESIS
+  property p_lane_frame_stable;
+    @(posedge clk) disable iff (!core_rst_n) !frame_start |-> $stable(
+        lane_frame
+    );
+  endproperty
+
+  a_lane_frame_stable :
+  assert property (p_lane_frame_stable);
+`endif
+
+endmodule
