@@ -1,0 +1,936 @@
+Lock detector and integrity manager (bk_lock, bk_integ)
+=======================================================
+
+Every dump of a single or of a master and slave pair is one job of the dump
+chain. bk_integ takes the job from the correlator, looks up the slot's channel
+state and picks the loop modes, and hands the job to bk_loop. When the loop is
+done, bk_lock measures the phase-lock indicator, the C/N0, frequency lock, bit
+and secondary-code sync and collects navigation symbols. bk_integ then gives
+the job its verdict: it moves the channel state machines, detects slips, writes
+the status table, queues events and reacquisition requests, and its update
+writer turns the loop output into the loop update that goes back to the lane.
+Beside the chain, bk_integ runs the between-band check for the measurement
+unit, answers slot status reads and holds the event queue.
+
+All arithmetic below is exact integer arithmetic on the stated widths, so a
+model written from this page matches the RTL bit for bit. ``>>`` on a signed
+value is an arithmetic shift (floor), ``clamp(v, lo, hi)`` limits ``v`` to the
+closed range, ``abs`` is the exact absolute value and ``mod`` gives a result in
+``0 .. n - 1``. Sample indices are 48 bits and compared modulo 2^48: ``a`` is
+*at or before* ``b`` when ``(b - a) mod 2**48`` is below 2^47.
+
+Job flow
+--------
+
+A job passes five places in order, and jobs never overtake each other.
+
+=========  ====================================================================
+Place      Work
+=========  ====================================================================
+head       bk_integ takes the dump, reads the status entries and pending flags
+           of the slot (and of its slave for a pair), picks the loop modes and
+           coefficient sets, and offers the job to bk_loop
+loop       bk_loop computes discriminators and new NCO words (see the loop
+           processor document)
+lock       bk_lock reads its lock rows, computes the lock results, writes the
+           rows back and collects symbols
+tail       bk_integ reads the status entries again, runs the state machines,
+           writes the status entries and their epoch copies, queues events and
+           reacquisition requests and sends the loop write-back
+writer     the update writer checks the generation and offers the loop update
+           to bk_corr
+=========  ====================================================================
+
+When bk_loop accepts a job, the head also pushes the job's context (the dump
+fields and head decisions that the later places need) into bk_lock, which keeps
+them in a four-entry queue in step with the jobs held by bk_loop. bk_lock
+takes a loop result and the oldest context together. The three units connect
+as below, and a bench of the integrity manager builds the same chain.
+
+=====================================  =====================================
+From                                   To
+=====================================  =====================================
+bk_corr ``dump_valid``, ``dump``       bk_integ ``dump_valid``, ``dump``
+bk_integ ``dump_ready``                bk_corr ``dump_ready``
+bk_integ ``loop_job_*``                bk_loop ``job_*`` (``job_valid`` ...)
+bk_loop ``job_ready``                  bk_integ ``loop_job_ready``
+bk_integ ``ctx_valid``, ``ctx``        bk_lock ``ctx_valid``, ``ctx``
+bk_loop ``out_valid``, ``out``         bk_lock ``loop_valid``, ``loop_out``
+bk_lock ``loop_ready``                 bk_loop ``out_ready``
+bk_lock ``result_valid``, ``result``   bk_integ ``lock_valid``, ``lock_result``
+bk_integ ``lock_ready``                bk_lock ``result_ready``
+bk_integ ``loop_wb_*``                 bk_loop ``wb_valid``, ``wb_slot``,
+                                       ``wb_accept``
+bk_integ ``update_valid``, ``update``  bk_corr ``update_valid``, ``update``
+bk_corr ``update_ready``               bk_integ ``update_ready``
+=====================================  =====================================
+
+A job reads each table at its place and writes it back at the end of that
+place. Two jobs of one slot are at least 512 samples apart, far longer than the
+chain, so no job ever sees another's partial state. The chain is the only
+writer of the status table and the lock rows. Everything else that must change
+a slot's status (the between-band check and the correlator's parity reports)
+sets a per-slot pending flag that the slot's next job folds in.
+
+Every place accepts a job at least once every 16 cycles. The head accepts a
+dump in the first cycle after reset. From a dump taken at the head to the loop
+update offered by the writer the chain takes bk_loop's 60 cycles plus the
+figures of `Timing`_, and less than 200 cycles in all when nothing waits.
+
+Ports of bk_lock
+----------------
+
+bk_lock takes ``parameter bk_pkg::bk_cfg_t CFG`` and the type parameters
+``ctx_t`` (default ``bk_integ_pkg::bk_ctx_t``), ``loop_out_t``
+(``bk_pkg::bk_loop_out_t``), ``result_t`` (``bk_integ_pkg::bk_lock_result_t``),
+``record_t`` (``bk_pkg::bk_record_t``) and ``sec_entry_t``
+(``bk_pkg::bk_sec_entry_t``).
+
+==================  ===  ========================  =============================================
+Port                Dir  Width or type             Meaning
+==================  ===  ========================  =============================================
+``clk``             in   1                         core clock
+``rst_n``           in   1                         core reset, active low, asynchronous
+``ctx_valid``       in   1                         a job entered bk_loop; push its context
+``ctx``             in   ``ctx_t``                 the job's context from the head
+``loop_valid``      in   1                         bk_loop ``out_valid``
+``loop_ready``      out  1                         to bk_loop ``out_ready``
+``loop_out``        in   ``loop_out_t``            bk_loop ``out``
+``result_valid``    out  1                         a lock result is offered to the tail
+``result_ready``    in   1                         the tail takes it
+``result``          out  ``result_t``              context, loop output and lock results
+``thresholds``      in   ``logic [15:0][31:0]``    threshold words
+``sec_table``       in   ``sec_entry_t [8]``       secondary-code table
+``nav_valid``       out  1                         a navigation packet is offered
+``nav_ready``       in   1                         the DMA engine takes it (ring 1)
+``nav_packet``      out  ``record_t``              the packet, words as in the interface
+``nav_drop_count``  out  32                        packets dropped because the packet queue was full
+``parity_count``    out  32                        lock rows that failed their parity check
+==================  ===  ========================  =============================================
+
+``ctx_valid`` has no ready. It must be high exactly in the cycles in which
+bk_loop accepts a job, so the queue never holds more than four contexts.
+``loop_ready`` is high only while the queue holds a context. The result port
+is valid and ready, and ``result_valid`` does not depend on ``result_ready``.
+
+Ports of bk_integ
+-----------------
+
+bk_integ takes ``CFG`` and the type parameters ``dump_t``, ``loop_out_t``,
+``update_t``, ``event_t``, ``commit_t``, ``meas_status_t``
+(``bk_pkg::bk_meas_status_t``), ``slot_status_t``
+(``bk_pkg::bk_slot_status_t``), ``reacq_t`` (``bk_pkg::bk_reacq_t``), ``ctx_t``
+and ``result_t``. ``SLOTS`` is ``CFG.lanes * CFG.slots_per_lane``, ``PAIRS``
+is ``SLOTS / 2`` and ``LANES`` is ``CFG.lanes``.
+
+=================================  ====  =======================  ==============================================
+Port                               Dir   Width or type            Meaning
+=================================  ====  =======================  ==============================================
+``clk``, ``rst_n``                 in    1                        core clock and reset
+``sample_index``                   in    48                       current sample index (``frame.index``)
+**chain**
+``dump_valid``                     in    1                        bk_corr dump offered
+``dump_ready``                     out   1                        dump taken
+``dump``                           in    ``dump_t``               single or pair dump
+``loop_job_valid``                 out   1                        to bk_loop ``job_valid``
+``loop_job_ready``                 in    1                        bk_loop ``job_ready``
+``loop_job_dump``                  out   ``dump_t``               to bk_loop ``job_dump``
+``loop_job_mode``                  out   ``bk_loop_mode_e``       to bk_loop ``job_mode``
+``loop_job_rel_mode``              out   ``bk_loop_mode_e``       to bk_loop ``job_rel_mode``
+``loop_job_pull_in_set``           out   3                        to bk_loop ``job_pull_in_set``
+``loop_job_track_set``             out   3                        to bk_loop ``job_track_set``
+``ctx_valid``                      out   1                        to bk_lock ``ctx_valid``
+``ctx``                            out   ``ctx_t``                to bk_lock ``ctx``
+``lock_valid``                     in    1                        bk_lock ``result_valid``
+``lock_ready``                     out   1                        to bk_lock ``result_ready``
+``lock_result``                    in    ``result_t``             bk_lock ``result``
+``loop_wb_valid``                  out   1                        to bk_loop ``wb_valid``
+``loop_wb_slot``                   out   7                        to bk_loop ``wb_slot``
+``loop_wb_accept``                 out   1                        to bk_loop ``wb_accept``
+``update_valid``                   out   1                        loop update offered to bk_corr
+``update_ready``                   in    1                        bk_corr took it
+``update``                         out   ``update_t``             the update
+**correlator status and parity**
+``corr_status_slot``               out   7                        to bk_corr ``status_slot``
+``corr_status_role``               in    2                        bk_corr ``status_role``
+``corr_status_generation``         in    4                        bk_corr ``status_generation``
+``corr_status_config_pending``     in    1                        bk_corr ``status_config_pending``
+``corr_status_restart_pending``    in    1                        bk_corr ``status_restart_pending``
+``state_error_valid``              in    ``LANES``                bk_corr channel-state parity reports
+``state_error_slot``               in    ``LANES`` x 7            slot of each report
+``commit_taken``                   in    1                        bk_corr took a commit this cycle
+``commit``                         in    ``commit_t``             that commit
+**reacquisition**
+``reacq_valid``                    out   1                        reacquisition request offered
+``reacq_ready``                    in    1                        bk_acqq took it
+``reacq``                          out   ``reacq_t``              slot, sample index, carrier and code words
+``reacq_delay``                    in    32                       ``REACQ_DELAY`` register
+``lost_map``                       out   ``SLOTS``                bit s is 1 while slot s is a LOST master or
+                                                                  single
+**measurement**
+``epoch_taken``                    in    1                        bk_meas took an epoch (pulse)
+``epoch_last``                     in    48                       sample of that epoch
+``band_valid``                     in    1                        bk_meas offers a slave phase or the end
+``band_ready``                     out   1                        taken
+``band_slot``                      in    7                        the slave slot
+``band_phase``                     in    48                       its relative phase after the epoch sample
+``band_end``                       in    1                        end of the epoch's phases
+``verdict_valid``                  out   1                        the check is done (pulse)
+``verdict_slip``                   out   ``SLOTS``                slaves flagged by the check
+``meas_status_req_valid``          in    1                        bk_meas asks for a slot's epoch status
+``meas_status_req_ready``          out   1                        taken
+``meas_status_req_slot``           in    7                        the slot
+``meas_status_rsp_valid``          out   1                        response (pulse, in request order)
+``meas_status_rsp``                out   ``meas_status_t``        status as of the epoch
+``band_ratio``                     in    32                       ``BAND_RATIO``
+``partner_enable``                 in    56                       ``PARTNER`` ENABLE bits
+``partner_pair``                   in    56 x 6                   ``PARTNER`` pair fields
+**host**
+``thresholds``                     in    ``logic [15:0][31:0]``   threshold words
+``host_status_req_valid``          in    1                        host asks for a slot's status (pulse)
+``host_status_req_slot``           in    7                        the slot
+``host_status_rsp_valid``          out   1                        response (pulse)
+``host_status_rsp``                out   ``slot_status_t``        the status words' fields
+**events**
+``fe_underflow``                   in    1                        bk_fe ``underflow_pulse``
+``fe_overflow``                    in    1                        bk_fe ``overflow_pulse``
+``corr_event_valid``               in    1                        bk_corr event offered
+``corr_event_ready``               out   1                        taken by the queue
+``corr_event``                     in    ``event_t``              the event
+``acq_event_valid``                in    1                        bk_acqq event offered
+``acq_event_ready``                out   1                        taken by the queue
+``acq_event``                      in    ``event_t``              the event
+``meas_event_valid``               in    1                        bk_meas event offered
+``meas_event_ready``               out   1                        taken by the queue
+``meas_event``                     in    ``event_t``              the event
+``dma_event_valid``                in    1                        bk_host_dma event offered
+``dma_event_ready``                out   1                        taken by the queue
+``dma_event``                      in    ``event_t``              the event
+``event_valid``                    out   1                        the queue holds an entry
+``event_head``                     out   ``event_t``              the head entry
+``event_pop``                      in    1                        remove the head entry
+``event_pushed``                   out   1                        an entry entered the queue (pulse)
+``event_dropped``                  out   1                        an event was dropped (pulse)
+**counters**
+``event_drop_count``               out   32                       events dropped
+``slip_count``                     out   32                       slips flagged, all slots
+``parity_count``                   out   32                       status entries, epoch copies and loop states
+                                                                  that failed their parity check
+``discard_count``                  out   32                       updates dropped by the writer
+=================================  ====  =======================  ==============================================
+
+All valid and ready ports follow the usual rules: a valid output holds its
+value until taken and does not depend on the ready beside it. While ``rst_n``
+is low every valid and ready output is low. Every ready output may be high
+from the first cycle after reset.
+
+``host_status_req_valid`` is a one-cycle request, and the host sends no other
+request before the response. The response comes a few cycles later, after any
+chain and bk_meas reads of the status table that wait in the same cycles.
+``meas_status_rsp_valid`` comes exactly two cycles after the request was
+taken.
+
+Threshold words
+---------------
+
+The sixteen ``THRESHOLD`` words are read as they stand by every job. Words 9 to
+15 are reserved and read by nothing. The column "Start" gives a starting point
+for 1 ms integration at 35 to 50 dB-Hz. It is not a tuned figure.
+
+====  =================  =======  ==================  ========================================  ==========
+Word  Name               Bits     Field               Meaning                                   Start
+====  =================  =======  ==================  ========================================  ==========
+0     ``LOCK_PLI``       [15:0]   ``PLI_LOCK``        signed Q2.14, phase lock at or above      13107
+\                        [31:16]  ``PLI_DROP``        signed Q2.14, lock drop below             6554
+1     ``LOCK_SMOOTH``    [3:0]    ``PLI_SHIFT``       smoothing shift of the PLI                4
+\                        [7:4]    ``MAG_SHIFT``       smoothing shift of the magnitude mean     5
+\                        [11:8]   ``DEV_SHIFT``       smoothing shift of the deviation mean     5
+\                        [23:16]  ``CN0_DUMPS``       dumps before C/N0 is reported             100
+2     ``LOCK_POWER``     [15:0]   ``POWER_DROP``      drop when log2 ratio exceeds, 2^-8        512
+\                        [31:16]  ``POWER_OK``        good when log2 ratio at most, 2^-8        256
+3     ``LOCK_FREQ``      [15:0]   ``FREQ_LOCK``       abs(e_f) at most this, 2^-16 cycle        1311
+\                        [23:16]  ``FREQ_DUMPS``      dumps in a row for frequency lock         20
+4     ``LOCK_SYNC``      [4:0]    ``BIT_PERIODS``     code periods per data bit                 20
+\                        [13:8]   ``BIT_EDGES``       edges in the best bin for bit sync        8
+\                        [23:16]  ``SEC_ERRORS``      sign errors allowed by secondary sync     1
+5     ``INTEG_REL``      [15:0]   ``INNOV``           innovation when abs(e_r) exceeds          16384
+\                        [31:16]  ``RELOCK``          lock test passes when abs(e_r) at most    3277
+6     ``INTEG_COUNT``    [7:0]    ``RECOVER_DUMPS``   good dumps before recovery                5
+\                        [15:8]   ``LOSS_DUMPS``      bad dumps in a row before LOST            100
+\                        [23:16]  ``LOCK_DUMPS``      lock test dumps of a re-seed              5
+7     ``INTEG_PULL_IN``  [15:0]   ``PULL_IN_DUMPS``   dumps in PULL_IN before LOST, 0 no limit  0
+8     ``BAND_TOL``       [31:0]   ``BAND_TOL``        between-band tolerance, 2^-16 cycle       16384
+====  =================  =======  ==================  ========================================  ==========
+
+Fields are unsigned unless marked signed. Every field works as written, so a
+zero is a legal value: for example ``RECOVER_DUMPS`` 0 recovers at the first
+good dump. After reset all words are 0, and software should load them before
+it starts a slot.
+
+Chain copy of the slot config
+-----------------------------
+
+bk_corr keeps the active configs, but the chain needs a few fields of them
+for every job. bk_integ therefore keeps its own copy of these fields per slot,
+written in the cycle bk_corr takes a commit (``commit_taken``): from
+``first`` into ``commit.slot`` and, when ``pair`` is 1, from ``second`` into
+``commit.slot + 1``. The copy is cleared by reset.
+
+=================  =========================================================
+Field              Use
+=================  =========================================================
+``role``           the slave test of the between-band check
+``band``           which slave of a partner entry is band 0
+``periods``        ``P``, the configured integration, for the long-integration
+                   switch and the epoch adjust
+``sec_enable``     secondary-code sync instead of bit sync
+``sec_index``      the secondary code to correlate
+``pull_in_set``    passed to bk_loop
+``track_set``      passed to bk_loop
+=================  =========================================================
+
+A job uses the copy as it stands when the job is taken at the head. A commit
+that changes these fields of a running slot therefore reaches the chain up to
+one dump before the lane applies it, and which of the two configs the jobs of
+that dump use is free. A ``periods`` of 0 is taken as 1.
+
+Lock detector
+-------------
+
+bk_lock keeps one lock row per slot. A pair job updates the master's row from
+the master's results and the slave's row from the slave's. A row has a
+generation and is started afresh (*reset*) in a job when its slot restarts
+(see `Restarts and the head`_), when it has never been written, or when it
+fails its parity check. A reset row is cleared to zeros and the job then
+updates it like any other, with the first-dump rules below.
+
+Inputs of one part of a job:
+
+=========  ==========================  ==========================
+Symbol     Master or single            Slave
+=========  ==========================  ==========================
+``m``      ``prompt_mag``              ``slave_mag``
+``e``      ``carr_disc``               ``rel_disc``
+``u``      ``min(abs(e) >> 8, 63)``    ``min(abs(e) >> 9, 63)``
+=========  ==========================  ==========================
+
+The dump fields ``index``, ``periods``, ``samples``, ``degraded``,
+``prompt_i`` and ``sec_count`` come with the context, and ``e_f`` is
+``freq_disc``. ``frozen`` is 1 when ``degraded`` is set, when the part's state
+at the head is DEGRADED or LOST, or when the power test below finds a drop.
+
+Tables
+~~~~~~
+
+Two constant tables of 64 entries serve the unit, with no ties in either::
+
+    LT[i] = round(256 * log2(1 + (i + 0.5) / 64))           # 3, 9, 14, ... 252, 255
+    PT[i] = round(16384 * cos(2 * pi * (i + 0.5) / 128))     # 16379, 16340, ... -16379
+
+``LOG2(x)`` of an unsigned value x is 0 for x = 0. Otherwise, with ``p`` the
+position of the leading one of x and ``f`` the six bits below it (zeros where
+x has fewer bits), ``LOG2(x) = 256 * p + LT[f]``. For example ``LOG2(8233)``
+has p = 13 and f = 0 (8233 is 0b10000000101001), so it is 3331.
+
+Phase-lock indicator
+~~~~~~~~~~~~~~~~~~~~
+
+The indicator of one dump is ``pli = PT[u]``, in Q2.14. For the master it is
+cos(2 phi) of the Costas error phi, so a data bit changes nothing. For the
+slave it is cos(2 pi e_r), because the differenced prompt carries no data.
+The row keeps the smoothed value. Unless the part is frozen::
+
+    count == 0:  pli_avg = pli
+    otherwise:   pli_avg = pli_avg + ((pli - pli_avg) >> PLI_SHIFT)
+
+where ``count`` is the row's dump count below, before this job. ``phase_lock``
+is ``pli_avg >= PLI_LOCK`` and ``pli_drop`` is ``pli_avg < PLI_DROP``, both
+taken after the update.
+
+Magnitude, power tests and C/N0
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The row keeps the mean magnitude ``A`` (32 bits), the mean absolute deviation
+``N`` (32 bits), a dump count ``count`` (8 bits, saturating at 255) and the
+``periods`` value the means belong to. With ``A`` and ``N`` the values before
+this job:
+
+* ``ratio = LOG2(A) - LOG2(m)`` (signed). When ``count`` is 0 the ratio is 0.
+* ``power_drop`` is ``ratio > POWER_DROP`` and ``power_ok`` is ``ratio <=
+  POWER_OK``.
+
+Then, unless frozen:
+
+* ``count`` is 0, or ``dump.periods`` differs from the stored value: ``A = m``,
+  ``N = 0``, ``count = 1`` and the stored periods become ``dump.periods``;
+* otherwise ``d = abs(m - A)`` (33 bits, clamped to 2^32 - 1), ``A = A + ((m -
+  A) >> MAG_SHIFT)``, ``N = N + ((d - N) >> DEV_SHIFT)`` and ``count =
+  min(count + 1, 255)``.
+
+With ``A``, ``N`` and ``count`` after the update::
+
+    D    = 2 * (LOG2(A) - LOG2(N)) - LOG2(dump.samples)
+    cn0  = clamp(((D * 771 + 128) >> 8) + 17443, 0, 65535)    if count >= CN0_DUMPS
+    cn0  = 0                                                  otherwise
+
+``cn0`` is the C/N0 in dB-Hz, unsigned 8.8. We estimate it from the first two
+magnitude moments. At a useful SNR the magnitude is the signal amplitude plus
+a Gaussian error of deviation sigma, and the mean absolute deviation of that
+error is sigma times sqrt(2/pi). So the coherent SNR is ``A**2 / (pi * N**2)``,
+and with the integration time ``T = samples / 20.46e6`` we get
+``10 log10(A**2 / (pi N**2 T))``. 771 is 10 log10(2) times 256, rounded, and
+17443 is 10 log10(20.46e6 / pi) times 256. The CORDIC gain is in both ``A``
+and ``N`` and cancels. The estimate reads high at low C/N0, where the
+magnitude is far from Gaussian, and is meant for status and records.
+
+Frequency lock
+~~~~~~~~~~~~~~
+
+Masters and singles keep ``freq_count`` (8 bits, saturating) and the flag
+``freq_lock``. Unless frozen, ``freq_count`` is ``min(freq_count + 1, 255)``
+when ``abs(e_f) <= FREQ_LOCK`` and 0 otherwise. ``freq_lock`` is set when
+``freq_count >= FREQ_DUMPS`` after the update, and it stays set until the row
+is reset. A slave row keeps both at 0.
+
+Bit sync
+~~~~~~~~
+
+Bit sync applies to masters and singles whose config copy has ``sec_enable``
+0. ``L = min(BIT_PERIODS, 20)``. The row keeps ``hist_phase``, the code periods
+since the restart modulo L at the end of the last dump, a histogram ``H[0 ..
+19]`` of 6-bit counts, the running maximum ``max`` and its bin ``max_bin``, an
+edge total ``total`` (8 bits), the previous prompt sign ``prev_sign`` and the
+flag ``prev_ok``. All counts saturate.
+
+With ``L <= 1`` every dump is a symbol: ``bit_sync`` is set at the first job
+with ``phase_lock``, and ``L_sym`` is 1.
+
+With ``L >= 2``, a job with ``s = prompt_i < 0`` does this while ``bit_sync`` is
+0:
+
+1. if ``phase_lock``, ``prev_ok``, ``dump.periods == 1`` and ``s !=
+   prev_sign``: ``b = hist_phase``, ``H[b] = min(H[b] + 1, 63)``, ``total =
+   min(total + 1, 255)``, and if ``H[b]`` is now above ``max`` then ``max =
+   H[b]`` and ``max_bin = b`` (a tie keeps the old bin);
+2. ``prev_sign = s`` and ``prev_ok = phase_lock and dump.periods == 1 and not
+   frozen``;
+3. ``hist_phase = (hist_phase + dump.periods) mod L``;
+4. if ``max >= BIT_EDGES`` and ``4 * (total - max) <= max``: ``bit_sync = 1``,
+   ``L_sym = L`` and ``edge_phase = (hist_phase - max_bin) mod L``.
+
+A sign change between dumps j - 1 and j sits at the start of dump j, which is
+why it is binned at the phase before the add. ``edge_phase`` counts the code
+periods since the last symbol edge at the end of the latest dump. Bit sync needs
+one-period dumps, so a code period of fewer than 512 samples never gets it.
+
+Secondary-code sync
+~~~~~~~~~~~~~~~~~~~
+
+Masters and singles whose config copy has ``sec_enable`` 1 use the entry
+``c = sec_table[sec_index]``, with ``Ls = c.length`` (0 never syncs). The row
+keeps a window ``W`` of 128 sign bits and a count ``wc``. While ``sec_sync`` is
+0, a job with ``phase_lock``, ``dump.periods == 1`` and not frozen shifts its
+sign in at position ``Ls - 1``::
+
+    W'[j] = W[j + 1]   for j < Ls - 1
+    W'[Ls - 1] = s
+    W'[j] = 0          for j >= Ls
+    wc' = min(wc + 1, 128)
+
+and any other job sets ``wc`` to 0 and keeps ``W``. Bit j of the window then
+lines up with chip j of the code when the code ends with this dump. If ``wc' >=
+Ls``, one popcount tests that alignment::
+
+    miss = popcount((W' ^ c.chips) & ((1 << Ls) - 1))
+
+and ``miss <= SEC_ERRORS`` or ``miss >= Ls - SEC_ERRORS`` sets ``sec_sync``,
+with ``edge_phase = 0`` and ``L_sym = Ls``. Both polarities count because the
+Costas loop leaves the data sign open. A 10-chip code with a window
+``0b0101001110`` against chips ``0b0101001110`` has ``miss`` 0, and against the
+inverted signs ``miss`` is 10, and both sync.
+
+After sync
+~~~~~~~~~~
+
+``sync`` is ``sec_sync`` for a slot with ``sec_enable`` and ``bit_sync``
+otherwise. A job that starts with ``sync`` already set advances the symbol
+phase (the job that finds sync sets ``edge_phase`` itself, as above)::
+
+    symbol_end = edge_phase + dump.periods >= L_sym
+    edge_phase = (edge_phase + dump.periods) mod L_sym
+
+Each job also reports two adjusts for the writer, computed from the phase
+after the job. With ``P`` the configured integration, ``epoch_adjust =
+edge_phase mod P``. For a secondary-synced slot the expected secondary chip of
+the period that ended with the dump is ``x = (edge_phase + Ls - 1) mod Ls``,
+and ``sec_adjust = (x - dump.sec_count) mod Ls``. Both are 0 before sync, and
+``sec_adjust`` is 0 for a bit-synced slot.
+
+Symbols and navigation packets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A master or single whose job starts with ``sync`` set sums ``prompt_i`` over a
+symbol:
+``v = sym_sum + prompt_i`` (38 bits signed) and ``dn = min(sym_dumps + 1,
+255)``. At a job with ``symbol_end`` the soft symbol is::
+
+    n    = max(0, (LOG2(A) >> 8) + floor(log2(dn)) - 6)
+    soft = clamp(v >> n, -127, 127)
+
+with ``A`` after the update, and ``sym_sum`` and ``sym_dumps`` restart at 0.
+Otherwise ``sym_sum = v`` and ``sym_dumps = dn``. The CORDIC gain of 1.647 in
+``A`` and the two floors put a symbol of mean strength between about 40 and the
+clamp at 127, whatever the integration.
+
+A completed symbol is stored in the slot's packet only if the master's state
+at the head was TRACK. The first stored symbol of a packet notes the job's
+``index``. When the 48th symbol is stored the packet is sent. A packet that
+holds at least one symbol is also sent, short, at a job whose state at the
+head is not TRACK, which includes every restart job (the packet goes out
+before the row is reset). A row that fails its parity check loses its open
+packet. A sent packet has the layout of the interface's navigation symbol
+packet: the noted index, the slot, the symbol count, the slot's packet number
+(16 bits, from 0 after reset, incremented by every packet sent or dropped and
+kept through restarts), ``dn`` of its last symbol, and the row's ``bit_sync``
+and ``sec_sync`` as they were at the start of the job that closed the packet.
+Symbol j sits in byte j.
+
+Packets wait in a queue of 4 before the DMA port. A packet that finds the queue
+full is dropped and counted in ``nav_drop_count``. Packets leave in the order
+they were closed.
+
+Lock results
+~~~~~~~~~~~~
+
+bk_lock passes to the tail, for each part: ``phase_lock``, ``pli_drop``,
+``power_drop``, ``power_ok``, ``cn0`` and, for masters and singles,
+``freq_lock``, ``bit_sync``, ``sec_sync``, ``sync``, ``epoch_adjust`` and
+``sec_adjust``, and ``row_parity`` when the row failed its check.
+
+Restarts and the head
+---------------------
+
+The head reads the status entry of the job's slot and, for a pair, of the
+slave slot ``slot + 1``. A part *restarts* in this job when its entry has
+never been written, when it fails its parity check, or when:
+
+* master or single: the entry's role is SLAVE or its generation differs from
+  ``dump.generation``;
+* slave: the entry's role is not SLAVE or its generation differs from
+  ``dump.generation``.
+
+A restart of the master part restarts the slave part too. In the cycle it
+takes the dump, the head also takes and clears the pending flags of the slot
+(parity) and of the slave (parity and between-band slip). A flag set in that
+cycle or later is left for the next job.
+
+Loop modes
+~~~~~~~~~~
+
+The modes are chosen from the states at the head, before the dump has been
+judged. The loop result of a dump that turns out bad is thrown away by the
+verdict.
+
+=========================  ===================  ========================================
+State at the head          ``loop_job_mode``    slave state  ``loop_job_rel_mode``
+=========================  ===================  ========================================
+restart, OFF or PULL_IN    PULL_IN              restart, WAIT_MASTER: COAST
+TRACK                      TRACK                SEED with a step due: SEED
+DEGRADED or LOST           COAST                SEED otherwise, TRACK: TRACK
+\                                               DEGRADED or LOST: COAST
+=========================  ===================  ========================================
+
+A single has no slave part and its relative mode is COAST.
+``loop_job_pull_in_set`` and ``loop_job_track_set`` come from the config copy.
+
+Channel states
+--------------
+
+The tail runs the master part first and then the slave part, which sees the
+master's new state ``Sm'``. States use the encodings of the interface.
+Counters are 8 bits and saturate, except ``dwell`` (16 bits). At a state
+change ``good``, ``bad`` and ``dwell`` start at 0, except that ``bad`` starts
+at 1 on entering DEGRADED. Below, *go X (r)* means the new state is X with
+event reason r.
+
+Master and single
+~~~~~~~~~~~~~~~~~
+
+``good`` is ``not degraded and power_ok``.
+
+=================  ==================================================================
+State              Rule, first match wins
+=================  ==================================================================
+restart            go PULL_IN (2)
+parity pending     go LOST (7)
+PULL_IN            ``phase_lock and freq_lock and (P == 1 or sync)``: go TRACK (9);
+                   ``PULL_IN_DUMPS != 0`` and ``dwell + 1 >= PULL_IN_DUMPS``: go
+                   LOST (3); otherwise ``dwell = dwell + 1``
+TRACK              ``degraded``: go DEGRADED (7); ``power_drop``: go DEGRADED (5);
+                   ``pli_drop``: go DEGRADED (3)
+DEGRADED           good: ``good + 1``, ``bad = 0``, and at ``good >= RECOVER_DUMPS``
+                   go TRACK (9); otherwise ``bad + 1``, ``good = 0``, and at ``bad >=
+                   LOSS_DUMPS`` go LOST (3)
+LOST               stays until a restart
+=================  ==================================================================
+
+A restart job of a slot that is already in PULL_IN still counts as a state
+change for the event. Parity pending in a LOST slot changes nothing.
+
+Slave
+~~~~~
+
+``good`` is ``not degraded and power_ok`` of the slave part, and ``innov`` is
+``abs(rel_disc) > INNOV``. The slave row keeps two flags, ``seed_due`` and
+``seed_skip``, cleared at every state change except the one into SEED, which
+sets ``seed_due``.
+
+=================  ==================================================================
+State              Rule, first match wins
+=================  ==================================================================
+restart            go WAIT_MASTER (2)
+``Sm' != TRACK``   go WAIT_MASTER (6), no change if already WAIT_MASTER
+parity pending     go SEED (7)
+WAIT_MASTER        good: go SEED (0)
+SEED, step due     the job was the seed step (relative mode SEED): if the job is
+                   accepted, ``seed_due = 0``, ``seed_skip = 1`` and a slip with
+                   cause 3 is flagged
+SEED, skip         ``seed_skip = 0`` and nothing is tested
+SEED               ``degraded``: go DEGRADED (7); slave ``power_drop``: go DEGRADED
+                   (5); ``innov``: ``seed_due = 1`` and ``good = 0``; ``abs(rel_disc)
+                   <= RELOCK``: ``good + 1`` and at ``good >= LOCK_DUMPS`` go TRACK
+                   (9); otherwise ``good = 0``
+TRACK              ``degraded``: go DEGRADED (7); ``innov``: go DEGRADED (4) and flag
+                   a slip with cause 0; slave ``power_drop``: go DEGRADED (5) and flag
+                   a slip with cause 1; slave ``pli_drop``: go DEGRADED (3) and flag a
+                   slip with cause 1
+DEGRADED, LOST     good: ``good + 1``, ``bad = 0``, and at ``good >= RECOVER_DUMPS``
+                   go SEED (0); otherwise ``bad + 1``, ``good = 0``, and in DEGRADED
+                   at ``bad >= LOSS_DUMPS`` go LOST (3)
+=================  ==================================================================
+
+The dump after a seed step is skipped because the step lands 256 samples into
+its integration, so its relative error is a mix of before and after.
+
+Validity
+~~~~~~~~
+
+A master or single is valid when its new state is TRACK. A slave is valid
+when its new state is TRACK and ``Sm'`` is TRACK. A slave therefore goes
+invalid at the first dump that its tests find bad, and a slave whose master
+leaves TRACK goes invalid in the same job.
+
+Verdict and loop write-back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A job is *accepted* when all of these hold:
+
+* ``loop_job_mode`` was not COAST;
+* the master part does not go LOST in this job;
+* the dump is not ``degraded``, and if ``loop_job_mode`` was TRACK, neither
+  ``power_drop`` nor ``pli_drop`` of the master part;
+* if ``loop_job_rel_mode`` was TRACK, none of ``innov``, slave ``power_drop``
+  and slave ``pli_drop``, and if it was SEED, no slave ``power_drop``.
+
+Every job sends one loop write-back with ``loop_wb_accept`` equal to accepted,
+so the filters of bk_loop move only on accepted jobs. Exactly the accepted jobs
+produce a loop update. A rejected pair job costs the master one update, which
+leaves its NCOs running on their last words for one more dump.
+
+Loop updates and the long-integration rule
+------------------------------------------
+
+The writer builds the update of an accepted job from the loop output and the
+lock results:
+
+=================  =================================================================
+Field              Value
+=================  =================================================================
+slot, generation   the job's
+apply_index        ``(dump.index + 256) mod 2**48``
+seq                0 (bk_corr makes its own)
+carr_freq,         ``loop_out`` fields
+code_rate,
+rel_freq,
+rel_phase_step
+full_periods       1 when the master's new state is TRACK, else 0
+epoch_adjust       ``epoch_adjust`` of the lock results when ``full_periods`` is 1,
+                   else 0
+sec_sync           ``sec_sync`` of the lock results
+sec_adjust         ``sec_adjust`` of the lock results
+=================  =================================================================
+
+The writer looks up the slot's current generation on bk_corr's status port
+and compares it in the next cycle. An update whose generation differs is
+dropped and counted in ``discard_count``, and the others are offered from the
+cycle after the compare. Updates leave in job order and are held until
+``update_ready``.
+
+This is how the long-integration rule reaches the lane. After a restart the
+lane has ``full_periods`` 0 and dumps every code period, and the slot runs its
+pull-in set. The job that takes the master to TRACK already sends
+``full_periods`` 1 with an epoch adjust that lines the integration up with the
+symbol edges, and from the next job on the tracking set runs. Because every
+update carries the adjusts measured from the latest dump, an update that is
+dropped or rejected is made good by the next one, and adjusts of a slot that is
+already aligned are 0. For example, a 20-period L1 slot found bit sync at a
+dump that ended 7 periods after a bit edge. The switching update applies 256
+samples into the next period with an epoch adjust of 7, so the lane counts
+that period as the 8th of its integration and the next dump ends on the bit
+edge, 13 periods later. The alignment needs ``P`` to divide the symbol length,
+which software must see to. A slot configured for one period switches gains
+only.
+
+Status table
+------------
+
+bk_integ keeps one status entry per slot and an epoch copy of it, each in a
+1R1W RAM with one even parity bit. A flop per slot says whether each has been
+written since reset.
+
+=================  ====  ===========================================================
+Field              Bits  Meaning
+=================  ====  ===========================================================
+role               2     role of the part that wrote it (SLAVE for a slave part)
+state              3     channel state
+generation         4     ``dump.generation`` of the job
+valid              1     see `Validity`_
+phase_lock,        4     lock results of the job (0 for a slave's last three)
+freq_lock,
+bit_sync,
+sec_sync
+cn0                16    lock result
+slip_count         32    slips flagged on the slot since reset (wraps)
+slip               1     a slip flagged by the slot's own tests in this interval
+dirty              1     this interval had an invalid job, a slip or a seed step
+locked             1     equal to valid
+lock_start         48    see below
+stamp              48    ``dump.index`` of the job
+good, bad          16    state counters
+dwell              16    state counter
+seed_due,          2     slave flags
+seed_skip
+reacq_index        48    sample index of the last reacquisition request
+=================  ====  ===========================================================
+
+A job writes its new entry at the tail. ``slip_count`` grows by the slips of
+the job (own and folded between-band slips), and restarts do not clear it.
+``lock_start`` becomes ``dump.index`` when the job makes the part valid from
+invalid, or flags any slip while it stays valid, and keeps its value otherwise,
+so lock time is the epoch sample minus ``lock_start`` while ``locked``.
+
+Epoch copy
+~~~~~~~~~~
+
+Let ``E`` be the sample of the last epoch taken (``epoch_last`` at the latest
+``epoch_taken``). Before the first epoch nothing is copied. When a job finds
+that its entry's ``stamp`` is at or before ``E`` (or that the entry has never
+been written) and ``dump.index`` is after ``E``, it is the slot's first job
+after the epoch. It writes the old entry into the epoch copy in the same cycle
+as the new entry (a never-written entry gives a never-written copy), and the
+new entry's interval flags ``slip`` and ``dirty`` start from this job alone.
+Otherwise they are ORed with this job's.
+
+The status of slot s *as of the epoch* is the entry if its ``stamp`` is at or
+before ``E``, and otherwise the copy. A reader reads both in one cycle, so a job
+writing the slot in that cycle gives the old entry or the copy of it, which
+are the same. An entry never written reads as all zeros.
+
+Readback
+~~~~~~~~
+
+bk_meas reads the status as of the epoch. The response carries ``state``,
+``generation``, ``valid``, ``phase_lock``, ``bit_sync``, ``sec_sync``,
+``slip``, ``cn0``, ``slip_count``, ``locked`` and ``lock_start``. An entry or
+copy that fails its parity check reads as all zeros and is counted in
+``parity_count``.
+
+The host reads the live entry and bk_corr's status port for the slot, and the
+response has ``role``, ``generation``, ``config_pending`` and
+``restart_pending`` from bk_corr, ``late_count`` from the late counters, and
+the rest from the entry. When bk_corr's role is OFF, ``state``, ``valid`` and
+the four lock bits read 0. An entry whose role differs in kind from bk_corr's
+(slave against single or master) reads as never written, so its state reads 0.
+
+Late counters
+~~~~~~~~~~~~~
+
+bk_integ counts, per slot, the ``LATE_UPDATE`` events that bk_corr offers and
+the queue takes or drops, which gives ``SLOT_STATUS_LATE``. An event lost inside
+bk_corr (its own ``event_drop_count``) is missing from the per-slot count.
+
+Slips
+-----
+
+A slip is flagged on a slave by the innovation (cause 0), by a lock drop (cause
+1), by the between-band check (cause 2) and by a re-seed (cause 3). Each slip
+increments the slot's ``slip_count`` and the total ``slip_count`` and queues a
+``SLIP`` event for the slave with the cause in the detail. Causes 0, 1 and 3
+set the entry's ``slip`` flag, which the epoch's record shows. A between-band
+slip sets the record flag through the verdict instead, and is counted when it is
+folded in.
+
+Between-band check
+~~~~~~~~~~~~~~~~~~
+
+For each epoch bk_meas streams the relative phase of every active slave, in
+slot order, and then an end marker. bk_integ stores each phase in a current
+bank per pair (``band_slot >> 1``) and marks the pair as seen. After the end
+marker it walks the ``PARTNER`` entries p from 0 to ``PAIRS - 1``. An entry
+with ENABLE, ``q = partner_pair[p]`` above p and below ``PAIRS`` is checked,
+using the slaves ``a = 2p + 1`` and ``b = 2q + 1``. It compares them when all
+of these hold:
+
+* both pairs were seen in this epoch and in the previous one;
+* the status of a and of b as of this epoch has ``valid`` set and ``dirty``
+  clear, and so had their status as of the previous epoch;
+* their config copies have different bands;
+* ``BAND_RATIO`` is not 0.
+
+Otherwise it flags nothing. With ``d`` the change of a slave's phase since the
+previous epoch, ``(cur - prev) mod 2**48`` as a signed 48-bit value, ``d0``
+that of the band-0 slave and ``d1`` that of the band-1 slave::
+
+    x    = d0 >> 16                                   # signed 32 bits, 2**-16 cycle
+    y    = d1 >> 16
+    e    = sign(x) * ((abs(x) * BAND_RATIO) >> 30)     # truncates toward zero
+    flag = abs(y - e) > BAND_TOL
+
+A flag sets both slaves' bits in ``verdict_slip`` and their pending-slip flags.
+After the walk every pair's current phase becomes its previous one. For each
+slave read in the walk, ``valid and not dirty`` as of this epoch is kept for
+the next check, whether it was compared or not, and for every other slave it
+is cleared. ``verdict_valid`` then pulses once with the bits. For example, with L5 on
+band 0 and L1 on band 1, ``BAND_RATIO`` is 1575.42 / 1176.45 = 1.33913
+(0x55B45024), and an L5 slave that moved 2.0 cycles since the previous epoch
+must see its L1 partner move 2.678 cycles, within ``BAND_TOL``.
+
+A pending-slip flag is folded in at the slave's next job that reads it at the
+head: a slip with cause 2 is counted and queued and the entry's ``dirty`` flag
+is set. A flag set again while it is pending stays one flag.
+
+Parity and recovery
+-------------------
+
+bk_corr reports a channel-state parity error on ``state_error_valid`` and
+reloads the config itself. bk_integ sets the slot's parity pending flag, and the
+slot's next job folds it in: a master or single goes LOST and asks for
+reacquisition, and a slave re-seeds (see the tables above). A restart in that
+job wins and clears the flag. If bk_corr turned the slot OFF, no job comes and
+the readback shows OFF.
+
+The chain's own tables are checked too. A status entry or lock row that fails
+its parity check is treated as never written, which restarts that part, and a
+loop result with ``state_error`` is counted. Each of these queues a
+``STATE_PARITY`` event for the slot with detail 0 and counts in
+``parity_count``. A code RAM parity error reaches the chain as ``degraded`` in
+the dump.
+
+Reacquisition
+~~~~~~~~~~~~~
+
+A master or single that goes LOST offers a request with its slot, the job's
+``index`` and the dump's ``carr_freq`` and ``code_rate``, and notes the index
+in ``reacq_index``. While it stays LOST, any job with ``(dump.index -
+reacq_index) mod 2**48 >= reacq_delay`` offers another and notes the new index.
+So a failed reacquisition is asked for again after ``REACQ_DELAY`` samples,
+measured at the slot's dumps. The tail waits while a request is not yet taken.
+A LOST slot writes no updates. Its first job with a new generation is a restart
+and takes it to PULL_IN. ``lost_map`` follows the LOST states in the status
+table.
+
+Events
+------
+
+The event queue holds 64 entries of ``bk_event_t``. It offers the oldest entry
+on ``event_head`` with ``event_valid``, and ``event_pop`` removes it.
+
+Each source holds one event at a time until the queue takes it:
+
+=================  ======================  =====================================
+Source             Types                   Holding
+=================  ======================  =====================================
+``fe_underflow``   0                       a register set by the pulse, index
+                                           from ``sample_index``
+``fe_overflow``    1                       likewise
+bk_corr            3, 4, 7, 8              its valid and ready port
+chain tail         5, 6, 7                 the list of the tail's job, up to 6
+bk_acqq            9, 10, 11               its valid and ready port
+bk_meas            12                      its valid and ready port
+bk_host_dma        13                      its valid and ready port
+=================  ======================  =====================================
+
+In every cycle the queue takes the held event with the lowest type number, and
+between equal types the source higher in this table. The others hold. A
+front-end pulse is held from the cycle after it arrives, so it competes from
+that cycle on. A taken
+event enters the queue, with ``event_pushed``, unless the queue holds 64
+entries at the start of the cycle, in which case it is dropped, counted in
+``event_drop_count`` and ``event_dropped`` pulses. A pop in the same cycle does
+not make room. A front-end pulse that finds its register still full is dropped
+and counted the same way.
+
+The tail queues its events in this order within a job: ``STATE_PARITY``, the
+master's ``STATE``, the slave's ``SLIP`` events (a folded between-band slip
+before the job's own), and the slave's ``STATE``. A ``STATE`` event is queued at
+every state change and at every restart job, with the detail of the interface.
+Events carry ``dump.index``.
+
+Timing
+------
+
+====================================================  ==========================
+Step                                                  Cycles
+====================================================  ==========================
+dump taken at the head to ``loop_job_valid``          5 when its status reads
+                                                      do not wait
+bk_loop accepts (its 16-cycle grid)                   0 to 15
+bk_loop result taken to lock result offered           14
+lock result taken to ``loop_wb_valid``                6
+lock result taken to ``update_valid``                 10 when the writer is free
+====================================================  ==========================
+
+The head holds one job toward bk_loop and prepares the next, so it takes a dump
+every 16 cycles while bk_loop does. bk_lock holds two jobs and the tail one,
+and each takes a job at least every 8 cycles while its output is taken. The
+figures were measured on a scratch run of the three units together and are
+not checked by a test of the project.
+
+Where requests meet
+-------------------
+
+=====================================================  ==============================================
+Meeting                                                Outcome
+=====================================================  ==============================================
+Between-band slip and a job of that slave in the       the job that read the flag before it was set
+chain                                                  leaves it; the next job folds it in
+Parity report and a job of that slot in the chain      likewise, the next job folds it in
+Commit and a job of that slot at the head              the job uses the config copy as it stands
+Host or bk_meas status read and a job writing the      old or new, each read is one whole entry
+slot
+bk_meas status read of a slot whose first job after    the copy, which equals the old entry
+the epoch is being written
+Writer and host readback on bk_corr's status port      writer first, the host read waits
+Two event sources in one cycle                         lower type first, the other holds
+Event pop and a new event in one cycle                 both happen
+Taken event and a full queue with a pop in one cycle   dropped and counted
+=====================================================  ==============================================
+
+Limits
+------
+
+Only the slaves detect slips. A master has no slip count of its own.
+
+The generation is 4 bits, as in the loop processor, so a slot whose generation
+moves on by a multiple of 16 between two of its jobs looks unchanged.
+
+A navigation packet waits in its bank until the builder reads it. If the DMA
+port stalls for as long as a slot takes to fill its other bank (48 symbols),
+the bank is refilled before it is read.
+
+The power test and the innovation test see a dump alone. A blockage that still
+leaves most of the power, or a fade at a low C/N0, can pass a first degraded
+dump. How close ``POWER_DROP`` and ``INNOV`` come to the slip and blockage
+targets is measured on the bk_integ bench, not stated here.
+
+.. end of integrity specification

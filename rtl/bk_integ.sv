@@ -1,0 +1,661 @@
+// Integrity manager: chain head and tail, update writer, status table, between-band check, events
+//
+// The head picks each job's loop modes from the slot's status before bk_loop runs, and the tail
+// gives the job its verdict after bk_lock, writing the status table, which nothing else writes.
+// Parity reports and between-band slips only set per-slot pending flags for the next job. Around the
+// chain sit the status readback for the host and bk_meas, the per-slot late counters and the event
+// queue that every unit reports into.
+module bk_integ
+  import bk_pkg::*;
+  import bk_integ_pkg::*;
+#(
+    parameter bk_cfg_t CFG = BK_CFG_PRODUCT,
+    parameter type dump_t = bk_dump_t,
+    parameter type loop_out_t = bk_loop_out_t,
+    parameter type update_t = bk_update_t,
+    parameter type event_t = bk_event_t,
+    parameter type commit_t = bk_commit_t,
+    parameter type meas_status_t = bk_meas_status_t,
+    parameter type slot_status_t = bk_slot_status_t,
+    parameter type reacq_t = bk_reacq_t,
+    parameter type ctx_t = bk_ctx_t,
+    parameter type result_t = bk_lock_result_t,
+    localparam int unsigned LANES = CFG.lanes,
+    localparam int unsigned SLOTS = CFG.lanes * CFG.slots_per_lane
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [SAMPLE_INDEX_W-1:0] sample_index,
+
+    // Chain
+    input  logic  dump_valid,
+    output logic  dump_ready,
+    input  dump_t dump,
+
+    output logic                           loop_job_valid,
+    input  logic                           loop_job_ready,
+    output dump_t                          loop_job_dump,
+    output bk_loop_mode_e                  loop_job_mode,
+    output bk_loop_mode_e                  loop_job_rel_mode,
+    output logic          [COEF_SET_W-1:0] loop_job_pull_in_set,
+    output logic          [COEF_SET_W-1:0] loop_job_track_set,
+
+    output logic ctx_valid,
+    output ctx_t ctx,
+
+    input  logic    lock_valid,
+    output logic    lock_ready,
+    input  result_t lock_result,
+
+    output logic              loop_wb_valid,
+    output logic [SLOT_W-1:0] loop_wb_slot,
+    output logic              loop_wb_accept,
+
+    output logic    update_valid,
+    input  logic    update_ready,
+    output update_t update,
+
+    // Correlator status and parity
+    output logic     [SLOT_W-1:0] corr_status_slot,
+    input  bk_role_e              corr_status_role,
+    input  logic     [ GEN_W-1:0] corr_status_generation,
+    input  logic                  corr_status_config_pending,
+    input  logic                  corr_status_restart_pending,
+
+    input logic [LANES-1:0]             state_error_valid,
+    input logic [LANES-1:0][SLOT_W-1:0] state_error_slot,
+
+    input logic    commit_taken,
+    input commit_t commit,
+
+    // Reacquisition
+    output logic               reacq_valid,
+    input  logic               reacq_ready,
+    output reacq_t             reacq,
+    input  logic   [     31:0] reacq_delay,
+    output logic   [SLOTS-1:0] lost_map,
+
+    // Measurement
+    input logic                      epoch_taken,
+    input logic [SAMPLE_INDEX_W-1:0] epoch_last,
+
+    input  logic                          band_valid,
+    output logic                          band_ready,
+    input  logic        [     SLOT_W-1:0] band_slot,
+    input  logic signed [REL_PHASE_W-1:0] band_phase,
+    input  logic                          band_end,
+    output logic                          verdict_valid,
+    output logic        [      SLOTS-1:0] verdict_slip,
+
+    input  logic                      meas_status_req_valid,
+    output logic                      meas_status_req_ready,
+    input  logic         [SLOT_W-1:0] meas_status_req_slot,
+    output logic                      meas_status_rsp_valid,
+    output meas_status_t              meas_status_rsp,
+
+    input logic [            31:0]             band_ratio,
+    input logic [NUM_PARTNERS-1:0]             partner_enable,
+    input logic [NUM_PARTNERS-1:0][PAIR_W-1:0] partner_pair,
+
+    // Host
+    input logic [NUM_THRESHOLD_WORDS-1:0][31:0] thresholds,
+
+    input  logic                      host_status_req_valid,
+    input  logic         [SLOT_W-1:0] host_status_req_slot,
+    output logic                      host_status_rsp_valid,
+    output slot_status_t              host_status_rsp,
+
+    // Events
+    input  logic   fe_underflow,
+    input  logic   fe_overflow,
+    input  logic   corr_event_valid,
+    output logic   corr_event_ready,
+    input  event_t corr_event,
+    input  logic   acq_event_valid,
+    output logic   acq_event_ready,
+    input  event_t acq_event,
+    input  logic   meas_event_valid,
+    output logic   meas_event_ready,
+    input  event_t meas_event,
+    input  logic   dma_event_valid,
+    output logic   dma_event_ready,
+    input  event_t dma_event,
+
+    output logic   event_valid,
+    output event_t event_head,
+    input  logic   event_pop,
+    output logic   event_pushed,
+    output logic   event_dropped,
+
+    // Counters
+    output logic [31:0] event_drop_count,
+    output logic [31:0] slip_count,
+    output logic [31:0] parity_count,
+    output logic [31:0] discard_count
+);
+
+  localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
+
+  bk_limits_t limits;
+  assign limits = unpack_limits(thresholds[8:0]);
+
+  // Epoch of the status copies
+  logic epoch_valid;
+  logic [SAMPLE_INDEX_W-1:0] epoch_sample;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_valid  <= 1'b0;
+      epoch_sample <= '0;
+    end else if (epoch_taken) begin
+      epoch_valid  <= 1'b1;
+      epoch_sample <= epoch_last;
+    end
+  end
+
+  // Chain copy of the slot configs
+  bk_chain_cfg_t [SLOTS-1:0] chain_cfg;
+  logic [SLOTS-1:0] slot_band;
+
+  bk_chain_cfg_t first_fields;
+  logic [SLOT_W-1:0] commit_next;
+
+  assign commit_next = commit.slot + SLOT_W'(1);
+  bk_chain_cfg_t second_fields;
+
+  assign first_fields = '{
+          role: commit.first.role,
+          band: commit.first.band,
+          periods: commit.first.periods,
+          sec_enable: commit.first.sec_enable,
+          sec_index: commit.first.sec_index,
+          pull_in_set: commit.first.pull_in_set,
+          track_set: commit.first.track_set
+      };
+  assign second_fields = '{
+          role: commit.second.role,
+          band: commit.second.band,
+          periods: commit.second.periods,
+          sec_enable: commit.second.sec_enable,
+          sec_index: commit.second.sec_index,
+          pull_in_set: commit.second.pull_in_set,
+          track_set: commit.second.track_set
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_cfg <= '0;
+    end else if (commit_taken && 32'(commit.slot) < SLOTS) begin
+      chain_cfg[commit.slot[SLOT_INDEX_W-1:0]] <= first_fields;
+      if (commit.pair && 32'(commit.slot) + 1 < SLOTS) begin
+        chain_cfg[commit_next[SLOT_INDEX_W-1:0]] <= second_fields;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_band
+    assign slot_band[s] = chain_cfg[s].band;
+  end
+
+  // Pending flags, set by reports and taken by the head; a set in the taking cycle wins
+  logic [SLOTS-1:0] parity_pending;
+  logic [SLOTS-1:0] band_pending;
+  logic [SLOTS-1:0] parity_set;
+  logic [SLOTS-1:0] band_set;
+  logic [SLOTS-1:0] flags_clear;
+  logic flags_take;
+  logic [SLOT_W-1:0] lookup_slot;
+  logic [SLOT_W-1:0] lookup_next;
+  logic lookup_next_in_range;
+  bk_chain_cfg_t lookup_cfg;
+  logic band_flag_valid;
+  logic [SLOT_W-1:0] band_flag_first;
+  logic [SLOT_W-1:0] band_flag_second;
+
+  assign lookup_next = lookup_slot + SLOT_W'(1);
+  assign lookup_next_in_range = 32'(lookup_next) < SLOTS;
+  assign lookup_cfg = chain_cfg[lookup_slot[SLOT_INDEX_W-1:0]];
+
+  always_comb begin
+    parity_set = '0;
+    for (int l = 0; l < LANES; l++) begin
+      if (state_error_valid[l] && 32'(state_error_slot[l]) < SLOTS) begin
+        parity_set[state_error_slot[l][SLOT_INDEX_W-1:0]] = 1'b1;
+      end
+    end
+    band_set = '0;
+    if (band_flag_valid) begin
+      band_set[band_flag_first[SLOT_INDEX_W-1:0]]  = 1'b1;
+      band_set[band_flag_second[SLOT_INDEX_W-1:0]] = 1'b1;
+    end
+    flags_clear = '0;
+    if (flags_take) begin
+      flags_clear[lookup_slot[SLOT_INDEX_W-1:0]] = 1'b1;
+      if (dump.role == ROLE_MASTER && lookup_next_in_range) begin
+        flags_clear[lookup_next[SLOT_INDEX_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_pending <= '0;
+      band_pending   <= '0;
+    end else begin
+      parity_pending <= (parity_pending & ~flags_clear) | parity_set;
+      band_pending   <= (band_pending & ~flags_clear) | band_set;
+    end
+  end
+
+  // Status table
+  logic [NUM_READERS-1:0] read_req;
+  logic [NUM_READERS-1:0][SLOT_W-1:0] read_slot;
+  logic [NUM_READERS-1:0] read_grant;
+  logic rsp_valid;
+  bk_reader_e rsp_reader;
+  bk_status_entry_t rsp_live;
+  logic rsp_live_ok;
+  logic rsp_live_bad;
+  bk_status_entry_t rsp_epoch;
+  logic rsp_epoch_ok;
+  logic rsp_epoch_bad;
+  logic write_valid;
+  logic [SLOT_W-1:0] write_slot;
+  bk_status_entry_t write_entry;
+  logic write_copy;
+  bk_status_entry_t write_copy_entry;
+  logic write_copy_known;
+  logic [SLOTS-1:0] status_known;
+
+  bk_integ_status #(
+      .CFG(CFG)
+  ) u_status (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .read_req        (read_req),
+      .read_slot       (read_slot),
+      .read_grant      (read_grant),
+      .rsp_valid       (rsp_valid),
+      .rsp_reader      (rsp_reader),
+      .rsp_live        (rsp_live),
+      .rsp_live_ok     (rsp_live_ok),
+      .rsp_live_bad    (rsp_live_bad),
+      .rsp_epoch       (rsp_epoch),
+      .rsp_epoch_ok    (rsp_epoch_ok),
+      .rsp_epoch_bad   (rsp_epoch_bad),
+      .epoch_valid     (epoch_valid),
+      .epoch_sample    (epoch_sample),
+      .write_valid     (write_valid),
+      .write_slot      (write_slot),
+      .write_entry     (write_entry),
+      .write_copy      (write_copy),
+      .write_copy_entry(write_copy_entry),
+      .write_copy_known(write_copy_known),
+      .known           (status_known)
+  );
+
+  // Head
+  bk_integ_head #(
+      .dump_t(dump_t),
+      .ctx_t (ctx_t)
+  ) u_head (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .dump_valid          (dump_valid),
+      .dump_ready          (dump_ready),
+      .dump                (dump),
+      .lookup_slot         (lookup_slot),
+      .lookup_cfg          (lookup_cfg),
+      .lookup_master_parity(parity_pending[lookup_slot[SLOT_INDEX_W-1:0]]),
+      .lookup_slave_parity (lookup_next_in_range && parity_pending[lookup_next[SLOT_INDEX_W-1:0]]),
+      .lookup_band_slip    (lookup_next_in_range && band_pending[lookup_next[SLOT_INDEX_W-1:0]]),
+      .flags_take          (flags_take),
+      .read_req            (read_req[READER_HEAD]),
+      .read_slot           (read_slot[READER_HEAD]),
+      .read_grant          (read_grant[READER_HEAD]),
+      .rsp_valid           (rsp_valid),
+      .rsp_reader          (rsp_reader),
+      .rsp_live            (rsp_live),
+      .rsp_live_ok         (rsp_live_ok),
+      .rsp_live_bad        (rsp_live_bad),
+      .loop_job_valid      (loop_job_valid),
+      .loop_job_ready      (loop_job_ready),
+      .loop_job_dump       (loop_job_dump),
+      .loop_job_mode       (loop_job_mode),
+      .loop_job_rel_mode   (loop_job_rel_mode),
+      .loop_job_pull_in_set(loop_job_pull_in_set),
+      .loop_job_track_set  (loop_job_track_set),
+      .ctx_valid           (ctx_valid),
+      .ctx                 (ctx)
+  );
+
+  // Tail
+  logic tail_update_valid;
+  update_t tail_update;
+  logic writer_room;
+  logic chain_event_valid;
+  logic chain_event_ready;
+  event_t chain_event;
+  logic lost_valid;
+  logic [SLOT_W-1:0] lost_slot;
+  logic lost_value;
+  logic [31:0] tail_parity_count;
+
+  bk_integ_tail #(
+      .result_t(result_t),
+      .update_t(update_t),
+      .event_t (event_t),
+      .reacq_t (reacq_t)
+  ) u_tail (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lock_valid      (lock_valid),
+      .lock_ready      (lock_ready),
+      .lock_result     (lock_result),
+      .limits          (limits),
+      .reacq_delay     (reacq_delay),
+      .epoch_valid     (epoch_valid),
+      .epoch_sample    (epoch_sample),
+      .read_req        (read_req[READER_TAIL]),
+      .read_slot       (read_slot[READER_TAIL]),
+      .rsp_valid       (rsp_valid),
+      .rsp_reader      (rsp_reader),
+      .rsp_live        (rsp_live),
+      .rsp_live_ok     (rsp_live_ok),
+      .write_valid     (write_valid),
+      .write_slot      (write_slot),
+      .write_entry     (write_entry),
+      .write_copy      (write_copy),
+      .write_copy_entry(write_copy_entry),
+      .write_copy_known(write_copy_known),
+      .loop_wb_valid   (loop_wb_valid),
+      .loop_wb_slot    (loop_wb_slot),
+      .loop_wb_accept  (loop_wb_accept),
+      .update_valid    (tail_update_valid),
+      .update          (tail_update),
+      .update_room     (writer_room),
+      .event_valid     (chain_event_valid),
+      .event_ready     (chain_event_ready),
+      .event_out       (chain_event),
+      .reacq_valid     (reacq_valid),
+      .reacq_ready     (reacq_ready),
+      .reacq           (reacq),
+      .lost_valid      (lost_valid),
+      .lost_slot       (lost_slot),
+      .lost_value      (lost_value),
+      .slip_count      (slip_count),
+      .parity_count    (tail_parity_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_map <= '0;
+    end else if (lost_valid) begin
+      lost_map[lost_slot[SLOT_INDEX_W-1:0]] <= lost_value;
+    end
+  end
+
+  // Update writer, first on the correlator's status port
+  logic writer_lookup;
+  logic [SLOT_W-1:0] writer_slot;
+
+  bk_integ_writer #(
+      .update_t(update_t)
+  ) u_writer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_valid          (tail_update_valid),
+      .in_update         (tail_update),
+      .room              (writer_room),
+      .lookup_valid      (writer_lookup),
+      .lookup_slot       (writer_slot),
+      .current_generation(corr_status_generation),
+      .update_valid      (update_valid),
+      .update_ready      (update_ready),
+      .update            (update),
+      .discard_count     (discard_count)
+  );
+
+  // Between-band check
+  bk_integ_band #(
+      .CFG(CFG)
+  ) u_band (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .band_valid    (band_valid),
+      .band_ready    (band_ready),
+      .band_slot     (band_slot),
+      .band_phase    (band_phase),
+      .band_end      (band_end),
+      .verdict_valid (verdict_valid),
+      .verdict_slip  (verdict_slip),
+      .flag_valid    (band_flag_valid),
+      .flag_first    (band_flag_first),
+      .flag_second   (band_flag_second),
+      .read_req      (read_req[READER_BAND]),
+      .read_slot     (read_slot[READER_BAND]),
+      .read_grant    (read_grant[READER_BAND]),
+      .rsp_valid     (rsp_valid),
+      .rsp_reader    (rsp_reader),
+      .rsp_epoch     (rsp_epoch),
+      .rsp_epoch_ok  (rsp_epoch_ok),
+      .slot_band     (slot_band),
+      .band_ratio    (band_ratio),
+      .band_tol      (limits.band_tol),
+      .partner_enable(partner_enable),
+      .partner_pair  (partner_pair)
+  );
+
+  // Status as of the epoch for bk_meas
+  logic [31:0] read_parity_count;
+
+  assign read_req[READER_MEAS]  = meas_status_req_valid;
+  assign read_slot[READER_MEAS] = meas_status_req_slot;
+  assign meas_status_req_ready  = read_grant[READER_MEAS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_status_rsp_valid <= 1'b0;
+      meas_status_rsp       <= '0;
+      read_parity_count     <= '0;
+    end else begin
+      meas_status_rsp_valid <= rsp_valid && rsp_reader == READER_MEAS;
+      if (rsp_valid && rsp_reader == READER_MEAS) begin
+        meas_status_rsp.state      <= rsp_epoch.state;
+        meas_status_rsp.generation <= rsp_epoch.generation;
+        meas_status_rsp.valid      <= rsp_epoch.valid;
+        meas_status_rsp.phase_lock <= rsp_epoch.phase_lock;
+        meas_status_rsp.bit_sync   <= rsp_epoch.bit_sync;
+        meas_status_rsp.sec_sync   <= rsp_epoch.sec_sync;
+        meas_status_rsp.slip       <= rsp_epoch.slip;
+        meas_status_rsp.cn0        <= rsp_epoch.cn0;
+        meas_status_rsp.slip_count <= rsp_epoch.slip_count;
+        meas_status_rsp.locked     <= rsp_epoch.locked;
+        meas_status_rsp.lock_start <= rsp_epoch.lock_start;
+        if (rsp_epoch_bad) begin
+          read_parity_count <= read_parity_count + 32'd1;
+        end
+      end
+    end
+  end
+
+  assign parity_count = tail_parity_count + read_parity_count;
+
+  // Per-slot late counts
+  logic late_valid;
+  logic [SLOT_W-1:0] late_slot;
+  logic [SLOTS-1:0][31:0] late_counts;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_counts <= '0;
+    end else if (late_valid && 32'(late_slot) < SLOTS) begin
+      late_counts[late_slot[SLOT_INDEX_W-1:0]] <= late_counts[late_slot[SLOT_INDEX_W-1:0]] + 32'd1;
+    end
+  end
+
+  // Host status readback: the live entry and the correlator's words for the slot
+  logic host_busy;
+  logic [SLOT_W-1:0] host_slot;
+  logic host_entry_asked;
+  logic host_entry_done;
+  logic host_corr_asked;
+  logic host_corr_done;
+  logic host_corr_sample;
+  bk_status_entry_t host_entry;
+  logic host_entry_ok;
+  bk_role_e host_role;
+  logic [GEN_W-1:0] host_generation;
+  logic host_config_pending;
+  logic host_restart_pending;
+
+  assign read_req[READER_HOST] = host_busy && !host_entry_asked;
+  assign read_slot[READER_HOST] = host_slot;
+  assign corr_status_slot = writer_lookup ? writer_slot : host_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_busy            <= 1'b0;
+      host_slot            <= '0;
+      host_entry_asked     <= 1'b0;
+      host_entry_done      <= 1'b0;
+      host_corr_asked      <= 1'b0;
+      host_corr_done       <= 1'b0;
+      host_corr_sample     <= 1'b0;
+      host_entry           <= '0;
+      host_entry_ok        <= 1'b0;
+      host_role            <= ROLE_OFF;
+      host_generation      <= '0;
+      host_config_pending  <= 1'b0;
+      host_restart_pending <= 1'b0;
+    end else begin
+      host_corr_sample <= host_busy && !host_corr_asked && !writer_lookup;
+      if (host_status_req_valid && !host_busy) begin
+        host_busy        <= 1'b1;
+        host_slot        <= host_status_req_slot;
+        host_entry_asked <= 1'b0;
+        host_entry_done  <= 1'b0;
+        host_corr_asked  <= 1'b0;
+        host_corr_done   <= 1'b0;
+      end else if (host_busy) begin
+        if (read_grant[READER_HOST]) begin
+          host_entry_asked <= 1'b1;
+        end
+        if (rsp_valid && rsp_reader == READER_HOST) begin
+          host_entry      <= rsp_live;
+          host_entry_ok   <= rsp_live_ok;
+          host_entry_done <= 1'b1;
+        end
+        if (!host_corr_asked && !writer_lookup) begin
+          host_corr_asked <= 1'b1;
+        end
+        if (host_corr_sample) begin
+          host_role            <= corr_status_role;
+          host_generation      <= corr_status_generation;
+          host_config_pending  <= corr_status_config_pending;
+          host_restart_pending <= corr_status_restart_pending;
+          host_corr_done       <= 1'b1;
+        end
+        if (host_status_rsp_valid) begin
+          host_busy <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign host_status_rsp_valid = host_busy && host_entry_done && host_corr_done;
+
+  always_comb begin
+    logic usable;
+    logic shown;
+    usable = host_entry_ok && (host_role == ROLE_SLAVE) == (host_entry.role == ROLE_SLAVE);
+    shown = usable && host_role != ROLE_OFF;
+    host_status_rsp = '0;
+    host_status_rsp.role = host_role;
+    host_status_rsp.generation = host_generation;
+    host_status_rsp.config_pending = host_config_pending;
+    host_status_rsp.restart_pending = host_restart_pending;
+    host_status_rsp.state = shown ? host_entry.state : '0;
+    host_status_rsp.valid = shown && host_entry.valid;
+    host_status_rsp.phase_lock = shown && host_entry.phase_lock;
+    host_status_rsp.bit_sync = shown && host_entry.bit_sync;
+    host_status_rsp.sec_sync = shown && host_entry.sec_sync;
+    host_status_rsp.freq_lock = shown && host_entry.freq_lock;
+    host_status_rsp.cn0 = usable ? host_entry.cn0 : '0;
+    host_status_rsp.slip_count = usable ? host_entry.slip_count : '0;
+    host_status_rsp.late_count = late_counts[host_slot[SLOT_INDEX_W-1:0]];
+  end
+
+  // Event queue
+  bk_integ_events #(
+      .CFG    (CFG),
+      .event_t(event_t)
+  ) u_events (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sample_index (sample_index),
+      .fe_underflow (fe_underflow),
+      .fe_overflow  (fe_overflow),
+      .corr_valid   (corr_event_valid),
+      .corr_ready   (corr_event_ready),
+      .corr_event   (corr_event),
+      .chain_valid  (chain_event_valid),
+      .chain_ready  (chain_event_ready),
+      .chain_event  (chain_event),
+      .acq_valid    (acq_event_valid),
+      .acq_ready    (acq_event_ready),
+      .acq_event    (acq_event),
+      .meas_valid   (meas_event_valid),
+      .meas_ready   (meas_event_ready),
+      .meas_event   (meas_event),
+      .dma_valid    (dma_event_valid),
+      .dma_ready    (dma_event_ready),
+      .dma_event    (dma_event),
+      .event_valid  (event_valid),
+      .event_head   (event_head),
+      .event_pop    (event_pop),
+      .event_pushed (event_pushed),
+      .event_dropped(event_dropped),
+      .late_valid   (late_valid),
+      .late_slot    (late_slot),
+      .drop_count   (event_drop_count)
+  );
+
+  // Fields and inputs used by no integrity step
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    thresholds[15:9],
+    status_known,
+    read_grant[READER_TAIL],
+    commit.start,
+    commit.apply_index,
+    commit.first,
+    commit.second,
+    host_entry,
+    commit_next,
+    band_flag_first,
+    band_flag_second
+  };
+
+`ifndef SYNTHESIS
+  property p_host_status_one_request;
+    @(posedge clk) disable iff (!rst_n) host_status_req_valid |-> !host_busy;
+  endproperty
+  a_host_status_one_request :
+  assert property (p_host_status_one_request);
+
+  property p_dump_held;
+    @(posedge clk) disable iff (!rst_n) dump_valid && !dump_ready |=> dump_valid;
+  endproperty
+  a_dump_held :
+  assert property (p_dump_held);
+
+  property p_lost_map_masters;
+    @(posedge clk) disable iff (!rst_n) lost_valid && lost_value |-> 32'(lost_slot) < SLOTS;
+  endproperty
+  a_lost_map_masters :
+  assert property (p_lost_map_masters);
+`endif
+
+endmodule

@@ -1,0 +1,270 @@
+// Event queue: seven sources, fixed priority by type, 64 entries in a RAM with two output registers
+//
+// Each cycle the held event with the lowest type number is taken, ties going to the lower source.
+// A taken event is queued unless the queue was full at the start of the cycle, in which case it is
+// dropped and counted. The two output registers are kept filled from the RAM, so the head entry is
+// valid in every cycle the queue holds one, including the cycle after a pop.
+module bk_integ_events
+  import bk_pkg::*;
+#(
+    parameter bk_cfg_t CFG = BK_CFG_PRODUCT,
+    parameter type event_t = bk_event_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [SAMPLE_INDEX_W-1:0] sample_index,
+    input logic                      fe_underflow,
+    input logic                      fe_overflow,
+
+    input  logic   corr_valid,
+    output logic   corr_ready,
+    input  event_t corr_event,
+    input  logic   chain_valid,
+    output logic   chain_ready,
+    input  event_t chain_event,
+    input  logic   acq_valid,
+    output logic   acq_ready,
+    input  event_t acq_event,
+    input  logic   meas_valid,
+    output logic   meas_ready,
+    input  event_t meas_event,
+    input  logic   dma_valid,
+    output logic   dma_ready,
+    input  event_t dma_event,
+
+    output logic   event_valid,
+    output event_t event_head,
+    input  logic   event_pop,
+    output logic   event_pushed,
+    output logic   event_dropped,
+
+    output logic              late_valid,
+    output logic [SLOT_W-1:0] late_slot,
+
+    output logic [31:0] drop_count
+);
+
+  localparam int unsigned DEPTH = CFG.event_depth;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned LEVEL_W = PTR_W + 1;
+  localparam int unsigned SOURCES = 7;
+  localparam int unsigned SOURCE_W = 3;
+
+  // Front-end pulses wait in holding registers
+  logic underflow_held;
+  logic overflow_held;
+  event_t underflow_event;
+  event_t overflow_event;
+  logic underflow_lost;
+  logic overflow_lost;
+
+  logic [SOURCES-1:0] held;
+  event_t [SOURCES-1:0] source_event;
+  logic [SOURCES-1:0] grant;
+  logic take;
+  event_t taken;
+
+  assign held = {
+    dma_valid, meas_valid, acq_valid, chain_valid, corr_valid, overflow_held, underflow_held
+  };
+  assign source_event = {
+    dma_event, meas_event, acq_event, chain_event, corr_event, overflow_event, underflow_event
+  };
+
+  // Lowest type wins, then the lower source
+  always_comb begin
+    logic [SOURCE_W-1:0] best;
+    logic found;
+    best  = '0;
+    found = 1'b0;
+    for (int s = 0; s < SOURCES; s++) begin
+      if (held[s] && (!found || source_event[s].kind < source_event[best].kind)) begin
+        best  = SOURCE_W'(s);
+        found = 1'b1;
+      end
+    end
+    grant = found && rst_n ? SOURCES'(1) << best : '0;
+    take  = found && rst_n;
+    taken = source_event[best];
+  end
+
+  assign corr_ready = grant[2];
+  assign chain_ready = grant[3];
+  assign acq_ready = grant[4];
+  assign meas_ready = grant[5];
+  assign dma_ready = grant[6];
+
+  assign underflow_lost = fe_underflow && underflow_held && !grant[0];
+  assign overflow_lost = fe_overflow && overflow_held && !grant[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      underflow_held  <= 1'b0;
+      overflow_held   <= 1'b0;
+      underflow_event <= '0;
+      overflow_event  <= '0;
+    end else begin
+      if (fe_underflow && (!underflow_held || grant[0])) begin
+        underflow_held        <= 1'b1;
+        underflow_event       <= '0;
+        underflow_event.kind  <= EV_FE_UNDERFLOW;
+        underflow_event.index <= sample_index;
+      end else if (grant[0]) begin
+        underflow_held <= 1'b0;
+      end
+      if (fe_overflow && (!overflow_held || grant[1])) begin
+        overflow_held        <= 1'b1;
+        overflow_event       <= '0;
+        overflow_event.kind  <= EV_FE_OVERFLOW;
+        overflow_event.index <= sample_index;
+      end else if (grant[1]) begin
+        overflow_held <= 1'b0;
+      end
+    end
+  end
+
+  // Per-slot late counts follow every late-update event that leaves the correlator
+  assign late_valid = grant[2] && corr_event.kind == EV_LATE_UPDATE;
+  assign late_slot  = corr_event.slot;
+
+  // Queue storage
+  logic [LEVEL_W-1:0] level;
+  logic [LEVEL_W-1:0] ram_count;
+  logic [PTR_W-1:0] write_ptr;
+  logic [PTR_W-1:0] read_ptr;
+  logic read_inflight;
+  event_t [1:0] out_entry;
+  logic [1:0] out_count;
+  logic push;
+  logic pop;
+  logic bypass;
+  logic ram_write;
+  logic ram_read;
+  event_t ram_rdata;
+
+  assign push = take && level != LEVEL_W'(DEPTH);
+  assign pop = event_pop && out_count != '0;
+  assign bypass = push && ram_count == '0 && !read_inflight && ({1'b0, out_count} - 3'(pop)) < 3'd2;
+  assign ram_write = push && !bypass;
+
+  // Refill the output registers from the RAM, counting a read still in flight. Reset gates the
+  // read for the same reason as the grant: flops are random before the first clock edge.
+  assign ram_read = rst_n && ram_count != '0 &&
+      ({1'b0, out_count} - 3'(pop) + 3'(read_inflight)) < 3'd2;
+
+  bk_ram_1r1w #(
+      .WIDTH($bits(event_t)),
+      .DEPTH(DEPTH)
+  ) u_queue_ram (
+      .clk  (clk),
+      .re   (ram_read),
+      .raddr(read_ptr),
+      .rdata(ram_rdata),
+      .we   (ram_write),
+      .waddr(write_ptr),
+      .wdata(taken)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level         <= '0;
+      ram_count     <= '0;
+      write_ptr     <= '0;
+      read_ptr      <= '0;
+      read_inflight <= 1'b0;
+      out_entry     <= '0;
+      out_count     <= '0;
+    end else begin
+      logic   [1:0] count_now;
+      event_t [1:0] entries_now;
+      level <= level + LEVEL_W'(push) - LEVEL_W'(pop);
+      ram_count <= ram_count + LEVEL_W'(ram_write) - LEVEL_W'(ram_read);
+      if (ram_write) begin
+        write_ptr <= write_ptr + 1'b1;
+      end
+      if (ram_read) begin
+        read_ptr <= read_ptr + 1'b1;
+      end
+      read_inflight <= ram_read;
+
+      // Oldest first: what stays after the pop, then the RAM data, then a bypassed push
+      count_now   = out_count;
+      entries_now = out_entry;
+      if (pop) begin
+        entries_now[0] = entries_now[1];
+        count_now = count_now - 2'd1;
+      end
+      if (read_inflight) begin
+        entries_now[count_now[0]] = ram_rdata;
+        count_now = count_now + 2'd1;
+      end
+      if (bypass) begin
+        entries_now[count_now[0]] = taken;
+        count_now = count_now + 2'd1;
+      end
+      out_entry <= entries_now;
+      out_count <= count_now;
+    end
+  end
+
+  assign event_valid = out_count != '0;
+  assign event_head = out_entry[0];
+  assign event_pushed = push;
+  assign event_dropped = (take && !push) || underflow_lost || overflow_lost;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_count <= '0;
+    end else begin
+      drop_count <= drop_count + 32'(take && !push) + 32'(underflow_lost) + 32'(overflow_lost);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Nothing is lost silently: every taken event is queued or counted
+  property p_taken_queued_or_counted;
+    @(posedge clk) disable iff (!rst_n) take |-> push || event_dropped;
+  endproperty
+  a_taken_queued_or_counted :
+  assert property (p_taken_queued_or_counted);
+
+  property p_level_bounded;
+    @(posedge clk) disable iff (!rst_n) level <= LEVEL_W'(DEPTH);
+  endproperty
+  a_level_bounded :
+  assert property (p_level_bounded);
+
+  property p_level_accounts;
+    @(posedge clk) disable iff (!rst_n) level == ram_count + LEVEL_W'(read_inflight) + LEVEL_W'(
+        out_count);
+  endproperty
+  a_level_accounts :
+  assert property (p_level_accounts);
+
+  property p_one_grant;
+    @(posedge clk) disable iff (!rst_n) $onehot0(
+        grant
+    );
+  endproperty
+  a_one_grant :
+  assert property (p_one_grant);
+
+  for (genvar s = 2; s < SOURCES; s++) begin : g_source_checks
+    property p_source_held;
+      @(posedge clk) disable iff (!rst_n) held[s] && !grant[s] |=> held[s] && $stable(
+          source_event[s]
+      );
+    endproperty
+    a_source_held :
+    assert property (p_source_held);
+  end
+
+  property p_pop_only_valid;
+    @(posedge clk) disable iff (!rst_n) pop |-> event_valid;
+  endproperty
+  a_pop_only_valid :
+  assert property (p_pop_only_valid);
+`endif
+
+endmodule

@@ -1,0 +1,670 @@
+// Lock pipeline for one part of a job: PLI, magnitude means, C/N0, frequency lock, sync and symbols
+//
+// A part enters with its slot's lock row read from the row RAM and leaves 13 cycles later, when the
+// updated row is written back. Stages are fixed, so a master part and its slave part follow each
+// other one cycle apart and never meet on a resource. Sync, symbols and packets run for masters and
+// singles only; a slave row keeps those fields at zero.
+module bk_lock_part
+  import bk_pkg::*;
+  import bk_integ_pkg::*;
+#(
+    parameter bk_cfg_t CFG = BK_CFG_PRODUCT,
+    parameter type sec_entry_t = bk_sec_entry_t,
+    localparam int unsigned SLOTS = CFG.lanes * CFG.slots_per_lane
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic          issue_valid,
+    input bk_lock_part_t issue,
+
+    input bk_limits_t                       limits,
+    input sec_entry_t [NUM_SEC_ENTRIES-1:0] sec_table,
+
+    output logic                            done_valid,
+    output logic                            done_tag,
+    output logic                            done_slave,
+    output bk_part_result_t                 done_result,
+    output logic                            done_freq_lock,
+    output logic                            done_bit_sync,
+    output logic                            done_sec_sync,
+    output logic                            done_sync,
+    output logic            [PERIODS_W-1:0] done_epoch_adjust,
+    output logic            [SEC_LEN_W-1:0] done_sec_adjust,
+    output logic                            row_error,
+
+    output logic              word_valid,
+    output logic [SLOT_W-1:0] word_slot,
+    output logic [       2:0] word_index,
+    output logic [      63:0] word_data,
+
+    output logic                      close_valid,
+    output logic [        SLOT_W-1:0] close_slot,
+    output logic [               5:0] close_count,
+    output logic [SAMPLE_INDEX_W-1:0] close_index,
+    output logic [               7:0] close_dumps,
+    output logic                      close_bit_sync,
+    output logic                      close_sec_sync
+);
+
+  localparam int unsigned STAGES = 13;
+  localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
+  localparam logic signed [15:0] SOFT_MAX = 16'sd127;
+  localparam int unsigned CN0_OFFSET = 17443;
+  localparam logic [7:0] WINDOW_MAX = 8'd128;
+
+  // Lock row
+  typedef struct packed {
+    logic signed [15:0] pli_avg;
+    logic [31:0] mag;
+    logic [31:0] dev;
+    logic [7:0] count;
+    logic [PERIODS_W-1:0] avg_periods;
+    logic [7:0] freq_count;
+    logic freq_lock;
+    logic bit_sync;
+    logic sec_sync;
+    logic [4:0] hist_phase;
+    logic [5:0] hist_max;
+    logic [4:0] hist_max_bin;
+    logic [7:0] hist_total;
+    logic prev_sign;
+    logic prev_ok;
+    logic [7:0] edge_phase;
+    logic [7:0] sym_len;
+    logic [SYNC_BITS-1:0] sync_bits;
+    logic [7:0] window_count;
+    logic signed [SYM_SUM_W-1:0] sym_sum;
+    logic [7:0] sym_dumps;
+    logic [5:0] packet_count;
+    logic [63:0] packet_word;
+    logic [SAMPLE_INDEX_W-1:0] packet_index;
+    logic [7:0] packet_dumps;
+  } row_t;
+
+  typedef struct packed {
+    logic parity;
+    row_t row;
+  } stored_row_t;
+
+  // Everything a part carries down the pipeline
+  typedef struct packed {
+    bk_lock_part_t in;
+    row_t row;
+    logic reset;
+    logic row_bad;
+    logic flush;
+    logic old_bit_sync;
+    logic old_sec_sync;
+    logic signed [15:0] pli;
+    logic freq_ok;
+    logic sign;
+    logic [4:0] lead_m;
+    logic [LOG_W-1:0] log_m;
+    logic [4:0] lead_a;
+    logic [LOG_W-1:0] log_a;
+    logic signed [16:0] pli_diff;
+    logic signed [32:0] mag_diff;
+    logic first_means;
+    logic power_drop;
+    logic power_ok;
+    logic frozen;
+    logic [31:0] abs_diff;
+    logic signed [32:0] dev_step;
+    logic phase_lock;
+    logic pli_drop;
+    logic [4:0] lead_new_a;
+    logic [4:0] lead_n;
+    logic [4:0] lead_s;
+    logic [LOG_W-1:0] log_new_a;
+    logic [LOG_W-1:0] log_n;
+    logic [LOG_W-1:0] log_s;
+    logic signed [14:0] log_ratio;
+    logic signed [16:0] cn0_log;
+    logic signed [27:0] prod_hi;
+    logic signed [27:0] prod_lo;
+    logic signed [27:0] prod;
+    logic [15:0] cn0;
+    logic started;
+    logic [4:0] bit_len;
+    logic edge_event;
+    logic [4:0] edge_bin;
+    logic [5:0] bin_count;
+    logic [7:0] phase_rem;
+    logic take_window;
+    logic [7:0] sec_len;
+    logic [SYNC_BITS-1:0] sec_chips;
+    logic [63:0] pop_groups;
+    logic [23:0] pop_quads;
+    logic [7:0] miss;
+    logic [7:0] edge_rem;
+    logic symbol_end;
+    logic signed [SYM_SUM_W-1:0] sym_value;
+    logic [7:0] sym_dumps_new;
+    logic [2:0] dumps_log;
+    logic [5:0] sym_shift;
+    logic signed [SYM_SUM_W-1:0] sym_shifted;
+    logic signed [7:0] symbol;
+    logic [7:0] adjust_rem;
+    logic [7:0] sec_rem;
+    logic [7:0] expected_chip;
+    logic [PERIODS_W-1:0] epoch_adjust;
+    logic [SEC_LEN_W-1:0] sec_adjust;
+    logic word_write;
+    logic [2:0] word_index;
+    logic [63:0] word_data;
+    logic close;
+    logic [5:0] close_count;
+    logic [SAMPLE_INDEX_W-1:0] close_index;
+    logic [7:0] close_dumps;
+  } work_t;
+
+  work_t stage[1:STAGES];
+  logic [STAGES:1] stage_valid;
+  work_t next[1:STAGES];
+
+  // Thresholds of the integrity tail
+  logic unused_limits;
+  assign unused_limits = ^{limits.innov, limits.relock, limits.recover_dumps, limits.loss_dumps,
+                           limits.lock_dumps, limits.pull_in_dumps, limits.band_tol};
+
+  stored_row_t read_row;
+  stored_row_t write_row;
+  logic [SLOTS-1:0] known;
+
+  // Row RAM
+  // RAM enables are gated with reset, because the pipeline flops hold random values until the
+  // first clock edge of a reset that starts low, and the RAM checks every access.
+  bk_ram_1r1w #(
+      .WIDTH($bits(stored_row_t)),
+      .DEPTH(SLOTS)
+  ) u_row_ram (
+      .clk  (clk),
+      .re   (issue_valid && rst_n),
+      .raddr(issue.slot[SLOT_INDEX_W-1:0]),
+      .rdata(read_row),
+      .we   (stage_valid[STAGES] && rst_n),
+      .waddr(stage[STAGES].in.slot[SLOT_INDEX_W-1:0]),
+      .wdata(write_row)
+  );
+
+  always_comb begin
+    write_row.row = stage[STAGES].row;
+    write_row.parity = ^stage[STAGES].row;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known <= '0;
+    end else if (stage_valid[STAGES]) begin
+      known[stage[STAGES].in.slot[SLOT_INDEX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  function automatic logic [2:0] floor_log2(input logic [7:0] x);
+    logic [2:0] p;
+    p = '0;
+    for (int i = 0; i < 8; i++) begin
+      if (x[i]) p = 3'(i);
+    end
+    return p;
+  endfunction
+
+  // Discriminator index, PLI and the signs
+  always_comb begin
+    logic [16:0] abs_disc;
+    logic [16:0] abs_freq;
+    logic [16:0] scaled;
+    next[1] = '0;
+    next[1].in = issue;
+    abs_disc = issue.disc < 0 ? -{issue.disc[15], issue.disc} : {issue.disc[15], issue.disc};
+    abs_freq = issue.freq_disc < 0 ? -{issue.freq_disc[15], issue.freq_disc} :
+        {issue.freq_disc[15], issue.freq_disc};
+    scaled = issue.slave ? abs_disc >> 9 : abs_disc >> 8;
+    next[1].pli = pli_table(scaled > 17'd63 ? 6'd63 : scaled[5:0]);
+    next[1].freq_ok = abs_freq <= {1'b0, limits.freq_lock};
+    next[1].sign = issue.prompt_i[ACC_W-1];
+    next[1].lead_m = lead_one(issue.mag);
+  end
+
+  // Row parity, reset and the flush of an open packet
+  always_comb begin
+    work_t w;
+    logic  slot_known;
+    w = stage[1];
+    slot_known = known[stage[1].in.slot[SLOT_INDEX_W-1:0]];
+    w.row_bad = slot_known && (^read_row) != 1'b0;
+    w.reset = w.in.restart || !slot_known || w.row_bad;
+    w.flush = !w.in.slave && slot_known && !w.row_bad && read_row.row.packet_count != '0 &&
+        (w.in.restart || w.in.head_state != CH_TRACK);
+    w.old_bit_sync = slot_known && !w.row_bad && read_row.row.bit_sync;
+    w.old_sec_sync = slot_known && !w.row_bad && read_row.row.sec_sync;
+    w.row = w.reset ? '0 : read_row.row;
+    if (w.reset && w.flush) begin
+      w.row.packet_count = read_row.row.packet_count;
+      w.row.packet_word  = read_row.row.packet_word;
+      w.row.packet_index = read_row.row.packet_index;
+      w.row.packet_dumps = read_row.row.packet_dumps;
+    end
+    w.lead_a = lead_one(w.row.mag);
+    w.log_m  = log2_finish(w.in.mag, w.lead_m);
+    next[2]  = w;
+  end
+
+  // Old mean in the log domain and the differences
+  always_comb begin
+    work_t w;
+    w = stage[2];
+    w.log_a = log2_finish(w.row.mag, w.lead_a);
+    w.pli_diff = 17'(w.pli) - 17'(w.row.pli_avg);
+    w.mag_diff = $signed({1'b0, w.in.mag}) - $signed({1'b0, w.row.mag});
+    w.first_means = w.row.count == '0 || w.in.periods != w.row.avg_periods;
+    next[3] = w;
+  end
+
+  // Power tests
+  always_comb begin
+    work_t w;
+    logic signed [16:0] ratio;
+    logic [32:0] magnitude;
+    w = stage[3];
+    ratio = w.row.count == '0 ? '0 : $signed({4'b0, w.log_a}) - $signed({4'b0, w.log_m});
+    w.power_drop = ratio > $signed({1'b0, limits.power_drop});
+    w.power_ok = ratio <= $signed({1'b0, limits.power_ok});
+    w.frozen = w.in.degraded || w.in.head_state == CH_DEGRADED || w.in.head_state == CH_LOST ||
+        w.power_drop;
+    magnitude = w.mag_diff < 0 ? unsigned'(-w.mag_diff) : unsigned'(w.mag_diff);
+    w.abs_diff = magnitude[32] ? '1 : magnitude[31:0];
+    next[4] = w;
+  end
+
+  // Smoothed PLI, magnitude mean and frequency count
+  always_comb begin
+    work_t w;
+    w = stage[4];
+    if (!w.frozen) begin
+      if (w.row.count == '0) begin
+        w.row.pli_avg = w.pli;
+      end else begin
+        w.row.pli_avg = 16'(17'(w.row.pli_avg) + (w.pli_diff >>> limits.pli_shift));
+      end
+      if (w.first_means) begin
+        w.row.mag = w.in.mag;
+        w.row.dev = '0;
+        w.row.count = 8'd1;
+        w.row.avg_periods = w.in.periods;
+      end else begin
+        w.row.mag   = 32'($signed({1'b0, w.row.mag}) + (w.mag_diff >>> limits.mag_shift));
+        w.dev_step  = $signed({1'b0, w.abs_diff}) - $signed({1'b0, w.row.dev});
+        w.row.count = w.row.count == 8'hFF ? w.row.count : w.row.count + 8'd1;
+      end
+      if (!w.in.slave) begin
+        if (w.freq_ok) begin
+          w.row.freq_count = w.row.freq_count == 8'hFF ? w.row.freq_count : w.row.freq_count + 8'd1;
+        end else begin
+          w.row.freq_count = '0;
+        end
+      end
+    end
+    next[5] = w;
+  end
+
+  // Deviation mean, lock flags and the sync front end
+  always_comb begin
+    work_t w;
+    logic [4:0] bin;
+    logic [5:0] count_now;
+    logic [SYNC_BITS-1:0] window;
+    w = stage[5];
+    bin = '0;
+    count_now = '0;
+    window = '0;
+    if (!w.frozen && !w.first_means) begin
+      w.row.dev = 32'($signed({1'b0, w.row.dev}) + (w.dev_step >>> limits.dev_shift));
+    end
+    w.phase_lock = w.row.pli_avg >= limits.pli_lock;
+    w.pli_drop = w.row.pli_avg < limits.pli_drop;
+    w.lead_new_a = lead_one(w.row.mag);
+    w.lead_s = lead_one({10'b0, w.in.samples});
+
+    if (!w.in.slave) begin
+      if (w.row.freq_count >= limits.freq_dumps) begin
+        w.row.freq_lock = 1'b1;
+      end
+      w.started = w.in.sec_enable ? w.row.sec_sync : w.row.bit_sync;
+      w.bit_len = limits.bit_periods > 5'd20 ? 5'd20 : limits.bit_periods;
+
+      // Bit sync
+      if (!w.in.sec_enable && !w.row.bit_sync) begin
+        if (w.bit_len <= 5'd1) begin
+          if (w.phase_lock) begin
+            w.row.bit_sync = 1'b1;
+            w.row.sym_len = 8'd1;
+            w.row.edge_phase = '0;
+          end
+        end else begin
+          bin = w.row.hist_phase;
+          count_now = w.row.sync_bits[HIST_BIN_W*bin+:HIST_BIN_W];
+          w.edge_event = w.phase_lock && w.row.prev_ok && w.in.periods == 5'd1 &&
+              w.sign != w.row.prev_sign;
+          w.edge_bin = bin;
+          w.bin_count = count_now == 6'd63 ? count_now : count_now + 6'd1;
+          if (w.edge_event && w.row.hist_total != 8'hFF) begin
+            w.row.hist_total = w.row.hist_total + 8'd1;
+          end
+          w.row.prev_sign = w.sign;
+          w.row.prev_ok = w.phase_lock && w.in.periods == 5'd1 && !w.frozen;
+          w.phase_rem = 8'(w.row.hist_phase) + 8'(w.in.periods);
+        end
+      end
+
+      // Secondary-code window
+      if (w.in.sec_enable && !w.row.sec_sync) begin
+        w.sec_len   = sec_table[w.in.sec_index].length;
+        w.sec_chips = sec_table[w.in.sec_index].chips;
+        if (w.phase_lock && w.in.periods == 5'd1 && !w.frozen) begin
+          window = '0;
+          for (int j = 0; j < SYNC_BITS; j++) begin
+            if (j + 1 < int'(w.sec_len)) begin
+              window[j] = w.row.sync_bits[(j+1)%SYNC_BITS];
+            end else if (j + 1 == int'(w.sec_len)) begin
+              window[j] = w.sign;
+            end
+          end
+          w.row.sync_bits = window;
+          w.row.window_count = w.row.window_count == WINDOW_MAX ? WINDOW_MAX :
+              w.row.window_count + 8'd1;
+          w.take_window = 1'b1;
+        end else begin
+          w.row.window_count = '0;
+        end
+      end
+
+      // Symbol sum and phase
+      if (w.started) begin
+        w.sym_value = w.row.sym_sum + SYM_SUM_W'(w.in.prompt_i);
+        w.sym_dumps_new = w.row.sym_dumps == 8'hFF ? w.row.sym_dumps : w.row.sym_dumps + 8'd1;
+        w.edge_rem = w.row.edge_phase + 8'(w.in.periods);
+        w.symbol_end = w.edge_rem >= w.row.sym_len;
+      end
+    end
+    next[6] = w;
+  end
+
+  // Histogram write, first remainder steps, first popcount level
+  always_comb begin
+    work_t w;
+    logic [SYNC_BITS-1:0] masked;
+    w = stage[6];
+    w.log_new_a = log2_finish(w.row.mag, w.lead_new_a);
+    w.lead_n = lead_one(w.row.dev);
+    w.log_s = log2_finish({10'b0, w.in.samples}, w.lead_s);
+    if (w.edge_event) begin
+      w.row.sync_bits[HIST_BIN_W*w.edge_bin+:HIST_BIN_W] = w.bin_count;
+      if (w.bin_count > w.row.hist_max) begin
+        w.row.hist_max = w.bin_count;
+        w.row.hist_max_bin = w.edge_bin;
+      end
+    end
+    w.phase_rem = rem_steps(w.phase_rem, 8'(w.bit_len), 4, 2);
+    masked = '0;
+    for (int j = 0; j < SYNC_BITS; j++) begin
+      if (j < int'(w.sec_len)) masked[j] = w.row.sync_bits[j] ^ w.sec_chips[j];
+    end
+    for (int g = 0; g < 16; g++) begin
+      w.pop_groups[4*g+:4] = 4'($countones(masked[8*g+:8]));
+    end
+    w.edge_rem = rem_steps(w.edge_rem, w.row.sym_len, 7, 5);
+    w.dumps_log = floor_log2(w.sym_dumps_new);
+    next[7] = w;
+  end
+
+  // Bit sync decision inputs, second popcount level, symbol shift
+  always_comb begin
+    work_t w;
+    logic signed [7:0] shift;
+    w = stage[7];
+    w.log_n = log2_finish(w.row.dev, w.lead_n);
+    w.phase_rem = rem_steps(w.phase_rem, 8'(w.bit_len), 1, 0);
+    for (int q = 0; q < 4; q++) begin
+      w.pop_quads[6*q+:6] = 6'(w.pop_groups[16*q+:4]) + 6'(w.pop_groups[16*q+4+:4]) +
+          6'(w.pop_groups[16*q+8+:4]) + 6'(w.pop_groups[16*q+12+:4]);
+    end
+    w.edge_rem = rem_steps(w.edge_rem, w.row.sym_len, 4, 2);
+    shift = $signed({3'b0, w.log_new_a[LOG_W-1:8]}) + $signed({5'b0, w.dumps_log}) - 8'sd6;
+    w.sym_shift = shift < 0 ? '0 : shift[5:0];
+    next[8] = w;
+  end
+
+  // Bit sync, miss count, symbol phase, shifted symbol
+  always_comb begin
+    work_t w;
+    logic signed [6:0] phase_diff;
+    w = stage[8];
+    phase_diff = '0;
+    w.log_ratio = $signed({2'b0, w.log_new_a}) - $signed({2'b0, w.log_n});
+    if (!w.in.slave && !w.in.sec_enable && !w.row.bit_sync && w.bit_len > 5'd1) begin
+      w.row.hist_phase = w.phase_rem[4:0];
+      if (w.row.hist_max >= limits.bit_edges &&
+          ({2'b0, w.row.hist_total} - {4'b0, w.row.hist_max}) * 10'd4 <= {4'b0, w.row.hist_max})
+      begin
+        phase_diff = $signed({2'b0, w.phase_rem[4:0]}) - $signed({2'b0, w.row.hist_max_bin});
+        w.row.bit_sync = 1'b1;
+        w.row.sym_len = 8'(w.bit_len);
+        w.row.edge_phase = phase_diff < 0 ? 8'(phase_diff + $signed({2'b0, w.bit_len})) :
+            8'(phase_diff);
+      end
+    end
+    w.miss = 8'(w.pop_quads[5:0]) + 8'(w.pop_quads[11:6]) + 8'(w.pop_quads[17:12]) +
+        8'(w.pop_quads[23:18]);
+    w.edge_rem = rem_steps(w.edge_rem, w.row.sym_len, 1, 0);
+    w.sym_shifted = w.sym_value >>> w.sym_shift;
+    next[9] = w;
+  end
+
+  // Secondary sync, symbol phase and the soft symbol
+  always_comb begin
+    work_t w;
+    logic  sec_hit;
+    w = stage[9];
+    sec_hit = 1'b0;
+    w.cn0_log = 17'(w.log_ratio) * 17'sd2 - $signed({4'b0, w.log_s});
+    if (w.take_window && w.sec_len != '0 && w.row.window_count >= w.sec_len) begin
+      sec_hit = {8'b0, w.miss} <= {8'b0, limits.sec_errors} ||
+          {8'b0, w.miss} + {8'b0, limits.sec_errors} >= {8'b0, w.sec_len};
+      if (sec_hit) begin
+        w.row.sec_sync = 1'b1;
+        w.row.sym_len = w.sec_len;
+        w.row.edge_phase = '0;
+      end
+    end
+    if (w.started) begin
+      w.row.edge_phase = w.edge_rem;
+    end
+    if (w.sym_shifted > SYM_SUM_W'(SOFT_MAX)) begin
+      w.symbol = 8'sd127;
+    end else if (w.sym_shifted < -SYM_SUM_W'(SOFT_MAX)) begin
+      w.symbol = -8'sd127;
+    end else begin
+      w.symbol = w.sym_shifted[7:0];
+    end
+    next[10] = w;
+  end
+
+  // Products for C/N0, symbol store and packet close, first adjust steps
+  always_comb begin
+    work_t w;
+    logic [2:0] position;
+    logic [63:0] filled;
+    logic [5:0] stored;
+    logic [7:0] sec_length;
+    w = stage[10];
+    position = '0;
+    filled = '0;
+    stored = '0;
+    w.prod_hi = (28'(w.cn0_log) <<< 9) + (28'(w.cn0_log) <<< 8);
+    w.prod_lo = (28'(w.cn0_log) <<< 1) + 28'(w.cn0_log);
+    w.adjust_rem = rem_steps(w.row.edge_phase, 8'(w.in.cfg_periods), 6, 3);
+    sec_length = w.in.sec_enable ? sec_table[w.in.sec_index].length : 8'd1;
+    w.sec_len = sec_length == '0 ? 8'd1 : sec_length;
+    w.sec_rem = rem_steps(w.in.sec_count, w.sec_len, 7, 4);
+
+    if (w.flush) begin
+      w.word_write = w.row.packet_count[2:0] != '0;
+      w.word_index = w.row.packet_count[5:3];
+      w.word_data = w.row.packet_word;
+      w.close = 1'b1;
+      w.close_count = w.row.packet_count;
+      w.close_index = w.row.packet_index;
+      w.close_dumps = w.row.packet_dumps;
+      w.row.packet_count = '0;
+      w.row.packet_word = '0;
+    end else if (w.started && w.symbol_end && w.in.head_state == CH_TRACK) begin
+      position = w.row.packet_count[2:0];
+      filled   = w.row.packet_word | (64'(unsigned'(w.symbol)) << (8 * position));
+      stored   = w.row.packet_count + 6'd1;
+      if (w.row.packet_count == '0) begin
+        w.row.packet_index = w.in.index;
+      end
+      w.row.packet_dumps = w.sym_dumps_new;
+      if (position == 3'd7) begin
+        w.word_write = 1'b1;
+        w.word_index = w.row.packet_count[5:3];
+        w.word_data = filled;
+        w.row.packet_word = '0;
+      end else begin
+        w.row.packet_word = filled;
+      end
+      if (stored == 6'(PACKET_SYMBOLS)) begin
+        w.close = 1'b1;
+        w.close_count = stored;
+        w.close_index = w.row.packet_index;
+        w.close_dumps = w.sym_dumps_new;
+        w.row.packet_count = '0;
+      end else begin
+        w.row.packet_count = stored;
+      end
+    end
+
+    if (w.started) begin
+      if (w.symbol_end) begin
+        w.row.sym_sum   = '0;
+        w.row.sym_dumps = '0;
+      end else begin
+        w.row.sym_sum   = w.sym_value;
+        w.row.sym_dumps = w.sym_dumps_new;
+      end
+    end
+    next[11] = w;
+  end
+
+  // C/N0 sum, remaining adjust steps, expected secondary chip
+  always_comb begin
+    work_t w;
+    w = stage[11];
+    w.prod = w.prod_hi + w.prod_lo + 28'sd128;
+    w.adjust_rem = rem_steps(w.adjust_rem, 8'(w.in.cfg_periods), 2, 0);
+    w.sec_rem = rem_steps(w.sec_rem, w.sec_len, 3, 0);
+    w.expected_chip = w.row.edge_phase == '0 ? w.sec_len - 8'd1 : w.row.edge_phase - 8'd1;
+    next[12] = w;
+  end
+
+  // C/N0 and the adjusts
+  always_comb begin
+    work_t w;
+    logic signed [20:0] level;
+    logic signed [8:0] chip_diff;
+    logic sync_now;
+    w = stage[12];
+    level = 21'(w.prod >>> 8) + 21'(CN0_OFFSET);
+    if (w.row.count < limits.cn0_dumps || level < 0) begin
+      w.cn0 = '0;
+    end else if (level > 21'sd65535) begin
+      w.cn0 = 16'hFFFF;
+    end else begin
+      w.cn0 = level[15:0];
+    end
+    sync_now = w.in.sec_enable ? w.row.sec_sync : w.row.bit_sync;
+    w.epoch_adjust = !w.in.slave && sync_now ? w.adjust_rem[PERIODS_W-1:0] : '0;
+    chip_diff = $signed({1'b0, w.expected_chip}) - $signed({1'b0, w.sec_rem});
+    if (!w.in.slave && w.in.sec_enable && w.row.sec_sync) begin
+      w.sec_adjust = chip_diff < 0 ? 8'(chip_diff + $signed({1'b0, w.sec_len})) : 8'(chip_diff);
+    end else begin
+      w.sec_adjust = '0;
+    end
+    next[13] = w;
+  end
+
+  // Stage registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[STAGES-1:1], issue_valid};
+    end
+  end
+
+  for (genvar n = 1; n <= STAGES; n++) begin : g_stage
+    always_ff @(posedge clk) begin
+      stage[n] <= next[n];
+    end
+  end
+
+  // Results and packet requests
+  assign done_valid = stage_valid[STAGES];
+  assign done_tag = stage[STAGES].in.tag;
+  assign done_slave = stage[STAGES].in.slave;
+  assign done_result = '{
+          phase_lock: stage[STAGES].phase_lock,
+          pli_drop: stage[STAGES].pli_drop,
+          power_drop: stage[STAGES].power_drop,
+          power_ok: stage[STAGES].power_ok,
+          cn0: stage[STAGES].cn0,
+          row_bad: stage[STAGES].row_bad
+      };
+  assign done_freq_lock = !stage[STAGES].in.slave && stage[STAGES].row.freq_lock;
+  assign done_bit_sync = !stage[STAGES].in.slave && stage[STAGES].row.bit_sync;
+  assign done_sec_sync = !stage[STAGES].in.slave && stage[STAGES].row.sec_sync;
+  assign done_sync = !stage[STAGES].in.slave &&
+      (stage[STAGES].in.sec_enable ? stage[STAGES].row.sec_sync : stage[STAGES].row.bit_sync);
+  assign done_epoch_adjust = stage[STAGES].epoch_adjust;
+  assign done_sec_adjust = stage[STAGES].sec_adjust;
+
+  assign row_error = stage_valid[2] && stage[2].row_bad;
+
+  assign word_valid = stage_valid[11] && stage[11].word_write;
+  assign word_slot = stage[11].in.slot;
+  assign word_index = stage[11].word_index;
+  assign word_data = stage[11].word_data;
+  assign close_valid = stage_valid[11] && stage[11].close;
+  assign close_slot = stage[11].in.slot;
+  assign close_count = stage[11].close_count;
+  assign close_index = stage[11].close_index;
+  assign close_dumps = stage[11].close_dumps;
+  assign close_bit_sync = stage[11].old_bit_sync;
+  assign close_sec_sync = stage[11].old_sec_sync;
+
+`ifndef SYNTHESIS
+  property p_slot_in_range;
+    @(posedge clk) disable iff (!rst_n) issue_valid |-> 32'(issue.slot) < SLOTS;
+  endproperty
+  a_slot_in_range :
+  assert property (p_slot_in_range);
+
+  // A slave row never collects symbols
+  property p_slave_no_packets;
+    @(posedge clk) disable iff (!rst_n) stage_valid[11] && stage[11].in.slave |-> !stage[11].close &&
+        !stage[11].word_write;
+  endproperty
+  a_slave_no_packets :
+  assert property (p_slave_no_packets);
+
+  property p_packet_count_bounded;
+    @(posedge clk) disable iff (!rst_n) stage_valid[STAGES] |-> stage[STAGES].row.packet_count <
+        6'(PACKET_SYMBOLS);
+  endproperty
+  a_packet_count_bounded :
+  assert property (p_packet_count_bounded);
+`endif
+
+endmodule
