@@ -425,40 +425,242 @@ module bk_top
       .acq_code_chip         (acq_code_chip)
   );
 
-  // Slot status readback, answered the cycle after the request
-  bk_slot_status_t slot_status;
+  // Dump chain: loop processor, lock detector, integrity manager and update writer
+  logic loop_job_valid;
+  logic loop_job_ready;
+  bk_dump_t loop_job_dump;
+  bk_loop_mode_e loop_job_mode;
+  bk_loop_mode_e loop_job_rel_mode;
+  logic [COEF_SET_W-1:0] loop_job_pull_in_set;
+  logic [COEF_SET_W-1:0] loop_job_track_set;
+  logic loop_out_valid;
+  logic loop_out_ready;
+  bk_loop_out_t loop_out;
+  logic loop_wb_valid;
+  logic [SLOT_W-1:0] loop_wb_slot;
+  logic loop_wb_accept;
+  logic ctx_valid;
+  bk_integ_pkg::bk_ctx_t ctx;
+  logic lock_valid;
+  logic lock_ready;
+  bk_integ_pkg::bk_lock_result_t lock_result;
+  logic nav_valid;
+  logic nav_ready;
+  bk_record_t nav_packet;
+  logic [31:0] nav_drop_count;
+  logic [31:0] lock_parity_count;
+  logic [SLOT_W-1:0] corr_status_slot;
+  logic reacq_valid;
+  logic reacq_ready;
+  bk_reacq_t reacq;
+  logic [CFG.lanes*CFG.slots_per_lane-1:0] lost_map;
+  logic band_valid;
+  logic band_ready;
+  logic [SLOT_W-1:0] band_slot;
+  logic signed [REL_PHASE_W-1:0] band_phase;
+  logic band_end;
+  logic verdict_valid;
+  logic [CFG.lanes*CFG.slots_per_lane-1:0] verdict_slip;
+  logic meas_status_req_valid;
+  logic meas_status_req_ready;
+  logic [SLOT_W-1:0] meas_status_req_slot;
+  logic meas_status_rsp_valid;
+  bk_meas_status_t meas_status_rsp;
+  bk_slot_status_t host_status_rsp;
+  logic acq_event_valid;
+  logic acq_event_ready;
+  bk_event_t acq_event;
+  logic meas_event_valid;
+  logic meas_event_ready;
+  bk_event_t meas_event;
+  logic dma_event_valid;
+  logic dma_event_ready;
+  bk_event_t dma_event;
+  logic [31:0] event_drop_count;
+  logic [31:0] slip_count;
+  logic [31:0] integ_parity_count;
+  logic [31:0] integ_discard_count;
 
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      status_rsp_valid <= 1'b0;
-    end else begin
-      status_rsp_valid <= status_req_valid;
-    end
-  end
+  bk_loop #(
+      .CFG       (CFG),
+      .dump_t    (bk_dump_t),
+      .loop_out_t(bk_loop_out_t)
+  ) u_loop (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .job_valid      (loop_job_valid),
+      .job_ready      (loop_job_ready),
+      .job_dump       (loop_job_dump),
+      .job_mode       (loop_job_mode),
+      .job_rel_mode   (loop_job_rel_mode),
+      .job_pull_in_set(loop_job_pull_in_set),
+      .job_track_set  (loop_job_track_set),
+      .coef_sets      (coef_sets),
+      .out_valid      (loop_out_valid),
+      .out_ready      (loop_out_ready),
+      .out            (loop_out),
+      .wb_valid       (loop_wb_valid),
+      .wb_slot        (loop_wb_slot),
+      .wb_accept      (loop_wb_accept)
+  );
 
+  bk_lock #(
+      .CFG        (CFG),
+      .ctx_t      (bk_integ_pkg::bk_ctx_t),
+      .loop_out_t (bk_loop_out_t),
+      .result_t   (bk_integ_pkg::bk_lock_result_t),
+      .record_t   (bk_record_t),
+      .sec_entry_t(bk_sec_entry_t)
+  ) u_lock (
+      .clk           (clk),
+      .rst_n         (core_rst_n),
+      .ctx_valid     (ctx_valid),
+      .ctx           (ctx),
+      .loop_valid    (loop_out_valid),
+      .loop_ready    (loop_out_ready),
+      .loop_out      (loop_out),
+      .result_valid  (lock_valid),
+      .result_ready  (lock_ready),
+      .result        (lock_result),
+      .thresholds    (thresholds),
+      .sec_table     (sec_table),
+      .nav_valid     (nav_valid),
+      .nav_ready     (nav_ready),
+      .nav_packet    (nav_packet),
+      .nav_drop_count(nav_drop_count),
+      .parity_count  (lock_parity_count)
+  );
+
+  bk_integ #(
+      .CFG          (CFG),
+      .dump_t       (bk_dump_t),
+      .loop_out_t   (bk_loop_out_t),
+      .update_t     (bk_update_t),
+      .event_t      (bk_event_t),
+      .commit_t     (bk_commit_t),
+      .meas_status_t(bk_meas_status_t),
+      .slot_status_t(bk_slot_status_t),
+      .reacq_t      (bk_reacq_t),
+      .ctx_t        (bk_integ_pkg::bk_ctx_t),
+      .result_t     (bk_integ_pkg::bk_lock_result_t)
+  ) u_integ (
+      .clk                        (clk),
+      .rst_n                      (core_rst_n),
+      .sample_index               (frame.index),
+      .dump_valid                 (dump_valid),
+      .dump_ready                 (dump_ready),
+      .dump                       (dump),
+      .loop_job_valid             (loop_job_valid),
+      .loop_job_ready             (loop_job_ready),
+      .loop_job_dump              (loop_job_dump),
+      .loop_job_mode              (loop_job_mode),
+      .loop_job_rel_mode          (loop_job_rel_mode),
+      .loop_job_pull_in_set       (loop_job_pull_in_set),
+      .loop_job_track_set         (loop_job_track_set),
+      .ctx_valid                  (ctx_valid),
+      .ctx                        (ctx),
+      .lock_valid                 (lock_valid),
+      .lock_ready                 (lock_ready),
+      .lock_result                (lock_result),
+      .loop_wb_valid              (loop_wb_valid),
+      .loop_wb_slot               (loop_wb_slot),
+      .loop_wb_accept             (loop_wb_accept),
+      .update_valid               (update_valid),
+      .update_ready               (update_ready),
+      .update                     (update),
+      .corr_status_slot           (corr_status_slot),
+      .corr_status_role           (status_role),
+      .corr_status_generation     (status_generation),
+      .corr_status_config_pending (status_config_pending),
+      .corr_status_restart_pending(status_restart_pending),
+      .state_error_valid          (state_error_valid),
+      .state_error_slot           (state_error_slot),
+      .commit_taken               (commit_valid && commit_ready),
+      .commit                     (commit),
+      .reacq_valid                (reacq_valid),
+      .reacq_ready                (reacq_ready),
+      .reacq                      (reacq),
+      .reacq_delay                (reacq_delay),
+      .lost_map                   (lost_map),
+      .epoch_taken                (epoch_taken),
+      .epoch_last                 (epoch_last),
+      .band_valid                 (band_valid),
+      .band_ready                 (band_ready),
+      .band_slot                  (band_slot),
+      .band_phase                 (band_phase),
+      .band_end                   (band_end),
+      .verdict_valid              (verdict_valid),
+      .verdict_slip               (verdict_slip),
+      .meas_status_req_valid      (meas_status_req_valid),
+      .meas_status_req_ready      (meas_status_req_ready),
+      .meas_status_req_slot       (meas_status_req_slot),
+      .meas_status_rsp_valid      (meas_status_rsp_valid),
+      .meas_status_rsp            (meas_status_rsp),
+      .band_ratio                 (band_ratio),
+      .partner_enable             (partner_enable),
+      .partner_pair               (partner_pair),
+      .thresholds                 (thresholds),
+      .host_status_req_valid      (status_req_valid),
+      .host_status_req_slot       (status_req_slot),
+      .host_status_rsp_valid      (status_rsp_valid),
+      .host_status_rsp            (host_status_rsp),
+      .fe_underflow               (underflow_pulse),
+      .fe_overflow                (overflow_pulse),
+      .corr_event_valid           (corr_event_valid),
+      .corr_event_ready           (corr_event_ready),
+      .corr_event                 (corr_event),
+      .acq_event_valid            (acq_event_valid),
+      .acq_event_ready            (acq_event_ready),
+      .acq_event                  (acq_event),
+      .meas_event_valid           (meas_event_valid),
+      .meas_event_ready           (meas_event_ready),
+      .meas_event                 (meas_event),
+      .dma_event_valid            (dma_event_valid),
+      .dma_event_ready            (dma_event_ready),
+      .dma_event                  (dma_event),
+      .event_valid                (event_valid),
+      .event_head                 (event_head),
+      .event_pop                  (event_pop),
+      .event_pushed               (event_pushed),
+      .event_dropped              (event_dropped),
+      .event_drop_count           (event_drop_count),
+      .slip_count                 (slip_count),
+      .parity_count               (integ_parity_count),
+      .discard_count              (integ_discard_count)
+  );
+
+  assign status_rsp = SLOT_STATUS_W'(host_status_rsp);
+
+  // Unit counters, in the order of the counter registers
   always_comb begin
-    slot_status = '0;
-    slot_status.role = status_role;
-    slot_status.generation = status_generation;
-    slot_status.config_pending = status_config_pending;
-    slot_status.restart_pending = status_restart_pending;
+    unit_counters = '0;
+    unit_counters[0] = 32'(overrun_count);
+    unit_counters[1] = 32'(late_count);
+    unit_counters[3] = event_drop_count;
+    unit_counters[4] = slip_count;
+    unit_counters[5] = 32'(state_parity_count) + lock_parity_count + integ_parity_count;
+    unit_counters[6] = 32'(code_parity_count);
   end
 
-  assign status_rsp = SLOT_STATUS_W'(slot_status);
-
-  // Dump chain
-  // Until the chain lands, dumps are taken and dropped and no update or restart is written.
-  assign dump_ready = 1'b1;
-  assign update_valid = 1'b0;
-  assign update = '0;
+  // Restarts from the acquisition queue, idle until it lands
   assign restart_valid = 1'b0;
   assign restart = '0;
-  assign corr_event_ready = 1'b1;
-  assign event_valid = 1'b0;
-  assign event_head = '0;
-  assign event_pushed = 1'b0;
-  assign event_dropped = 1'b0;
-  assign unit_counters = '0;
+  assign reacq_ready = 1'b1;
+  assign acq_event_valid = 1'b0;
+  assign acq_event = '0;
+
+  // Measurement epochs and DMA, idle until they land
+  assign band_valid = 1'b0;
+  assign band_slot = '0;
+  assign band_phase = '0;
+  assign band_end = 1'b0;
+  assign meas_status_req_valid = 1'b0;
+  assign meas_status_req_slot = '0;
+  assign meas_event_valid = 1'b0;
+  assign meas_event = '0;
+  assign dma_event_valid = 1'b0;
+  assign dma_event = '0;
+  assign nav_ready = 1'b1;
 
   // Acquisition code source, idle until the acquisition chain lands
   assign acq_copy_start = 1'b0;
@@ -517,14 +719,13 @@ module bk_top
   // Signals whose consumers are not built yet
   logic unused_until_units;
   assign unused_until_units = ^{
-    underflow_pulse, overflow_pulse, event_pop, epoch_next, epoch_period, job_valid, epoch_enable,
-    coef_sets, thresholds, dump_valid, dump, snapshot_valid, snapshot, corr_event, corr_event_valid,
-    state_error_valid, state_error_slot, state_error_table, update_ready, restart_ready,
-    overrun_count, late_count, discard_count, state_parity_count, code_parity_count,
-    corr_event_drop_count, acq_copy_busy, acq_copy_error, acq_code_chip,
-    band_ratio, partner_enable, partner_pair, ring_base, ring_size, ring_read_index, ring_enable,
-    ring_error_clear, job, reacq_delay, result_req_bin, m_axi_awready, m_axi_wready, m_axi_bid,
-    m_axi_bresp, m_axi_bvalid
+    epoch_next, epoch_period, job_valid, epoch_enable, snapshot_valid, snapshot, state_error_table,
+    restart_ready, discard_count, corr_event_drop_count, acq_copy_busy, acq_copy_error,
+    acq_code_chip, ring_base, ring_size, ring_read_index, ring_enable, ring_error_clear, job,
+    result_req_bin, m_axi_awready, m_axi_wready, m_axi_bid, m_axi_bresp, m_axi_bvalid, reacq_valid,
+    reacq, lost_map, band_ready, verdict_valid, verdict_slip, meas_status_req_ready,
+    meas_status_rsp_valid, meas_status_rsp, acq_event_ready, meas_event_ready, dma_event_ready,
+    nav_valid, nav_packet, nav_drop_count, integ_discard_count, corr_status_slot
   };
 
 `ifndef SYNTHESIS
