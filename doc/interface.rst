@@ -103,7 +103,10 @@ are low, and ``irq`` is low. The slave ready signals stay low for three
 ``clk`` cycles after ``rst_n`` rises and are high from edge 3, so a request
 presented in the first cycle after reset is held by the master and accepted
 at edge 4. A transfer that is
-in progress when ``rst_n`` falls is lost and gets no response.
+in progress when ``rst_n`` falls is lost and gets no response. A burst of the
+AXI4 master that is in progress when ``rst_n`` falls is cut short, so the
+interconnect and memory behind it must be reset with the core. A write
+response that arrives after the reset is ignored.
 
 Samples at the front-end port are ignored while either reset is asserted.
 
@@ -735,12 +738,17 @@ carries record word b, little-endian, so byte 8b + j of the record is bits
 8j + 7 to 8j of word b. Up to 4 bursts are outstanding over all rings, and the
 rings are served round robin.
 
-The ring is full when (write index + 1) mod size equals the read index. A
-record for a full ring, a disabled ring or a ring whose ERROR bit is set is
-dropped, counted in ``RING_DROP_COUNT`` and sets ``IRQ_STATUS.RING_DROP``.
+The ring is full when (write index + bursts in flight on the ring + 1) mod
+size equals the read index. With nothing in flight this is the test on the
+write index alone, and with bursts in flight it keeps the engine from
+writing over records that software has not read. A record for a full ring,
+a disabled ring or a ring whose ERROR bit is set is dropped, counted in
+``RING_DROP_COUNT`` and sets ``IRQ_STATUS.RING_DROP``.
 The write index advances by one, wrapping at the size, only when the record's
 write response has arrived, and in order. ``FULL`` is computed from the
-registers as they stand.
+registers as they stand (write index, read index and size, without the bursts
+in flight). The W beats of a burst are offered from the cycle its address is
+offered, never before, and never wait for ``AWREADY``.
 
 A write response of ``SLVERR`` or ``DECERR`` stops the ring. It sets
 ``ERROR``, the record is dropped and counted, and the write index stays on
@@ -750,7 +758,9 @@ ring issues nothing while ``ERROR`` is set. Writing 1 to ``ERROR`` restarts
 it at the same write index.
 
 Writing ``ENABLE`` from 0 to 1 clears the write index and the read index to
-0. Clearing ``ENABLE`` stops new bursts, and bursts already issued complete
+0. Bursts of an earlier enable that are still in flight then complete as
+drops, so every record the engine takes is counted exactly once, as a write
+index step or as a drop. Clearing ``ENABLE`` stops new bursts, and bursts already issued complete
 and advance the write index. While a ring is enabled, writes of
 ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` are refused with
 ``SLVERR``. A write of ``RING_READ_INDEX`` at or above ``RING_SIZE`` is

@@ -63,9 +63,6 @@ module bk_top
   localparam int unsigned PAIR_W = SLOT_W - 1;
   localparam int unsigned RESULT_BIN_W = 6;
   localparam int unsigned SLOT_STATUS_W = 96;
-  localparam logic [7:0] RECORD_BEATS_MINUS_ONE = 8'd7;
-  localparam logic [2:0] BEAT_SIZE_8_BYTES = 3'd3;
-  localparam logic [1:0] BURST_INCR = 2'b01;
 
   if (SLOTS_PER_LANE != 4 && SLOTS_PER_LANE != 28) begin : g_bad_size
     $error("bk_top builds with 28 slots per lane, or 4 for tests; got %0d", SLOTS_PER_LANE);
@@ -480,6 +477,9 @@ module bk_top
   logic [31:0] slip_count;
   logic [31:0] integ_parity_count;
   logic [31:0] integ_discard_count;
+  logic [31:0] epoch_count;
+  logic [31:0] epoch_skip_count;
+  logic [31:0] record_count;
 
   bk_loop #(
       .CFG       (CFG),
@@ -636,10 +636,13 @@ module bk_top
     unit_counters = '0;
     unit_counters[0] = 32'(overrun_count);
     unit_counters[1] = 32'(late_count);
+    unit_counters[2] = epoch_skip_count;
     unit_counters[3] = event_drop_count;
     unit_counters[4] = slip_count;
     unit_counters[5] = 32'(state_parity_count) + lock_parity_count + integ_parity_count;
     unit_counters[6] = 32'(code_parity_count);
+    unit_counters[10] = epoch_count;
+    unit_counters[11] = record_count;
   end
 
   // Restarts from the acquisition queue, idle until it lands
@@ -649,18 +652,112 @@ module bk_top
   assign acq_event_valid = 1'b0;
   assign acq_event = '0;
 
-  // Measurement epochs and DMA, idle until they land
-  assign band_valid = 1'b0;
-  assign band_slot = '0;
-  assign band_phase = '0;
-  assign band_end = 1'b0;
-  assign meas_status_req_valid = 1'b0;
-  assign meas_status_req_slot = '0;
-  assign meas_event_valid = 1'b0;
-  assign meas_event = '0;
-  assign dma_event_valid = 1'b0;
-  assign dma_event = '0;
-  assign nav_ready = 1'b1;
+  // Measurement epochs and records
+  logic meas_record_valid;
+  logic meas_record_ready;
+  bk_record_t meas_record;
+
+  bk_meas #(
+      .CFG       (CFG),
+      .snapshot_t(bk_snapshot_t),
+      .record_t  (bk_record_t),
+      .status_t  (bk_meas_status_t),
+      .event_t   (bk_event_t)
+  ) u_meas (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .frame_start     (frame_start),
+      .frame_cycle     (frame_cycle),
+      .sample_index    (frame.index),
+      .epoch_next      (epoch_next),
+      .epoch_period    (epoch_period),
+      .epoch_enable    (epoch_enable),
+      .epoch_last      (epoch_last),
+      .epoch_taken     (epoch_taken),
+      .epoch_skipped   (epoch_skipped),
+      .epoch_arm       (epoch_arm),
+      .epoch_index     (epoch_index),
+      .snapshot_valid  (snapshot_valid),
+      .snapshot        (snapshot),
+      .status_req_valid(meas_status_req_valid),
+      .status_req_ready(meas_status_req_ready),
+      .status_req_slot (meas_status_req_slot),
+      .status_rsp_valid(meas_status_rsp_valid),
+      .status_rsp      (meas_status_rsp),
+      .band_valid      (band_valid),
+      .band_ready      (band_ready),
+      .band_slot       (band_slot),
+      .band_phase      (band_phase),
+      .band_end        (band_end),
+      .verdict_valid   (verdict_valid),
+      .verdict_slip    (verdict_slip),
+      .record_valid    (meas_record_valid),
+      .record_ready    (meas_record_ready),
+      .record          (meas_record),
+      .event_valid     (meas_event_valid),
+      .event_ready     (meas_event_ready),
+      .event_out       (meas_event),
+      .epoch_count     (epoch_count),
+      .epoch_skip_count(epoch_skip_count),
+      .record_count    (record_count)
+  );
+
+  // DMA engine: ring 0 records, ring 1 navigation symbols, ring 2 acquisition results
+  logic acq_record_valid;
+  logic acq_record_ready;
+  bk_record_t acq_record;
+
+  bk_host_dma #(
+      .record_t(bk_record_t),
+      .event_t (bk_event_t)
+  ) u_dma (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .sample_index    (frame.index),
+      .record_valid    ({acq_record_valid, nav_valid, meas_record_valid}),
+      .record_ready    ({acq_record_ready, nav_ready, meas_record_ready}),
+      .record          ({acq_record, nav_packet, meas_record}),
+      .ring_base       (ring_base),
+      .ring_size       (ring_size),
+      .ring_read_index (ring_read_index),
+      .ring_enable     (ring_enable),
+      .ring_error_clear(ring_error_clear),
+      .ring_write_index(ring_write_index),
+      .ring_error      (ring_error),
+      .ring_drop_count (ring_drop_count),
+      .ring_advanced   (ring_advanced),
+      .ring_dropped    (ring_dropped),
+      .dma_awcache     (dma_awcache),
+      .dma_awprot      (dma_awprot),
+      .dma_outstanding (dma_outstanding),
+      .event_valid     (dma_event_valid),
+      .event_ready     (dma_event_ready),
+      .event_out       (dma_event),
+      .m_axi_awid      (m_axi_awid),
+      .m_axi_awaddr    (m_axi_awaddr),
+      .m_axi_awlen     (m_axi_awlen),
+      .m_axi_awsize    (m_axi_awsize),
+      .m_axi_awburst   (m_axi_awburst),
+      .m_axi_awlock    (m_axi_awlock),
+      .m_axi_awcache   (m_axi_awcache),
+      .m_axi_awprot    (m_axi_awprot),
+      .m_axi_awvalid   (m_axi_awvalid),
+      .m_axi_awready   (m_axi_awready),
+      .m_axi_wdata     (m_axi_wdata),
+      .m_axi_wstrb     (m_axi_wstrb),
+      .m_axi_wlast     (m_axi_wlast),
+      .m_axi_wvalid    (m_axi_wvalid),
+      .m_axi_wready    (m_axi_wready),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bresp     (m_axi_bresp),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    (m_axi_bready)
+  );
+
+  // Acquisition results, idle until the acquisition chain lands
+  assign acq_record_valid = 1'b0;
+  assign acq_record = '0;
+
 
   // Acquisition code source, idle until the acquisition chain lands
   assign acq_copy_start = 1'b0;
@@ -674,12 +771,6 @@ module bk_top
   assign acq_code_restart = 1'b0;
   assign acq_code_advance = 1'b0;
 
-  // Measurement epochs
-  assign epoch_arm = 1'b0;
-  assign epoch_index = '0;
-  assign epoch_taken = 1'b0;
-  assign epoch_skipped = 1'b0;
-  assign epoch_last = '0;
 
   // Acquisition
   assign job_ready = 1'b1;
@@ -693,39 +784,15 @@ module bk_top
   assign result_rsp_valid = result_req_valid;
   assign result_rsp = '0;
 
-  // DMA engine
-  assign ring_write_index = '0;
-  assign ring_error = '0;
-  assign ring_drop_count = '0;
-  assign ring_advanced = '0;
-  assign ring_dropped = '0;
-  assign dma_outstanding = '0;
-
-  assign m_axi_awid = '0;
-  assign m_axi_awaddr = '0;
-  assign m_axi_awlen = RECORD_BEATS_MINUS_ONE;
-  assign m_axi_awsize = BEAT_SIZE_8_BYTES;
-  assign m_axi_awburst = BURST_INCR;
-  assign m_axi_awlock = 1'b0;
-  assign m_axi_awcache = dma_awcache;
-  assign m_axi_awprot = dma_awprot;
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_wdata = '0;
-  assign m_axi_wstrb = '1;
-  assign m_axi_wlast = 1'b0;
-  assign m_axi_wvalid = 1'b0;
-  assign m_axi_bready = 1'b1;
 
   // Signals whose consumers are not built yet
   logic unused_until_units;
   assign unused_until_units = ^{
-    epoch_next, epoch_period, job_valid, epoch_enable, snapshot_valid, snapshot, state_error_table,
+    job_valid, state_error_table,
     restart_ready, discard_count, corr_event_drop_count, acq_copy_busy, acq_copy_error,
-    acq_code_chip, ring_base, ring_size, ring_read_index, ring_enable, ring_error_clear, job,
-    result_req_bin, m_axi_awready, m_axi_wready, m_axi_bid, m_axi_bresp, m_axi_bvalid, reacq_valid,
-    reacq, lost_map, band_ready, verdict_valid, verdict_slip, meas_status_req_ready,
-    meas_status_rsp_valid, meas_status_rsp, acq_event_ready, meas_event_ready, dma_event_ready,
-    nav_valid, nav_packet, nav_drop_count, integ_discard_count, corr_status_slot
+    acq_code_chip, job,
+    result_req_bin, reacq_valid, reacq, lost_map, acq_event_ready, acq_record_ready, nav_drop_count,
+    integ_discard_count, corr_status_slot
   };
 
 `ifndef SYNTHESIS
