@@ -1,0 +1,937 @@
+"""bk_corr tests against the lane model."""
+
+import math
+from dataclasses import replace
+
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge
+
+import stimulus
+from bk_model import code as codes
+from bk_model import lane
+from bk_model import signal as signals
+from harness import FRAME_CYCLES, LANES, SLOTS, SLOTS_PER_LANE, CorrBench, find_code_rams, rate_word
+from tbutil import watchdog
+
+STREAM_BAND1 = (1, 3)
+
+
+async def start_bench(dut, cycles, **options):
+    cocotb.start_soon(watchdog(dut.clk, cycles))
+    bench = CorrBench(dut, **options)
+    stimulus.load_tables(bench.model, bench.rng)
+    await bench.start()
+    return bench
+
+
+def load_memory(bench, count=3, lengths=(200, 1200), lanes=range(LANES)):
+    """Random memory codes 0 .. count-1 in each lane; returns [(index, length)] per lane."""
+    loaded = [[] for _ in range(LANES)]
+    for lane_number in lanes:
+        for index in range(count):
+            length = bench.rng.randrange(*lengths)
+            stimulus.load_memory_code(bench, lane_number, index, stimulus.random_chips(bench.rng, length))
+            loaded[lane_number].append((index, length))
+    return loaded
+
+
+def lane_of(slot):
+    return slot // SLOTS_PER_LANE
+
+
+def read_cycle(bench, slot, index):
+    return bench.frame_origin + index * FRAME_CYCLES + slot % SLOTS_PER_LANE
+
+
+def epoch_samples(start, length, rate, count):
+    """Samples of the first `count` code epochs after a restart at `start`, with a fixed rate."""
+    return [start + -(-n * length * 2**32 // rate) - 1 for n in range(1, count + 1)]
+
+
+def dumps_of(bench, slot):
+    return [entry.value for entry in bench.dumps if entry.value["slot"] == slot]
+
+
+def accumulators_zero(dump, slave=False):
+    names = ("slave_i", "slave_q") if slave else ("early_i", "early_q", "prompt_i", "prompt_q",
+                                                  "late_i", "late_q")
+    return all(dump[name] == 0 for name in names)
+
+
+def random_pairs(bench, memory, now, share=0.35, off=0.3):
+    rng = bench.rng
+    for pair in range(SLOTS // 2):
+        master = 2 * pair
+        codes_here = memory[lane_of(master)]
+        choice = rng.random()
+        start = now + rng.randrange(60, 600)
+        if choice < off:
+            continue
+        if choice < off + share:
+            first = stimulus.random_single(rng, lane.ROLE_MASTER, codes_here)
+            second = stimulus.random_slave(rng, first)
+            bench.commit(master, first, second, pair=True, start=True, apply_index=start)
+        else:
+            bench.commit(master, stimulus.random_single(rng, memory_codes=codes_here), start=True,
+                         apply_index=start)
+            if choice < 0.85:
+                bench.commit(master + 1, stimulus.random_single(rng, memory_codes=codes_here), start=True,
+                             apply_index=now + rng.randrange(60, 600))
+
+
+def arm_epochs(bench, first, last, spacing=650):
+    for epoch in range(first, last, spacing):
+        bench.arm_epoch(epoch + bench.rng.randrange(0, 100))
+
+
+@cocotb.test()
+async def corr_random(dut):
+    """Random singles and pairs on fixed seeds, with loop updates, epochs and output backpressure."""
+    samples = 3000
+    bench = await start_bench(dut, (samples + 1500) * FRAME_CYCLES + 20000)
+    memory = load_memory(bench)
+    await bench.until_idle()
+    stimulus.LoopStandIn(bench, bench.rng)
+    bench.dump_ready = lambda cycle: ((cycle * 0x9E3779B1) >> 13) & 3 != 0
+    now = bench.index_now()
+    random_pairs(bench, memory, now)
+    arm_epochs(bench, now + 700, now + samples)
+    await bench.until_index(now + samples)
+    await bench.finish()
+    bench.expect(len(bench.dumps) > 40, f"only {len(bench.dumps)} dumps")
+    bench.expect(len(bench.update_results) > 30, f"only {len(bench.update_results)} loop updates were taken")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_gold(dut):
+    """Every Gold tap entry, and a pair on a Gold signal from the signal generator."""
+    samples = 3200
+    bench = await start_bench(dut, (samples + 1500) * FRAME_CYCLES + 20000)
+    rng = bench.rng
+
+    # The signal generator builds Gold codes on its own; both must give the same chips
+    for degree, (taps1, taps2) in signals.GOLD_PAIRS.items():
+        for reset_count in (0, 100):
+            entry = codes.TapEntry(degree, taps1, taps2, reset_count)
+            init1, init2 = rng.randrange(1, 1 << degree), rng.randrange(1, 1 << degree)
+            ours = codes.gold_chips(entry, init1, init2, 1000)
+            theirs = signals.gold_bits(degree, taps1, taps2, init1, init2, 1000, reset_count)
+            assert ours == [int(bit) for bit in theirs], f"Gold degree {degree} differs from the signal generator"
+
+    # A strong Gold signal on both antennas of band 0
+    entry_number = 0
+    length = stimulus.gold_length(entry_number)
+    init1, init2 = 0x7F, 0x2B
+    chips = codes.gold_chips(bench.model.tap_table[entry_number], init1, init2, length)
+    code_rate_word = stimulus.rate_for(length, 640)
+    if_word = rate_word(0.0123)
+    now = bench.index_now()
+    start = now + 200
+    chip_rate = code_rate_word / 2**32 * signals.SAMPLE_RATE
+    band = signals.Band("b0", if_word / 2**32 * signals.SAMPLE_RATE, 1575.42e6, chip_rate)
+    band1 = signals.Band("b1", 0.0, 1176.45e6, chip_rate)
+    spread = signals.bits_to_chips(chips)
+    satellite = signals.Satellite(
+        azimuth_deg=0.0, elevation_deg=90.0, range_rate=0.0, range_accel=0.0,
+        transmit_offset=-start / signals.SAMPLE_RATE, carrier_phase0=(0.0, 0.0),
+        codes=(spread, spread), cn0=70.0)
+    model = signals.SignalModel(bands=(band, band1), satellites=[satellite],
+                                baseline=signals.Baseline(length=0.0, yaw_rate_dps=0.0),
+                                impairments=signals.Impairments(noise_sigma=2.0), seed=7)
+    bench.source.use_signal(model, now + samples + 2000)
+    tracker = lane.SlotConfig(role=lane.ROLE_MASTER, antenna=0, band=0, code_src=lane.CODE_SRC_GOLD,
+                              code_index=entry_number, code_length=length, lfsr1_init=init1, lfsr2_init=init2,
+                              periods=1, spacing=16, carr_freq=lane.wrap32(if_word), code_rate=code_rate_word)
+    bench.commit(0, tracker, lane.SlotConfig(role=lane.ROLE_SLAVE, antenna=1, band=0), pair=True, start=True,
+                 apply_index=start)
+
+    # Every tap entry on the other slots
+    entries = sorted(stimulus.GOLD_ENTRIES) + list(range(8, 16))
+    for slot in range(2, SLOTS):
+        entry = entries[slot % len(entries)]
+        config = stimulus.random_single(rng, lane.ROLE_SINGLE, gold=True)
+        config = replace(config, code_src=lane.CODE_SRC_GOLD, code_index=entry,
+                         code_length=stimulus.gold_length(entry),
+                         code_rate=stimulus.rate_for(stimulus.gold_length(entry), rng.randrange(520, 1400)))
+        bench.commit(slot, config, start=True, apply_index=now + rng.randrange(50, 500))
+    stimulus.LoopStandIn(bench, rng, skip={0})
+    arm_epochs(bench, now + 800, now + samples)
+    await bench.until_index(now + samples)
+    await bench.finish()
+
+    tracked = [dump for dump in dumps_of(bench, 0) if dump["generation"] == 1][:3]
+    bench.expect(tracked, "the tracking pair never dumped")
+    for dump in tracked:
+        prompt = dump["prompt_i"] ** 2 + dump["prompt_q"] ** 2
+        early = dump["early_i"] ** 2 + dump["early_q"] ** 2
+        late = dump["late_i"] ** 2 + dump["late_q"] ** 2
+        bench.expect(prompt > 2 * early and prompt > 2 * late, f"no prompt peak on the Gold signal: {dump}")
+        angle = math.atan2(dump["slave_q"] * dump["prompt_i"] - dump["slave_i"] * dump["prompt_q"],
+                           dump["slave_i"] * dump["prompt_i"] + dump["slave_q"] * dump["prompt_q"])
+        bench.expect(abs(angle) < 0.3, f"slave and master prompts {angle / (2 * math.pi):.3f} cycle apart")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_memory(dut):
+    """Random memory codes in all 14 places of every lane, and codes 14 and 15 that read nothing."""
+    samples = 3000
+    bench = await start_bench(dut, (samples + 1500) * FRAME_CYCLES + 40000)
+    rng = bench.rng
+    memory = load_memory(bench, count=14, lengths=(300, 1100))
+    # One full-length code per lane
+    for lane_number in range(LANES):
+        stimulus.load_memory_code(bench, lane_number, 13, stimulus.random_chips(rng, 4096))
+        memory[lane_number][13] = (13, 4096)
+    await bench.until_idle()
+    now = bench.index_now()
+    for slot in range(SLOTS):
+        codes_here = list(memory[lane_of(slot)])
+        if slot % 9 == 5:
+            codes_here = [(14, 500), (15, 700)]
+        config = stimulus.random_single(rng, memory_codes=codes_here, gold=False)
+        if config.code_index == 13 and config.code_length == 4096:
+            config = replace(config, code_rate=0xC000_0000)
+        bench.commit(slot, config, start=True, apply_index=now + rng.randrange(50, 600))
+    stimulus.LoopStandIn(bench, rng)
+
+    # Host reads of words in use while the lanes run
+    for number in range(200):
+        bench.code_read(rng.randrange(LANES), rng.randrange(codes.WORDS_PER_LANE),
+                        not_before=bench.cycle + 1000 + number * 300)
+    bench.code_read(1, codes.WORDS_PER_LANE + 5)
+    arm_epochs(bench, now + 800, now + samples)
+    await bench.until_index(now + samples)
+    await bench.finish()
+    bench.expect(bench.code_responses and len(bench.dumps) > 40,
+                 f"{len(bench.code_responses)} code responses and {len(bench.dumps)} dumps are too few")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_boc(dut):
+    """BOC(1,1) on every running slot, early-late spacings from 0 to 31."""
+    samples = 2500
+    bench = await start_bench(dut, (samples + 1500) * FRAME_CYCLES + 20000)
+    rng = bench.rng
+    memory = load_memory(bench)
+    await bench.until_idle()
+    now = bench.index_now()
+    for slot in range(0, SLOTS, 2):
+        config = stimulus.random_single(rng, lane.ROLE_MASTER, memory[lane_of(slot)], boc=1, secondary=0)
+        config = replace(config, spacing=(slot // 2) % 32)
+        if slot % 4 == 0:
+            bench.commit(slot, config, stimulus.random_slave(rng, config), pair=True, start=True,
+                         apply_index=now + rng.randrange(50, 500))
+        else:
+            bench.commit(slot, replace(config, role=lane.ROLE_SINGLE), start=True,
+                         apply_index=now + rng.randrange(50, 500))
+            bench.commit(slot + 1, replace(config, role=lane.ROLE_SINGLE, boc=0, spacing=rng.randrange(17)),
+                         start=True, apply_index=now + rng.randrange(50, 500))
+    stimulus.LoopStandIn(bench, rng)
+    arm_epochs(bench, now + 700, now + samples)
+    await bench.until_index(now + samples)
+    await bench.finish()
+    bench.expect(len(bench.dumps) > 40, f"only {len(bench.dumps)} dumps")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_secondary(dut):
+    """Secondary codes of every table entry, with sync, count adjusts and full integrations."""
+    samples = 4000
+    bench = await start_bench(dut, (samples + 1500) * FRAME_CYCLES + 20000)
+    rng = bench.rng
+    now = bench.index_now()
+    for master_slot in range(0, SLOTS, 2):
+        configs = []
+        for slot in (master_slot, master_slot + 1):
+            entry = rng.choice([0, 4, 7])
+            length = stimulus.gold_length(entry)
+            config = stimulus.random_single(rng, gold=True, secondary=1)
+            configs.append(replace(config, code_src=lane.CODE_SRC_GOLD, code_index=entry, code_length=length,
+                                   sec_index=slot % 8, periods=rng.randrange(1, 21),
+                                   code_rate=stimulus.rate_for(length, rng.randrange(30, 200))))
+        if rng.random() < 0.4:
+            master = replace(configs[0], role=lane.ROLE_MASTER)
+            bench.commit(master_slot, master, stimulus.random_slave(rng, master), pair=True, start=True,
+                         apply_index=now + rng.randrange(50, 500))
+        else:
+            for slot, config in zip((master_slot, master_slot + 1), configs):
+                bench.commit(slot, config, start=True, apply_index=now + rng.randrange(50, 500))
+    stimulus.LoopStandIn(bench, rng, adjust_chance=0.5)
+    arm_epochs(bench, now + 700, now + samples, spacing=900)
+    await bench.until_index(now + samples)
+    await bench.finish()
+    synced = [entry for entry in bench.dumps if entry.value["sec_sync"] and entry.value["full_periods"]]
+    bench.expect(synced, "no dump ran with secondary sync and full integration")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_roles(dut):
+    """OFF, SINGLE, MASTER and SLAVE, and the changes between them, with status reads."""
+    bench = await start_bench(dut, 200000)
+    rng = bench.rng
+    now = bench.index_now()
+
+    def single(role=lane.ROLE_SINGLE):
+        config = stimulus.random_single(rng, role, gold=True, samples=(520, 700))
+        return replace(config, code_src=lane.CODE_SRC_GOLD, code_index=0, code_length=127,
+                       code_rate=stimulus.rate_for(127, 560))
+
+    # Slot 0: configured without a start, idle until a restart arrives on the restart port
+    bench.commit(0, single())
+    # Slots 2 and 3: a pair, later split by turning the slave OFF and then the master OFF
+    master = single(lane.ROLE_MASTER)
+    bench.commit(2, master, stimulus.random_slave(rng, master), pair=True, start=True, apply_index=now + 100)
+    # Slots 4 and 5: a running single that becomes a master without a restart
+    bench.commit(4, single(), start=True, apply_index=now + 120)
+    # Slots 6 and 7: two singles, the odd one on its own
+    bench.commit(6, single(), start=True, apply_index=now + 140)
+    bench.commit(7, single(), start=True, apply_index=now + 160)
+    # Slots 30 and 31: a pair whose master is later turned OFF, leaving the slave idle
+    master = single(lane.ROLE_MASTER)
+    bench.commit(30, master, stimulus.random_slave(rng, master), pair=True, start=True, apply_index=now + 90)
+    # A start whose apply sample has already passed
+    bench.commit(60, single(), start=True, apply_index=now - 1000)
+    # A restart and an update to an OFF slot
+    bench.restart(9, now + 50, 1234, rate_word(0.2))
+    bench.update(lane.Update(slot=10, generation=0, apply_index=now + 60))
+    await bench.until_index(now + 700)
+    status_idle = await bench.read_status(0)
+    bench.restart(0, bench.index_now() + 20, rate_word(0.01), rate_word(0.22))
+    await bench.until_index(now + 1300)
+
+    # Split pair 2/3 and make 4 a master of a new slave
+    bench.commit(3, lane.SlotConfig())
+    master = replace(single(lane.ROLE_MASTER), code_rate=bench.model.slots[4].config.code_rate)
+    bench.commit(4, master, stimulus.random_slave(rng, master), pair=True)
+    bench.commit(30, lane.SlotConfig())
+    # A restart and an update sent to a slave slot
+    bench.restart(31, bench.index_now() + 10, 99, rate_word(0.3))
+    bench.update(lane.Update(slot=31, generation=0, apply_index=bench.index_now() + 30))
+    await bench.until_index(now + 2400)
+    bench.commit(2, lane.SlotConfig())
+    bench.commit(4, single())
+    await bench.until_index(now + 3400)
+    statuses = {slot: await bench.read_status(slot) for slot in (0, 2, 3, 4, 5, 6, 7, 30, 31, 60)}
+    await bench.finish()
+
+    bench.expect(status_idle["role"] == lane.ROLE_SINGLE and status_idle["restart_pending"] == 0,
+                 f"slot 0 configured without a start reads {status_idle}")
+    early = [d for d in dumps_of(bench, 0) if lane.index_diff(d["index"], now + 700) < 0]
+    bench.expect(not early, "an idle single dumped before its restart")
+    bench.expect(dumps_of(bench, 0), "slot 0 never ran after its restart")
+    roles_2 = [(d["index"], d["role"]) for d in dumps_of(bench, 2)]
+    bench.expect(any(role == lane.ROLE_MASTER for _, role in roles_2), "pair 2/3 made no pair dump")
+    bench.expect(any(role == lane.ROLE_SINGLE for _, role in roles_2), "master 2 never dumped alone")
+    for index, role in roles_2:
+        if role == lane.ROLE_SINGLE:
+            later = [r for i, r in roles_2 if lane.index_diff(i, index) > 0]
+            bench.expect(lane.ROLE_MASTER not in later, "master 2 paired again after its slave was turned OFF")
+    bench.expect(any(d["role"] == lane.ROLE_MASTER for d in dumps_of(bench, 4)), "slot 4 never dumped as a pair")
+    bench.expect(dumps_of(bench, 7) and all(d["role"] == lane.ROLE_SINGLE for d in dumps_of(bench, 7)),
+                 "the single in odd slot 7 did not dump as a single")
+    bench.expect(not dumps_of(bench, 31) and not dumps_of(bench, 3), "a slave dumped on its own")
+    bench.expect(dumps_of(bench, 60), "a start with a passed apply sample never applied")
+    for slot, status in statuses.items():
+        expected = bench.model.status(slot, bench.cycle)
+        bench.expect(status["role"] == expected["role"] and status["generation"] == expected["generation"],
+                     f"slot {slot} status {status}, model {expected}")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_all_dump(dut):
+    """Every slot dumps on one sample, first as 112 singles, then as 56 pairs."""
+    bench = await start_bench(dut, 150000)
+    rng = bench.rng
+    length, rate = 127, stimulus.rate_for(127, 600)
+    now = bench.index_now()
+    start = now + 200
+    for slot in range(SLOTS):
+        config = stimulus.random_single(rng, gold=True)
+        config = replace(config, code_src=lane.CODE_SRC_GOLD, code_index=0, code_length=length, code_rate=rate)
+        bench.commit(slot, config, start=True, apply_index=start)
+    # The pair commits land at the second dump, so the third is made of pairs
+    first, second, third = epoch_samples(start, length, rate, 3)
+    await bench.until_index(first + 60)
+    for slot in range(0, SLOTS, 2):
+        config = replace(bench.model.slots[slot].config, role=lane.ROLE_MASTER)
+        bench.commit(slot, config, stimulus.random_slave(rng, config), pair=True)
+    await bench.until_index(third + 200)
+    await bench.finish()
+    for index, count, role in ((first, SLOTS, lane.ROLE_SINGLE), (second, SLOTS, lane.ROLE_SINGLE),
+                               (third, SLOTS // 2, lane.ROLE_MASTER)):
+        made = [entry.value for entry in bench.dumps if entry.value["index"] == index]
+        bench.expect(len(made) == count and all(d["role"] == role for d in made),
+                     f"{len(made)} dumps at sample {index}, {count} of role {role} expected")
+    bench.expect(bench.read_counters()["overrun"] == 0, "a dump was dropped with the output always ready")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_overrun(dut):
+    """The dump output stalls long enough for every lane FIFO to overflow, then drains."""
+    bench = await start_bench(dut, 250000)
+    rng = bench.rng
+    length, rate = 127, stimulus.rate_for(127, 560)
+    now = bench.index_now()
+    for slot in range(SLOTS):
+        config = stimulus.random_single(rng, gold=True)
+        config = replace(config, code_src=lane.CODE_SRC_GOLD, code_index=0, code_length=length, code_rate=rate)
+        # Dumps of one lane fall at least three samples apart, so overrun events never queue up
+        bench.commit(slot, config, start=True, apply_index=now + 100 + 3 * (slot % SLOTS_PER_LANE) + (slot // 28))
+    stall_from = bench.cycle + 800 * FRAME_CYCLES
+    stall_to = stall_from + 1500 * FRAME_CYCLES
+    bench.dump_ready = lambda cycle: not (stall_from <= cycle < stall_to)
+    await bench.until_index(now + 3200)
+    await bench.finish()
+    lanes = {dump.lane for dump in bench.expected_dropped}
+    bench.expect(lanes == set(range(LANES)), f"only lanes {sorted(lanes)} overflowed")
+    kinds = [event[0] for event in bench.seen_events]
+    bench.expect(kinds.count(lane.EV_DUMP_OVERRUN) == len(bench.expected_dropped),
+                 f"{kinds.count(lane.EV_DUMP_OVERRUN)} overrun events for {len(bench.expected_dropped)} dropped dumps")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_gaps(dut):
+    """Blank and blanked samples, single and in runs, which every slot skips identically."""
+    samples = 3000
+    bench = await start_bench(dut, (samples + 1500) * FRAME_CYCLES + 20000)
+    rng = bench.rng
+    now = bench.index_now()
+    for start in range(now + 300, now + samples, 400):
+        run = rng.choice([1, 2, 7, 40, 150])
+        bench.source.blank.update(range(start, start + run))
+    bench.source.blanked.update(rng.sample(range(now, now + samples), 200))
+    memory = load_memory(bench, lanes=range(LANES))
+    await bench.until_idle()
+    now = bench.index_now()
+    # Twins: the same config and start in lanes 0 and 2 must dump the same values
+    twins = []
+    for offset in range(0, SLOTS_PER_LANE, 2):
+        config = stimulus.random_single(rng, lane.ROLE_MASTER, gold=True)
+        config = replace(config, code_src=lane.CODE_SRC_GOLD)
+        start = now + rng.randrange(50, 400)
+        slave = stimulus.random_slave(rng, config)
+        for base in (0, 2 * SLOTS_PER_LANE):
+            bench.commit(base + offset, config, slave, pair=True, start=True, apply_index=start)
+        twins.append((offset, 2 * SLOTS_PER_LANE + offset))
+    for offset in range(SLOTS_PER_LANE, 2 * SLOTS_PER_LANE):
+        bench.commit(offset, stimulus.random_single(rng, memory_codes=memory[1]), start=True,
+                     apply_index=now + rng.randrange(50, 400))
+    arm_epochs(bench, now + 700, now + samples)
+    await bench.until_index(now + samples)
+    await bench.finish()
+    compared = 0
+    for first, second in twins:
+        ours = [{k: v for k, v in d.items() if k != "slot"} for d in dumps_of(bench, first)]
+        theirs = [{k: v for k, v in d.items() if k != "slot"} for d in dumps_of(bench, second)]
+        bench.expect(ours == theirs, f"slots {first} and {second} dumped differently across the gaps")
+        compared += len(ours)
+    bench.expect(compared > 20, f"only {compared} twin dumps to compare")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_restart_parked(dut):
+    """A restart parked one code period ahead while the slot keeps dumping and updates arrive."""
+    bench = await start_bench(dut, 200000)
+    rng = bench.rng
+    length, rate = 127, stimulus.rate_for(127, 600)
+    now = bench.index_now()
+    master = stimulus.random_single(rng, lane.ROLE_MASTER, gold=True)
+    master = replace(master, code_src=lane.CODE_SRC_GOLD, code_index=0, code_length=length, code_rate=rate,
+                     periods=1)
+    for slot in (0, 40, 86):
+        bench.commit(slot, master, stimulus.random_slave(rng, master), pair=True, start=True,
+                     apply_index=now + 100)
+    loop = stimulus.LoopStandIn(bench, rng, max_wait=3000)
+    await bench.until_index(now + 1400)
+
+    park = bench.index_now() + 640
+    restart_freq = lane.wrap32(rng.randrange(-2**28, 2**28))
+    restart_rate = stimulus.rate_for(length, 590)
+    written = bench.cycle
+    for slot in (0, 40, 86):
+        bench.restart(slot, park, restart_freq, restart_rate)
+    await bench.until_index(park + 2600)
+    await bench.finish()
+
+    for slot in (0, 40, 86):
+        dumps = dumps_of(bench, slot)
+        old = [d for d in dumps if d["generation"] == 1]
+        new = [d for d in dumps if d["generation"] == 2]
+        bench.expect(old and new, f"slot {slot}: {len(old)} old and {len(new)} new dumps")
+        bench.expect(all(lane.index_diff(d["index"], park) < 0 for d in old),
+                     f"slot {slot} made an old-generation dump after the restart")
+        if not new:
+            continue
+        bench.expect(new[0]["carr_freq"] == restart_freq and new[0]["code_rate"] == restart_rate,
+                     f"slot {slot}: the first dump after the restart runs on {new[0]['carr_freq']}, "
+                     f"{new[0]['code_rate']}, not the restart's words")
+        bench.expect(new[0]["samples"] == lane.index_diff(new[0]["index"], park) + 1,
+                     f"first integration after the restart starts at {new[0]['index'] - new[0]['samples'] + 1}, "
+                     f"not {park}")
+        new_words = {restart_freq} | {u.carr_freq for u in loop.sent if u.slot == slot and u.generation == 2}
+        for dump in new:
+            bench.expect(dump["carr_freq"] in new_words,
+                         f"slot {slot} runs on an old-generation word after the restart")
+    stale = [(cycle, u) for cycle, u, kept in bench.update_results if cycle > written and u.generation == 1]
+    bench.expect(stale, "no old-generation update arrived while the restart was parked")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_update_after_restart(dut):
+    """A loop update stored before a restart and falling due after it is discarded."""
+    bench = await start_bench(dut, 200000)
+    rng = bench.rng
+    length, rate = 127, stimulus.rate_for(127, 600)
+    now = bench.index_now()
+    for slot in (0, 2):
+        config = stimulus.random_single(rng, gold=True)
+        config = replace(config, code_src=lane.CODE_SRC_GOLD, code_index=0, code_length=length, code_rate=rate)
+        bench.commit(slot, config, start=True, apply_index=now + 100)
+    first = epoch_samples(now + 100, length, rate, 1)[0]
+    await bench.until_index(first + 20)
+    sent = {}
+    for slot, restart_offset in ((0, 100), (2, 400)):
+        dump = dumps_of(bench, slot)[-1]
+        update = lane.Update(slot=slot, generation=dump["generation"], apply_index=dump["index"] + 256,
+                             carr_freq=lane.wrap32(dump["carr_freq"] + 777), code_rate=dump["code_rate"])
+        bench.update(update)
+        await bench.until_idle()
+        sent[slot] = update
+        # Slot 0 restarts before the update falls due; slot 2 restarts after it, while still pending
+        bench.restart(slot, dump["index"] + restart_offset, lane.wrap32(rng.randrange(-2**27, 2**27)), rate)
+    discards_before = bench.read_counters()["discard"]
+    await bench.until_index(first + 2000)
+    await bench.finish()
+    for slot, update in sent.items():
+        bench.expect(all(d["carr_freq"] != update.carr_freq for d in dumps_of(bench, slot)),
+                     f"slot {slot} applied an update stored before its restart")
+    discarded = bench.read_counters()["discard"] - discards_before
+    bench.expect(discarded == 2, f"{discarded} updates discarded, 2 expected")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_pair_commit_offsets(dut):
+    """A pair commit taken at every cycle offset around the master's and the slave's dumps."""
+    bench = await start_bench(dut, 250000)
+    rng = bench.rng
+    length, rate = 127, stimulus.rate_for(127, 560)
+    offsets = list(range(-6, 13))
+    bench.source.zero_streams = set(STREAM_BAND1)
+    now = bench.index_now()
+    start = now + 100
+    pairs = []
+    slots_used = {(2 * number) % SLOTS_PER_LANE + SLOTS_PER_LANE * (number % LANES) for number in range(len(offsets))}
+    assert len(slots_used) == len(offsets)
+    for number, offset in enumerate(offsets):
+        master_slot = (2 * number) % SLOTS_PER_LANE + SLOTS_PER_LANE * (number % LANES)
+        master = stimulus.random_single(rng, lane.ROLE_MASTER, gold=True)
+        master = replace(master, code_src=lane.CODE_SRC_GOLD, code_index=0, code_length=length, code_rate=rate,
+                         band=0, periods=1)
+        slave = replace(stimulus.random_slave(rng, master), band=0)
+        # Two samples between pairs keep their commit windows apart
+        pair_start = start + 2 * number
+        bench.commit(master_slot, master, slave, pair=True, start=True, apply_index=pair_start)
+        pairs.append((master_slot, offset, master, slave, pair_start))
+    await bench.until_index(start + 700)
+
+    plans = []
+    for master_slot, offset, master, slave, pair_start in pairs:
+        epochs = epoch_samples(pair_start, length, rate, 3)
+        target = epochs[1]
+        taken = read_cycle(bench, master_slot, target) + offset
+        entry = bench.commit(master_slot, replace(master, band=1), replace(slave, band=1), pair=True,
+                             not_before=taken)
+        plans.append((master_slot, offset, target, epochs[2], taken, entry))
+    bench.commits.queue = type(bench.commits.queue)(sorted(bench.commits.queue, key=lambda e: e.not_before))
+    await bench.until_index(start + 2400)
+    await bench.finish()
+
+    for master_slot, offset, target, after, taken, entry in plans:
+        bench.expect(entry.taken == taken, f"pair {master_slot}: commit taken in cycle {entry.taken}, planned {taken}")
+        dumps = {d["index"]: d for d in dumps_of(bench, master_slot)}
+        for dump in dumps.values():
+            bench.expect(accumulators_zero(dump) == accumulators_zero(dump, slave=True),
+                         f"pair {master_slot} sample {dump['index']}: master and slave on different configs")
+        if after not in dumps:
+            bench.expect(False, f"pair {master_slot} made no dump at sample {after}")
+            continue
+        applies_now = taken <= read_cycle(bench, master_slot, target) - 2
+        bench.expect(accumulators_zero(dumps[after]) == applies_now,
+                     f"pair {master_slot}, offset {offset}: commit applied at the wrong dump")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_commit_at_dump(dut):
+    """A shadowed write taken at every cycle offset around that slot's dump."""
+    bench = await start_bench(dut, 250000)
+    rng = bench.rng
+    length, rate = 127, stimulus.rate_for(127, 560)
+    offsets = list(range(-6, 13))
+    bench.source.zero_streams = set(STREAM_BAND1)
+    now = bench.index_now()
+    start = now + 100
+    slots = []
+    for number, offset in enumerate(offsets):
+        slot = number * 5 % SLOTS
+        config = stimulus.random_single(rng, gold=True)
+        config = replace(config, code_src=lane.CODE_SRC_GOLD, code_index=0, code_length=length, code_rate=rate,
+                         band=0)
+        slot_start = start + 2 * number
+        bench.commit(slot, config, start=True, apply_index=slot_start)
+        slots.append((slot, offset, config, slot_start))
+    await bench.until_index(start + 700)
+    plans = []
+    for slot, offset, config, slot_start in slots:
+        epochs = epoch_samples(slot_start, length, rate, 3)
+        taken = read_cycle(bench, slot, epochs[1]) + offset
+        entry = bench.commit(slot, replace(config, band=1), not_before=taken)
+        plans.append((slot, offset, epochs[1], epochs[2], taken, entry))
+    bench.commits.queue = type(bench.commits.queue)(sorted(bench.commits.queue, key=lambda e: e.not_before))
+    await bench.until_index(start + 2400)
+    await bench.finish()
+    for slot, offset, target, after, taken, entry in plans:
+        bench.expect(entry.taken == taken, f"slot {slot}: commit taken in cycle {entry.taken}, planned {taken}")
+        dumps = {d["index"]: d for d in dumps_of(bench, slot)}
+        if target not in dumps or after not in dumps:
+            bench.expect(False, f"slot {slot} made no dump at sample {target} or {after}")
+            continue
+        applies_now = taken <= read_cycle(bench, slot, target) - 2
+        bench.expect(accumulators_zero(dumps[after]) == applies_now,
+                     f"slot {slot}, offset {offset}: commit applied at the wrong dump")
+        bench.expect(not accumulators_zero(dumps[target]), f"slot {slot} was on the zero stream before its commit")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_rel_half_wrap(dut):
+    """A slave whose relative phase sits at the half-cycle wrap, on a signal half a cycle apart."""
+    samples = 5000
+    bench = await start_bench(dut, (samples + 1500) * FRAME_CYCLES + 20000)
+    length, rate = 127, stimulus.rate_for(127, 520)
+    entry = bench.model.tap_table[0]
+    chips = np.array(signals.bits_to_chips(codes.gold_chips(entry, 0x55, 0x33, length)))
+    if_cycles = 0.0071
+    now = bench.index_now()
+    start = now + 100
+
+    class HalfCycleSignal:
+        """Band 0 on both antennas, antenna 1 half a carrier cycle ahead, with noise."""
+
+        def samples(self, first, count, total):
+            index = np.arange(first, first + count) - start
+            code_phase = (index * rate) // 2**32
+            replica = chips[np.mod(code_phase, length)]
+            phase = 2 * np.pi * if_cycles * index
+            noise = np.random.default_rng(first).normal(0, 1.0, size=(4, count, 2))
+            out = np.zeros((4, count, 2))
+            for stream, offset in ((0, 0.0), (2, np.pi)):
+                out[stream, :, 0] = 5 * replica * np.cos(phase + offset)
+                out[stream, :, 1] = 5 * replica * np.sin(phase + offset)
+            return np.clip(np.rint(out + noise), -8, 7).astype(np.int8)
+
+    bench.source.use_signal(HalfCycleSignal(), 0)
+    master = lane.SlotConfig(role=lane.ROLE_MASTER, antenna=0, band=0, code_src=lane.CODE_SRC_GOLD, code_index=0,
+                             code_length=length, lfsr1_init=0x55, lfsr2_init=0x33, periods=1, spacing=8,
+                             carr_freq=lane.wrap32(round(if_cycles * 2**32)), code_rate=rate)
+    for slot, rel_freq in ((0, 0), (2, 1 << 12), (4, -(1 << 12))):
+        bench.commit(slot, master, lane.SlotConfig(role=lane.ROLE_SLAVE, antenna=1, band=0, rel_freq=rel_freq),
+                     pair=True, start=True, apply_index=start)
+    # Slot 2 and 4 are stepped to plus and minus half a cycle and dither across it
+    half_steps = {2: [2**30, 2**30 - 1], 4: [-(2**31)]}
+
+    def on_dump(cycle, dump):
+        slot = dump["slot"]
+        if slot not in (2, 4):
+            return
+        steps = half_steps[slot]
+        step = steps.pop(0) if steps else 0
+        rel = -dump["rel_freq"]
+        update = lane.Update(slot=slot, generation=dump["generation"], apply_index=dump["index"] + 256,
+                             carr_freq=dump["carr_freq"], code_rate=dump["code_rate"], rel_freq=rel,
+                             rel_phase_step=step)
+        bench.update(update, not_before=cycle + 100)
+
+    bench.dump_listeners.append(on_dump)
+    arm_epochs(bench, now + 400, now + samples, spacing=300)
+    await bench.until_index(now + samples)
+    await bench.finish()
+
+    for dump in dumps_of(bench, 0)[1:]:
+        angle = math.atan2(dump["slave_q"] * dump["prompt_i"] - dump["slave_i"] * dump["prompt_q"],
+                           dump["slave_i"] * dump["prompt_i"] + dump["slave_q"] * dump["prompt_q"])
+        bench.expect(abs(abs(angle) - math.pi) < 0.3, f"unsteered slave is {angle / (2 * math.pi):.3f} cycle off")
+    wrapped = 0
+    for dump in dumps_of(bench, 2)[3:] + dumps_of(bench, 4)[3:]:
+        angle = math.atan2(dump["slave_q"] * dump["prompt_i"] - dump["slave_i"] * dump["prompt_q"],
+                           dump["slave_i"] * dump["prompt_i"] + dump["slave_q"] * dump["prompt_q"])
+        bench.expect(abs(angle) < 0.3,
+                     f"slave {dump['slot'] + 1} at the wrap is {angle / (2 * math.pi):.3f} cycle off")
+        wrapped += 1
+    near_half = [s.value["rel_phase"] for s in bench.snapshots if s.value["slot"] in (3, 5)
+                 and abs(abs(s.value["rel_phase"]) - 2**31) < 2**26]
+    bench.expect(wrapped > 4 and near_half, "the relative phase never sat at the half-cycle wrap")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_code_parity(dut):
+    """A code RAM bit flipped through the backdoor raises the parity event and marks the dump degraded."""
+    bench = await start_bench(dut, 200000)
+    rng = bench.rng
+    rams = find_code_rams(dut)
+    load_memory(bench, count=2, lengths=(600, 601))
+    await bench.until_idle()
+    now = bench.index_now()
+    length = 600
+    rate = stimulus.rate_for(length, 700)
+    for lane_number in range(LANES):
+        slot = lane_number * SLOTS_PER_LANE + 3
+        config = stimulus.random_single(rng, memory_codes=[(1, length)], gold=False)
+        config = replace(config, code_rate=rate)
+        bench.commit(slot, config, start=True, apply_index=now + 100)
+    await bench.until_index(now + 900)
+    lane_number = 2
+    word = 1 * codes.WORDS_PER_CODE + 9
+    bit = rng.randrange(34)
+    rams[lane_number].flip(word, bit)
+    bench.model.code_ram[lane_number].flip_bit(word, bit)
+    bench.code_read(lane_number, word)
+    await bench.until_index(now + 2400)
+    bench.code_write(lane_number, word, bench.model.code_ram[lane_number].read(word)[0] ^ (1 << 5))
+    await bench.until_index(now + 3800)
+    await bench.finish()
+    slot = lane_number * SLOTS_PER_LANE + 3
+    events = [e for e in bench.seen_events if e[0] == lane.EV_CODE_PARITY]
+    bench.expect(events and all(e[1] == slot and e[2] == (lane_number << 11) | word for e in events),
+                 f"code parity events {events[:4]} do not all name slot {slot}, lane {lane_number}, word {word}")
+    degraded = [d for d in dumps_of(bench, slot) if d["degraded"]]
+    bench.expect(degraded, "no dump was marked degraded")
+    bench.expect(any(r.value["parity_error"] for r in bench.code_responses),
+                 "the host read did not see the parity error")
+    bench.expect(dumps_of(bench, slot) and not dumps_of(bench, slot)[-1]["degraded"],
+                 "dumps stay degraded after the word was rewritten")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_late_update(dut):
+    """Loop updates that arrive after their apply sample are applied at once and counted."""
+    bench = await start_bench(dut, 200000)
+    rng = bench.rng
+    now = bench.index_now()
+    random_pairs(bench, [[] for _ in range(LANES)], now, off=0.5)
+    stimulus.LoopStandIn(bench, rng, late_chance=0.5)
+    await bench.until_index(now + 1200)
+    running = [slot for slot in range(SLOTS) if bench.model.slots[slot].running]
+    slot = running[0]
+    far = lane.Update(slot=slot, generation=bench.model.slots[slot].state.generation,
+                      apply_index=bench.index_now() - 70000, carr_freq=bench.model.slots[slot].state.carr_freq,
+                      code_rate=bench.model.slots[slot].state.code_rate)
+    bench.update(far)
+    await bench.until_index(now + 3000)
+    await bench.finish()
+    late = [e for e in bench.seen_events if e[0] == lane.EV_LATE_UPDATE]
+    bench.expect(len(late) > 5, f"only {len(late)} late updates")
+    bench.expect(any(e[1] == slot and e[2] == 65535 for e in late), "a late count past 65,535 did not saturate")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_event_drop(dut):
+    """Events held while event_ready stays low: one per lane and source waits, the rest are dropped."""
+    bench = await start_bench(dut, 200000)
+    rng = bench.rng
+    now = bench.index_now()
+    for slot in range(0, SLOTS, 3):
+        config = stimulus.random_single(rng, gold=True, samples=(520, 700))
+        bench.commit(slot, replace(config, code_src=lane.CODE_SRC_GOLD, code_index=0, code_length=127,
+                                   code_rate=stimulus.rate_for(127, rng.randrange(520, 700))),
+                     start=True, apply_index=now + rng.randrange(50, 400))
+    stimulus.LoopStandIn(bench, rng, late_chance=1.0)
+    stall_from = bench.cycle + 900 * FRAME_CYCLES
+    stall_to = stall_from + 1500 * FRAME_CYCLES
+    bench.event_ready = lambda cycle: not (stall_from <= cycle < stall_to)
+    await bench.until_index(now + 3200)
+    await bench.finish()
+    near = [e for e in bench.model.events if min(abs(e.cycle - stall_from), abs(e.cycle - stall_to)) < 40]
+    bench.expect(not near, f"the plan put events {near[:3]} next to a change of event_ready")
+    bench.expect(len(bench.dropped_events) > 4, f"only {len(bench.dropped_events)} events were dropped")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_code_host_access(dut):
+    """Host code RAM accesses are served within 4 frames while every slot reads at 0.75 chip per sample."""
+    bench = await start_bench(dut, 200000)
+    rng = bench.rng
+    for lane_number in range(LANES):
+        for index in range(4):
+            stimulus.load_memory_code(bench, lane_number, index, stimulus.random_chips(rng, 4096))
+    await bench.until_idle()
+    now = bench.index_now()
+    for slot in range(SLOTS):
+        config = stimulus.random_single(rng, memory_codes=[(slot % 4, 4096)], gold=False)
+        config = replace(config, code_rate=0xC000_0000)
+        # Lanes 0 and 1 read in step, lanes 2 and 3 at scattered phases
+        start = now + 100 if slot < 2 * SLOTS_PER_LANE else now + 100 + rng.randrange(4)
+        bench.commit(slot, config, start=True, apply_index=start)
+    await bench.until_index(now + 110)
+    bench.code.waits.clear()
+    first_access = len(bench.code_accesses)
+    for number in range(1500):
+        lane_number = rng.randrange(LANES)
+        if rng.random() < 0.5:
+            bench.code_write(lane_number, rng.randrange(4 * codes.WORDS_PER_CODE, codes.WORDS_PER_LANE),
+                             rng.getrandbits(32))
+        else:
+            bench.code_read(lane_number, rng.randrange(codes.WORDS_PER_LANE))
+    await bench.until_idle()
+    waits = list(bench.code.waits)
+    await bench.finish()
+    bench.expect(len(waits) == 1500, f"{len(waits)} host accesses were taken, 1,500 offered")
+    # Once held, an access reaches its RAM within 4 frames, as the rate limit allows
+    taken = [cycle for cycle, _, _, _ in bench.code_accesses[first_access:]]
+    responses = [entry.cycle for entry in bench.code_responses][first_access:]
+    spans = [response - 2 - start for start, response in zip(taken, responses)]
+    bench.expect(len(responses) == len(taken) and max(spans, default=0) <= 4 * FRAME_CYCLES,
+                 f"a held host access waited {max(spans, default=0)} cycles for its RAM cycle")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_reset(dut):
+    """Core reset in mid-traffic, and a commit, restart, update and code access in the first cycle after it."""
+    bench = await start_bench(dut, 250000)
+    rng = bench.rng
+    memory = load_memory(bench)
+    await bench.until_idle()
+    now = bench.index_now()
+    random_pairs(bench, memory, now)
+    loop = stimulus.LoopStandIn(bench, rng)
+    arm_epochs(bench, now + 500, now + 1800)
+    for number in range(40):
+        bench.code_read(rng.randrange(LANES), rng.randrange(codes.WORDS_PER_LANE),
+                        not_before=bench.cycle + 300 * number)
+    await bench.until_index(now + 1500)
+    before = len(bench.dumps)
+    loop.enabled = False
+    config = replace(stimulus.random_single(rng, memory_codes=memory[0]), role=lane.ROLE_SINGLE)
+
+    def offer():
+        bench.commit(0, config, start=True, apply_index=50)
+        bench.restart(0, 60, 4321, config.code_rate)
+        bench.update(lane.Update(slot=0, generation=1, apply_index=10))
+        bench.code_read(0, 3)
+
+    await bench.reset(offer=offer)
+    await bench.until_index(2)
+    bench.expect(bench.first_cycle_checks, "no first cycle after reset was checked")
+    loop.enabled = True
+    random_pairs(bench, memory, bench.index_now())
+    await bench.until_index(1800)
+    await bench.finish()
+    bench.expect(before > 10 and len(bench.dumps) > 10, f"{before} dumps before the reset and {len(bench.dumps)} after")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_acq_source(dut):
+    """The acquisition code source: Gold chips, copies of memory codes, and a copy over a bad word."""
+    bench = await start_bench(dut, 120000)
+    rng = bench.rng
+    clock = dut.clk
+    copy_lane = 2
+    loaded = {}
+    for index in (5, 6):
+        loaded[index] = stimulus.random_chips(rng, 4096)
+        stimulus.load_memory_code(bench, copy_lane, index, loaded[index])
+    await bench.until_idle()
+
+    # Lane 2 keeps reading its RAM while the copies run
+    now = bench.index_now()
+    for offset in range(0, SLOTS_PER_LANE, 3):
+        config = stimulus.random_single(rng, memory_codes=[(5, 4096), (6, 4096)], gold=False)
+        bench.commit(copy_lane * SLOTS_PER_LANE + offset, replace(config, code_rate=0xC000_0000), start=True,
+                     apply_index=now + 20)
+    await bench.until_index(now + 30)
+
+    async def read_chips(source, index, length, init1=0, init2=0, count=600):
+        dut.acq_code_src.value = source
+        dut.acq_code_index.value = index
+        dut.acq_code_length.value = length
+        dut.acq_lfsr1_init.value = init1
+        dut.acq_lfsr2_init.value = init2
+        await FallingEdge(clock)
+        chips = []
+        restarts = []
+        dut.acq_code_restart.value = 1
+        dut.acq_code_advance.value = 1
+        for number in range(count):
+            await FallingEdge(clock)
+            chips.append(as_bit(dut.acq_code_chip.value))
+            restart = number > 0 and rng.random() < 0.01
+            advance = rng.random() < 0.8
+            dut.acq_code_restart.value = int(restart)
+            dut.acq_code_advance.value = int(advance)
+            restarts.append((restart, advance))
+        dut.acq_code_restart.value = 0
+        dut.acq_code_advance.value = 0
+        # Expected positions: a restart wins over an advance in the same cycle
+        positions = [0]
+        for restart, advance in restarts[:-1]:
+            positions.append(0 if restart else (positions[-1] + 1) % length if advance else positions[-1])
+        return chips, positions
+
+    def as_bit(value):
+        return int(value) & 1
+
+    # Gold, from tap entry 1
+    entry = bench.model.tap_table[1]
+    gold = codes.gold_chips(entry, 0x155, 0x2AA, 1023)
+    chips, positions = await read_chips(1, 1, 1023, 0x155, 0x2AA, count=1500)
+    wrong = [n for n, (chip, position) in enumerate(zip(chips, positions)) if chip != gold[position]]
+    bench.expect(not wrong, f"Gold source differs at {len(wrong)} reads, first at read {wrong[:1]}")
+
+    async def copy(index):
+        dut.acq_copy_lane.value = copy_lane
+        dut.acq_copy_code.value = index
+        dut.acq_copy_start.value = 1
+        await FallingEdge(clock)
+        dut.acq_copy_start.value = 0
+        for waited in range(4 * 128 * FRAME_CYCLES):
+            await FallingEdge(clock)
+            if dut.acq_copy_busy.value == 0:
+                return waited
+        raise AssertionError("the code copy never finished")
+
+    await copy(5)
+    bench.expect(dut.acq_copy_error.value == 0, "a clean copy reported a parity error")
+    chips, positions = await read_chips(0, 0, 3000, count=3500)
+    wrong = [n for n, (chip, position) in enumerate(zip(chips, positions)) if chip != loaded[5][position]]
+    bench.expect(not wrong, f"copied memory code differs at {len(wrong)} reads, first at read {wrong[:1]}")
+
+    # A bad word in code 6 sets the copy error, and the next start clears it
+    rams = find_code_rams(dut)
+    word = 6 * codes.WORDS_PER_CODE + 77
+    rams[copy_lane].flip(word, 3)
+    bench.model.code_ram[copy_lane].flip_bit(word, 3)
+    await copy(6)
+    bench.expect(dut.acq_copy_error.value == 1, "a copy over a bad word reported no error")
+    await copy(5)
+    bench.expect(dut.acq_copy_error.value == 0, "the copy error survived the next start")
+    bench.code_write(copy_lane, word, bench.model.code_ram[copy_lane].read(word)[0])
+    await bench.finish()
+    bench.report()

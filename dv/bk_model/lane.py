@@ -1,0 +1,953 @@
+"""Bit-exact model of the tracking lanes."""
+
+import math
+from dataclasses import dataclass, field, fields, replace
+
+from .code import CodeRam, SecEntry, TapEntry, lfsr_step
+
+LANES = 4
+INDEX_BITS = 48
+INDEX_MASK = (1 << INDEX_BITS) - 1
+HALF_INDEX = 1 << (INDEX_BITS - 1)
+MASK32 = (1 << 32) - 1
+MASK48 = (1 << 48) - 1
+MASK64 = (1 << 64) - 1
+GEN_MASK = 0xF
+CHIP_MASK = (1 << 14) - 1
+MIN_DUMP_SAMPLES = 512
+SAMPLES_MAX = (1 << 22) - 1
+LATE_DETAIL_MAX = 65535
+READ_TO_DUMP = 9
+READ_TO_SNAPSHOT = 10
+READ_TO_RAM = 5
+# The specification gives no cycle for an event entering its holding register, so we take the
+# visit's S6 and let tests keep events well away from changes of event_ready
+READ_TO_EVENT = 6
+
+ROLE_OFF = 0
+ROLE_SINGLE = 1
+ROLE_MASTER = 2
+ROLE_SLAVE = 3
+
+CODE_SRC_MEMORY = 0
+CODE_SRC_GOLD = 1
+
+EV_DUMP_OVERRUN = 3
+EV_LATE_UPDATE = 4
+EV_CODE_PARITY = 8
+
+ACCUMULATORS = ("early_i", "early_q", "prompt_i", "prompt_q", "late_i", "late_q")
+
+# Carrier table
+COS = [round(31 * math.cos(2 * math.pi * (i + 0.5) / 64)) for i in range(64)]
+SIN = [COS[(i - 16) % 64] for i in range(64)]
+
+
+def sext(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def wrap32(value):
+    return sext(value, 32)
+
+
+def index_diff(later, earlier):
+    """(later - earlier) mod 2^48 as a signed distance."""
+    return sext(later - earlier, INDEX_BITS)
+
+
+def is_due(index, apply_index):
+    return (index - apply_index) & INDEX_MASK < HALF_INDEX
+
+
+@dataclass
+class SlotConfig:
+    role: int = ROLE_OFF
+    antenna: int = 0
+    band: int = 0
+    code_src: int = CODE_SRC_MEMORY
+    code_index: int = 0
+    code_length: int = 0
+    lfsr1_init: int = 0
+    lfsr2_init: int = 0
+    boc: int = 0
+    sec_enable: int = 0
+    sec_index: int = 0
+    periods: int = 0
+    spacing: int = 0
+    pull_in_set: int = 0
+    track_set: int = 0
+    carr_freq: int = 0
+    code_rate: int = 0
+    rel_freq: int = 0
+
+    @property
+    def stream(self):
+        return 2 * self.antenna + self.band
+
+    def as_dict(self):
+        return {item.name: getattr(self, item.name) for item in fields(self)}
+
+
+@dataclass
+class SlotState:
+    carr_phase: int = 0
+    carr_freq: int = 0
+    chip: int = 0
+    chip_frac: int = 0
+    code_rate: int = 0
+    window: tuple = (0, 0, 0)
+    lfsr1: int = 0
+    lfsr2: int = 0
+    lfsr1_count: int = 0
+    periods_done: int = 0
+    samples: int = 0
+    sec_count: int = 0
+    sec_sync: int = 0
+    full_periods: int = 0
+    rel_phase: int = 0
+    rel_freq: int = 0
+    early_i: int = 0
+    early_q: int = 0
+    prompt_i: int = 0
+    prompt_q: int = 0
+    late_i: int = 0
+    late_q: int = 0
+    generation: int = 0
+    degraded: int = 0
+
+    def clear_accumulators(self):
+        for name in ACCUMULATORS:
+            setattr(self, name, 0)
+
+
+@dataclass
+class Update:
+    slot: int
+    generation: int
+    apply_index: int
+    carr_freq: int = 0
+    code_rate: int = 0
+    rel_freq: int = 0
+    rel_phase_step: int = 0
+    epoch_adjust: int = 0
+    sec_adjust: int = 0
+    sec_sync: int = 0
+    full_periods: int = 0
+
+
+@dataclass
+class Restart:
+    slot: int
+    apply_index: int
+    carr_freq: int
+    code_rate: int
+    generation: int = 0
+
+
+@dataclass
+class Dump:
+    slot: int
+    role: int
+    generation: int
+    index: int
+    periods: int
+    samples: int
+    degraded: int
+    early_i: int
+    early_q: int
+    prompt_i: int
+    prompt_q: int
+    late_i: int
+    late_q: int
+    slave_i: int
+    slave_q: int
+    carr_freq: int
+    code_rate: int
+    rel_freq: int
+    sec_count: int
+    sec_sync: int
+    full_periods: int
+    lane: int = 0
+    push_cycle: int = 0
+
+    FIELDS = ("slot", "role", "generation", "index", "periods", "samples", "degraded",
+              "early_i", "early_q", "prompt_i", "prompt_q", "late_i", "late_q", "slave_i", "slave_q",
+              "carr_freq", "code_rate", "rel_freq", "sec_count", "sec_sync", "full_periods")
+
+
+@dataclass
+class Snapshot:
+    slot: int
+    role: int
+    chip: int
+    chip_frac: int
+    carr_phase: int
+    carr_freq: int
+    code_rate: int
+    rel_phase: int
+    lane: int = 0
+    cycle: int = 0
+    index: int = 0
+    increments: list = None
+
+    FIELDS = ("slot", "role", "chip", "chip_frac", "carr_phase", "carr_freq", "code_rate", "rel_phase")
+
+    def key(self):
+        return tuple(getattr(self, name) for name in self.FIELDS)
+
+
+@dataclass
+class Event:
+    kind: int
+    slot: int
+    detail: int
+    index: int
+    lane: int = 0
+    cycle: int = 0
+
+    def key(self):
+        return (self.kind, self.slot, self.detail, self.index)
+
+
+@dataclass
+class Frame:
+    index: int
+    start_cycle: int
+    streams: tuple
+    blank: int = 0
+    blanked: int = 0
+    epoch_arm: int = 0
+    epoch_index: int = 0
+
+
+@dataclass
+class Timed:
+    """An entry written into a slot's table in cycle `written`, seen by visits read after it."""
+
+    written: int
+    value: object
+
+
+class Entry:
+    """One per-slot table entry with its writes in time order.
+
+    A visit read in cycle C sees the last write made before C. Applying or
+    dropping it consumes every write before C and leaves later ones pending,
+    which is the rule that a write between the read cycle and the flag update
+    keeps the flag set.
+    """
+
+    def __init__(self):
+        self.writes = []
+
+    def write(self, cycle, value):
+        self.writes.append(Timed(cycle, value))
+
+    def seen(self, read_cycle):
+        value = None
+        for entry in self.writes:
+            if entry.written < read_cycle:
+                value = entry.value
+        return value
+
+    def consume(self, read_cycle):
+        self.writes = [entry for entry in self.writes if entry.written >= read_cycle]
+
+    def pending(self):
+        return bool(self.writes)
+
+
+class Shadow:
+    """Shadow config of a slot: every write kept with its cycle, so a visit reads the value it would see."""
+
+    def __init__(self):
+        self.history = [Timed(-1, SlotConfig())]
+
+    def write(self, cycle, config):
+        self.history.append(Timed(cycle, config))
+
+    def at(self, read_cycle):
+        value = self.history[0].value
+        for entry in self.history:
+            if entry.written < read_cycle:
+                value = entry.value
+        return value
+
+
+@dataclass
+class Commit:
+    pair: int
+
+
+@dataclass
+class Slot:
+    number: int
+    config: SlotConfig = field(default_factory=SlotConfig)
+    state: SlotState = field(default_factory=SlotState)
+    running: bool = False
+    shadow: Shadow = field(default_factory=Shadow)
+    commit: Entry = field(default_factory=Entry)
+    restart: Entry = field(default_factory=Entry)
+    update: Entry = field(default_factory=Entry)
+    restart_writes: list = field(default_factory=list)
+    zeroed: bool = True
+    # Words the carrier has run on since the slot started, for the sum-of-increments check
+    increments: list = field(default_factory=list)
+
+    def generation_at(self, cycle):
+        """Current generation as seen by a read in `cycle`: one bump per restart written before it."""
+        return sum(1 for written in self.restart_writes if written < cycle) & GEN_MASK
+
+
+@dataclass
+class Forward:
+    """What a master's visit hands to the slave visit one cycle later."""
+
+    master_running: bool = False
+    restarted: bool = False
+    dumped: bool = False
+    dump: Dump = None
+    prompt_bit: int = 0
+    carr_phase: int = 0
+    chip: int = 0
+    chip_frac: int = 0
+    carr_freq: int = 0
+    code_rate: int = 0
+    rel_freq: int = None
+    rel_phase_step: int = 0
+    pair_commit: str = None
+    slave_config: SlotConfig = None
+
+
+QUIET = Forward()
+
+
+class Correlator:
+    """The four lanes of bk_corr, visit by visit, with inputs placed at the cycles they were taken."""
+
+    def __init__(self, slots_per_lane=4, frame_cycles=16, lanes=LANES):
+        self.slots_per_lane = slots_per_lane
+        self.frame_cycles = frame_cycles
+        self.lanes = lanes
+        self.slots = [Slot(number) for number in range(lanes * slots_per_lane)]
+        self.tap_table = [TapEntry() for _ in range(16)]
+        self.sec_table = [SecEntry() for _ in range(8)]
+        self.code_ram = [CodeRam() for _ in range(lanes)]
+        self.dumps = []
+        self.snapshots = []
+        self.events = []
+        self.counts = dict(overrun=0, late=0, discard=0, state_parity=0, code_parity=0, event_drop=0)
+        self.count_log = []
+        self.unknown_reads = []
+        self.ram_busy = [set() for _ in range(lanes)]
+
+    # Inputs, each with the cycle in which bk_corr took it
+
+    def commit(self, cycle, slot, pair, start, apply_index, first, second=None):
+        written = cycle + 1
+        master = self.slots[slot]
+        master.shadow.write(written, replace(first))
+        if pair:
+            self.slots[slot + 1].shadow.write(written, replace(second))
+        master.commit.write(written, Commit(pair=int(bool(pair))))
+        if start:
+            self._write_restart(written, slot, apply_index, first.carr_freq, first.code_rate)
+
+    def restart(self, cycle, slot, apply_index, carr_freq, code_rate):
+        self._write_restart(cycle + 1, slot, apply_index, carr_freq, code_rate)
+
+    def _write_restart(self, written, slot, apply_index, carr_freq, code_rate):
+        target = self.slots[slot]
+        target.restart_writes.append(written)
+        generation = target.generation_at(written + 1)
+        target.restart.write(written, Restart(slot, apply_index & INDEX_MASK, wrap32(carr_freq),
+                                              code_rate & MASK32, generation))
+
+    def update(self, cycle, update):
+        """Loop update taken in `cycle`; returns False when the generation check drops it."""
+        target = self.slots[update.slot]
+        if (update.generation & GEN_MASK) != target.generation_at(cycle + 1):
+            self._count("discard", cycle + 1)
+            return False
+        target.update.write(cycle + 1, replace(update))
+        return True
+
+    def _count(self, name, cycle):
+        self.counts[name] += 1
+        self.count_log.append((name, cycle))
+
+    # Frames
+
+    def frame(self, frame):
+        for lane in range(self.lanes):
+            forward = None
+            for offset in range(self.slots_per_lane):
+                number = lane * self.slots_per_lane + offset
+                read_cycle = frame.start_cycle + offset
+                self.read_cycle = read_cycle
+                slot = self.slots[number]
+                quiet = slot.zeroed and slot.config.role == ROLE_OFF and not slot.commit.writes \
+                    and not slot.restart.writes and not slot.update.writes
+                if number % 2 == 0:
+                    if quiet:
+                        forward = QUIET
+                        self._snapshot(slot, lane, frame, read_cycle, None)
+                    else:
+                        forward = self._visit(slot, lane, frame, read_cycle, None)
+                    continue
+                if quiet and forward.pair_commit is None:
+                    self._snapshot(slot, lane, frame, read_cycle, None)
+                    continue
+
+                # Odd slot: the pair's at-once commit, then its own while the slave is idle
+                if forward.pair_commit == "now":
+                    self._apply_config(slot, forward.slave_config)
+                own_early = False
+                if slot.config.role == ROLE_SLAVE and not forward.master_running:
+                    if slot.commit.seen(read_cycle) is not None:
+                        self._apply_config(slot, slot.shadow.at(read_cycle))
+                        slot.commit.consume(read_cycle)
+                        own_early = True
+                if slot.config.role == ROLE_SLAVE:
+                    self._slave_visit(slot, lane, frame, read_cycle, forward, own_early)
+                else:
+                    self._visit(slot, lane, frame, read_cycle, forward)
+
+    def _apply_config(self, slot, config):
+        old = slot.config.role
+        new = config.role
+        slot.config = replace(config)
+        if new == ROLE_OFF:
+            self._stop(slot)
+        elif new in (ROLE_SINGLE, ROLE_MASTER):
+            if old in (ROLE_OFF, ROLE_SLAVE):
+                self._stop(slot)
+        elif new == ROLE_SLAVE and old != ROLE_SLAVE:
+            slot.running = False
+            self._init_slave(slot)
+
+    def _stop(self, slot):
+        slot.running = False
+        if not slot.zeroed:
+            slot.state = SlotState()
+            slot.zeroed = True
+        slot.increments = []
+
+    def _init_slave(self, slot):
+        slot.zeroed = False
+        state = slot.state
+        state.rel_phase = 0
+        state.rel_freq = wrap32(slot.config.rel_freq)
+        state.clear_accumulators()
+        state.degraded = 0
+
+    # Code chips
+
+    def _gold_length(self, config):
+        entry = self.tap_table[config.code_index & 0xF]
+        return min(max(entry.length, 2), 14), entry
+
+    def _gold_load(self, state, config):
+        length, _ = self._gold_length(config)
+        mask = (1 << length) - 1
+        state.lfsr1 = config.lfsr1_init & mask
+        state.lfsr2 = config.lfsr2_init & mask
+        state.lfsr1_count = 0
+
+    def _gold_step(self, state, config):
+        length, entry = self._gold_length(config)
+        mask = (1 << length) - 1
+        state.lfsr2 = lfsr_step(state.lfsr2 & mask, entry.taps2 & mask, length)
+        count = (state.lfsr1_count + 1) & CHIP_MASK
+        if entry.reset_count != 0 and count == entry.reset_count:
+            state.lfsr1 = config.lfsr1_init & mask
+            state.lfsr1_count = 0
+        else:
+            state.lfsr1 = lfsr_step(state.lfsr1 & mask, entry.taps1 & mask, length)
+            state.lfsr1_count = count
+
+    def _memory_chip(self, slot, lane, chip, index):
+        config = slot.config
+        if config.code_index > 13:
+            return 0
+        word = 128 * config.code_index + (chip % 4096) // 32
+        self.ram_busy[lane].add(self.read_cycle + READ_TO_RAM)
+        if not self.code_ram[lane].known(word):
+            self.unknown_reads.append((slot.number, lane, word))
+        data, error = self.code_ram[lane].read(word)
+        if error:
+            self.events.append(Event(EV_CODE_PARITY, slot.number, (lane << 11) | word, index, lane,
+                                     self.read_cycle + READ_TO_EVENT))
+            self._count("code_parity", self.read_cycle)
+            slot.state.degraded = 1
+        return (data >> (chip % 32)) & 1
+
+    def _restart_code(self, slot, lane, index):
+        state, config = slot.state, slot.config
+        state.chip = 0
+        state.chip_frac = 0
+        if config.code_src == CODE_SRC_GOLD:
+            self._gold_load(state, config)
+            chip0 = (state.lfsr1 ^ state.lfsr2) & 1
+            self._gold_step(state, config)
+            chip1 = (state.lfsr1 ^ state.lfsr2) & 1
+        else:
+            length = max(config.code_length, 1)
+            chip0 = self._memory_chip(slot, lane, 0, index)
+            chip1 = self._memory_chip_unchecked(slot, lane, 1 % length)
+        state.window = (chip0, chip0, chip1)
+
+    def _memory_chip_unchecked(self, slot, lane, chip):
+        # Chips 0 and 1 share a word, so the restart makes one read and one parity check
+        config = slot.config
+        if config.code_index > 13:
+            return 0
+        word = 128 * config.code_index + (chip % 4096) // 32
+        data, _ = self.code_ram[lane].read(word)
+        return (data >> (chip % 32)) & 1
+
+    def _fetch_chip(self, slot, lane, chip, index):
+        state, config = slot.state, slot.config
+        if config.code_src == CODE_SRC_GOLD:
+            if chip == 0:
+                self._gold_load(state, config)
+            else:
+                self._gold_step(state, config)
+            return (state.lfsr1 ^ state.lfsr2) & 1
+        return self._memory_chip(slot, lane, chip, index)
+
+    # Visits
+
+    def _visit(self, slot, lane, frame, read_cycle, pair_forward):
+        """Visit of a single, master, idle or OFF slot.
+
+        Returns what the next slot needs if it is the slave. pair_forward is
+        set for an odd slot and carries a pair commit decided by the master.
+        """
+        index = frame.index
+        config = slot.config
+        commit = slot.commit.seen(read_cycle)
+        restart = slot.restart.seen(read_cycle)
+        due = restart is not None and is_due(index, restart.apply_index)
+        idle = config.role == ROLE_OFF or (config.role in (ROLE_SINGLE, ROLE_MASTER) and not slot.running)
+        has_next = slot.number % 2 == 0 and slot.number + 1 < len(self.slots)
+
+        forward = Forward()
+        if has_next and commit is not None and commit.pair:
+            forward.slave_config = self.slots[slot.number + 1].shadow.at(read_cycle)
+
+        # Commit at once
+        commit_applied = False
+        if commit is not None and (idle or due):
+            self._apply_config(slot, slot.shadow.at(read_cycle))
+            slot.commit.consume(read_cycle)
+            commit_applied = True
+            if has_next and commit.pair:
+                forward.pair_commit = "now"
+            config = slot.config
+
+        # Restart
+        if due:
+            slot.restart.consume(read_cycle)
+            if config.role in (ROLE_SINGLE, ROLE_MASTER):
+                self._restart(slot, lane, restart, index)
+                forward.restarted = True
+
+        state = slot.state
+        running = config.role in (ROLE_SINGLE, ROLE_MASTER) and slot.running
+        pair = running and config.role == ROLE_MASTER and has_next \
+            and self.slots[slot.number + 1].config.role == ROLE_SLAVE
+
+        # Loop update
+        update = slot.update.seen(read_cycle)
+        applied = None
+        if update is not None:
+            if not running:
+                self._discard(slot, read_cycle)
+            elif not is_due(index, update.apply_index):
+                pass
+            elif (update.generation & GEN_MASK) != slot.generation_at(read_cycle):
+                self._discard(slot, read_cycle)
+            else:
+                slot.update.consume(read_cycle)
+                applied = update
+                late = (index - update.apply_index) & INDEX_MASK
+                if late:
+                    self._count("late", read_cycle)
+                    self.events.append(Event(EV_LATE_UPDATE, slot.number, min(late, LATE_DETAIL_MAX), index,
+                                             lane, read_cycle + READ_TO_EVENT))
+                self._apply_update(slot, update)
+                slot.increments.append((index, state.carr_freq, "update"))
+
+        if not running:
+            if config.role != ROLE_SLAVE:
+                self._stop(slot)
+            self._snapshot(slot, lane, frame, read_cycle, None)
+            self._end_of_visit(slot, pair_forward)
+            return forward
+
+        # Replicas of sample k
+        spacing = min(config.spacing, 16) << 27
+        frac = state.chip_frac
+        previous, current, following = state.window
+        early_sum = frac + spacing
+        early_frac = early_sum & MASK32
+        early_chip = following if early_sum >> 32 else current
+        late_frac = (frac - spacing) & MASK32
+        late_chip = previous if frac < spacing else current
+        sec_entry = self.sec_table[config.sec_index & 7]
+        sec_bit = config.sec_enable & state.sec_sync & sec_entry.chip(state.sec_count & 0x7F)
+        boc = config.boc & 1
+        early_bit = early_chip ^ (boc & (early_frac >> 31)) ^ sec_bit
+        prompt_bit = current ^ (boc & (frac >> 31)) ^ sec_bit
+        late_bit = late_chip ^ (boc & (late_frac >> 31)) ^ sec_bit
+
+        # Wipe and accumulate; the sums are wrapped to 32 bits when they leave in a dump
+        carr_phase = state.carr_phase
+        if not (frame.blank or frame.blanked):
+            wipe_i, wipe_q = self._wipe(frame, config.stream, carr_phase)
+            if early_bit:
+                state.early_i -= wipe_i
+                state.early_q -= wipe_q
+            else:
+                state.early_i += wipe_i
+                state.early_q += wipe_q
+            if prompt_bit:
+                state.prompt_i -= wipe_i
+                state.prompt_q -= wipe_q
+            else:
+                state.prompt_i += wipe_i
+                state.prompt_q += wipe_q
+            if late_bit:
+                state.late_i -= wipe_i
+                state.late_q -= wipe_q
+            else:
+                state.late_i += wipe_i
+                state.late_q += wipe_q
+
+        # Carrier and code adds
+        state.carr_phase = (carr_phase + state.carr_freq) & MASK64
+        old_chip = state.chip
+        frac_sum = frac + state.code_rate
+        advance = frac_sum >> 32
+        state.chip_frac = frac_sum & MASK32
+        length = config.code_length
+        epoch = bool(advance) and old_chip + 1 >= length
+        if advance:
+            state.chip = 0 if old_chip + 1 >= length else (old_chip + 1) & CHIP_MASK
+            fetch = (old_chip + 2) % length if length else 0
+            chip = self._fetch_chip(slot, lane, fetch, index)
+            state.window = (current, following, chip)
+
+        # Integration and dump
+        samples_now = state.samples + 1
+        periods = config.periods if state.full_periods else 1
+        dump = None
+        if epoch and state.periods_done + 1 >= periods and samples_now >= MIN_DUMP_SAMPLES:
+            dump = Dump(
+                slot=slot.number, role=ROLE_MASTER if pair else ROLE_SINGLE,
+                generation=state.generation, index=index,
+                periods=min(state.periods_done + 1, 31), samples=samples_now & SAMPLES_MAX,
+                degraded=state.degraded,
+                early_i=wrap32(state.early_i), early_q=wrap32(state.early_q),
+                prompt_i=wrap32(state.prompt_i), prompt_q=wrap32(state.prompt_q),
+                late_i=wrap32(state.late_i), late_q=wrap32(state.late_q),
+                slave_i=0, slave_q=0, carr_freq=state.carr_freq, code_rate=state.code_rate,
+                rel_freq=0, sec_count=state.sec_count, sec_sync=state.sec_sync,
+                full_periods=state.full_periods, lane=lane, push_cycle=read_cycle + READ_TO_DUMP)
+            state.periods_done = 0
+            state.samples = 0
+            state.clear_accumulators()
+            state.degraded = 0
+        else:
+            if epoch:
+                state.periods_done = min(state.periods_done + 1, 31)
+            state.samples = min(samples_now, SAMPLES_MAX)
+        if epoch:
+            state.sec_count = 0 if state.sec_count + 1 >= sec_entry.length else (state.sec_count + 1) & 0xFF
+
+        forward.master_running = config.role == ROLE_MASTER
+        forward.prompt_bit = prompt_bit
+        forward.carr_phase = carr_phase
+        forward.chip = state.chip
+        forward.chip_frac = state.chip_frac
+        forward.carr_freq = state.carr_freq
+        forward.code_rate = state.code_rate
+        if applied is not None and pair:
+            forward.rel_freq = wrap32(applied.rel_freq)
+            forward.rel_phase_step = wrap32(applied.rel_phase_step)
+        if dump is not None:
+            if pair:
+                forward.dumped = True
+                forward.dump = dump
+            else:
+                self.dumps.append(dump)
+
+        snapshot = None
+        if self._epoch(frame):
+            snapshot = Snapshot(slot.number, config.role, state.chip, state.chip_frac, state.carr_phase,
+                                state.carr_freq, state.code_rate, 0, increments=list(slot.increments))
+
+        # Commit at the dump
+        if dump is not None and commit is not None and not commit_applied:
+            self._apply_config(slot, slot.shadow.at(read_cycle))
+            slot.commit.consume(read_cycle)
+            if has_next and commit.pair:
+                forward.pair_commit = "dump"
+            if snapshot is not None:
+                snapshot.role = slot.config.role
+        self._end_of_visit(slot, pair_forward)
+        if snapshot is not None:
+            self._snapshot(slot, lane, frame, read_cycle, snapshot)
+        return forward
+
+    def _end_of_visit(self, slot, pair_forward):
+        """An odd slot that is not a slave takes a pair commit decided at the master's dump here."""
+        if pair_forward is not None and pair_forward.pair_commit == "dump":
+            self._apply_config(slot, pair_forward.slave_config)
+
+    def _restart(self, slot, lane, restart, index):
+        state = slot.state
+        slot.running = True
+        slot.zeroed = False
+        state.generation = restart.generation
+        state.periods_done = 0
+        state.samples = 0
+        state.sec_count = 0
+        state.sec_sync = 0
+        state.full_periods = 0
+        state.degraded = 0
+        state.clear_accumulators()
+        state.carr_freq = restart.carr_freq
+        state.code_rate = restart.code_rate
+        self._restart_code(slot, lane, index)
+        slot.increments.append((index, state.carr_freq, "restart"))
+
+    def _discard(self, slot, read_cycle):
+        slot.update.consume(read_cycle)
+        self._count("discard", read_cycle)
+
+    def _slave_visit(self, slot, lane, frame, read_cycle, forward, own_applied):
+        index = frame.index
+        own = slot.commit.seen(read_cycle)
+        running = forward.master_running
+
+        # A restart or update in a slave slot is consumed and does nothing else
+        restart = slot.restart.seen(read_cycle)
+        if restart is not None and is_due(index, restart.apply_index):
+            slot.restart.consume(read_cycle)
+        if slot.update.seen(read_cycle) is not None:
+            self._discard(slot, read_cycle)
+
+        state = slot.state
+        if running and forward.restarted:
+            self._init_slave(slot)
+
+        if running:
+            if forward.rel_freq is not None:
+                state.rel_freq = forward.rel_freq
+            rel_phase = state.rel_phase
+            if not (frame.blank or frame.blanked):
+                phase = (forward.carr_phase + sext(rel_phase, 48)) & MASK64
+                wipe_i, wipe_q = self._wipe(frame, slot.config.stream, phase)
+                if forward.prompt_bit:
+                    state.prompt_i -= wipe_i
+                    state.prompt_q -= wipe_q
+                else:
+                    state.prompt_i += wipe_i
+                    state.prompt_q += wipe_q
+            state.rel_phase = (rel_phase + sext(state.rel_freq, 32)
+                               + sext(forward.rel_phase_step, 32)) & MASK48
+            if forward.dumped:
+                dump = forward.dump
+                dump.slave_i = wrap32(state.prompt_i)
+                dump.slave_q = wrap32(state.prompt_q)
+                dump.rel_freq = state.rel_freq
+                dump.degraded |= state.degraded
+                dump.push_cycle = read_cycle + READ_TO_DUMP
+                self.dumps.append(dump)
+                state.prompt_i = 0
+                state.prompt_q = 0
+                state.degraded = 0
+        snapshot = None
+        if self._epoch(frame):
+            if running:
+                master_next = (forward.carr_phase + forward.carr_freq) & MASK64
+                snapshot = Snapshot(slot.number, ROLE_SLAVE, forward.chip, forward.chip_frac,
+                                    (master_next + sext(state.rel_phase, 48)) & MASK64,
+                                    forward.carr_freq, forward.code_rate, sext(state.rel_phase, 48))
+            else:
+                snapshot = Snapshot(slot.number, ROLE_SLAVE, 0, 0, 0, 0, 0, sext(state.rel_phase, 48))
+
+        # Commits at the end of the visit: the pair's, then the slot's own
+        if forward.pair_commit == "dump":
+            self._apply_config(slot, forward.slave_config)
+        if own is not None and not own_applied and forward.dumped:
+            self._apply_config(slot, slot.shadow.at(read_cycle))
+            slot.commit.consume(read_cycle)
+        if snapshot is not None:
+            self._snapshot(slot, lane, frame, read_cycle, snapshot)
+
+    def _apply_update(self, slot, update):
+        state, config = slot.state, slot.config
+        state.carr_freq = wrap32(update.carr_freq)
+        state.code_rate = update.code_rate & MASK32
+        periods = config.periods if update.full_periods else 1
+        total = state.periods_done + (update.epoch_adjust & 0x1F)
+        if total >= periods:
+            total -= periods
+        state.periods_done = min(total, 31)
+        sec_length = self.sec_table[config.sec_index & 7].length
+        total = state.sec_count + (update.sec_adjust & 0xFF)
+        if total >= sec_length:
+            total -= sec_length
+        state.sec_count = total & 0xFF
+        state.sec_sync = update.sec_sync & 1
+        state.full_periods = update.full_periods & 1
+
+    def _wipe(self, frame, stream, phase):
+        i_sample, q_sample = frame.streams[stream]
+        index = (phase >> 26) & 63
+        cos, sin = COS[index], SIN[index]
+        return i_sample * cos + q_sample * sin, q_sample * cos - i_sample * sin
+
+    @staticmethod
+    def _epoch(frame):
+        return frame.epoch_arm and frame.index == frame.epoch_index
+
+    def _snapshot(self, slot, lane, frame, read_cycle, snapshot):
+        if not self._epoch(frame):
+            return
+        if snapshot is None:
+            role = slot.config.role
+            rel = sext(slot.state.rel_phase, 48) if role == ROLE_SLAVE else 0
+            snapshot = Snapshot(slot.number, role, 0, 0, 0, 0, 0, rel)
+        snapshot.lane = lane
+        snapshot.cycle = read_cycle + READ_TO_SNAPSHOT
+        snapshot.index = frame.index
+        self.snapshots.append(snapshot)
+
+    # Status
+
+    def status(self, slot, cycle):
+        target = self.slots[slot]
+        return dict(role=target.config.role, generation=target.generation_at(cycle),
+                    config_pending=target.commit.pending(), restart_pending=target.restart.pending())
+
+
+def host_access_cycle(ram_busy, taken):
+    """Cycle in which a host request taken in `taken` reaches its lane's RAM: the first free one after it."""
+    cycle = taken + 1
+    while cycle in ram_busy:
+        cycle += 1
+    return cycle
+
+
+class DumpOutput:
+    """Lane dump FIFOs and the round-robin arbiter into the output register, cycle by cycle."""
+
+    def __init__(self, slots_per_lane=4, lanes=LANES):
+        self.depth = slots_per_lane
+        self.lanes = lanes
+
+    def run(self, dumps, ready, end_cycle):
+        """Plays the pushes against ready(cycle); returns (delivered, dropped), delivered as (cycle, dump)."""
+        pushes = {}
+        for dump in dumps:
+            pushes.setdefault(dump.push_cycle, []).append(dump)
+        fifos = [[] for _ in range(self.lanes)]
+        output = None
+        in_flight = None
+        last_lane = self.lanes - 1
+        delivered = []
+        dropped = []
+        cycle = min(pushes) if pushes else 0
+        while cycle <= end_cycle:
+            if in_flight is not None and in_flight[1] == cycle:
+                output = in_flight[0]
+                in_flight = None
+            taken = output is not None and ready(cycle)
+            if taken:
+                delivered.append((cycle, output))
+            can_pop = in_flight is None and (output is None or taken)
+            popped = None
+            if can_pop:
+                for step in range(1, self.lanes + 1):
+                    lane = (last_lane + step) % self.lanes
+                    visible = [entry for entry in fifos[lane] if entry[0] < cycle]
+                    if visible:
+                        popped = lane
+                        break
+            for dump in sorted(pushes.get(cycle, []), key=lambda item: item.lane):
+                if len(fifos[dump.lane]) >= self.depth:
+                    dropped.append(dump)
+                else:
+                    fifos[dump.lane].append((cycle, dump))
+            if popped is not None:
+                _, dump = fifos[popped].pop(0)
+                in_flight = (dump, cycle + 2)
+                last_lane = popped
+            if taken:
+                output = None
+            cycle += 1
+        return delivered, dropped
+
+
+class EventOutput:
+    """Per-lane, per-source holding registers and the one output register, for judging dropped events."""
+
+    def run(self, events, ready, end_cycle):
+        """Returns (kept, dropped); an event finding its holding register full is dropped."""
+        arrivals = sorted(events, key=lambda event: (event.cycle, event.kind, event.lane))
+        held = {}
+        output = None
+        kept, dropped = [], []
+        position = 0
+        cycle = arrivals[0].cycle if arrivals else end_cycle + 1
+        while cycle <= end_cycle and (position < len(arrivals) or held or output is not None):
+            if output is not None and ready(cycle):
+                output = None
+            if output is None and held:
+                output = held.pop(min(held))
+                kept.append(output)
+            while position < len(arrivals) and arrivals[position].cycle == cycle:
+                event = arrivals[position]
+                source = (event.kind, event.lane)
+                if source in held:
+                    dropped.append(event)
+                else:
+                    held[source] = event
+                position += 1
+            cycle += 1
+        kept += list(held.values()) + arrivals[position:]
+        return kept, dropped
+
+
+def overrun_events(dropped):
+    return [Event(EV_DUMP_OVERRUN, dump.slot, dump.lane, dump.index, dump.lane, dump.push_cycle) for dump in dropped]
+
+
+def phase_from_increments(increments, end_index):
+    """Carrier phase at end_index from the frequency words a slot has run on since it started.
+
+    increments holds (sample, word, reason) in time order, each word in force
+    from its sample up to the next entry. The phase is formed by multiplying
+    each word by its span, not by the per-sample add of the visits.
+    """
+    phase = 0
+    entries = [entry for entry in increments if index_diff(entry[0], end_index) < 0]
+    for number, (sample, word, _) in enumerate(entries):
+        stop = entries[number + 1][0] if number + 1 < len(entries) else end_index
+        phase += index_diff(stop, sample) * word
+    return phase & MASK64
+
+
+def counts_between(count_log, first_cycle, last_cycle):
+    """Counter increments the model made in visits read from first_cycle to last_cycle."""
+    totals = {}
+    for name, cycle in count_log:
+        if first_cycle <= cycle <= last_cycle:
+            totals[name] = totals.get(name, 0) + 1
+    return totals
