@@ -593,17 +593,17 @@ mixes from above so that the carrier word falls as the Doppler rises.
      - m
      - Word
    * - PLL_K1
-     - ``a3 * w0 * u / 2**16``
-     - 0.067370
-     - 2
-     - 17661
-     - 0x000244FD
+     - ``b3 * w0 * u / 2**16``
+     - 0.146989
+     - 1
+     - 19266
+     - 0x00014B42
    * - PLL_K2
-     - ``b3 * w0**2 * T * u / 2**16``
-     - 2.8105e-3
-     - 7
-     - 23576
-     - 0x00075C18
+     - ``a3 * w0**2 * T * u / 2**16``
+     - 1.28814e-3
+     - 8
+     - 21611
+     - 0x0008546B
    * - PLL_K3
      - ``w0**3 * T**2 * u / 2**16``
      - 2.2391e-5
@@ -655,7 +655,7 @@ mixes from above so that the carrier word falls as the Doppler rises.
 
 This is a pull-in set. Its tracking twin has the same words with FLL_K1 and
 FLL_K2 set to zero. As a check, a carrier error of 0.01 cycle (``e_p = 655``)
-adds ``655 * 17661 * 2**-18 = 44.1`` LSB, or 0.21 Hz, through PLL_K1.
+adds ``655 * 19266 * 2**-17 = 96.3`` LSB, or 0.46 Hz, through PLL_K1.
 
 The FLL words follow from the FLL seeing a frequency error of ``e_f / T``.
 Its acceleration path adds ``w0f**2 * T`` times the error to the rate
@@ -673,5 +673,14 @@ written to the slot before one of them applies, so software must not do this.
 The CORDIC angle error bound holds for the normalized vectors. Normalization
 itself truncates right-shifted values, which moves the angle of a vector by
 less than ``2**-14`` radian. Neither affects the specification's 1/4096 cycle.
+
+Test access
+-----------
+
+The loop state RAM is ``u_state_ram`` under ``bk_loop``. Its simulation model
+keeps the words in the array ``g_flops.mem``, so a bench can flip one stored
+bit by reading an element, inverting the bit and writing it back. Each word
+carries parity, so any single flipped bit gives ``state_error`` at the next
+read of that word.
 
 .. end of loop specification

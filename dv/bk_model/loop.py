@@ -153,8 +153,8 @@ def coefficient_gains(design):
     w0r = design.rel / 0.53
     g = 2.0 / (2.0 - design.spacing)
     gains = [0.0] * COEF_WORDS
-    gains[PLL_K1] = design.a3 * w0 * u / 2 ** 16
-    gains[PLL_K2] = design.b3 * w0 ** 2 * t * u / 2 ** 16
+    gains[PLL_K1] = design.b3 * w0 * u / 2 ** 16
+    gains[PLL_K2] = design.a3 * w0 ** 2 * t * u / 2 ** 16
     gains[PLL_K3] = w0 ** 3 * t ** 2 * u / 2 ** 16
     gains[FLL_K1] = design.a2 * w0f * u / 2 ** 16
     gains[FLL_K2] = w0f ** 2 * t * u / 2 ** 16

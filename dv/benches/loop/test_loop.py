@@ -109,7 +109,7 @@ async def loop_bitexact(dut):
     rng = random.Random(seed())
     example = lm.coefficient_set(lm.LoopDesign())
     assert [hex(word) for word in example[:10]] == [
-        "0x244fd", "0x75c18", "0xe5dea", "0x35782", "0xa4abb",
+        "0x14b42", "0x8546b", "0xe5dea", "0x35782", "0xa4abb",
         "0x44602", "0xe5fa8", "0x9551d", "0x25782", "0x84abb"], "worked example set"
     bench.set_coefficients(0, example)
     bench.set_coefficients(1, lm.tracking_twin(example))
