@@ -128,7 +128,10 @@ A free-running 4-bit phase counter is cleared by reset and counts every cycle,
 so it is 0 in the first cycle after reset is released and in every 16th cycle
 after that. job_ready is high only in a cycle where the phase is 0, the unit
 has been out of reset for at least one cycle and fewer than four jobs are
-held. A job is held from the cycle it is accepted until its result is taken.
+held. A job counts as held from the cycle after it is accepted up to and
+including the cycle in which its result is taken, so the place it frees is
+free from the next cycle. With four jobs held, job_ready therefore stays low
+in a phase-0 cycle in which the oldest result is taken.
 Counting the first cycle after reset is released as cycle 0, job_ready is low
 in cycles 0 to 15 and can first be high in cycle 16. So a job is accepted at
 most once every 16 cycles, and exactly once every 16 cycles while jobs are
@@ -568,9 +571,11 @@ Worked example of a coefficient set
 Take ``T`` = 1 ms and ``f_s`` = 20.46 Msps, so one NCO LSB per hertz is ``u =
 2**32 / f_s = 209.92``. A carrier error LSB is ``2**-16`` cycle, so a loop
 gain ``k`` in hertz per cycle of error becomes ``k * u / 2**16`` carrier LSB
-per error LSB. Software then picks the largest ``S`` for which ``m =
-round(g * 2**(16 + S))`` is at most 32767 and writes ``(S << 16) | (m &
-0xFFFF)``.
+per error LSB. Software then picks the largest ``S`` from 0 to 63 for which
+``m = round(g * 2**(16 + S))``, rounded half away from zero, fits the signed
+mantissa (-32768 to 32767), and writes ``(S << 16) | (m & 0xFFFF)``. A
+negative gain, such as the aiding ratio of a front end that mixes from above,
+is packed by the same rule.
 
 The loops of the example are a third-order PLL of 15 Hz (``w0 = 15 / 0.7845``,
 ``a3 = 1.1``, ``b3 = 2.4``), a second-order FLL of 5 Hz (``w0f = 5 / 0.53``,

@@ -65,7 +65,7 @@ Port                            Dir  Width or type                  Meaning     
 ``status_role``                 out  2                              active role of that slot                        one cycle later
 ``status_generation``           out  4                              current generation of that slot                 one cycle later
 ``status_config_pending``       out  1                              a commit waits to be applied                    one cycle later
-``status_restart_pending`` out  1    a restart waits to be applied  one cycle later
+``status_restart_pending``      out  1                              a restart waits to be applied                   one cycle later
 ``overrun_count``               out  32                             dumps dropped by a full lane FIFO
 ``late_count``                  out  32                             loop updates applied late
 ``discard_count``               out  32                             loop updates discarded
@@ -129,7 +129,7 @@ S5     carrier add (high word), relative add (low word), epoch and dump decision
 S6     chip from the RAM and its parity, chip window, replicas, relative add (high
        word), wipe products, commits at the dump, flag updates, active config
        write-back
-S7     wipe sums, slave snapshot phase (low word)
+S7     code parity result, wipe sums, slave snapshot phase (low word)
 S8     accumulate, slave snapshot phase (high word)
 S9     dump into the lane FIFO, write-back of the state, snapshot
 =====  ================================================================================
@@ -167,6 +167,12 @@ state is held unchanged.
 A master dumps as a pair when the role of the slot after it, as seen in the
 master's read cycle, is SLAVE. Otherwise it runs and dumps alone, and its dump
 has role SINGLE. A slave never dumps on its own.
+
+The master's role that counts for its slave is the one its visit runs with,
+after any commit that applies at once and before the commits at the end of the
+visit. Take master 10 with a commit of its own that applies at its dump and
+makes it SINGLE. In that frame slot 11 still runs as its slave and the pair
+dump goes out as usual. From the next frame on slot 11 is an idle slave.
 
 Slot state
 ----------
@@ -428,15 +434,21 @@ carries a generation, an apply sample and new values. bk_corr makes the entry's
 sequence bit itself, so the ``seq`` field of the input is not used.
 
 An update taken in cycle T is checked in cycle T + 1 against the slot's current
-generation. If they differ it is discarded, ``discard_count`` increments and
+generation as it stands in that cycle, which counts every restart taken up to
+cycle T - 1. If they differ it is discarded, ``discard_count`` increments and
 nothing is stored. Otherwise it is written into the entry, replacing any update
 that had not yet applied, and becomes visible to visits whose read cycle is
-T + 2 or later.
+T + 2 or later. A restart taken in the same cycle T as the update is written in
+T + 1 and is not counted by the check, so the update is stored and the slot's
+next visit drops it by the generation test below.
 
 A visit that sees a stored update does this with it:
 
-* if the slot is not a running single or master, the update is dropped and
-  counted in ``discard_count``
+* if the slot is not a running single or master once the visit's at-once
+  commit and restart are done, the update is dropped and counted in
+  ``discard_count``. So an update addressed to a slave, or to an OFF or idle
+  slot that no restart starts in that visit, is dropped at the slot's next
+  visit.
 * if k is before the apply sample (``(k - apply_index) mod 2**48`` is 2^47 or
   more), it waits
 * if its generation differs from the slot's current generation as seen in the
@@ -464,9 +476,14 @@ full_periods       replaces ``full_periods``
 
 ``P`` in the epoch adjust uses the ``full_periods`` of the update. Both adjusts
 count relative to wherever the counters stand, so an adjust of a periods makes
-the integration behave as if it had started a periods earlier. The sample of
-the apply visit itself is wiped and correlated with the phases from before the
-update.
+the integration behave as if it had started a periods earlier.
+
+The apply visit wipes and correlates its sample at the carrier and code phases
+of sample k, which the new words do not change. Everything else in that visit
+already uses the update. The replicas take their secondary chip from the
+adjusted ``sec_count`` and the new ``sec_sync``, the dump decision uses the
+adjusted ``periods_done`` and the new ``full_periods``, and a dump made in the
+visit reports the adjusted ``sec_count``.
 
 Restarts
 --------
@@ -516,9 +533,25 @@ A pending commit applies in the first visit that sees it and in which:
 A pair commit is decided in the master's visit and both slots apply in the
 same frame. When the master applies at once, the slave applies at once in its
 visit. When the master applies at its dump, the slave applies at the end of its
-visit. The slave's config is the one read in the master's read cycle. If the
-odd slot also has a commit of its own that it sees, that one applies after
-the pair's.
+visit. The slave's config is the one read in the master's read cycle.
+
+The odd slot may also have a commit of its own that it sees. That commit keeps
+its own conditions from the list above. Whether it applies at once is judged
+after the pair's at-once config, and it applies at the dump only if the odd
+slot dumps in this visit (a slave dumps with its master). Otherwise it waits
+for a later visit. Where both commits fall at the same point, the pair's goes
+first:
+
+* at once, they apply in turn and each makes its own role change
+* at the end of the visit, the slot ends with its own config, and its state
+  changes once, by the role change from the role it had in the visit to the
+  role of that config.
+
+An own commit that applies at once can also meet a pair commit that applies at
+the end of the same visit. For example, slot 11 is OFF with a commit of its own
+pending when master 10 applies a pair commit at its dump. Slot 11 takes its own
+config at once and the pair's SLAVE config at the end of the visit, so it ends
+as a slave.
 
 When a commit is written to a slot in any cycle from its read cycle to S6 of
 that visit, the visit does not clear the pending flag. That is the rule behind
@@ -598,6 +631,11 @@ S5 of a visit that advances its chip or applies a restart, for a memory code
 with index 0 to 13. A bad parity on that read queues a ``CODE_PARITY`` event
 (the reading slot, detail ``{lane, word}`` in bits 12:0), increments
 ``code_parity_count`` and sets ``degraded``. The chip is used as read.
+The flag is set in S7 of the same visit, so a dump made in that visit is
+marked. An epoch visit always reads, because it fetches the chip after chip 0,
+and its error marks the dump that ends the integration. A restart clears
+``degraded`` before its own read of word 0, so an error on that read marks the
+first integration after the restart.
 
 The lane always has priority. A host request is first taken into a holding
 register: ``code_req_ready`` is high while that register is empty or is being
@@ -605,11 +643,14 @@ emptied in the same cycle. The held access then goes to the lane RAM in the
 first cycle in which the lane does not read and its turn comes (host and copy
 take turns when both wait for the same lane, the one not served last going
 first), and ``code_rsp_valid`` follows two cycles after that access. With no
-lane read in the way, a request taken in cycle T is answered in cycle T + 3. A write stores the chips with fresh parity bits and responds with
-zero data. A word address of 1,792 or more reaches no RAM, and reads 0 with no
-parity error. With code rates at most 0.75 chip per sample a slot reads at most
-3 times in 4 frames, so a host access waits at most 4 frames, unless restarts
-apply in those frames (each takes one more read).
+lane read in the way, a request taken in cycle T is answered in cycle T + 3. A
+write stores the chips with fresh parity bits and responds with zero data. A
+word address of 1,792 or more reaches no RAM, and reads 0 with no parity error.
+It still waits for a cycle in which its lane does not read and is answered two
+cycles after that cycle, like any other access. With code rates at most 0.75
+chip per sample a slot reads at most 3 times in 4 frames, so a host access
+waits at most 4 frames, unless restarts apply in those frames (each takes one
+more read).
 
 Acquisition code source
 -----------------------
@@ -635,9 +676,12 @@ While ``epoch_arm`` is high, every visit whose sample equals ``epoch_index``
 (both sampled in the read cycle) sends a snapshot on its lane's stream. It is
 formed in S9 and presented one cycle later, in cycle C + 10, so each lane
 streams all its slots in slot order within one frame. The values
-are the slot's state after sample k, meaning the values its visit writes back:
-the code phase and carrier phase of sample k + 1 and the NCO words in effect in
-visit k.
+are the slot's state after sample k as its visit computes it: the code phase
+and carrier phase of sample k + 1 and the NCO words in effect in visit k. The
+role is the one the visit ran with. A commit that applies at the end of the
+visit shows only from the next snapshot. So a slot that such a commit turns OFF
+at its epoch dump still reports its old role and the NCO fields of visit k,
+although its state is written back as zeros.
 
 ===========  ===============================================  =========================================
 Field        Single or master                                 Slave
@@ -666,6 +710,25 @@ offers it on ``event_out`` until ``event_ready``. An event that finds its
 holding register full, and not being emptied in that cycle, is lost and counted
 in ``event_drop_count``. The sample index of an event is the k of the visit
 that made it.
+
+An event arrives at its holding register in one fixed cycle of the visit that
+made it, and the full test above is made in that cycle. With C the read cycle
+of the visit (the master's for a pair dump), the cycles are:
+
+====================================  ===============================================
+Event                                 Arrival cycle
+====================================  ===============================================
+DUMP_OVERRUN                          the push cycle (C + 9 single, C + 10 pair)
+LATE_UPDATE                           C + 4
+STATE_PARITY from the checks in S3    C + 4
+STATE_PARITY from a commit at a dump  C + 6
+CODE_PARITY                           C + 7
+====================================  ===============================================
+
+The event is held from the next cycle, which is also the first cycle in which
+the output register can take it, and ``event_valid`` rises in the cycle after
+that. An event that arrives in cycle A while its holding register and the
+output register are empty is therefore offered from cycle A + 2.
 
 ================  ==================================  =======================================
 Type              Slot                                Detail
