@@ -1,0 +1,11 @@
+"""Lock detector and integrity manager bench: bk_lock and bk_integ against the model."""
+
+BENCH = {
+    "toplevel": "bk_integ_tb",
+    "filelist": "dv/benches/integ/bk_integ_tb.f",
+    "parameters": {},
+    "test_module": "test_integ",
+    "defines": {},
+    "python_paths": ["../loop"],
+    "timeout": 900,
+}
