@@ -1,0 +1,150 @@
+Design review
+=============
+
+The architecture plan went through two reviews. Every fault that was shown
+with a failing case is listed below, with the fix that went into the plan and
+the test or run that covers it. The first nine rows come from the first
+review and the last five from the second. No row is covered by a test yet,
+because the units involved are not built yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 9 33 18
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A handoff writes slot 10's only pending entry as a restart due up to a
+       code period ahead. A dump of slot 10 before that sample makes a loop
+       update with the current generation, which overwrites the restart or
+       cancels it by toggling the sequence bit, so the restart never happens.
+     - high
+     - Restarts get their own per-slot entry that only the lane clears. The
+       generation is bumped when a restart is written, updates of another
+       generation are dropped, and the slot stays LOST until its first job of
+       the new generation.
+     - No test yet (bk_corr not built). Planned: restart one period ahead while
+       the slot keeps dumping.
+   * - Firmware commits a new code to a running slot and then pushes a job that
+       targets it. The job captured the old generation, so the passing handoff
+       is dropped and the slot runs the new code with no phase. A LOST master's
+       handoff is lost the same way when a commit applies during the job, and
+       nothing asks again.
+     - high
+     - A commit or restart written after a job was queued cancels that job's
+       handoff. A commit written before the push applies with the handoff's
+       restart at the latest. A dropped handoff is an event, and a slot still
+       LOST is requested again.
+     - No test yet (bk_acqq not built). Planned top-level test: commit then
+       push, and push then commit.
+   * - The FLL used the four-quadrant atan2(cross, dot), which jumps by half a
+       cycle (500 Hz at 1 ms) at every data-bit or secondary-code flip between
+       two prompts. An L5 master with NH10 never pulls in, and an L1 master is
+       kicked at every bit edge.
+     - high
+     - Data-insensitive discriminator atan2(cross x sign(dot), abs(dot)), range
+       plus or minus 1/(4T).
+     - No test yet (bk_loop being written). Planned bk_loop bench: pull-in with
+       50 bps data and with NH10 before sync.
+   * - Powers 5, 6, 7, 8 at hypotheses 0 to 3. The token held only the best,
+       the runner-up and the last two results, so the true runner-up at
+       hypothesis 0, three from the best, was held nowhere, and the ratio test
+       passed where the exhaustive model fails it.
+     - medium
+     - The runner-up is defined exactly, and the token carries the maximum of
+       all results three or more back, the last two results, the best and the
+       largest more than two after it.
+     - No test yet (bk_acq not built). Planned bk_acq bench: rising peaks and
+       random powers against the exhaustive model.
+   * - A whole-period job has 2,046 hypotheses, so hypothesis 2,045 is half a
+       chip from hypothesis 0. With the true delay between them the runner-up
+       is the same peak, the ratio is 1 and a strong signal fails.
+     - medium
+     - Whole-period jobs use a cyclic distance. The token keeps the bin's first
+       two results and applies the wrap at the end of the bin.
+     - No test yet (bk_acq not built). Planned: peak at the period wrap, whole
+       and partial windows.
+   * - Software captures 16 ms once and queues reuse jobs for other codes. A
+       reacquisition job runs first and captures another stream, so the reuse
+       jobs search the wrong samples and report nothing wrong.
+     - medium
+     - A capture records its stream and maker. A reuse job runs on it only if
+       the last capture was a software one of the same stream, and otherwise
+       captures again and says so in its result.
+     - No test yet (bk_snap and bk_acqq not built). Planned top-level test:
+       capture, queued reuse jobs, loss of lock in between.
+   * - A pair commit lands in the master's dump cycle. The master keeps its old
+       config (set wins over clear), but the slave, visited one cycle later,
+       takes the new one, so a MASTER sits beside a SINGLE for an integration
+       and the pair dump is lost.
+     - medium
+     - One pending flag per pair, kept with the master and set after both
+       shadows are written. The lane decides in the master's cycle and forwards
+       the decision to the slave.
+     - No test yet (bk_corr not built). Planned bk_corr test: pair commit at
+       every cycle offset around both dumps.
+   * - The between-band check increments slave 11's slip count at epoch
+       E + 256 while a job of slot 11, read earlier, writes the old status
+       back at E + 270. The increment is lost, and the epoch copy depends on
+       timing, so the model cannot match.
+     - medium
+     - The chain is the only writer of per-slot tables. The check sets the slip
+       flag in the epoch's records and a pending-slip flag that the slave's
+       next job folds in.
+     - No test yet (bk_integ not built). Planned bk_integ bench: between-band
+       slip with a job of the same slave in flight.
+   * - 14 codes of 4,096 chips at 32 chips a word is 1,792 words per lane, and
+       with parity each word needs more than 32 bits, but the plan gave 7
+       macros of 256 x 32, so parity had nowhere to go.
+     - medium
+     - Words of 32 chips and 2 parity bits, in 7 macros of 256 x 34 per lane.
+     - No test yet (bk_code not built). Planned: a chip bit flipped through the
+       RAM backdoor raises the event and marks the dump degraded.
+   * - A loop update is stored for slot 10 while a restart is pending. The
+       update writer checked the generation before the restart was written, so
+       the update falls due after the restart and steps the fresh NCOs with a
+       result from the old signal.
+     - high
+     - The lane compares the stored update's generation with the slot's current
+       one when it falls due and discards it on a mismatch. Its sequence bit is
+       still recorded and nothing is applied.
+     - No test yet (bk_corr not built). Planned: update stored, restart written
+       before the update's apply sample.
+   * - A reacquisition fails while the slot stays LOST. Nothing sets its request
+       again, so the slot is stranded. With many LOST slots, reacquisition jobs
+       always go first and queued software jobs never start.
+     - high
+     - The request of a slot still LOST is set again after ``REACQ_DELAY``
+       samples. When both kinds of job wait, reacquisition and software jobs
+       start alternately.
+     - No test yet (bk_acqq not built). Planned: failing reacquisition with
+       software jobs queued.
+   * - A slot restarts with a 20-period integration. Its FLL range at 20 ms is
+       plus or minus 12.5 Hz, so it cannot pull in the handoff error, and bit
+       sync cannot be found across the long dumps, so it never reaches TRACK
+       after a loss.
+     - high
+     - From every restart until frequency lock and bit or secondary-code sync,
+       the slot dumps every code period with its pull-in gains, and only then
+       switches to its configured integration at an aligned epoch.
+     - No test yet (bk_corr, bk_loop and bk_lock not built). Planned: restart
+       of a 20-period slot with a 50 Hz error.
+   * - The L5 slave coasts or re-seeds while the L1 slave tracks cleanly. The
+       between-band check sees the L5 phase jump against L1 and flags a slip on
+       both, including the healthy band.
+     - medium
+     - The check compares two slaves only when both have been valid, with no
+       slip and no re-seed, since the previous epoch. Otherwise it takes their
+       current phases as the new reference and flags nothing.
+     - No test yet (bk_integ and bk_meas not built). Planned bk_integ bench:
+       re-seed of one band across an epoch.
+   * - A channel-state parity error hits a word of the active config. The slot
+       is restarted through its recovery path, but with the corrupted config,
+       so it reacquires the wrong code or keeps failing.
+     - medium
+     - The active config is reloaded from the parity-checked shadow before the
+       re-seed or reacquisition. If the shadow is bad too, the slot is turned
+       OFF and a parity event says so.
+     - No test yet (bk_corr and bk_integ not built). Planned: flipped bits in
+       the active config, then in both copies.
