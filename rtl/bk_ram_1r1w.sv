@@ -1,0 +1,97 @@
+// Two-port RAM with one read and one write port: flops up to 4,096 bits, PDK macros above that in synthesis
+//
+// Read data appears in the cycle after re and holds until the next read. A read and a write of one
+// address in the same cycle return the old data.
+module bk_ram_1r1w #(
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 32,
+    localparam int unsigned ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              re,
+    input  logic [ADDR_W-1:0] raddr,
+    output logic [ WIDTH-1:0] rdata,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] waddr,
+    input  logic [ WIDTH-1:0] wdata
+);
+
+  localparam int unsigned FLOP_LIMIT_BITS = 4096;
+
+`ifdef SYNTHESIS
+  localparam bit MACRO_VIEW = 1'b1;
+`elsif BK_RAM_MACROS
+  localparam bit MACRO_VIEW = 1'b1;
+`else
+  localparam bit MACRO_VIEW = 1'b0;
+`endif
+
+  localparam bit USE_MACROS = MACRO_VIEW && (WIDTH * DEPTH > FLOP_LIMIT_BITS);
+
+  if (USE_MACROS) begin : g_macros
+    bk_ram_1r1w_macros #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_macros (
+        .clk  (clk),
+        .re   (re),
+        .raddr(raddr),
+        .rdata(rdata),
+        .we   (we),
+        .waddr(waddr),
+        .wdata(wdata)
+    );
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (we) begin
+        mem[waddr] <= wdata;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (re) begin
+        rdata <= mem[raddr];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+`ifndef BK_RAM_MACROS
+  // Backdoor for parity tests
+  task automatic flip_bit(input int unsigned addr_index, input int unsigned bit_index);
+    if (addr_index >= DEPTH || bit_index >= WIDTH) begin
+      $error("flip_bit(%0d, %0d) is outside a %0dx%0d RAM", addr_index, bit_index, DEPTH, WIDTH);
+    end else begin
+      g_flops.mem[addr_index][bit_index] = ~g_flops.mem[addr_index][bit_index];
+    end
+  endtask
+`endif
+
+  property p_read_addr_in_range;
+    @(posedge clk) re |-> 32'(raddr) < DEPTH;
+  endproperty
+  a_read_addr_in_range :
+  assert property (p_read_addr_in_range);
+
+  property p_write_addr_in_range;
+    @(posedge clk) we |-> 32'(waddr) < DEPTH;
+  endproperty
+  a_write_addr_in_range :
+  assert property (p_write_addr_in_range);
+
+  property p_controls_known;
+    @(posedge clk) !$isunknown(
+        {re, we}
+    ) && (!re || !$isunknown(
+        raddr
+    )) && (!we || !$isunknown(
+        waddr
+    ));
+  endproperty
+  a_controls_known :
+  assert property (p_controls_known);
+`endif
+
+endmodule

@@ -1,0 +1,93 @@
+// One-port RAM: flops up to 4,096 bits, PDK macros above that in synthesis
+//
+// Read data appears in the cycle after en && !we and holds until the next access. After a write it is
+// undefined, because the macros do not promise to hold it, so the model returns X there.
+module bk_ram_1rw #(
+    parameter  int unsigned WIDTH  = 32,
+    parameter  int unsigned DEPTH  = 256,
+    localparam int unsigned ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              en,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
+);
+
+  localparam int unsigned FLOP_LIMIT_BITS = 4096;
+
+`ifdef SYNTHESIS
+  localparam bit MACRO_VIEW = 1'b1;
+`elsif BK_RAM_MACROS
+  localparam bit MACRO_VIEW = 1'b1;
+`else
+  localparam bit MACRO_VIEW = 1'b0;
+`endif
+
+  localparam bit USE_MACROS = MACRO_VIEW && (WIDTH * DEPTH > FLOP_LIMIT_BITS);
+
+  if (USE_MACROS) begin : g_macros
+    bk_ram_1rw_macros #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_macros (
+        .clk  (clk),
+        .en   (en),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata)
+    );
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (en && we) begin
+        mem[addr] <= wdata;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+`ifdef SYNTHESIS
+        if (!we) begin
+          rdata <= mem[addr];
+        end
+`else
+        rdata <= we ? 'x : mem[addr];
+`endif
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+`ifndef BK_RAM_MACROS
+  // Backdoor for parity tests
+  task automatic flip_bit(input int unsigned addr_index, input int unsigned bit_index);
+    if (addr_index >= DEPTH || bit_index >= WIDTH) begin
+      $error("flip_bit(%0d, %0d) is outside a %0dx%0d RAM", addr_index, bit_index, DEPTH, WIDTH);
+    end else begin
+      g_flops.mem[addr_index][bit_index] = ~g_flops.mem[addr_index][bit_index];
+    end
+  endtask
+`endif
+
+  property p_addr_in_range;
+    @(posedge clk) en |-> 32'(addr) < DEPTH;
+  endproperty
+  a_addr_in_range :
+  assert property (p_addr_in_range);
+
+  property p_controls_known;
+    @(posedge clk) !$isunknown(
+        en
+    ) && (!en || !$isunknown(
+        {we, addr}
+    ));
+  endproperty
+  a_controls_known :
+  assert property (p_controls_known);
+`endif
+
+endmodule
