@@ -1,0 +1,118 @@
+#!/usr/bin/env python3
+"""Runs the cocotb benches on Poppy, which simulates in four states, and judges them by their results files.
+
+Poppy exits 0 even when a cocotb test fails, so every verdict comes from results.xml. The selection
+follows BENCH and TESTCASE as make test does; Verilator's own build options of a bench are not used.
+"""
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(ROOT / "dv"))
+
+import benchlib  # noqa: E402
+
+POPPY = os.environ.get("POPPY", "poppy")
+
+
+def gpi_environment():
+    import cocotb_tools.config
+    import find_libpython
+
+    libpython = find_libpython.find_libpython()
+    if libpython is None:
+        raise SystemExit("libpython was not found, so cocotb cannot start inside the simulator")
+    return {
+        "PYGPI_PYTHON_BIN": sys.executable,
+        "GPI_USERS": f"{libpython};{cocotb_tools.config.pygpi_entry_point()}",
+        "TOPLEVEL_LANG": "verilog",
+    }, str(cocotb_tools.config.lib_name_path("vpi", "icarus"))
+
+
+def run(bench, test, seed, work, vpi_library, base_env):
+    run_dir = work / bench.name / test
+    shutil.rmtree(run_dir, ignore_errors=True)
+    run_dir.mkdir(parents=True)
+    sources = benchlib.bench_sources(bench)
+    (run_dir / "sources.f").write_text("".join(f"{source}\n" for source in sources))
+
+    command = [POPPY, "sim", "-f", str(run_dir / "sources.f"), "--top", bench.toplevel]
+    command += [f"-G{name}={value}" for name, value in bench.parameters.items()]
+    command += [f"-D{name}={value}" for name, value in bench.defines.items()]
+    command += ["--timescale", "/".join(bench.timescale), "-vpi", vpi_library, "--seed", str(seed)]
+
+    python_path = [str(bench.folder)]
+    python_path += [str((bench.folder / folder).resolve()) for folder in bench.python_paths]
+    python_path += [str(ROOT / "dv"), os.environ.get("PYTHONPATH", "")]
+    env = dict(os.environ)
+    env.update(base_env)
+    env.update(
+        {
+            "COCOTB_TEST_MODULES": bench.test_module,
+            "COCOTB_TOPLEVEL": bench.toplevel,
+            "COCOTB_TEST_FILTER": rf"^(.*\.)?{test}(/.*)?$",
+            "COCOTB_RANDOM_SEED": str(seed),
+            "COCOTB_RESULTS_FILE": str(run_dir / "results.xml"),
+            "PYTHONPATH": os.pathsep.join(part for part in python_path if part),
+        }
+    )
+
+    log = run_dir / "sim.log"
+    with open(log, "w") as handle:
+        try:
+            subprocess.run(
+                command, cwd=run_dir, env=env, stdout=handle, stderr=subprocess.STDOUT,
+                timeout=bench.timeout, check=False,
+            )
+        except subprocess.TimeoutExpired:
+            return benchlib.Outcome(bench.name, test, "timeout", f"over {bench.timeout} s", log)
+    status, detail = benchlib.read_results(run_dir / "results.xml", test)
+    return benchlib.Outcome(bench.name, test, status, detail, log)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    arguments = parser.parse_args()
+
+    if shutil.which(POPPY) is None:
+        raise SystemExit(f"{POPPY} is not on PATH")
+    seed = int(os.environ.get("SEED") or 1)
+    chosen = benchlib.select(
+        benchlib.load_benches(), os.environ.get("BENCH", ""), os.environ.get("TESTCASE", "")
+    )
+    if not chosen:
+        raise SystemExit("no test was selected")
+    issues = benchlib.known_issues()
+    base_env, vpi_library = gpi_environment()
+    work = ROOT / "build" / "4state"
+
+    with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        outcomes = list(
+            pool.map(lambda pair: run(pair[0], pair[1], seed, work, vpi_library, base_env), chosen)
+        )
+
+    failures = 0
+    for outcome in outcomes:
+        reason = issues.get((outcome.bench, outcome.test))
+        label = outcome.status.upper()
+        if reason is not None:
+            label += " (known issue)"
+        elif not outcome.passed:
+            failures += 1
+        line = f"{label:22} {outcome.bench}::{outcome.test}"
+        if not outcome.passed:
+            line += f"  {outcome.detail}  [{outcome.log}]"
+        print(line)
+    print(f"{len(outcomes) - failures} of {len(outcomes)} passed or are known issues, seed {seed}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,52 @@
+# Synthesis of one top from a file list, timed at the corner of the libraries given
+#
+# Words: top, file list, output folder. The environment gives SYNTH_LIBS (standard cells first,
+# macros last, since the first library sets the units), SYNTH_DONT_USE, SYNTH_SDC, SYNTH_PARAMS
+# (NAME=VALUE words) and SYNTH_THREADS.
+
+lassign $argv top file_list out_dir
+
+proc read_file_list {path} {
+  set files {}
+  set handle [open $path]
+  foreach line [split [read $handle] "\n"] {
+    regsub {//.*} $line {} line
+    set line [string trim $line]
+    if {$line ne ""} {
+      lappend files $line
+    }
+  }
+  close $handle
+  return $files
+}
+
+# Libraries and design
+set_thread_count $::env(SYNTH_THREADS)
+read_liberty -dont_use $::env(SYNTH_DONT_USE) {*}$::env(SYNTH_LIBS)
+
+set rtl_options [list -top $top -ignore_assertions]
+foreach param $::env(SYNTH_PARAMS) {
+  lappend rtl_options -parameter $param
+}
+read_rtl {*}$rtl_options {*}[read_file_list $file_list]
+
+# Registers keep their polarity so that the netlist can be proved against the RTL
+set_design_rules -same_polarity
+read_sdc $::env(SYNTH_SDC)
+synthesize
+
+# Reports
+report_cell_usage
+report_results
+report_memories
+report_checks -path_delay max -group_path_count 5
+report_checks -path_delay min -group_path_count 3
+report_wns -max
+report_tns -max
+report_wns -min
+
+file mkdir $out_dir
+write_netlist $out_dir/$top.v
+
+# These slacks take ideal clocks and unbuffered wide nets, so synth.sh judges by FLOW-040 instead
+puts "report_checks worst setup slack before repair: [worst_slack -max] ps"
