@@ -1,0 +1,101 @@
+# Banksia-GNSS checks, tests and implementation runs
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+MAKEFLAGS += --no-builtin-rules
+
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+BUILD := build
+
+TOP := bk_top
+TOP_LIST := rtl/bk_top.f
+WRAPPER_LIST := rtl/bk_wrappers.f
+WRAPPERS := bk_sync bk_reset_sync bk_ram_1rw bk_ram_1r1w bk_async_fifo
+TEST_SIZE := SLOTS_PER_LANE=4
+
+# Test selection, passed to the bench driver
+BENCH ?=
+TESTCASE ?=
+SEED ?= 1
+export BENCH TESTCASE SEED
+
+PYTEST := $(PYTHON) -m pytest -p no:cacheprovider -q -rfExX
+PYTEST_WORKERS := $(if $(filter 1,$(JOBS)),-n 0,-n $(JOBS))
+
+VERILATOR_LINT := verilator --quiet --lint-only -Wall rtl/lint.vlt
+SLANG_LINT := slang -q -f rtl/slang.f
+
+.PHONY: ci help check-sources lint lint-verilator lint-slang lint-wrappers test coverage \
+	format-check mutants mutants-draw clean
+
+ci: lint elab test
+
+help:
+	@echo "make lint           Verilator -Wall and slang on the product and test builds"
+	@echo "make elab           synthesis elaboration: no latch, loop, undriven or multiply driven net"
+	@echo "make test           every bench; BENCH=name TESTCASE=test SEED=n narrow it"
+	@echo "make coverage       line and branch coverage of the benches"
+	@echo "make format-check   reports RTL that the formatter would change"
+	@echo "make mutants        runs the planted faults of dv/mutants/table.tsv"
+	@echo "make mutants-draw   UNIT=bk_fe COUNT=2 BENCH=bench TEST=test adds faults to the table"
+	@echo "make synth          full-size synthesis timed at the slow corner"
+	@echo "make pnr            synthesis, place and route at the layout size"
+	@echo "tools/README.rst names the tool behind each step"
+
+# Source lists
+check-sources:
+	@status=0; \
+	for list in $(TOP_LIST) $(WRAPPER_LIST); do \
+	  for file in $$(sed -e 's#//.*##' -e 's/#.*//' "$$list"); do \
+	    if [ ! -f "$$file" ]; then echo "$$list names $$file, which does not exist" >&2; status=1; fi; \
+	  done; \
+	done; \
+	exit $$status
+
+# Lint
+lint: lint-wrappers lint-verilator lint-slang
+
+lint-verilator: check-sources
+	$(VERILATOR_LINT) --top-module $(TOP) -f $(TOP_LIST)
+	$(VERILATOR_LINT) --top-module $(TOP) -f $(TOP_LIST) -G$(TEST_SIZE)
+
+lint-slang: check-sources
+	$(SLANG_LINT) --top $(TOP) -f $(TOP_LIST)
+	$(SLANG_LINT) --top $(TOP) -f $(TOP_LIST) -G $(TEST_SIZE)
+
+# The wrappers at the sizes that map to macros too, as the product may not use every one
+lint-wrappers: check-sources
+	for top in $(WRAPPERS); do $(VERILATOR_LINT) --top-module $$top -f $(WRAPPER_LIST); done
+	$(VERILATOR_LINT) --top-module bk_ram_1rw -f $(WRAPPER_LIST) -GWIDTH=34 -GDEPTH=1792
+	$(VERILATOR_LINT) --top-module bk_ram_1r1w -f $(WRAPPER_LIST) -GWIDTH=168 -GDEPTH=28
+	$(SLANG_LINT) $(addprefix --top ,$(WRAPPERS)) -f $(WRAPPER_LIST)
+
+# Benches
+test:
+	$(PYTEST) $(PYTEST_WORKERS) dv/test_benches.py
+
+coverage:
+	COVERAGE=1 $(PYTEST) $(PYTEST_WORKERS) dv/test_benches.py
+	$(PYTHON) dv/coverage_report.py --min $(or $(COVERAGE_MIN),90)
+
+format-check:
+	@status=0; \
+	for file in rtl/*.sv; do \
+	  verible-verilog-format --verify "$$file" >/dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
+	done; \
+	exit $$status
+
+# Planted faults, run on copies of rtl/
+mutants:
+	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS)
+
+mutants-draw:
+	$(PYTHON) dv/mutants/mutants.py draw --unit "$(UNIT)" --count "$(COUNT)" --bench "$(BENCH)" --test "$(TEST)"
+
+clean:
+	rm -rf $(BUILD)
+
+# Synthesis, layout and the simulator-specific runs
+include tools/tools.mk
