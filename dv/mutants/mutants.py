@@ -1,0 +1,425 @@
+#!/usr/bin/env python3
+"""Draws one-line RTL faults into dv/mutants/table.tsv and runs each against the test named for it.
+
+draw picks lines of one unit with shuf, half in control logic and half in datapath, and gives each
+the first fault of a fixed operator list that the line allows, in an order that is shuffled from
+the same seed. It only appends rows. run plants each row's fault in a copy of rtl/ under
+build/mutants/<id>/ and runs that row's bench test there. Only a failing test, which includes an
+assertion or the bench's cycle watchdog, kills a fault. A build error, a wall-clock time-out or a
+simulator that leaves no verdict does not. Rows whose test does not pass on the product are not run.
+"""
+
+import argparse
+import hashlib
+import random
+import re
+import shutil
+import subprocess
+import sys
+import functools
+import time
+from concurrent.futures import ProcessPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+
+import benchlib  # noqa: E402
+
+DEFAULT_TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+TABLE = DEFAULT_TABLE
+WORK = ROOT / "build" / "mutants"
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "bench", "test"]
+HEADER = [
+    "# Deliberate test bugs. Each row is a one-line fault that make mutants plants in a copy of rtl/",
+    "# under build/mutants/<id>/, never in the product, and runs against the named test.",
+    "# Rows are only appended (make mutants-draw), and leave only if they do not build or their line is gone.",
+    "\t".join(COLUMNS),
+]
+
+CONTROL_NAMES = re.compile(
+    r"(state|valid|ready|busy|pending|full|empty|enable|_en\b|\ben\b|start|done|req|ack|grant|primed|"
+    r"flag|error|stall|hold|push|pop|take|accept|commit|apply|seq)",
+    re.IGNORECASE,
+)
+SKIP_START = re.compile(
+    r"^(//|/\*|\*|module\b|endmodule|import\b|logic\b|wire\b|reg\b|input\b|output\b|inout\b|parameter\b|"
+    r"localparam\b|typedef\b|function\b|endfunction|task\b|endtask|end\b|begin\b|endcase|endgenerate|"
+    r"generate\b|default\s*:\s*$|\)|\.|`|for\s*\(\s*genvar|genvar\b|bk_\w+\s*(#|\w+\s*\()|always_ff\b|"
+    r"always_comb\b|always_latch\b|initial\b|case\b|unique\b|priority\b|else\s*$|else\s+begin\s*$|"
+    r"\$|assert\b|property\b|endproperty|a_\w+\s*:)"
+)
+
+
+# Fault operators, in their fixed order
+def invert_condition(text):
+    match = re.search(r"\bif\s*\(", text)
+    if not match:
+        return None
+    start = match.end()
+    depth = 1
+    for index in range(start, len(text)):
+        depth += {"(": 1, ")": -1}.get(text[index], 0)
+        if depth == 0:
+            return f"{text[:start]}!({text[start:index]}){text[index:]}"
+    return None
+
+
+def swap_equality(text):
+    match = re.search(r"==|!=", text)
+    if not match:
+        return None
+    swapped = "!=" if match.group() == "==" else "=="
+    return text[: match.start()] + swapped + text[match.end() :]
+
+
+def relational_boundary(text):
+    body_start = _expression_start(text)
+    pattern = re.compile(r"(?<![<>=!])(<=|>=|<|>)(?![<>=])")
+    for match in pattern.finditer(text, body_start):
+        swapped = {"<": "<=", ">": ">=", "<=": "<", ">=": ">"}[match.group()]
+        return text[: match.start()] + swapped + text[match.end() :]
+    return None
+
+
+def swap_logic(text):
+    match = re.search(r"&&|\|\|", text)
+    if not match:
+        return None
+    swapped = "||" if match.group() == "&&" else "&&"
+    return text[: match.start()] + swapped + text[match.end() :]
+
+
+def constant_off_by_one(text):
+    body_start = _expression_start(text)
+    pattern = re.compile(r"(\d+)'([dhb])([0-9a-fA-F_]+)|(?<![\w'.\[:])(\d+)(?![\w'.\]:])")
+    for match in pattern.finditer(text, body_start):
+        if match.group(1):
+            width, radix, digits = match.group(1), match.group(2), match.group(3).replace("_", "")
+            base = {"d": 10, "h": 16, "b": 2}[radix]
+            value = (int(digits, base) + 1) % (1 << int(width))
+            formatted = {"d": str(value), "h": f"{value:x}", "b": f"{value:b}"}[radix]
+            replacement = f"{width}'{radix}{formatted}"
+        else:
+            replacement = str(int(match.group(4)) + 1)
+        return text[: match.start()] + replacement + text[match.end() :]
+    return None
+
+
+def stuck_at_reset(text):
+    match = re.match(r"^(\s*(?:assign\s+)?[\w.\[\]:+\-]+\s*(?:<=|=)\s*)(.+?)(\s*;.*)$", text)
+    if not match or match.group(2).strip() in ("'0", "0", "1'b0"):
+        return None
+    return f"{match.group(1)}'0{match.group(3)}"
+
+
+def drop_term(text):
+    body_start = _expression_start(text)
+    pattern = re.compile(r"\s*(?<![&|+\-])([+\-^]|\|(?!\|)|&(?!&))\s*([A-Za-z_][\w.]*(\[[^\]]*\])?)(?=\s*[;)])")
+    matches = list(pattern.finditer(text, body_start))
+    if not matches:
+        return None
+    match = matches[-1]
+    return text[: match.start()] + text[match.end() :]
+
+
+def swap_arith(text):
+    body_start = _expression_start(text)
+    match = re.compile(r"(?<=[\w)\]])\s*([+\-])\s*(?=[\w(])").search(text, body_start)
+    if not match:
+        return None
+    swapped = "-" if match.group(1) == "+" else "+"
+    return text[: match.start(1)] + swapped + text[match.end(1) :]
+
+
+def swap_bitwise(text):
+    body_start = _expression_start(text)
+    match = re.compile(r"(?<![&|])(&|\|)(?![&|=])").search(text, body_start)
+    if not match:
+        return None
+    swapped = "|" if match.group() == "&" else "&"
+    return text[: match.start()] + swapped + text[match.end() :]
+
+
+OPERATORS = {
+    "control": [invert_condition, swap_equality, relational_boundary, swap_logic, stuck_at_reset],
+    "datapath": [constant_off_by_one, drop_term, swap_arith, swap_bitwise, stuck_at_reset],
+}
+
+
+def _expression_start(text):
+    """Index after the assignment operator, so that a nonblocking <= is never taken for a compare."""
+    match = re.match(r"^\s*(?:assign\s+)?[\w.\[\]:+\-]+\s*(<=|=)(?!=)", text)
+    return match.end() if match else 0
+
+
+# Tables
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = []
+    for line in TABLE.read_text().splitlines():
+        if not line.strip() or line.startswith("#") or line.startswith("id\t"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != len(COLUMNS):
+            raise SystemExit(f"{TABLE}: a row has {len(fields)} fields, not {len(COLUMNS)}: {line!r}")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def append_rows(rows):
+    if not TABLE.exists():
+        TABLE.write_text("\n".join(HEADER) + "\n")
+    with open(TABLE, "a") as handle:
+        for row in rows:
+            handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
+
+
+# Drawing
+def unit_files(unit):
+    files = sorted({*ROOT.glob(f"rtl/{unit}.sv"), *ROOT.glob(f"rtl/{unit}_*.sv")})
+    if not files:
+        raise SystemExit(f"no RTL files for unit {unit} (rtl/{unit}.sv or rtl/{unit}_*.sv)")
+    return files
+
+
+def candidate_lines(path):
+    """(line number, text, kind) of each line that a fault operator can change."""
+    candidates = []
+    simulation_only = []
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        code = text.split("//", 1)[0].strip()
+        words = code.split()
+        directive = words[0] if words else ""
+        on_synthesis = words[1:2] == ["SYNTHESIS"]
+        if directive in ("`ifdef", "`ifndef"):
+            simulation_only.append(directive == "`ifndef" and on_synthesis)
+            continue
+        if directive == "`else" and simulation_only:
+            simulation_only[-1] = not simulation_only[-1]
+            continue
+        if directive == "`endif" and simulation_only:
+            simulation_only.pop()
+            continue
+        if any(simulation_only) or not code:
+            continue
+        is_condition = bool(re.match(r"^(end\s+)?(else\s+)?if\s*\(", code))
+        if SKIP_START.match(code) and not is_condition:
+            continue
+        # Only statements and conditions; the reset test of a register is structure, not logic
+        if not is_condition and _expression_start(code) == 0:
+            continue
+        if re.match(r"^if\s*\(\s*!\s*\w*rst_n\s*\)", code):
+            continue
+        # Generate conditions on parameters change nothing at the size a bench builds
+        if re.search(r"begin\s*:\s*g_\w+$", code):
+            continue
+        control = is_condition or "?" in code
+        target = re.match(r"^(?:assign\s+)?([\w.]+)", code)
+        if target and CONTROL_NAMES.search(target.group(1)):
+            control = True
+        kind = "control" if control else "datapath"
+        if any(operator(code) not in (None, code) for operator in OPERATORS[kind]):
+            candidates.append((number, code, kind))
+    return candidates
+
+
+def seeded_bytes(seed_text, size=1 << 16):
+    stream = bytearray()
+    counter = 0
+    while len(stream) < size:
+        stream += hashlib.sha256(f"{seed_text}:{counter}".encode()).digest()
+        counter += 1
+    return bytes(stream)
+
+
+def shuf_pick(items, count, source):
+    """Picks count items with shuf, seeded by the random source file."""
+    if count <= 0 or not items:
+        return []
+    listing = "".join(f"{index}\n" for index in range(len(items)))
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input=listing,
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return [items[int(word)] for word in result.stdout.split()]
+
+
+def draw(arguments):
+    if not (arguments.unit and arguments.count and arguments.bench and arguments.test):
+        raise SystemExit("draw needs UNIT, COUNT, BENCH and TEST")
+    count = int(arguments.count)
+    benches = benchlib.load_benches()
+    if arguments.bench not in benches:
+        raise SystemExit(f"no bench named {arguments.bench}")
+    if arguments.test not in benches[arguments.bench].tests():
+        raise SystemExit(f"bench {arguments.bench} has no test named {arguments.test}")
+
+    rows = read_table()
+    taken = {(row["file"], int(row["line"])) for row in rows}
+    pools = {"control": [], "datapath": []}
+    for path in unit_files(arguments.unit):
+        relative = str(path.relative_to(ROOT))
+        for number, code, kind in candidate_lines(path):
+            if (relative, number) not in taken:
+                pools[kind].append((relative, number, code))
+
+    seed_text = f"{arguments.unit}:{len(rows)}"
+    WORK.mkdir(parents=True, exist_ok=True)
+    source = WORK / "random_source"
+    source.write_bytes(seeded_bytes(seed_text))
+    wanted = {"control": (count + 1) // 2, "datapath": count // 2}
+    picked = []
+    for kind in ("control", "datapath"):
+        chosen = shuf_pick(pools[kind], wanted[kind], source)
+        if len(chosen) < wanted[kind]:
+            raise SystemExit(f"{arguments.unit} has only {len(chosen)} {kind} lines left to draw")
+        picked += [(kind, *entry) for entry in chosen]
+
+    chooser = random.Random(seed_text)
+    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    new_rows = []
+    for kind, relative, number, code in picked:
+        operators = OPERATORS[kind][:]
+        chooser.shuffle(operators)
+        mutated = next(result for operator in operators if (result := operator(code)) and result != code)
+        new_rows.append(
+            {
+                "id": f"M{next_id:03d}",
+                "unit": arguments.unit,
+                "file": relative,
+                "line": number,
+                "kind": kind,
+                "old": code,
+                "new": mutated,
+                "bench": arguments.bench,
+                "test": arguments.test,
+            }
+        )
+        next_id += 1
+    append_rows(new_rows)
+    for row in new_rows:
+        print(f"{row['id']} {row['file']}:{row['line']} {row['kind']}: {row['old']!r} -> {row['new']!r}")
+
+
+# Running
+def plant(row, rtl_copy):
+    """Applies one row to a copy of rtl/; returns None or why it could not be planted."""
+    target = rtl_copy / Path(row["file"]).relative_to("rtl")
+    if not target.exists():
+        return "file gone"
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+
+    def code_of(line):
+        return line.strip().split("//", 1)[0].strip()
+
+    if not (number <= len(lines) and code_of(lines[number - 1]) == row["old"]):
+        matches = [index + 1 for index, line in enumerate(lines) if code_of(line) == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        number = matches[0]
+    original = lines[number - 1]
+    indent = original[: len(original) - len(original.lstrip())]
+    lines[number - 1] = f"{indent}{row['new']}\n"
+    target.write_text("".join(lines))
+    return None
+
+
+def run_row(row, benches, product_verdicts, seed):
+    started = time.monotonic()
+    row, verdict, detail = _run_row(row, benches, product_verdicts, seed)
+    return row, verdict, detail, time.monotonic() - started
+
+
+def _run_row(row, benches, product_verdicts, seed):
+    bench = benches.get(row["bench"])
+    if bench is None:
+        return row, "not run", f"no bench {row['bench']}"
+    if not product_verdicts.get((row["bench"], row["test"])):
+        return row, "not run", "its test does not pass on the product"
+    folder = WORK / row["id"]
+    shutil.rmtree(folder, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    problem = plant(row, folder / "rtl")
+    if problem:
+        return row, "not run", problem
+    try:
+        benchlib.build(bench, folder / "build", rtl_dir=folder / "rtl")
+    except (benchlib.BuildError, benchlib.BenchError) as error:
+        return row, "build error", str(error).splitlines()[0]
+    outcome = benchlib.run_test(bench, row["test"], folder / "build", seed)
+    verdict = {"failed": "killed", "passed": "survived"}.get(outcome.status, outcome.status)
+    return row, verdict, outcome.detail.splitlines()[0] if outcome.detail else ""
+
+
+def run(arguments):
+    rows = read_table()
+    if arguments.ids:
+        rows = [row for row in rows if row["id"] in arguments.ids]
+    if not rows:
+        raise SystemExit(f"no rows to run in {TABLE}")
+    benches = benchlib.load_benches()
+
+    # Each named test runs once on the product first
+    product_verdicts = {}
+    for bench_name, test in sorted({(row["bench"], row["test"]) for row in rows}):
+        bench = benches.get(bench_name)
+        if bench is None or test not in bench.tests():
+            product_verdicts[(bench_name, test)] = False
+            continue
+        try:
+            build_dir = benchlib.build_dir_for(bench)
+            benchlib.build(bench, build_dir)
+            product_verdicts[(bench_name, test)] = benchlib.run_test(bench, test, build_dir, arguments.seed).passed
+        except (benchlib.BuildError, benchlib.BenchError):
+            product_verdicts[(bench_name, test)] = False
+
+    # Processes, not threads: a run sets the search path and environment that the simulator inherits
+    task = functools.partial(run_row, benches=benches, product_verdicts=product_verdicts, seed=arguments.seed)
+    with ProcessPoolExecutor(max_workers=arguments.jobs) as pool:
+        results = list(pool.map(task, rows))
+
+    report = WORK / "report.tsv"
+    WORK.mkdir(parents=True, exist_ok=True)
+    with open(report, "w") as handle:
+        handle.write("id\tunit\tkind\tverdict\tseconds\tdetail\n")
+        for row, verdict, detail, seconds in results:
+            handle.write(f"{row['id']}\t{row['unit']}\t{row['kind']}\t{verdict}\t{seconds:.0f}\t{detail}\n")
+            print(f"{row['id']:5} {row['unit']:14} {row['kind']:9} {verdict:12} {seconds:4.0f} s  {detail}")
+    counts = {}
+    for _, verdict, _, _ in results:
+        counts[verdict] = counts.get(verdict, 0) + 1
+    print(", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())) + f" (report {report})")
+    unkilled = [row for row, verdict, _, _ in results if verdict not in ("killed", "not run")]
+    return 1 if unkilled else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw", help="append rows for one unit")
+    draw_parser.add_argument("--unit", default="")
+    draw_parser.add_argument("--count", default="")
+    draw_parser.add_argument("--bench", default="")
+    draw_parser.add_argument("--test", default="")
+    run_parser = commands.add_parser("run", help="plant and run the rows")
+    run_parser.add_argument("--ids", nargs="*")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--table", type=Path, default=DEFAULT_TABLE, help="the table of faults")
+    arguments = parser.parse_args()
+    global TABLE
+    TABLE = arguments.table
+    if arguments.command == "draw":
+        draw(arguments)
+        return 0
+    return run(arguments)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
