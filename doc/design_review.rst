@@ -4,8 +4,8 @@ Design review
 The architecture plan went through two reviews. Every fault that was shown
 with a failing case is listed below, with the fix that went into the plan and
 the test or run that covers it. The first nine rows come from the first
-review and the last five from the second. No row is covered by a test yet,
-because the units involved are not built yet.
+review and the last five from the second. Each test named below runs in
+``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -24,8 +24,9 @@ because the units involved are not built yet.
        generation is bumped when a restart is written, updates of another
        generation are dropped, and the slot stays LOST until its first job of
        the new generation.
-     - No test yet (bk_corr not built). Planned: restart one period ahead while
-       the slot keeps dumping.
+     - bk_corr bench, ``corr_restart_parked``: the restart applies at its
+       sample while the slot keeps dumping and no update of the old generation
+       lands after it.
    * - Firmware commits a new code to a running slot and then pushes a job that
        targets it. The job captured the old generation, so the passing handoff
        is dropped and the slot runs the new code with no phase. A LOST master's
@@ -36,8 +37,9 @@ because the units involved are not built yet.
        handoff. A commit written before the push applies with the handoff's
        restart at the latest. A dropped handoff is an event, and a slot still
        LOST is requested again.
-     - No test yet (bk_acqq not built). Planned top-level test: commit then
-       push, and push then commit.
+     - bk_acqq bench, ``acqq_handoff``: commit before the push keeps the
+       handoff, commit or restart after it cancels and reports it. No
+       top-level test yet.
    * - The FLL used the four-quadrant atan2(cross, dot), which jumps by half a
        cycle (500 Hz at 1 ms) at every data-bit or secondary-code flip between
        two prompts. An L5 master with NH10 never pulls in, and an L1 master is
@@ -45,8 +47,8 @@ because the units involved are not built yet.
      - high
      - Data-insensitive discriminator atan2(cross x sign(dot), abs(dot)), range
        plus or minus 1/(4T).
-     - No test yet (bk_loop being written). Planned bk_loop bench: pull-in with
-       50 bps data and with NH10 before sync.
+     - bk_loop bench, ``loop_pullin_data`` and ``loop_pullin_nh10``, with
+       ``loop_bit_edge`` for a data-bit edge inside an integration.
    * - Powers 5, 6, 7, 8 at hypotheses 0 to 3. The token held only the best,
        the runner-up and the last two results, so the true runner-up at
        hypothesis 0, three from the best, was held nowhere, and the ratio test
@@ -55,16 +57,16 @@ because the units involved are not built yet.
      - The runner-up is defined exactly, and the token carries the maximum of
        all results three or more back, the last two results, the best and the
        largest more than two after it.
-     - No test yet (bk_acq not built). Planned bk_acq bench: rising peaks and
-       random powers against the exhaustive model.
+     - bk_acq bench, ``acq_rising_peak`` and ``acq_winner_random`` against the
+       exhaustive model.
    * - A whole-period job has 2,046 hypotheses, so hypothesis 2,045 is half a
        chip from hypothesis 0. With the true delay between them the runner-up
        is the same peak, the ratio is 1 and a strong signal fails.
      - medium
      - Whole-period jobs use a cyclic distance. The token keeps the bin's first
        two results and applies the wrap at the end of the bin.
-     - No test yet (bk_acq not built). Planned: peak at the period wrap, whole
-       and partial windows.
+     - bk_acq bench, ``acq_period_wrap``: peaks at the wrap in whole-period
+       and partial-window jobs.
    * - Software captures 16 ms once and queues reuse jobs for other codes. A
        reacquisition job runs first and captures another stream, so the reuse
        jobs search the wrong samples and report nothing wrong.
@@ -72,8 +74,8 @@ because the units involved are not built yet.
      - A capture records its stream and maker. A reuse job runs on it only if
        the last capture was a software one of the same stream, and otherwise
        captures again and says so in its result.
-     - No test yet (bk_snap and bk_acqq not built). Planned top-level test:
-       capture, queued reuse jobs, loss of lock in between.
+     - bk_acqq bench, ``acqq_reuse``, at the unit level. No top-level test
+       yet.
    * - A pair commit lands in the master's dump cycle. The master keeps its old
        config (set wins over clear), but the slave, visited one cycle later,
        takes the new one, so a MASTER sits beside a SINGLE for an integration
@@ -82,8 +84,8 @@ because the units involved are not built yet.
      - One pending flag per pair, kept with the master and set after both
        shadows are written. The lane decides in the master's cycle and forwards
        the decision to the slave.
-     - No test yet (bk_corr not built). Planned bk_corr test: pair commit at
-       every cycle offset around both dumps.
+     - bk_corr bench, ``corr_pair_commit_offsets``, with
+       ``corr_commit_at_dump``.
    * - The between-band check increments slave 11's slip count at epoch
        E + 256 while a job of slot 11, read earlier, writes the old status
        back at E + 270. The increment is lost, and the epoch copy depends on
@@ -92,15 +94,14 @@ because the units involved are not built yet.
      - The chain is the only writer of per-slot tables. The check sets the slip
        flag in the epoch's records and a pending-slip flag that the slave's
        next job folds in.
-     - No test yet (bk_integ not built). Planned bk_integ bench: between-band
-       slip with a job of the same slave in flight.
+     - bk_integ bench, ``integ_between_band_in_flight``.
    * - 14 codes of 4,096 chips at 32 chips a word is 1,792 words per lane, and
        with parity each word needs more than 32 bits, but the plan gave 7
        macros of 256 x 32, so parity had nowhere to go.
      - medium
      - Words of 32 chips and 2 parity bits, in 7 macros of 256 x 34 per lane.
-     - No test yet (bk_code not built). Planned: a chip bit flipped through the
-       RAM backdoor raises the event and marks the dump degraded.
+     - bk_corr bench, ``corr_code_parity``: a bit flipped in the code RAM
+       model raises the event and marks the dump degraded.
    * - A loop update is stored for slot 10 while a restart is pending. The
        update writer checked the generation before the restart was written, so
        the update falls due after the restart and steps the fresh NCOs with a
@@ -109,8 +110,7 @@ because the units involved are not built yet.
      - The lane compares the stored update's generation with the slot's current
        one when it falls due and discards it on a mismatch. Its sequence bit is
        still recorded and nothing is applied.
-     - No test yet (bk_corr not built). Planned: update stored, restart written
-       before the update's apply sample.
+     - bk_corr bench, ``corr_update_after_restart``.
    * - A reacquisition fails while the slot stays LOST. Nothing sets its request
        again, so the slot is stranded. With many LOST slots, reacquisition jobs
        always go first and queued software jobs never start.
@@ -118,8 +118,8 @@ because the units involved are not built yet.
      - The request of a slot still LOST is set again after ``REACQ_DELAY``
        samples. When both kinds of job wait, reacquisition and software jobs
        start alternately.
-     - No test yet (bk_acqq not built). Planned: failing reacquisition with
-       software jobs queued.
+     - bk_integ bench, ``integ_reacq_retry`` (request set again after the
+       delay) and bk_acqq bench, ``acqq_order`` (alternation).
    * - A slot restarts with a 20-period integration. Its FLL range at 20 ms is
        plus or minus 12.5 Hz, so it cannot pull in the handoff error, and bit
        sync cannot be found across the long dumps, so it never reaches TRACK
@@ -128,8 +128,9 @@ because the units involved are not built yet.
      - From every restart until frequency lock and bit or secondary-code sync,
        the slot dumps every code period with its pull-in gains, and only then
        switches to its configured integration at an aligned epoch.
-     - No test yet (bk_corr, bk_loop and bk_lock not built). Planned: restart
-       of a 20-period slot with a 50 Hz error.
+     - No test yet. The slot dumps every period until frequency lock and sync
+       (the update's ``full_periods`` flag), but no bench runs a 20-period
+       slot through a restart.
    * - The L5 slave coasts or re-seeds while the L1 slave tracks cleanly. The
        between-band check sees the L5 phase jump against L1 and flags a slip on
        both, including the healthy band.
@@ -137,8 +138,7 @@ because the units involved are not built yet.
      - The check compares two slaves only when both have been valid, with no
        slip and no re-seed, since the previous epoch. Otherwise it takes their
        current phases as the new reference and flags nothing.
-     - No test yet (bk_integ and bk_meas not built). Planned bk_integ bench:
-       re-seed of one band across an epoch.
+     - bk_integ bench, ``integ_between_band_coast``.
    * - A channel-state parity error hits a word of the active config. The slot
        is restarted through its recovery path, but with the corrupted config,
        so it reacquires the wrong code or keeps failing.
@@ -146,5 +146,5 @@ because the units involved are not built yet.
      - The active config is reloaded from the parity-checked shadow before the
        re-seed or reacquisition. If the shadow is bad too, the slot is turned
        OFF and a parity event says so.
-     - No test yet (bk_corr and bk_integ not built). Planned: flipped bits in
-       the active config, then in both copies.
+     - bk_integ bench, ``integ_parity_reload``, for the reload decision. The
+       flip of a stored config word in the lane is not yet tested.

@@ -20,9 +20,13 @@ LATE_DETAIL_MAX = 65535
 READ_TO_DUMP = 9
 READ_TO_SNAPSHOT = 10
 READ_TO_RAM = 5
-# The specification gives no cycle for an event entering its holding register, so we take the
-# visit's S6 and let tests keep events well away from changes of event_ready
-READ_TO_EVENT = 6
+READ_TO_WRITE_BACK = 9
+
+# Event arrival and error report cycles after the read cycle
+READ_TO_LATE_EVENT = 4
+READ_TO_CODE_EVENT = 7
+READ_TO_CHECK_REPORT = 4
+READ_TO_DUMP_COMMIT_REPORT = 6
 
 ROLE_OFF = 0
 ROLE_SINGLE = 1
@@ -34,7 +38,20 @@ CODE_SRC_GOLD = 1
 
 EV_DUMP_OVERRUN = 3
 EV_LATE_UPDATE = 4
+EV_STATE_PARITY = 7
 EV_CODE_PARITY = 8
+
+# Event sources that share a type: the checks before the adds, and commits at a dump
+SOURCE_CHECK = 0
+SOURCE_DUMP_COMMIT = 1
+
+# Channel-state tables, numbered as on state_error_table
+TABLE_STATE = 0
+TABLE_CONFIG = 1
+TABLE_SHADOW = 2
+TABLE_UPDATE = 3
+TABLE_RESTART = 4
+TABLE_NAMES = ("state", "config", "shadow", "update", "restart")
 
 ACCUMULATORS = ("early_i", "early_q", "prompt_i", "prompt_q", "late_i", "late_q")
 
@@ -206,9 +223,22 @@ class Event:
     index: int
     lane: int = 0
     cycle: int = 0
+    source: int = SOURCE_CHECK
+    taken: int = None
 
     def key(self):
         return (self.kind, self.slot, self.detail, self.index)
+
+
+@dataclass
+class StateError:
+    """A channel-state parity error as the lane reports it on state_error_*."""
+
+    cycle: int
+    lane: int
+    slot: int
+    table: int
+    source: int = SOURCE_CHECK
 
 
 @dataclass
@@ -241,9 +271,11 @@ class Entry:
 
     def __init__(self):
         self.writes = []
+        self.written = []
 
     def write(self, cycle, value):
         self.writes.append(Timed(cycle, value))
+        self.written.append(cycle)
 
     def seen(self, read_cycle):
         value = None
@@ -264,6 +296,10 @@ class Shadow:
 
     def __init__(self):
         self.history = [Timed(-1, SlotConfig())]
+
+    @property
+    def written(self):
+        return [entry.written for entry in self.history[1:]]
 
     def write(self, cycle, config):
         self.history.append(Timed(cycle, config))
@@ -293,6 +329,10 @@ class Slot:
     update: Entry = field(default_factory=Entry)
     restart_writes: list = field(default_factory=list)
     zeroed: bool = True
+    # Cycles in which a test flipped a stored bit, per table
+    flips: dict = field(default_factory=dict)
+    # The state word held a flipped bit that the lane kept using, so its contents are not known
+    uncertain: bool = False
     # Words the carrier has run on since the slot started, for the sum-of-increments check
     increments: list = field(default_factory=list)
 
@@ -306,6 +346,7 @@ class Forward:
     """What a master's visit hands to the slave visit one cycle later."""
 
     master_running: bool = False
+    uncertain: bool = False
     restarted: bool = False
     dumped: bool = False
     dump: Dump = None
@@ -341,6 +382,11 @@ class Correlator:
         self.counts = dict(overrun=0, late=0, discard=0, state_parity=0, code_parity=0, event_drop=0)
         self.count_log = []
         self.unknown_reads = []
+        self.frame_index = 0
+        self.read_cycle = 0
+        self.state_errors = []
+        # Cases a test ran into that the specification leaves open, so nothing after them is predicted
+        self.unspecified = []
         self.ram_busy = [set() for _ in range(lanes)]
 
     # Inputs, each with the cycle in which bk_corr took it
@@ -374,6 +420,10 @@ class Correlator:
         target.update.write(cycle + 1, replace(update))
         return True
 
+    def flip(self, cycle, slot, table):
+        """A test flipped one bit of slot's word in `table` during `cycle`."""
+        self.slots[slot].flips.setdefault(table, []).append(cycle)
+
     def _count(self, name, cycle):
         self.counts[name] += 1
         self.count_log.append((name, cycle))
@@ -381,6 +431,7 @@ class Correlator:
     # Frames
 
     def frame(self, frame):
+        self.frame_index = frame.index
         for lane in range(self.lanes):
             forward = None
             for offset in range(self.slots_per_lane):
@@ -388,32 +439,45 @@ class Correlator:
                 read_cycle = frame.start_cycle + offset
                 self.read_cycle = read_cycle
                 slot = self.slots[number]
+                even = number % 2 == 0
                 quiet = slot.zeroed and slot.config.role == ROLE_OFF and not slot.commit.writes \
                     and not slot.restart.writes and not slot.update.writes
-                if number % 2 == 0:
-                    if quiet:
-                        forward = QUIET
-                        self._snapshot(slot, lane, frame, read_cycle, None)
-                    else:
-                        forward = self._visit(slot, lane, frame, read_cycle, None)
-                    continue
-                if quiet and forward.pair_commit is None:
+                if quiet and (even or forward.pair_commit is None):
+                    if slot.flips:
+                        self._settle_flips(slot, read_cycle)
                     self._snapshot(slot, lane, frame, read_cycle, None)
+                    if even:
+                        forward = QUIET
                     continue
-
-                # Odd slot: the pair's at-once commit, then its own while the slave is idle
-                if forward.pair_commit == "now":
-                    self._apply_config(slot, forward.slave_config)
-                own_early = False
-                if slot.config.role == ROLE_SLAVE and not forward.master_running:
-                    if slot.commit.seen(read_cycle) is not None:
-                        self._apply_config(slot, slot.shadow.at(read_cycle))
-                        slot.commit.consume(read_cycle)
-                        own_early = True
-                if slot.config.role == ROLE_SLAVE:
-                    self._slave_visit(slot, lane, frame, read_cycle, forward, own_early)
+                if even:
+                    forward = self._visit(slot, lane, frame, read_cycle)
                 else:
-                    self._visit(slot, lane, frame, read_cycle, forward)
+                    self._odd_visit(slot, lane, frame, read_cycle, forward)
+
+    def _odd_visit(self, slot, lane, frame, read_cycle, forward):
+        """Odd slot: the pair's at-once config, then its own commit under its own conditions."""
+        index = frame.index
+        self._check_tables(slot, lane, read_cycle, index)
+        if forward.pair_commit == "now":
+            self._apply_config(slot, forward.slave_config)
+
+        # Own commit at once, judged after the pair's
+        if slot.commit.seen(read_cycle) is not None:
+            role = slot.config.role
+            if role == ROLE_SLAVE:
+                idle = not forward.master_running
+            else:
+                idle = role == ROLE_OFF or not slot.running
+            restart = slot.restart.seen(read_cycle)
+            if idle or (restart is not None and is_due(index, restart.apply_index)):
+                self._commit_now(slot, lane, read_cycle, index)
+
+        if slot.config.role == ROLE_SLAVE:
+            self._slave_visit(slot, lane, frame, read_cycle, forward)
+            return
+        if forward.dumped:
+            self.unspecified.append(f"slot {slot.number}: left SLAVE at once in the visit of its master's pair dump")
+        self._visit(slot, lane, frame, read_cycle, forward, checked=True)
 
     def _apply_config(self, slot, config):
         old = slot.config.role
@@ -433,15 +497,103 @@ class Correlator:
         if not slot.zeroed:
             slot.state = SlotState()
             slot.zeroed = True
+        slot.uncertain = False
         slot.increments = []
+
+    def _turn_off(self, slot):
+        slot.config = replace(slot.config, role=ROLE_OFF)
+        self._stop(slot)
 
     def _init_slave(self, slot):
         slot.zeroed = False
+        slot.uncertain = False
         state = slot.state
         state.rel_phase = 0
         state.rel_freq = wrap32(slot.config.rel_freq)
         state.clear_accumulators()
         state.degraded = 0
+
+    # Channel-state parity
+
+    def _bad(self, slot, table, read_cycle):
+        """A read in read_cycle finds a flipped bit that no later write of the word has replaced."""
+        flips = [cycle for cycle in slot.flips.get(table, ()) if cycle < read_cycle]
+        if not flips:
+            return False
+        if table in (TABLE_STATE, TABLE_CONFIG):
+            return True
+        written = {TABLE_SHADOW: slot.shadow.written, TABLE_UPDATE: slot.update.written,
+                   TABLE_RESTART: slot.restart.written}[table]
+        last = max(flips)
+        if last in written:
+            self.unspecified.append(f"slot {slot.number}: a bit of its {TABLE_NAMES[table]} word was flipped in "
+                                    f"the cycle in which the word was written")
+        return not any(last < cycle < read_cycle for cycle in written)
+
+    def _settle_flips(self, slot, read_cycle):
+        """Every visit writes the state and active config back, which replaces a flipped word."""
+        for table in (TABLE_STATE, TABLE_CONFIG):
+            flips = slot.flips.get(table)
+            if not flips:
+                continue
+            if any(read_cycle <= cycle <= read_cycle + READ_TO_WRITE_BACK for cycle in flips):
+                self.unspecified.append(f"slot {slot.number}: a bit of its {TABLE_NAMES[table]} word was flipped "
+                                        f"during the visit read in cycle {read_cycle}")
+            slot.flips[table] = [cycle for cycle in flips if cycle > read_cycle + READ_TO_WRITE_BACK]
+
+    def _check_tables(self, slot, lane, read_cycle, index):
+        """Parity of the words the visit uses, and what an error does to the slot."""
+        failed = []
+        if slot.flips:
+            if slot.config.role != ROLE_OFF:
+                failed += [table for table in (TABLE_STATE, TABLE_CONFIG) if self._bad(slot, table, read_cycle)]
+            if slot.update.seen(read_cycle) is not None and self._bad(slot, TABLE_UPDATE, read_cycle):
+                failed.append(TABLE_UPDATE)
+            if slot.restart.seen(read_cycle) is not None and self._bad(slot, TABLE_RESTART, read_cycle):
+                failed.append(TABLE_RESTART)
+            self._settle_flips(slot, read_cycle)
+        if not failed:
+            return
+
+        if slot.commit.seen(read_cycle) is not None:
+            self.unspecified.append(f"slot {slot.number}: parity error while a commit is pending, so the reload "
+                                    f"takes the new shadow")
+        shadow_bad = self._bad(slot, TABLE_SHADOW, read_cycle)
+        if shadow_bad:
+            failed.append(TABLE_SHADOW)
+        if TABLE_UPDATE in failed:
+            slot.update.consume(read_cycle)
+        if TABLE_RESTART in failed:
+            slot.restart.consume(read_cycle)
+        if shadow_bad:
+            self._turn_off(slot)
+        else:
+            self._apply_config(slot, slot.shadow.at(read_cycle))
+            if TABLE_STATE in failed and not slot.zeroed:
+                slot.uncertain = True
+            if slot.config.role != ROLE_OFF:
+                slot.state.degraded = 1
+                slot.zeroed = False
+        self._state_error(slot, lane, read_cycle, index, min(failed), int(shadow_bad), SOURCE_CHECK)
+
+    def _commit_config(self, slot, lane, read_cycle, source):
+        """The shadow a commit applies, or None when its word fails and the slot is turned OFF."""
+        if not self._bad(slot, TABLE_SHADOW, read_cycle):
+            return slot.shadow.at(read_cycle)
+        self._turn_off(slot)
+        self._state_error(slot, lane, read_cycle, self.frame_index, TABLE_SHADOW, 1, source)
+        return None
+
+    def _state_error(self, slot, lane, read_cycle, index, table, detail, source):
+        delay = READ_TO_CHECK_REPORT if source == SOURCE_CHECK else READ_TO_DUMP_COMMIT_REPORT
+        cycle = read_cycle + delay
+        self.state_errors.append(StateError(cycle, lane, slot.number, table, source))
+        self._count("state_parity", read_cycle)
+        self.events.append(Event(EV_STATE_PARITY, slot.number, detail, index, lane, cycle, source))
+
+    def _uncertain_output(self, slot, what):
+        if slot.uncertain:
+            self.unspecified.append(f"slot {slot.number}: {what} made from a state word with a flipped bit")
 
     # Code chips
 
@@ -473,13 +625,14 @@ class Correlator:
         if config.code_index > 13:
             return 0
         word = 128 * config.code_index + (chip % 4096) // 32
+        self._uncertain_output(slot, f"code RAM read at sample {index}")
         self.ram_busy[lane].add(self.read_cycle + READ_TO_RAM)
         if not self.code_ram[lane].known(word):
             self.unknown_reads.append((slot.number, lane, word))
         data, error = self.code_ram[lane].read(word)
         if error:
             self.events.append(Event(EV_CODE_PARITY, slot.number, (lane << 11) | word, index, lane,
-                                     self.read_cycle + READ_TO_EVENT))
+                                     self.read_cycle + READ_TO_CODE_EVENT))
             self._count("code_parity", self.read_cycle)
             slot.state.degraded = 1
         return (data >> (chip % 32)) & 1
@@ -520,31 +673,33 @@ class Correlator:
 
     # Visits
 
-    def _visit(self, slot, lane, frame, read_cycle, pair_forward):
+    def _visit(self, slot, lane, frame, read_cycle, pair_forward=None, checked=False):
         """Visit of a single, master, idle or OFF slot.
 
         Returns what the next slot needs if it is the slave. pair_forward is
         set for an odd slot and carries a pair commit decided by the master.
+        For an odd slot the checks and its own at-once commit are already done.
         """
         index = frame.index
+        if not checked:
+            self._check_tables(slot, lane, read_cycle, index)
         config = slot.config
         commit = slot.commit.seen(read_cycle)
         restart = slot.restart.seen(read_cycle)
         due = restart is not None and is_due(index, restart.apply_index)
         idle = config.role == ROLE_OFF or (config.role in (ROLE_SINGLE, ROLE_MASTER) and not slot.running)
         has_next = slot.number % 2 == 0 and slot.number + 1 < len(self.slots)
+        pair_commit = has_next and commit is not None and commit.pair
 
         forward = Forward()
-        if has_next and commit is not None and commit.pair:
-            forward.slave_config = self.slots[slot.number + 1].shadow.at(read_cycle)
+        if pair_commit:
+            forward.slave_config = self._pair_slave_config(slot, read_cycle)
 
         # Commit at once
-        commit_applied = False
-        if commit is not None and (idle or due):
-            self._apply_config(slot, slot.shadow.at(read_cycle))
-            slot.commit.consume(read_cycle)
-            commit_applied = True
-            if has_next and commit.pair:
+        if commit is not None and not checked and (idle or due):
+            self._commit_now(slot, lane, read_cycle, index)
+            commit = None
+            if pair_commit:
                 forward.pair_commit = "now"
             config = slot.config
 
@@ -577,7 +732,7 @@ class Correlator:
                 if late:
                     self._count("late", read_cycle)
                     self.events.append(Event(EV_LATE_UPDATE, slot.number, min(late, LATE_DETAIL_MAX), index,
-                                             lane, read_cycle + READ_TO_EVENT))
+                                             lane, read_cycle + READ_TO_LATE_EVENT))
                 self._apply_update(slot, update)
                 slot.increments.append((index, state.carr_freq, "update"))
 
@@ -585,7 +740,7 @@ class Correlator:
             if config.role != ROLE_SLAVE:
                 self._stop(slot)
             self._snapshot(slot, lane, frame, read_cycle, None)
-            self._end_of_visit(slot, pair_forward)
+            self._end_commits(slot, lane, read_cycle, False, pair_forward)
             return forward
 
         # Replicas of sample k
@@ -669,6 +824,7 @@ class Correlator:
             state.sec_count = 0 if state.sec_count + 1 >= sec_entry.length else (state.sec_count + 1) & 0xFF
 
         forward.master_running = config.role == ROLE_MASTER
+        forward.uncertain = slot.uncertain
         forward.prompt_bit = prompt_bit
         forward.carr_phase = carr_phase
         forward.chip = state.chip
@@ -679,34 +835,63 @@ class Correlator:
             forward.rel_freq = wrap32(applied.rel_freq)
             forward.rel_phase_step = wrap32(applied.rel_phase_step)
         if dump is not None:
+            self._uncertain_output(slot, f"dump at sample {index}")
             if pair:
                 forward.dumped = True
                 forward.dump = dump
             else:
                 self.dumps.append(dump)
 
+        # The snapshot shows the role the visit ran with, before the commits at its end
         snapshot = None
         if self._epoch(frame):
+            self._uncertain_output(slot, f"snapshot at sample {index}")
             snapshot = Snapshot(slot.number, config.role, state.chip, state.chip_frac, state.carr_phase,
                                 state.carr_freq, state.code_rate, 0, increments=list(slot.increments))
 
-        # Commit at the dump
-        if dump is not None and commit is not None and not commit_applied:
-            self._apply_config(slot, slot.shadow.at(read_cycle))
-            slot.commit.consume(read_cycle)
-            if has_next and commit.pair:
-                forward.pair_commit = "dump"
-            if snapshot is not None:
-                snapshot.role = slot.config.role
-        self._end_of_visit(slot, pair_forward)
+        own_at_dump = dump is not None and commit is not None
+        if own_at_dump and pair_commit:
+            forward.pair_commit = "dump"
+        self._end_commits(slot, lane, read_cycle, own_at_dump, pair_forward, pair_commit)
         if snapshot is not None:
             self._snapshot(slot, lane, frame, read_cycle, snapshot)
         return forward
 
-    def _end_of_visit(self, slot, pair_forward):
-        """An odd slot that is not a slave takes a pair commit decided at the master's dump here."""
-        if pair_forward is not None and pair_forward.pair_commit == "dump":
+    def _end_commits(self, slot, lane, read_cycle, own_at_dump, pair_forward, pair_commit=False):
+        """Commits at the end of a visit: the slot's own at its dump, and a pair's decided by the master.
+
+        When both fall here the slot ends with its own config, and its state
+        changes once, from the role it ran with to the role of that config.
+        """
+        pair_at_dump = pair_forward is not None and pair_forward.pair_commit == "dump"
+        if own_at_dump:
+            config = self._commit_config(slot, lane, read_cycle, SOURCE_DUMP_COMMIT)
+            slot.commit.consume(read_cycle)
+            if config is None:
+                if pair_commit or pair_at_dump:
+                    self.unspecified.append(f"slot {slot.number}: shadow parity error in a commit at a dump "
+                                            f"that meets a pair commit")
+                return
+            self._apply_config(slot, config)
+        elif pair_at_dump:
             self._apply_config(slot, pair_forward.slave_config)
+
+    def _commit_now(self, slot, lane, read_cycle, index):
+        """A pending commit that applies before the sample is processed."""
+        commit = slot.commit.seen(read_cycle)
+        config = self._commit_config(slot, lane, read_cycle, SOURCE_CHECK)
+        slot.commit.consume(read_cycle)
+        if config is None:
+            if commit.pair:
+                self.unspecified.append(f"slot {slot.number}: shadow parity error in an at-once pair commit")
+            return
+        self._apply_config(slot, config)
+
+    def _pair_slave_config(self, slot, read_cycle):
+        partner = self.slots[slot.number + 1]
+        if self._bad(partner, TABLE_SHADOW, read_cycle):
+            self.unspecified.append(f"slot {partner.number}: shadow parity error in the slave half of a pair commit")
+        return partner.shadow.at(read_cycle)
 
     def _restart(self, slot, lane, restart, index):
         state = slot.state
@@ -729,7 +914,7 @@ class Correlator:
         slot.update.consume(read_cycle)
         self._count("discard", read_cycle)
 
-    def _slave_visit(self, slot, lane, frame, read_cycle, forward, own_applied):
+    def _slave_visit(self, slot, lane, frame, read_cycle, forward):
         index = frame.index
         own = slot.commit.seen(read_cycle)
         running = forward.master_running
@@ -744,6 +929,8 @@ class Correlator:
         state = slot.state
         if running and forward.restarted:
             self._init_slave(slot)
+        if running and forward.uncertain:
+            slot.uncertain = True
 
         if running:
             if forward.rel_freq is not None:
@@ -761,6 +948,7 @@ class Correlator:
             state.rel_phase = (rel_phase + sext(state.rel_freq, 32)
                                + sext(forward.rel_phase_step, 32)) & MASK48
             if forward.dumped:
+                self._uncertain_output(slot, f"pair dump at sample {index}")
                 dump = forward.dump
                 dump.slave_i = wrap32(state.prompt_i)
                 dump.slave_q = wrap32(state.prompt_q)
@@ -773,6 +961,7 @@ class Correlator:
                 state.degraded = 0
         snapshot = None
         if self._epoch(frame):
+            self._uncertain_output(slot, f"snapshot at sample {index}")
             if running:
                 master_next = (forward.carr_phase + forward.carr_freq) & MASK64
                 snapshot = Snapshot(slot.number, ROLE_SLAVE, forward.chip, forward.chip_frac,
@@ -781,12 +970,7 @@ class Correlator:
             else:
                 snapshot = Snapshot(slot.number, ROLE_SLAVE, 0, 0, 0, 0, 0, sext(state.rel_phase, 48))
 
-        # Commits at the end of the visit: the pair's, then the slot's own
-        if forward.pair_commit == "dump":
-            self._apply_config(slot, forward.slave_config)
-        if own is not None and not own_applied and forward.dumped:
-            self._apply_config(slot, slot.shadow.at(read_cycle))
-            slot.commit.consume(read_cycle)
+        self._end_commits(slot, lane, read_cycle, own is not None and running and forward.dumped, forward)
         if snapshot is not None:
             self._snapshot(slot, lane, frame, read_cycle, snapshot)
 
@@ -899,8 +1083,13 @@ class EventOutput:
     """Per-lane, per-source holding registers and the one output register, for judging dropped events."""
 
     def run(self, events, ready, end_cycle):
-        """Returns (kept, dropped); an event finding its holding register full is dropped."""
-        arrivals = sorted(events, key=lambda event: (event.cycle, event.kind, event.lane))
+        """Returns (kept, dropped); a kept event has `taken` set to its handshake cycle, if there was one.
+
+        An event is tested against its holding register in its arrival cycle and
+        held from the next. A free output register takes the first held event in
+        the order of type, lane and source, and offers it from the cycle after.
+        """
+        arrivals = sorted(events, key=lambda event: (event.cycle, event.kind, event.lane, event.source))
         held = {}
         output = None
         kept, dropped = [], []
@@ -908,21 +1097,32 @@ class EventOutput:
         cycle = arrivals[0].cycle if arrivals else end_cycle + 1
         while cycle <= end_cycle and (position < len(arrivals) or held or output is not None):
             if output is not None and ready(cycle):
+                output.taken = cycle
                 output = None
             if output is None and held:
                 output = held.pop(min(held))
                 kept.append(output)
             while position < len(arrivals) and arrivals[position].cycle == cycle:
-                event = arrivals[position]
-                source = (event.kind, event.lane)
+                event = replace(arrivals[position], taken=None)
+                source = (event.kind, event.lane, event.source)
                 if source in held:
                     dropped.append(event)
                 else:
                     held[source] = event
                 position += 1
             cycle += 1
-        kept += list(held.values()) + arrivals[position:]
+        kept += list(held.values()) + [replace(event, taken=None) for event in arrivals[position:]]
         return kept, dropped
+
+
+def state_error_reports(errors):
+    """What state_error_* show: one error per lane and cycle, the check's over a commit's at a dump."""
+    shown = {}
+    for error in errors:
+        key = (error.cycle, error.lane)
+        if key not in shown or error.source < shown[key].source:
+            shown[key] = error
+    return sorted(shown.values(), key=lambda error: (error.cycle, error.lane))
 
 
 def overrun_events(dropped):

@@ -213,6 +213,11 @@ class CorrBench:
         self.status_request = None
         self.status_pending = None
         self.status_results = []
+        self.state_errors = []
+        self.flips = []
+        self.flips_done = []
+        self.check_event_cycles = False
+        self.tables = TableBackdoor(dut)
 
     # Start-up and resets
 
@@ -279,6 +284,7 @@ class CorrBench:
         self.frames = {}
         self.epochs.clear()
         self.dumps, self.snapshots, self.events, self.code_responses, self.code_accesses = [], [], [], [], []
+        self.state_errors = []
         self.output_start = self.cycle
         await self.cycles(hold_cycles)
         if offer is not None:
@@ -307,6 +313,20 @@ class CorrBench:
 
     def arm_epoch(self, index):
         self.epochs.append(index & lane.INDEX_MASK)
+
+    def flip(self, table, slot, cycle, bit=None):
+        """Flips one stored bit of the slot's word in a channel-state table during `cycle`."""
+        if cycle <= self.cycle:
+            raise ValueError(f"flip planned for cycle {cycle}, which has passed")
+        self.flips.append((cycle, table, slot, bit))
+        self.flips.sort(key=lambda item: item[0])
+
+    def _flip_now(self, cycle):
+        while self.flips and self.flips[0][0] == cycle:
+            _, table, slot, bit = self.flips.pop(0)
+            flipped = self.tables.flip(table, slot, bit, self.rng)
+            self.model.flip(cycle, slot, table)
+            self.flips_done.append((cycle, table, slot, flipped))
 
     @staticmethod
     def _pack_commit(item):
@@ -388,6 +408,8 @@ class CorrBench:
                 self._check_quiet(cycle, first_cycle)
             elif cycle >= self.output_start:
                 self._monitor(cycle, ready_now, event_now)
+            if self.flips and self.flips[0][0] == cycle:
+                self._flip_now(cycle)
 
             # Frame
             start_now = 0
@@ -474,6 +496,9 @@ class CorrBench:
             self.dumps.append(Observed(cycle, value))
             for listener in self.dump_listeners:
                 listener(cycle, value)
+        errors = dut.state_error_valid.value
+        if errors != 0:
+            self._record_state_errors(cycle, as_int(errors))
         valid = dut.snapshot_valid.value
         if valid != 0:
             valid = as_int(valid)
@@ -489,6 +514,17 @@ class CorrBench:
             self.events.append(Observed(cycle, PACKAGE["bk_event_t"].unpack(dut.event_out.value)))
         if dut.code_rsp_valid.value == 1:
             self.code_responses.append(Observed(cycle, PACKAGE["bk_code_rsp_t"].unpack(dut.code_rsp.value)))
+
+    def _record_state_errors(self, cycle, valid):
+        dut = self.dut
+        slots = as_int(dut.state_error_slot.value)
+        tables = as_int(dut.state_error_table.value)
+        table_width = len(dut.state_error_table) // LANES
+        for lane_number in range(LANES):
+            if valid >> lane_number & 1:
+                slot = slots >> (lane_number * 7) & 0x7F
+                table = tables >> (lane_number * table_width) & ((1 << table_width) - 1)
+                self.state_errors.append((cycle, lane_number, slot, table))
 
     async def read_status(self, slot):
         """Status of a slot: status_slot is driven in one cycle and the outputs read in the next."""
@@ -540,6 +576,8 @@ class CorrBench:
         await self.until_index(self.current_index + 1)
         await ReadOnly()
         end_cycle = self.cycle - 1
+        if self.flips:
+            self.errors.append(f"bit flips planned for cycles {[item[0] for item in self.flips]} were never made")
         self.compare(end_cycle, self.frames_done - settle_frames, reads)
         self.dut._log.info(
             f"compared up to cycle {end_cycle}: {len(self.dumps)} dumps, {len(self.snapshots)} snapshots, "
@@ -559,7 +597,10 @@ class CorrBench:
     def compare(self, end_cycle, event_cutoff, counter_reads):
         if self.model.unknown_reads:
             self.errors.append(f"the test let slots read code words it never wrote: {self.model.unknown_reads[:4]}")
+        if self.model.unspecified:
+            self.errors.append(f"the test ran into cases the specification leaves open: {self.model.unspecified[:4]}")
         self.check_dumps(end_cycle)
+        self.check_state_errors(end_cycle)
         self.check_snapshots(end_cycle)
         self.check_events(event_cutoff)
         if counter_reads is not None:
@@ -614,8 +655,29 @@ class CorrBench:
             missing = [e for e in expected if e not in seen][:5]
             extra = [e for e in seen if e not in expected][:5]
             self.errors.append(f"events differ: model only {missing}; design only {extra}")
+        elif self.check_event_cycles:
+            timed = sorted((event.taken,) + event.key() for event in kept
+                           if event.taken is not None and lane.index_diff(event.index, cutoff) < 0)
+            observed = sorted((entry.cycle, entry.value["kind"], entry.value["slot"], entry.value["detail"],
+                               entry.value["index"]) for entry in self.events
+                              if lane.index_diff(entry.value["index"], cutoff) < 0)
+            if timed != observed:
+                wrong = [(seen_item, model_item) for seen_item, model_item in zip(observed, timed)
+                         if seen_item != model_item][:4]
+                self.errors.append(f"events taken in other cycles than the model's: (seen, model) {wrong}")
         self.expected_events = expected
         self.seen_events = seen
+
+    def check_state_errors(self, end_cycle):
+        expected = [(error.cycle, error.lane, error.slot, error.table)
+                    for error in lane.state_error_reports(self.model.state_errors)
+                    if self.output_start <= error.cycle <= end_cycle]
+        seen = [entry for entry in self.state_errors if entry[0] <= end_cycle]
+        if expected != seen:
+            missing = [e for e in expected if e not in seen][:5]
+            extra = [e for e in seen if e not in expected][:5]
+            self.errors.append(f"state_error reports (cycle, lane, slot, table) differ: model only {missing}; "
+                               f"design only {extra}")
 
     def check_counters(self, reads):
         """Compares the first counter read near which no visit was still able to move a counter."""
@@ -707,34 +769,47 @@ class CorrBench:
         self.invariant_checks = (pairs, sums)
 
 
-class CodeRamBackdoor:
-    """One lane's code RAM array, found in the simulation model by its depth, for flipping stored bits."""
+class RamArray:
+    """The word array of a RAM wrapper's simulation model, g_flops.mem, for flipping stored bits."""
 
-    def __init__(self, handle):
-        self.handle = handle
+    def __init__(self, wrapper):
+        self.handle = wrapper.g_flops.mem
 
     def flip(self, word, bit):
         element = self.handle[word]
         element.value = as_int(element.value) ^ (1 << bit)
 
+    def width(self, word):
+        return len(self.handle[word].value)
+
+
+TABLE_RAMS = {lane.TABLE_STATE: "u_state", lane.TABLE_CONFIG: "u_config", lane.TABLE_UPDATE: "u_update",
+              lane.TABLE_RESTART: "u_restart"}
+
+
+class TableBackdoor:
+    """Channel-state words of every lane at the places the specification gives for test access."""
+
+    def __init__(self, dut):
+        self.dut = dut
+
+    def locate(self, table, slot):
+        lane_number, offset = divmod(slot, SLOTS_PER_LANE)
+        lane_block = self.dut.g_lane[lane_number].u_lane
+        if table == lane.TABLE_SHADOW:
+            wrapper = lane_block.u_shadow_odd if offset % 2 else lane_block.u_shadow_even
+            return RamArray(wrapper), offset // 2
+        return RamArray(getattr(lane_block, TABLE_RAMS[table])), offset
+
+    def flip(self, table, slot, bit, rng):
+        """Flips `bit` of the word, or a random bit of it; returns the bit."""
+        ram, word = self.locate(table, slot)
+        if bit is None:
+            bit = rng.randrange(ram.width(word))
+        ram.flip(word, bit)
+        return bit
+
 
 def find_code_rams(dut):
-    """The four code RAM arrays: the only arrays of 1,792 words under bk_corr, in lane order."""
-    found = []
-
-    def walk(handle, path, depth):
-        if depth > 8:
-            return
-        for child in handle:
-            kind = type(child).__name__
-            name = f"{path}.{child._name}"
-            if kind in ("HierarchyObject", "HierarchyArrayObject"):
-                walk(child, name, depth + 1)
-            elif kind == "ArrayObject" and len(child) == codes.WORDS_PER_LANE:
-                found.append((name, child))
-
-    walk(dut, "dut", 0)
-    if len(found) != LANES:
-        raise AssertionError(f"expected {LANES} code RAM arrays of {codes.WORDS_PER_LANE} words, found "
-                             f"{[name for name, _ in found]}")
-    return [CodeRamBackdoor(handle) for _, handle in sorted(found, key=lambda item: item[0])]
+    """The four code RAM arrays, at u_code.g_lane[L].u_ram, in lane order."""
+    return [RamArray(dut.u_code.g_lane[lane_number].u_ram) for lane_number in range(LANES)]

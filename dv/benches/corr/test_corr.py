@@ -1,5 +1,6 @@
 """bk_corr tests against the lane model."""
 
+import bisect
 import math
 from dataclasses import replace
 
@@ -934,4 +935,345 @@ async def corr_acq_source(dut):
     bench.expect(dut.acq_copy_error.value == 0, "the copy error survived the next start")
     bench.code_write(copy_lane, word, bench.model.code_ram[copy_lane].read(word)[0])
     await bench.finish()
+    bench.report()
+
+
+def gold_single(rng, role=lane.ROLE_SINGLE):
+    """A slot on Gold entry 0 with a period of about 520 samples, so it dumps at every epoch."""
+    config = stimulus.random_single(rng, role, gold=True)
+    return replace(config, code_src=lane.CODE_SRC_GOLD, code_index=0, code_length=127,
+                   code_rate=stimulus.rate_for(127, 520), periods=1)
+
+
+def flip_cycle(bench, slot, index):
+    """A cycle between the write-back of the slot's visit of index - 1 and its read of index."""
+    return read_cycle(bench, slot, index - 1) + 14
+
+
+def snapshot_of(bench, slot, index):
+    found = [s.value for s in bench.snapshots
+             if s.value["slot"] == slot and s.cycle - read_cycle(bench, slot, index) == lane.READ_TO_SNAPSHOT]
+    return found[0] if found else None
+
+
+def planned(bench, entry, cycle, what):
+    bench.expect(entry.taken == cycle, f"{what} taken in cycle {entry.taken}, planned for {cycle}")
+
+
+@cocotb.test()
+async def corr_snapshot_commit_at_epoch(dut):
+    """Commits that apply at an epoch dump: the snapshot shows the role and words the visit ran with."""
+    bench = await start_bench(dut, 80000)
+    rng = bench.rng
+    now = bench.index_now()
+    start = now + 60
+    rate = stimulus.rate_for(127, 520)
+    first, second = epoch_samples(start, 127, rate, 2)
+
+    single = gold_single(rng)
+    master = gold_single(rng, lane.ROLE_MASTER)
+    slave = stimulus.random_slave(rng, master)
+    bench.commit(0, single, start=True, apply_index=start)
+    for slot in (2, 4, 6, 30):
+        bench.commit(slot, master, slave, pair=True, start=True, apply_index=start)
+    bench.commit(8, single, start=True, apply_index=start)
+    bench.arm_epoch(first)
+    bench.arm_epoch(second)
+    await bench.until_index(start + 100)
+
+    # All apply at the first dump, which is also the epoch
+    off = lane.SlotConfig()
+    bench.commit(0, off)
+    bench.commit(2, off)
+    bench.commit(4, replace(master, band=1 - master.band), replace(slave, rel_freq=-slave.rel_freq), pair=True)
+    bench.commit(7, off)
+    bench.commit(8, replace(single, role=lane.ROLE_MASTER), stimulus.random_slave(rng, single), pair=True)
+    bench.commit(30, replace(master, role=lane.ROLE_SINGLE))
+    # Slot 12 is OFF and takes its commit at once in the epoch visit
+    taken = read_cycle(bench, 12, first) - 4
+    commit_12 = bench.commit(12, single, not_before=taken)
+    await bench.until_index(second + 40)
+    await bench.finish()
+
+    planned(bench, commit_12, taken, "the commit to slot 12")
+
+    expectations = {
+        0: (lane.ROLE_SINGLE, lane.ROLE_OFF), 2: (lane.ROLE_MASTER, lane.ROLE_OFF),
+        3: (lane.ROLE_SLAVE, lane.ROLE_SLAVE), 4: (lane.ROLE_MASTER, lane.ROLE_MASTER),
+        7: (lane.ROLE_SLAVE, lane.ROLE_OFF), 8: (lane.ROLE_SINGLE, lane.ROLE_MASTER),
+        9: (lane.ROLE_OFF, lane.ROLE_SLAVE), 30: (lane.ROLE_MASTER, lane.ROLE_SINGLE),
+        31: (lane.ROLE_SLAVE, lane.ROLE_SLAVE), 12: (lane.ROLE_SINGLE, lane.ROLE_SINGLE)}
+    for slot, roles in expectations.items():
+        seen = (snapshot_of(bench, slot, first), snapshot_of(bench, slot, second))
+        if None in seen:
+            bench.expect(False, f"slot {slot} has no snapshot at sample {first} or {second}")
+            continue
+        bench.expect((seen[0]["role"], seen[1]["role"]) == roles,
+                     f"slot {slot} snapshots show roles {seen[0]['role']}, {seen[1]['role']}, expected {roles}")
+    for slot in (0, 2, 7):
+        at_epoch = snapshot_of(bench, slot, first)
+        if at_epoch is not None:
+            bench.expect(at_epoch["carr_freq"] != 0 and at_epoch["carr_phase"] != 0,
+                         f"slot {slot} turned OFF at its epoch dump reports zeros: {at_epoch}")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_odd_own_commit(dut):
+    """An odd slot's own commit under its own conditions, meeting a pair commit in the same visit."""
+    bench = await start_bench(dut, 80000)
+    rng = bench.rng
+    now = bench.index_now()
+    start = now + 60
+    rate = stimulus.rate_for(127, 520)
+    first, second = epoch_samples(start, 127, rate, 2)
+    restart_at = start + 260
+
+    singles = {slot: gold_single(rng) for slot in (0, 1, 2, 3, 10, 12, 13)}
+    for slot, config in singles.items():
+        bench.commit(slot, config, start=True, apply_index=start)
+    pairs = {}
+    for master_slot in (6, 8):
+        master = gold_single(rng, lane.ROLE_MASTER)
+        pairs[master_slot] = (master, stimulus.random_slave(rng, master))
+        bench.commit(master_slot, *pairs[master_slot], pair=True, start=True, apply_index=start)
+    await bench.until_index(start + 40)
+
+    def pair_of(slot):
+        master = replace(singles[slot], role=lane.ROLE_MASTER)
+        return master, stimulus.random_slave(rng, master)
+
+    def moved(slot):
+        return replace(singles[slot], band=1 - singles[slot].band)
+
+    plans = []
+    # Pair 0/1: the own commit lands in the master's read cycle, so the odd slot ends on its own config
+    bench.commit(0, *pair_of(0), pair=True)
+    taken = read_cycle(bench, 0, first) - 1
+    plans.append(("own commit of slot 1", bench.commit(1, moved(1), not_before=taken), taken))
+    # Pair 2/3: the own commit goes first, so both commits carry the pair's slave config
+    bench.commit(3, moved(3))
+    bench.commit(2, *pair_of(2), pair=True)
+    # Pair 6/7: the slave's own commit starts it as a single in mid-integration
+    bench.commit(7, replace(pairs[6][0], role=lane.ROLE_SINGLE), start=True, apply_index=restart_at)
+    # Pair 8/9: the slave's own commit waits for the next pair dump
+    bench.commit(9, lane.SlotConfig())
+    # Pair 10/11: slot 11 is OFF, takes its own config at once and the pair's at the end of the visit
+    bench.commit(10, *pair_of(10), pair=True)
+    taken = read_cycle(bench, 10, first) - 1
+    plans.append(("own commit of slot 11", bench.commit(11, moved(10), not_before=taken), taken))
+    # Pair 12/13: a pair start and the odd slot's own start fall due in the same frame
+    bench.commit(12, *pair_of(12), pair=True, start=True, apply_index=restart_at)
+    taken = read_cycle(bench, 12, restart_at) - 1
+    plans.append(("own commit of slot 13", bench.commit(13, moved(13), start=True, apply_index=restart_at,
+                                                        not_before=taken), taken))
+    bench.commits.queue = type(bench.commits.queue)(sorted(bench.commits.queue, key=lambda e: e.not_before))
+    await bench.until_index(second + 40)
+    statuses = {slot: await bench.read_status(slot) for slot in (1, 3, 7, 9, 11, 13)}
+    await bench.finish()
+
+    for what, entry, cycle in plans:
+        planned(bench, entry, cycle, what)
+
+    def roles_at(slot, index):
+        return [d["role"] for d in dumps_of(bench, slot) if d["index"] == index]
+
+    bench.expect(roles_at(1, second) == [lane.ROLE_SINGLE] and roles_at(0, second) == [lane.ROLE_SINGLE],
+                 f"pair 0/1 at sample {second}: slot 0 {roles_at(0, second)}, slot 1 {roles_at(1, second)}")
+    bench.expect(roles_at(2, second) == [lane.ROLE_MASTER] and not roles_at(3, second),
+                 f"pair 2/3 made no pair dump at sample {second}")
+    sevens = [d for d in dumps_of(bench, 7) if lane.index_diff(d["index"], restart_at) > 0]
+    bench.expect(sevens and sevens[0]["samples"] == lane.index_diff(sevens[0]["index"], restart_at) + 1,
+                 f"slot 7 did not start as a single at sample {restart_at}: {sevens[:1]}")
+    bench.expect(roles_at(8, first) == [lane.ROLE_MASTER] and roles_at(8, second) == [lane.ROLE_SINGLE],
+                 f"master 8 dumps {roles_at(8, first)} at {first} and {roles_at(8, second)} at {second}")
+    bench.expect(roles_at(10, second) == [lane.ROLE_MASTER], f"pair 10/11 made no pair dump at sample {second}")
+    thirteens = [d for d in dumps_of(bench, 13) if lane.index_diff(d["index"], restart_at) > 0]
+    bench.expect(thirteens and all(d["role"] == lane.ROLE_SINGLE for d in thirteens),
+                 f"slot 13 did not run as a single after its own start: {thirteens[:1]}")
+    for slot, status in statuses.items():
+        expected = bench.model.status(slot, bench.cycle)
+        bench.expect(status["role"] == expected["role"], f"slot {slot} status {status}, model {expected}")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_state_parity(dut):
+    """A bit flipped in each channel-state table, and what the lane reports and does with the slot."""
+    bench = await start_bench(dut, 80000)
+    rng = bench.rng
+    now = bench.index_now()
+    start = now + 60
+    rate = stimulus.rate_for(127, 520)
+    first, second = epoch_samples(start, 127, rate, 2)
+    off = lane.SlotConfig()
+
+    configs = {slot: gold_single(rng) for slot in (0, 2, 6, 8, 28, 30, 32, 34, 84, 86, 88)}
+    for slot, config in configs.items():
+        bench.commit(slot, config, start=slot != 30, apply_index=start)
+    master = gold_single(rng, lane.ROLE_MASTER)
+    bench.commit(4, master, stimulus.random_slave(rng, master), pair=True, start=True, apply_index=start)
+    await bench.until_index(start + 20)
+
+    # Active config of a single and of a slave, restart entry, idle state, config with its shadow
+    bench.flip(lane.TABLE_CONFIG, 0, flip_cycle(bench, 0, start + 200))
+    bench.flip(lane.TABLE_CONFIG, 5, flip_cycle(bench, 5, start + 210))
+    bench.restart(28, first + 300, configs[28].carr_freq, configs[28].code_rate)
+    bench.flip(lane.TABLE_RESTART, 28, flip_cycle(bench, 28, start + 300))
+    bench.flip(lane.TABLE_STATE, 30, flip_cycle(bench, 30, start + 310))
+    bench.restart(30, start + 420, configs[30].carr_freq, configs[30].code_rate,
+                  not_before=read_cycle(bench, 30, start + 360))
+    bench.flip(lane.TABLE_CONFIG, 34, flip_cycle(bench, 34, start + 320))
+    bench.flip(lane.TABLE_SHADOW, 34, flip_cycle(bench, 34, start + 320))
+
+    # Shadow of a commit at slot 6's dump, reported in the same cycle as slot 8's check
+    bench.commit(6, replace(configs[6], band=1 - configs[6].band))
+    bench.flip(lane.TABLE_SHADOW, 6, flip_cycle(bench, 6, first - 5))
+    bench.flip(lane.TABLE_CONFIG, 8, flip_cycle(bench, 8, first))
+
+    # Shadow of an at-once commit to OFF slot 57
+    taken = read_cycle(bench, 57, start + 330) - 8
+    commit_57 = bench.commit(57, configs[0], not_before=taken)
+    bench.flip(lane.TABLE_SHADOW, 57, taken + 4)
+
+    # Three checks of lane 3 in one frame while the event output is held: the third finds its register full
+    stall_from = read_cycle(bench, 84, start + 699)
+    stall_to = read_cycle(bench, 84, start + 700) + 60
+    bench.event_ready = lambda cycle: not (stall_from <= cycle < stall_to)
+    for slot in (84, 86, 88):
+        bench.flip(lane.TABLE_CONFIG, slot, flip_cycle(bench, slot, start + 700))
+
+    # Slot 32: state of a running slot just after its dump, which then is turned OFF and started again
+    bench.flip(lane.TABLE_STATE, 32, flip_cycle(bench, 32, first + 3))
+    bench.commit(32, off, start=True, apply_index=first + 4, not_before=read_cycle(bench, 32, first + 3) + 10)
+    bench.commit(32, configs[32], start=True, apply_index=first + 40,
+                 not_before=read_cycle(bench, 32, first + 20))
+
+    # Slot 2: a stored update that is flipped before it falls due
+    await bench.until_index(first + 30)
+    dump = dumps_of(bench, 2)[-1]
+    held = lane.Update(slot=2, generation=dump["generation"], apply_index=first + 256,
+                       carr_freq=lane.wrap32(dump["carr_freq"] + 999), code_rate=dump["code_rate"])
+    bench.update(held)
+    bench.flip(lane.TABLE_UPDATE, 2, flip_cycle(bench, 2, first + 120))
+    await bench.until_index(second + 80)
+    statuses = {slot: await bench.read_status(slot) for slot in (6, 28, 34, 57)}
+    await bench.finish()
+
+    planned(bench, commit_57, taken, "the commit to slot 57")
+    reported = {(slot, table) for _, _, slot, table in bench.state_errors}
+    for slot, table in ((0, 1), (2, 3), (5, 1), (8, 1), (28, 4), (30, 0), (32, 0), (34, 1), (57, 2),
+                        (84, 1), (86, 1), (88, 1)):
+        bench.expect((slot, table) in reported, f"no state error for slot {slot} table {table}: {sorted(reported)}")
+    bench.expect((6, 2) not in reported, "slot 6's error was shown on the port in the cycle of slot 8's")
+    parity = {event[1]: event[2] for event in bench.seen_events if event[0] == lane.EV_STATE_PARITY}
+    bench.expect(parity.get(6) == 1 and parity.get(34) == 1 and parity.get(57) == 1 and parity.get(0) == 0,
+                 f"STATE_PARITY details by slot: {parity}")
+    dropped = [(event.kind, event.slot) for event in bench.dropped_events]
+    bench.expect(dropped == [(lane.EV_STATE_PARITY, 88)], f"dropped events {dropped}, expected slot 88's")
+
+    def dump_at(slot, index):
+        found = [d for d in dumps_of(bench, slot) if d["index"] == index]
+        return found[0] if found else None
+
+    for slot, index, degraded in ((0, first, 1), (0, second, 0), (4, first, 1), (8, first, 1), (28, first, 1),
+                                  (2, second, 1), (84, second, 1)):
+        made = dump_at(slot, index)
+        bench.expect(made is not None and made["degraded"] == degraded,
+                     f"slot {slot} dump at sample {index}: {made and made['degraded']}, degraded {degraded} expected")
+    late = dump_at(2, second)
+    bench.expect(late is None or late["carr_freq"] != held.carr_freq, "slot 2 applied an update whose word failed")
+    bench.expect(not [d for d in dumps_of(bench, 28) if d["generation"] != 1], "slot 28 ran a restart that failed")
+    bench.expect(not [d for d in dumps_of(bench, 6) if d["index"] != first] and not dumps_of(bench, 34),
+                 "a slot turned OFF by a shadow error kept dumping")
+    bench.expect([d for d in dumps_of(bench, 30) if lane.index_diff(d["index"], start + 420) > 0],
+                 "idle slot 30 never ran after its restart")
+    bench.expect([d for d in dumps_of(bench, 32) if lane.index_diff(d["index"], first + 40) > 0],
+                 "slot 32 never ran after it was started again")
+    for slot, status in statuses.items():
+        expected = bench.model.status(slot, bench.cycle)
+        bench.expect(status == expected, f"slot {slot} status {status}, model {expected}")
+    bench.report()
+
+
+def ready_pattern(rng, first_cycle, last_cycle, low=(1, 40), high=(1, 12)):
+    """event_ready in random runs, low more often than high, so held events meet many of its changes."""
+    changes = []
+    cycle = first_cycle
+    level = True
+    while cycle < last_cycle:
+        cycle += rng.randrange(*(high if level else low))
+        changes.append(cycle)
+        level = not level
+
+    def ready(cycle):
+        if cycle < first_cycle or cycle >= last_cycle:
+            return True
+        return bisect.bisect_right(changes, cycle) % 2 == 0
+
+    return ready
+
+
+@cocotb.test()
+async def corr_event_timing(dut):
+    """Late updates, code parity errors and overruns arriving next to changes of event_ready."""
+    bench = await start_bench(dut, 110000)
+    rng = bench.rng
+    code_lane = 2
+    chips = stimulus.random_chips(rng, 300)
+    stimulus.load_memory_code(bench, code_lane, 0, chips)
+    await bench.until_idle()
+    now = bench.index_now()
+    start = now + 60
+    first, second = epoch_samples(start, 127, stimulus.rate_for(127, 520), 2)
+
+    for slot in list(range(0, 16, 2)) + list(range(SLOTS_PER_LANE, SLOTS_PER_LANE + 16, 2)):
+        bench.commit(slot, gold_single(rng), start=True, apply_index=start + rng.randrange(4))
+    memory = stimulus.random_single(rng, memory_codes=[(0, 300)], gold=False)
+    memory = replace(memory, code_rate=stimulus.rate_for(300, 560), periods=1)
+    for offset in (1, 6, 11):
+        bench.commit(code_lane * SLOTS_PER_LANE + offset, memory, start=True, apply_index=start + 7 * offset)
+    for offset in range(SLOTS_PER_LANE):
+        bench.commit(3 * SLOTS_PER_LANE + offset, gold_single(rng), start=True, apply_index=start + offset)
+    stimulus.LoopStandIn(bench, rng, late_chance=1.0)
+
+    # A bad word in the middle of code 0, read by every advance that fetches one of its chips
+    word = 4
+    bit = rng.randrange(34)
+    find_code_rams(dut)[code_lane].flip(word, bit)
+    bench.model.code_ram[code_lane].flip_bit(word, bit)
+
+    # Lane 3 overflows while the dump output is held, so its second dumps are dropped
+    stall_from = read_cycle(bench, 0, first - 30)
+    stall_to = read_cycle(bench, 0, second + 40)
+    bench.dump_ready = lambda cycle: not (stall_from <= cycle < stall_to)
+    end = second + 520
+    bench.event_ready = ready_pattern(rng, read_cycle(bench, 0, start), read_cycle(bench, 0, end))
+    bench.check_event_cycles = True
+    await bench.until_index(end)
+    await bench.finish()
+
+    made = list(bench.model.events) + lane.overrun_events(bench.expected_dropped)
+    made = [event for event in made if event.cycle >= bench.output_start]
+    kinds = {kind: sum(1 for event in made if event.kind == kind)
+             for kind in (lane.EV_DUMP_OVERRUN, lane.EV_LATE_UPDATE, lane.EV_CODE_PARITY)}
+    bench.expect(all(count >= 5 for count in kinds.values()), f"too few events of some type: {kinds}")
+    bench.expect(len(bench.dropped_events) >= 5, f"only {len(bench.dropped_events)} events were dropped")
+
+    # The plan must make the outcome depend on each type's arrival cycle, or it checks nothing of it
+    def outcome(shifts):
+        moved = [replace(event, cycle=event.cycle + shifts.get(event.kind, 0)) for event in made]
+        kept, dropped = lane.EventOutput().run(moved, bench.event_ready, bench.cycle)
+        return len(dropped), sorted((event.taken,) + event.key() for event in kept)
+
+    nominal = outcome({})
+    variants = {"overrun one cycle early": {lane.EV_DUMP_OVERRUN: -1},
+                "late update one cycle late": {lane.EV_LATE_UPDATE: 1},
+                "late update one cycle early": {lane.EV_LATE_UPDATE: -1},
+                "code parity one cycle late": {lane.EV_CODE_PARITY: 1},
+                "code parity one cycle early": {lane.EV_CODE_PARITY: -1}}
+    blind = [name for name, shifts in variants.items() if outcome(shifts) == nominal]
+    bench.expect(not blind, f"the test cannot tell these arrival cycles apart from the specified ones: {blind}")
+    drops = {name: outcome(shifts)[0] for name, shifts in variants.items()}
+    dut._log.info(f"events made {kinds}, dropped {nominal[0]}; drops with shifted arrivals {drops}")
     bench.report()
