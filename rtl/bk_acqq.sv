@@ -1,0 +1,640 @@
+// Acquisition job queue: picks jobs, captures, searches, tests and hands off
+//
+// Software jobs wait in a FIFO and reacquisition requests as one bit per slot; when both kinds
+// wait they start alternately. A job captures or reuses the last capture, runs the search, keeps
+// the winner over the bins as they arrive and tests it by multiplication. A passing job with a
+// target writes a restart unless a commit or restart to that slot has cancelled it, then reports
+// through its events and one result record.
+module bk_acqq
+  import bk_pkg::*;
+  import bk_acq_pkg::*;
+#(
+    parameter bk_cfg_t CFG = BK_CFG_PRODUCT,
+    parameter type acq_job_t = bk_acq_job_t,
+    parameter type acq_bin_t = bk_acq_bin_t,
+    parameter type commit_t = bk_commit_t,
+    parameter type restart_t = bk_restart_t,
+    parameter type reacq_t = bk_reacq_t,
+    parameter type event_t = bk_event_t,
+    parameter type record_t = bk_record_t,
+    localparam int unsigned SLOTS = CFG.lanes * CFG.slots_per_lane
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [SAMPLE_INDEX_W-1:0] sample_index,
+
+    input  logic           job_valid,
+    output logic           job_ready,
+    input  acq_job_t       job,
+    output logic     [3:0] job_queue_level,
+    output logic           job_queue_full,
+    output logic           acq_busy,
+    output logic           capture_valid,
+    output logic           capture_reacq,
+    output logic     [1:0] capture_stream,
+
+    input  logic                 reacq_valid,
+    output logic                 reacq_ready,
+    input  reacq_t               reacq,
+    input  logic     [SLOTS-1:0] lost_map,
+    input  acq_job_t             reacq_settings,
+
+    input logic    commit_taken,
+    input commit_t commit,
+
+    output logic     restart_valid,
+    input  logic     restart_ready,
+    output restart_t restart,
+
+    output logic   event_valid,
+    input  logic   event_ready,
+    output event_t event_out,
+
+    output logic    record_valid,
+    input  logic    record_ready,
+    output record_t record,
+
+    output logic        acq_done,
+    output logic [31:0] job_count,
+    output logic [31:0] handoff_count,
+    output logic [31:0] cancel_count,
+
+    output logic                      capture_req_valid,
+    input  logic                      capture_req_ready,
+    output logic [               1:0] capture_req_stream,
+    output logic [               2:0] capture_req_shift,
+    output logic [              16:0] capture_req_length,
+    input  logic                      capture_done,
+    input  logic [SAMPLE_INDEX_W-1:0] capture_index,
+
+    output logic                    search_valid,
+    input  logic                    search_ready,
+    output acq_job_t                search_job,
+    output logic     [LENGTH_W-1:0] search_coherent,
+    output logic     [LENGTH_W-1:0] search_total,
+    output logic                    search_cyclic,
+
+    input logic     bin_valid,
+    input logic     bin_last,
+    input acq_bin_t bin_result
+);
+
+  localparam int unsigned LEVEL_W = $clog2(CFG.job_depth + 1);
+  localparam int unsigned PRODUCT_W = 48;
+  localparam int unsigned HALF_W = PRODUCT_W / 2;
+  localparam int unsigned TEST_STEPS = 6;
+
+  if (CFG.job_depth != 8) begin : g_bad_depth
+    $error("The job queue level port is 4 bits, for 8 jobs; got %0d", CFG.job_depth);
+  end
+
+  typedef enum logic [3:0] {
+    QUEUE_IDLE     = 4'd0,
+    QUEUE_TAKE     = 4'd1,
+    QUEUE_BUILD    = 4'd2,
+    QUEUE_CAPTURE  = 4'd3,
+    QUEUE_CAPTURED = 4'd4,
+    QUEUE_SEARCH   = 4'd5,
+    QUEUE_BINS     = 4'd6,
+    QUEUE_TEST     = 4'd7,
+    QUEUE_HANDOFF  = 4'd8,
+    QUEUE_COMPUTE  = 4'd13,
+    QUEUE_RESTART  = 4'd9,
+    QUEUE_EVENT    = 4'd10,
+    QUEUE_DONE     = 4'd11,
+    QUEUE_RECORD   = 4'd12
+  } queue_e;
+
+  queue_e state;
+
+  // Software jobs
+  logic fifo_pop;
+  logic fifo_valid;
+  acq_job_t fifo_job;
+  logic fifo_cancel;
+  logic [LEVEL_W-1:0] fifo_level;
+  logic handoff_taken;
+
+  bk_acqq_fifo #(
+      .CFG      (CFG),
+      .acq_job_t(acq_job_t),
+      .commit_t (commit_t)
+  ) u_fifo (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (job_valid),
+      .push_ready   (job_ready),
+      .push_job     (job),
+      .pop          (fifo_pop),
+      .head_valid   (fifo_valid),
+      .head_job     (fifo_job),
+      .head_cancel  (fifo_cancel),
+      .commit_taken (commit_taken),
+      .commit       (commit),
+      .handoff_taken(handoff_taken),
+      .handoff_slot (restart.slot),
+      .level        (fifo_level),
+      .full         (job_queue_full)
+  );
+
+  assign job_queue_level = 4'(fifo_level);
+
+  // Reacquisition requests
+  logic request_pending;
+  logic [SLOT_W-1:0] request_slot;
+  logic request_take;
+  logic request_cancel;
+  logic [CARR_FREQ_W-1:0] request_carr_freq;
+  logic [CODE_RATE_W-1:0] request_code_rate;
+  bk_slot_cfg_t request_config;
+
+  bk_acqq_requests #(
+      .CFG     (CFG),
+      .commit_t(commit_t),
+      .reacq_t (reacq_t)
+  ) u_requests (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reacq_valid    (reacq_valid),
+      .reacq_ready    (reacq_ready),
+      .reacq          (reacq),
+      .lost_map       (lost_map),
+      .commit_taken   (commit_taken),
+      .commit         (commit),
+      .handoff_taken  (handoff_taken),
+      .handoff_slot   (restart.slot),
+      .pending        (request_pending),
+      .pending_slot   (request_slot),
+      .take           (request_take),
+      .taken_cancel   (request_cancel),
+      .taken_carr_freq(request_carr_freq),
+      .taken_code_rate(request_code_rate),
+      .taken_config   (request_config)
+  );
+
+  // Choosing the next job
+  logic last_was_reacq;
+  logic choose_reacq;
+  logic job_reacq;
+  logic [SLOT_W-1:0] job_slot;
+  logic [15:0] job_number;
+  logic started;
+  logic cancel;
+  logic reuse_used;
+
+  assign choose_reacq = request_pending && (!fifo_valid || !last_was_reacq);
+  assign request_take = state == QUEUE_IDLE && choose_reacq;
+  assign fifo_pop = state == QUEUE_IDLE && fifo_valid && !choose_reacq;
+
+  // Effective job
+  logic build_done;
+  acq_job_t built_job;
+  logic [LENGTH_W-1:0] built_coherent;
+  logic [LENGTH_W-1:0] built_total;
+  logic [16:0] built_capture_length;
+  logic built_cyclic;
+  acq_job_t software_job;
+
+  always_ff @(posedge clk) begin
+    if (fifo_pop) begin
+      software_job <= fifo_job;
+    end
+  end
+
+  bk_acqq_build #(
+      .CFG      (CFG),
+      .acq_job_t(acq_job_t)
+  ) u_build (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (state == QUEUE_TAKE),
+      .reacq          (job_reacq),
+      .software_job   (software_job),
+      .settings       (reacq_settings),
+      .slot           (job_slot),
+      .carr_freq      (request_carr_freq),
+      .code_rate      (request_code_rate),
+      .slot_config    (request_config),
+      .done           (build_done),
+      .job            (built_job),
+      .coherent_length(built_coherent),
+      .total_length   (built_total),
+      .capture_length (built_capture_length),
+      .cyclic         (built_cyclic)
+  );
+
+  // Last capture
+  logic [16:0] capture_length;
+  logic [SAMPLE_INDEX_W-1:0] capture_first;
+  logic reuse;
+  logic recaptured;
+  logic [SAMPLE_INDEX_W-1:0] first_sample;
+
+  assign reuse = built_job.reuse && !built_job.reacq && capture_valid && !capture_reacq &&
+      capture_stream == built_job.stream && capture_length >= built_capture_length;
+
+  assign capture_req_valid = state == QUEUE_CAPTURE;
+  assign capture_req_stream = built_job.stream;
+  assign capture_req_shift = built_job.shift;
+  assign capture_req_length = built_capture_length;
+
+  assign search_valid = state == QUEUE_SEARCH;
+  assign search_job = built_job;
+  assign search_coherent = built_coherent;
+  assign search_total = built_total;
+  assign search_cyclic = built_cyclic;
+
+  // Winner over the bins
+  logic winner_valid;
+  acq_bin_t winner;
+  logic [CARR_FREQ_W-1:0] bin_freq;
+  logic [CARR_FREQ_W-1:0] winner_freq;
+  logic [SAMPLE_INDEX_W-1:0] finish;
+
+  always_ff @(posedge clk) begin
+    if (state == QUEUE_SEARCH) begin
+      winner_valid <= 1'b0;
+      bin_freq     <= built_job.center_freq;
+    end else if (state == QUEUE_BINS && bin_valid) begin
+      bin_freq <= bin_freq + built_job.bin_step;
+      if (!winner_valid || bin_result.best_power > winner.best_power) begin
+        winner_valid <= 1'b1;
+        winner       <= bin_result;
+        winner_freq  <= bin_freq;
+      end
+      if (bin_last) begin
+        finish <= sample_index;
+      end
+    end
+  end
+
+  // Threshold and ratio tests: W >= threshold and W x 256 >= ratio x R, the product built from
+  // four 16 x 8 parts and added in 24-bit halves
+  logic [TEST_STEPS-1:0] test_step;
+  logic [3:0][HALF_W-1:0] part;
+  logic [31:0] product_low;
+  logic [31:0] product_high;
+  logic [HALF_W:0] sum_low;
+  logic [PRODUCT_W-1:0] product;
+  logic [PRODUCT_W-1:0] scaled_winner;
+  logic high_greater;
+  logic high_equal;
+  logic low_at_least;
+  logic threshold_met;
+  logic passed;
+
+  assign scaled_winner = {8'b0, winner.best_power, 8'b0};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      test_step <= '0;
+    end else begin
+      test_step <= {test_step[TEST_STEPS-2:0], state == QUEUE_BINS && bin_valid && bin_last};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 4; p++) begin
+      part[p] <= HALF_W'(built_job.ratio) * HALF_W'(winner.second_power[8*p+:8]);
+    end
+    product_low <= 32'(part[0]) + (32'(part[1]) << 8);
+    product_high <= 32'(part[2]) + (32'(part[3]) << 8);
+    sum_low <= (HALF_W + 1)'(product_low[HALF_W-1:0]) + (HALF_W + 1)'({product_high[7:0], 16'b0});
+    product <= {
+      HALF_W'(product_low[31:HALF_W]) + product_high[31:8] + HALF_W'(sum_low[HALF_W]),
+      sum_low[HALF_W-1:0]
+    };
+    high_greater <= scaled_winner[PRODUCT_W-1:HALF_W] > product[PRODUCT_W-1:HALF_W];
+    high_equal <= scaled_winner[PRODUCT_W-1:HALF_W] == product[PRODUCT_W-1:HALF_W];
+    low_at_least <= scaled_winner[HALF_W-1:0] >= product[HALF_W-1:0];
+    threshold_met <= winner.best_power >= built_job.threshold;
+    if (test_step[TEST_STEPS-1]) begin
+      passed <= threshold_met && (high_greater || high_equal && low_at_least);
+    end
+  end
+
+  // Handoff words
+  logic handoff_start;
+  logic handoff_done;
+  logic [SAMPLE_INDEX_W-1:0] apply_index;
+  logic [CODE_RATE_W-1:0] lane_rate;
+  logic handing_off;
+  logic handed_off;
+
+  assign handing_off   = passed && built_job.target_valid && !cancel;
+  assign handoff_start = state == QUEUE_HANDOFF && handing_off;
+
+  bk_acqq_handoff u_handoff (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (handoff_start),
+      .first_sample(first_sample),
+      .hypothesis  (winner.best_hyp),
+      .period      (built_job.period_samples),
+      .finish      (finish),
+      .code_rate   (built_job.code_rate),
+      .done        (handoff_done),
+      .apply_index (apply_index),
+      .lane_rate   (lane_rate)
+  );
+
+  assign restart_valid = state == QUEUE_RESTART;
+  assign handoff_taken = restart_valid && restart_ready;
+
+  always_comb begin
+    restart             = '0;
+    restart.slot        = built_job.target_slot;
+    restart.apply_index = apply_index;
+    restart.carr_freq   = winner_freq;
+    restart.code_rate   = lane_rate;
+  end
+
+  // Commits and restarts that cancel the running job's handoff
+  // The built job is not ready until the build ends, so the target comes from where the job was
+  // taken.
+  logic target_valid;
+  logic [SLOT_W-1:0] target_slot;
+  logic touch;
+
+  assign target_valid = job_reacq || software_job.target_valid;
+  assign target_slot = job_reacq ? job_slot : software_job.target_slot;
+  assign touch = target_valid && ((commit_taken && (commit.slot == target_slot ||
+      (commit.pair && commit.slot + 1'b1 == target_slot))) ||
+      (handoff_taken && restart.slot == target_slot));
+
+  // Events: the handoff or its cancel, then done
+  logic cancel_event;
+
+  always_comb begin
+    event_out        = '0;
+    event_out.slot   = built_job.target_valid ? built_job.target_slot : '0;
+    event_out.detail = EVENT_DETAIL_W'(job_number);
+    event_out.index  = finish;
+    if (state == QUEUE_DONE) begin
+      event_out.kind       = EV_ACQ_DONE;
+      event_out.detail[16] = passed;
+    end else if (cancel_event) begin
+      event_out.kind = EV_HANDOFF_CANCEL;
+    end else begin
+      event_out.kind = EV_HANDOFF;
+    end
+  end
+
+  assign event_valid  = state == QUEUE_EVENT || state == QUEUE_DONE;
+  assign cancel_event = !handed_off;
+
+  // Record
+  always_comb begin
+    record              = '0;
+    record.word0[47:0]  = first_sample;
+    record.word0[49:48] = built_job.stream;
+    record.word0[50]    = reuse_used;
+    record.word0[51]    = recaptured;
+    record.word0[52]    = built_job.reacq;
+    record.word0[53]    = passed;
+    record.word0[54]    = handed_off;
+    record.word0[55]    = built_job.target_valid && cancel;
+    record.word0[62:56] = built_job.target_slot;
+    record.word0[63]    = built_job.target_valid;
+    record.word1[47:0]  = finish;
+    record.word1[54:48] = built_job.bin_count;
+    record.word2[15:0]  = winner.best_hyp;
+    record.word2[22:16] = winner.bin;
+    record.word2[63:32] = winner.best_power;
+    record.word3[15:0]  = winner.second_hyp;
+    record.word3[63:32] = winner.second_power;
+    record.word4[31:0]  = winner_freq;
+    record.word4[63:32] = built_job.code_rate;
+    record.word5[47:0]  = handed_off ? apply_index : '0;
+    record.word6[15:0]  = job_number;
+  end
+
+  assign record_valid = state == QUEUE_RECORD;
+  assign acq_busy = state != QUEUE_IDLE;
+
+  // Job sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state          <= QUEUE_IDLE;
+      last_was_reacq <= 1'b0;
+      job_reacq      <= 1'b0;
+      job_slot       <= '0;
+      job_number     <= '0;
+      started        <= 1'b0;
+      cancel         <= 1'b0;
+      reuse_used     <= 1'b0;
+      recaptured     <= 1'b0;
+      handed_off     <= 1'b0;
+      capture_valid  <= 1'b0;
+      capture_reacq  <= 1'b0;
+      capture_stream <= '0;
+      capture_length <= '0;
+      capture_first  <= '0;
+      first_sample   <= '0;
+      acq_done       <= 1'b0;
+      job_count      <= '0;
+      handoff_count  <= '0;
+      cancel_count   <= '0;
+    end else begin
+      acq_done <= 1'b0;
+
+      if (state != QUEUE_IDLE && !restart_valid && touch) begin
+        cancel <= 1'b1;
+      end
+
+      case (state)
+        QUEUE_IDLE: begin
+          if (request_take || fifo_pop) begin
+            state          <= QUEUE_TAKE;
+            last_was_reacq <= request_take;
+            job_reacq      <= request_take;
+            job_slot       <= request_slot;
+            if (started) begin
+              job_number <= job_number + 1'b1;
+            end
+            started    <= 1'b1;
+            cancel     <= fifo_pop && fifo_cancel;
+            handed_off <= 1'b0;
+          end
+        end
+
+        QUEUE_TAKE: begin
+          state <= QUEUE_BUILD;
+          if (job_reacq) begin
+            cancel <= request_cancel || touch;
+          end
+        end
+
+        QUEUE_BUILD: begin
+          if (build_done) begin
+            reuse_used <= reuse;
+            recaptured <= built_job.reuse && !built_job.reacq && !reuse;
+            if (reuse) begin
+              first_sample <= capture_first;
+              state        <= QUEUE_SEARCH;
+            end else begin
+              capture_valid <= 1'b0;
+              state         <= QUEUE_CAPTURE;
+            end
+          end
+        end
+
+        QUEUE_CAPTURE: begin
+          if (capture_req_ready) begin
+            state <= QUEUE_CAPTURED;
+          end
+        end
+
+        QUEUE_CAPTURED: begin
+          if (capture_done) begin
+            capture_valid  <= 1'b1;
+            capture_reacq  <= built_job.reacq;
+            capture_stream <= built_job.stream;
+            capture_length <= built_capture_length;
+            capture_first  <= capture_index;
+            first_sample   <= capture_index;
+            state          <= QUEUE_SEARCH;
+          end
+        end
+
+        QUEUE_SEARCH: begin
+          if (search_ready) begin
+            state <= QUEUE_BINS;
+          end
+        end
+
+        QUEUE_BINS: begin
+          if (bin_valid && bin_last) begin
+            state <= QUEUE_TEST;
+          end
+        end
+
+        QUEUE_TEST: begin
+          if (test_step[TEST_STEPS-1]) begin
+            state <= QUEUE_HANDOFF;
+          end
+        end
+
+        QUEUE_HANDOFF: begin
+          if (handing_off) begin
+            state <= QUEUE_COMPUTE;
+          end else begin
+            state <= passed && built_job.target_valid ? QUEUE_EVENT : QUEUE_DONE;
+          end
+        end
+
+        QUEUE_COMPUTE: begin
+          if (handoff_done) begin
+            state <= QUEUE_RESTART;
+          end
+        end
+
+        QUEUE_RESTART: begin
+          if (restart_ready) begin
+            handed_off    <= 1'b1;
+            handoff_count <= handoff_count + 1'b1;
+            state         <= QUEUE_EVENT;
+          end
+        end
+
+        QUEUE_EVENT: begin
+          if (event_ready) begin
+            state <= QUEUE_DONE;
+            if (!handed_off) begin
+              cancel_count <= cancel_count + 1'b1;
+            end
+          end
+        end
+
+        QUEUE_DONE: begin
+          if (event_ready) begin
+            state     <= QUEUE_RECORD;
+            acq_done  <= 1'b1;
+            job_count <= job_count + 1'b1;
+          end
+        end
+
+        QUEUE_RECORD: begin
+          if (record_ready) begin
+            state <= QUEUE_IDLE;
+          end
+        end
+
+        default: state <= QUEUE_IDLE;
+      endcase
+    end
+  end
+
+`ifndef SYNTHESIS
+  property p_restart_held;
+    @(posedge clk) disable iff (!rst_n) restart_valid && !restart_ready |=> restart_valid &&
+        $stable(
+        restart
+    );
+  endproperty
+  a_restart_held :
+  assert property (p_restart_held);
+
+  property p_event_held;
+    @(posedge clk) disable iff (!rst_n) event_valid && !event_ready |=> event_valid && $stable(
+        event_out.kind
+    ) && $stable(
+        event_out.detail
+    );
+  endproperty
+  a_event_held :
+  assert property (p_event_held);
+
+  property p_record_held;
+    @(posedge clk) disable iff (!rst_n) record_valid && !record_ready |=> record_valid && $stable(
+        record
+    );
+  endproperty
+  a_record_held :
+  assert property (p_record_held);
+
+  property p_capture_held;
+    @(posedge clk) disable iff (!rst_n) capture_req_valid && !capture_req_ready |=>
+        capture_req_valid && $stable(
+        capture_req_length
+    );
+  endproperty
+  a_capture_held :
+  assert property (p_capture_held);
+
+  // A software job is taken only if one waits, and the queue never loses one
+  property p_pop_only_waiting;
+    @(posedge clk) disable iff (!rst_n) fifo_pop |-> fifo_valid;
+  endproperty
+  a_pop_only_waiting :
+  assert property (p_pop_only_waiting);
+
+  // Bins come in order inside a search
+  property p_bins_only_searching;
+    @(posedge clk) disable iff (!rst_n) bin_valid |-> state == QUEUE_BINS;
+  endproperty
+  a_bins_only_searching :
+  assert property (p_bins_only_searching);
+
+  property p_winner_never_falls;
+    @(posedge clk) disable iff (!rst_n) state == QUEUE_BINS && winner_valid && $past(
+        winner_valid
+    ) && $past(
+        state
+    ) == QUEUE_BINS |-> winner.best_power >= $past(
+        winner.best_power
+    );
+  endproperty
+  a_winner_never_falls :
+  assert property (p_winner_never_falls);
+
+  // When both kinds wait, the kind that did not run last goes
+  property p_alternate;
+    @(posedge clk) disable iff (!rst_n) state == QUEUE_IDLE && request_pending && fifo_valid |->
+        request_take == !last_was_reacq;
+  endproperty
+  a_alternate :
+  assert property (p_alternate);
+`endif
+
+endmodule
