@@ -1,0 +1,384 @@
+"""Job queue, capture reuse, tests and handoff of the acquisition path against the model."""
+
+from dataclasses import replace
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+from acqq_env import (
+    JOB,
+    RESET_LOW,
+    ROLE_MASTER,
+    AcqqBench,
+    slot_config,
+    small_job,
+    to_int,
+)
+from bk_model import acq
+from tbutil import watchdog
+
+FAIL_ALL = 0xFFFF_FFFF
+
+
+async def start_bench(dut, cycles):
+    cocotb.start_soon(watchdog(dut.clk, cycles))
+    bench = AcqqBench(dut, cocotb.RANDOM_SEED)
+    await bench.start()
+    return bench
+
+
+def reacq_settings(**fields):
+    settings = acq.Job(bin_count=1, bin_step=1 << 22, coherent=1, noncoherent=1, shift=1,
+                       threshold=FAIL_ALL, ratio=0)
+    return replace(settings, **fields)
+
+
+def kinds(records):
+    """Each record as ('R', target) for reacquisition or ('S', bin count) for a software job."""
+    return [("R", r.target_slot) if r.reacq else ("S", r.bin_count) for r in records]
+
+
+async def lost_slots(bench, slots, settings=None):
+    """Commits a single's config to each slot and marks it LOST."""
+    for slot in slots:
+        await bench.commit(slot, slot_config(bench.rng, code_src=acq.CODE_SRC_MEMORY))
+    bench.set_settings(settings or reacq_settings())
+    await bench.set_lost(bench.lost_map | sum(1 << slot for slot in slots))
+
+
+@cocotb.test()
+async def acqq_order(dut):
+    """Reacquisition ahead of software jobs, alternating when both wait; a full queue refuses."""
+    bench = await start_bench(dut, 700_000)
+    await lost_slots(bench, (2, 5, 9, 12))
+    await bench.set_lost(bench.lost_map & ~(1 << 12))
+
+    await bench.push(small_job(stream=1, bin_count=1, hyp_count=16))
+    await bench.wait_busy()
+    for tag in range(2, 10):
+        await bench.push(small_job(stream=1, bin_count=tag, reuse=tag % 2, shift=3 * tag % 8))
+    assert to_int(dut.job_queue_level) == 8 and dut.job_queue_full.value == 1, "the queue is not full at 8"
+    await bench.check_full(40)
+    for slot in (5, 2, 9, 12, 5):
+        await bench.request(slot, 0x0456_0000 + slot, (1 << 30) // 5)
+
+    # A tenth push waits at the full queue until a software job leaves it
+    tenth = cocotb.start_soon(bench.push(small_job(stream=1, bin_count=10, shift=7)))
+    await bench.wait_records(8)
+    await tenth
+    await bench.wait_records(13)
+    assert to_int(dut.job_queue_level) == 0
+    await bench.quiet(2000)
+    bench.expect(to_int(dut.record_count) == 13, "a request whose slot is not LOST ran")
+    await bench.set_lost(bench.lost_map | 1 << 12)
+    await bench.wait_records(14)
+
+    logs = bench.logs()
+    records = bench.check(logs, bench.replay(logs), "order")
+    order = kinds(records)
+    wanted = [("S", 1), ("R", 2), ("S", 2), ("R", 5), ("S", 3), ("R", 9), ("S", 4), ("S", 5), ("S", 6),
+              ("S", 7), ("S", 8), ("S", 9), ("S", 10), ("R", 12)]
+    bench.expect(order == wanted, f"jobs ran in the order {order}, expected {wanted}")
+    bench.expect([r.job_number for r in records] == list(range(14)), "jobs are not numbered 0 to 13")
+    bench.expect(logs["push"][9] > logs["record"][1]["cycle"],
+                 "the tenth push was taken before a software job left the queue")
+    bench.verdict()
+
+
+@cocotb.test()
+async def acqq_reuse(dut):
+    """A reacquisition capture between a software capture and its reuse jobs makes them capture again."""
+    bench = await start_bench(dut, 700_000)
+    await lost_slots(bench, (3,))
+    await bench.set_lost(0)
+
+    await bench.push(small_job(stream=1, bin_count=1, shift=2))
+    await bench.wait_busy()
+    await bench.push(small_job(stream=1, bin_count=2, reuse=1, shift=2))
+    await bench.push(small_job(stream=1, bin_count=3, reuse=1, shift=5))
+    await bench.push(small_job(stream=1, bin_count=4, reuse=1, hyp_count=16))
+    await bench.push(small_job(stream=1, bin_count=5, reuse=1, hyp_count=4, shift=0))
+    await bench.push(small_job(stream=2, bin_count=6, reuse=1))
+    await bench.set_lost(1 << 3)
+    await bench.request(3, 0x0123_4567, (1 << 30) // 5)
+
+    await bench.wait_records(7)
+    assert (dut.capture_valid.value, dut.capture_reacq.value, to_int(dut.capture_stream)) == (1, 0, 2)
+
+    logs = bench.logs()
+    records = bench.check(logs, bench.replay(logs), "reuse")
+    flags = [(kind, r.reused, r.recaptured) for kind, r in zip(kinds(records), records)]
+    wanted = [(("S", 1), 0, 0), (("R", 3), 0, 0), (("S", 2), 0, 1), (("S", 3), 1, 0), (("S", 4), 0, 1),
+              (("S", 5), 1, 0), (("S", 6), 0, 1)]
+    bench.expect(flags == wanted, f"reuse flags {flags}, expected {wanted}")
+    bench.expect(len(logs["capture"]) == 5, f"{len(logs['capture'])} captures, expected 5")
+    bench.verdict()
+
+
+async def push_with_commit(bench, job, slot, config):
+    """A push and a commit to `slot` taken in the same cycle."""
+    dut = bench.dut
+    while dut.job_ready.value != 1:
+        await FallingEdge(dut.clk)
+    dut.job.value = JOB.pack(**job.as_dict())
+    dut.job_valid.value = 1
+    cycle = bench.now()
+    await bench.commit(slot, config)
+    dut.job_valid.value = 0
+    bench.pushes.append((cycle, job))
+    assert bench.commits[-1][0] == cycle
+
+
+@cocotb.test()
+async def acqq_handoff(dut):
+    """Passing jobs hand off at S0 + 10h + kP; later commits and restarts cancel, earlier ones do not."""
+    bench = await start_bench(dut, 900_000)
+    rng = bench.rng
+    dut.stall.value = 7
+
+    # Handoff with every output stalled now and then
+    await bench.push(small_job(stream=0, target_valid=1, target_slot=6, hyp_count=12,
+                               center_freq=(-3 << 22) & 0xFFFF_FFFF, bin_step=1 << 22, bin_count=3))
+    await bench.wait_busy()
+
+    # Commit after the push cancels; commit before the push does not
+    await bench.push(small_job(stream=0, reuse=1, target_valid=1, target_slot=7))
+    await bench.quiet(50)
+    await bench.commit(7, slot_config(rng))
+    await bench.commit(8, slot_config(rng))
+    await bench.quiet(50)
+    await bench.push(small_job(stream=0, reuse=1, target_valid=1, target_slot=8, hyp_start=40,
+                               code_rate=(1 << 30) + 13))
+
+    # Commit in the push's own cycle, then a second job for the slot that the first one's handoff cancels
+    small = small_job(stream=0, reuse=1, target_valid=1, target_slot=10, bin_count=2)
+    await push_with_commit(bench, small, 10, slot_config(rng))
+    await bench.quiet(50)
+    await bench.push(small_job(stream=0, reuse=1, target_valid=1, target_slot=10, bin_count=3))
+
+    # A failing job is marked cancelled too; a job without a target
+    await bench.push(small_job(stream=0, reuse=1, target_valid=1, target_slot=11, threshold=FAIL_ALL))
+    await bench.quiet(50)
+    await bench.commit(11, slot_config(rng))
+    await bench.push(small_job(stream=0, reuse=1, target_valid=0, target_slot=3, ratio=0xFFFF))
+    await bench.wait_records(7)
+
+    # A pair commit to 8 touches 9, which the running job targets
+    dut.stall.value = 0
+    await bench.push(small_job(stream=0, target_valid=1, target_slot=9))
+    await bench.wait_busy()
+    await bench.commit(8, slot_config(rng, role=ROLE_MASTER), pair=True)
+    await bench.wait_records(8)
+
+    # A commit after a job has handed off does not touch that job
+    restarts = to_int(dut.restart_count)
+    await bench.push(small_job(stream=0, reuse=1, target_valid=1, target_slot=12, bin_count=2))
+    while to_int(dut.restart_count) == restarts:
+        await ClockCycles(dut.clk, 4)
+    await FallingEdge(dut.clk)
+    await bench.commit(12, slot_config(rng))
+    await bench.wait_records(9)
+
+    logs = bench.logs()
+    expectations = bench.replay(logs)
+    records = bench.check(logs, expectations, "handoff")
+    summary = [(r.target_slot, r.passed, r.handoff, r.cancelled) for r in records]
+    wanted = [(6, 1, 1, 0), (7, 1, 0, 1), (8, 1, 1, 0), (10, 1, 1, 0), (10, 1, 0, 1), (11, 0, 0, 1),
+              (3, None, 0, 0), (9, 1, 0, 1), (12, 1, 1, 0)]
+    same = len(summary) == len(wanted) and all(
+        got[0] == want[0] and got[2:] == want[2:] and (want[1] is None or got[1] == want[1])
+        for got, want in zip(summary, wanted))
+    bench.expect(same, f"(target, passed, handoff, cancelled) {summary}, expected {wanted}")
+
+    # The apply index is the first S0 + 10h + kP at least 1,024 samples after the finish
+    for record in records:
+        if record.handoff:
+            period = 5 * 128
+            ahead = acq.index_diff(record.apply_index, record.finish + 1024)
+            bench.expect(0 <= ahead < period, f"apply index {record.apply_index} is {ahead} past finish + 1024")
+            bench.expect(acq.index_diff(record.apply_index, record.s0 + 10 * record.winner_hyp) % period == 0,
+                         f"apply index {record.apply_index} is not S0 + 10h + kP")
+    dut._log.info(f"handoffs {[(r['slot'], r['apply_index']) for r in logs['restart']]}")
+    bench.verdict()
+
+
+@cocotb.test()
+async def acqq_reacq_retry(dut):
+    """A failed or cancelled reacquisition leaves its request clear until it is asked again."""
+    bench = await start_bench(dut, 900_000)
+    rng = bench.rng
+    slot_rate = (1 << 30) // 5 + 3
+    await bench.commit(5, slot_config(rng, antenna=1, band=0, code_src=acq.CODE_SRC_MEMORY, code_index=4,
+                                      code_rate=slot_rate))
+    await bench.commit(6, slot_config(rng, code_src=acq.CODE_SRC_GOLD, code_index=7))
+    await bench.commit(14, slot_config(rng))
+    bench.set_settings(reacq_settings(bin_count=3, shift=1))
+    await bench.set_lost((1 << 5) | (1 << 6) | (1 << 14))
+
+    # A failing reacquisition runs once and is not asked again by the queue itself
+    await bench.request(5, 0x00A0_0000, slot_rate)
+    await bench.wait_records(1)
+    await bench.quiet(30_000)
+    assert to_int(dut.record_count) == 1, "a failed reacquisition ran again without a new request"
+
+    # While a software job runs: slot 5 asked again (the integrity manager does so after REACQ_DELAY)
+    # twice with a commit between, and the second request queues it again; 14 asked and then
+    # restarted; 6 asked and then committed; 13 not LOST
+    await bench.push(small_job(stream=3, bin_count=2))
+    await bench.wait_busy()
+    bench.set_settings(reacq_settings(bin_count=3, shift=1, threshold=0))
+    await bench.request(5, 0x00A0_1000, slot_rate)
+    await bench.quiet(20)
+    await bench.commit(5, slot_config(rng, antenna=1, band=0, code_src=acq.CODE_SRC_MEMORY, code_index=4,
+                                      code_rate=slot_rate))
+    await bench.quiet(20)
+    await bench.request(5, 0x00A0_1000, slot_rate)
+    await bench.request(14, 0x0010_0000, slot_rate)
+    await bench.request(6, 0x0020_0000, slot_rate)
+    await bench.request(13, 0x0030_0000, slot_rate)
+    await bench.quiet(50)
+    await bench.commit(14, slot_config(rng), start=True)
+    await bench.commit(6, slot_config(rng, code_src=acq.CODE_SRC_GOLD, code_index=7))
+    await bench.wait_records(4)
+    await bench.quiet(30_000)
+    assert to_int(dut.record_count) == 4, "a request cleared by a restart, or of a slot not LOST, ran"
+
+    logs = bench.logs()
+    records = bench.check(logs, bench.replay(logs), "reacquisition")
+    summary = [(r.reacq, r.target_slot, r.passed, r.handoff, r.cancelled) for r in records]
+    wanted = [(1, 5, 0, 0, 0), (0, 0, 1, 0, 0), (1, 6, 1, 0, 1), (1, 5, 1, 1, 0)]
+    bench.expect(summary == wanted, f"(reacq, slot, passed, handoff, cancelled) {summary}, expected {wanted}")
+    bench.expect(len(logs["restart"]) == 1 and logs["restart"][0]["code_rate"] == slot_rate,
+                 "the handoff does not give back the slot's code rate")
+    bench.verdict()
+
+
+@cocotb.test()
+async def acqq_pass_tests(dut):
+    """Threshold and ratio at their exact limits: W >= threshold and 256 W >= ratio R."""
+    bench = await start_bench(dut, 400_000)
+    await bench.push(small_job(stream=0, bin_count=3, hyp_count=20))
+    await bench.wait_records(1)
+    logs = bench.logs()
+    first = bench.replay(logs)[0]
+    winner = acq.job_winner(first["expected_bins"])
+    power = winner.best_power
+    second = first["expected_bins"][winner.bin].second_power
+    ratio = power * 256 // second
+    assert 0 < ratio < 0xFFFF, f"winner {power} and runner-up {second} give no usable ratio"
+
+    limits = [(power, 0, True), (power + 1, 0, False), (0, ratio, True), (0, ratio + 1, False),
+              (power, ratio, True)]
+    for slot, (threshold, job_ratio, _) in enumerate(limits, start=1):
+        await bench.push(small_job(stream=0, bin_count=3, hyp_count=20, reuse=1, threshold=threshold,
+                                   ratio=job_ratio, target_valid=1, target_slot=slot))
+    await bench.wait_records(1 + len(limits))
+    logs = bench.logs()
+    records = bench.check(logs, bench.replay(logs), "pass tests")
+    passed = [bool(r.passed) for r in records[1:]]
+    bench.expect(passed == [want for *_, want in limits],
+                 f"passed {passed} for (threshold, ratio) {limits} with W {power} and R {second}")
+    bench.verdict()
+
+
+@cocotb.test()
+async def acqq_bin_ties(dut):
+    """Bins with equal best powers: the lowest bin wins."""
+    bench = await start_bench(dut, 300_000)
+    await bench.push(small_job(stream=3, center_freq=1, bin_step=1, bin_count=4))
+    await bench.push(small_job(stream=3, reuse=1, center_freq=(-5) & 0xFFFF_FFFF, bin_step=2, bin_count=5))
+    await bench.wait_records(2)
+    logs = bench.logs()
+    expectations = bench.replay(logs)
+    records = bench.check(logs, expectations, "bin ties")
+    first = expectations[0]["expected_bins"]
+    assert len({(b.best_hyp, b.best_power) for b in first}) == 1, "the bins of the first job differ"
+    bench.expect(records[0].winner_bin == 0, f"winner bin {records[0].winner_bin} among equal bins")
+    dut._log.info(f"second job: bins {expectations[1]['expected_bins']}, winner bin {records[1].winner_bin}")
+    bench.verdict()
+
+
+async def check_reset_low(bench, what):
+    await ReadOnly()
+    high = [name for name in RESET_LOW if getattr(bench.dut, name).value != 0]
+    assert not high, f"{high} high {what}"
+
+
+async def reset_now(bench, cycles=5):
+    dut = bench.dut
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    for _ in range(cycles):
+        await check_reset_low(bench, "during reset")
+        await FallingEdge(dut.clk)
+
+
+def forget(bench):
+    bench.pushes = []
+    bench.requests = []
+    bench.commits = []
+    bench.lost_changes = [(0, bench.lost_map)]
+    bench.settings_changes = [(0, bench.settings)]
+
+
+@cocotb.test()
+async def acqq_reset(dut):
+    """Reset during a capture and during a search, and a push in the first cycle after each."""
+    bench = await start_bench(dut, 600_000)
+    await lost_slots(bench, (5,))
+
+    # Reset while the first job captures, with jobs queued and a request set
+    await bench.push(small_job(stream=1, bin_count=2, target_valid=1, target_slot=4))
+    await bench.wait_busy()
+    await bench.push(small_job(stream=1, reuse=1))
+    await bench.request(5, 0x0040_0000, (1 << 30) // 5)
+    await bench.quiet(2000)
+    assert dut.snap_busy.value == 1, "the capture is not running"
+    await reset_now(bench)
+
+    # First cycle after reset: a reuse job is presented at once and must wait; nothing is left over
+    job = small_job(stream=1, reuse=1, bin_count=3)
+    dut.job.value = JOB.pack(**job.as_dict())
+    dut.job_valid.value = 1
+    dut.rst_n.value = 1
+    await check_reset_low(bench, "in the first cycle after reset")
+    forget(bench)
+    await FallingEdge(dut.clk)
+    cycle = await bench.transfer(dut.job_ready)
+    dut.job_valid.value = 0
+    bench.pushes.append((cycle, job))
+    await bench.wait_records(1)
+    await bench.quiet(3000)
+    bench.expect(to_int(dut.record_count) == 1 and dut.acq_busy.value == 0,
+                 "a request or queued job survived the reset")
+
+    logs = bench.logs()
+    records = bench.check(logs, bench.replay(logs), "after the reset in capture")
+    bench.expect((records[0].job_number, records[0].recaptured, records[0].bin_count) == (0, 1, 3),
+                 f"first job after reset {records[0]}")
+
+    # Reset while a many-bin search replays, then a push in the first cycle after it
+    await bench.push(small_job(stream=1, reuse=1, bin_count=12, hyp_count=40))
+    while to_int(dut.bin_count) < 3 + 3:
+        await ClockCycles(dut.clk, 8)
+    assert dut.acq_chain_busy.value == 1, "the search is not running"
+    await reset_now(bench, cycles=2)
+    job = small_job(stream=2, bin_count=2)
+    dut.job.value = JOB.pack(**job.as_dict())
+    dut.job_valid.value = 1
+    dut.rst_n.value = 1
+    await check_reset_low(bench, "in the first cycle after the second reset")
+    forget(bench)
+    await FallingEdge(dut.clk)
+    cycle = await bench.transfer(dut.job_ready)
+    dut.job_valid.value = 0
+    bench.pushes.append((cycle, job))
+    await bench.wait_records(1)
+    await bench.quiet(3000)
+    bench.expect(to_int(dut.record_count) == 1 and dut.acq_busy.value == 0,
+                 "a queued job survived the second reset")
+    logs = bench.logs()
+    records = bench.check(logs, bench.replay(logs), "after the reset in search")
+    bench.expect((records[0].job_number, records[0].bin_count, records[0].reused) == (0, 2, 0),
+                 f"first job after the second reset {records[0]}")
+    bench.verdict()
