@@ -1,6 +1,7 @@
 // Product sources in compile order
 rtl/bk_pkg.sv
 rtl/bk_integ_pkg.sv
+rtl/bk_acq_pkg.sv
 rtl/bk_sync.sv
 rtl/bk_reset_sync.sv
 rtl/bk_ram_1rw_macros.sv
@@ -48,6 +49,18 @@ rtl/bk_meas_build.sv
 rtl/bk_meas.sv
 rtl/bk_host_dma_ring.sv
 rtl/bk_host_dma.sv
+rtl/bk_snap_replay.sv
+rtl/bk_snap.sv
+rtl/bk_acq_pe.sv
+rtl/bk_acq_token.sv
+rtl/bk_acq_head.sv
+rtl/bk_acq_results.sv
+rtl/bk_acq.sv
+rtl/bk_acqq_fifo.sv
+rtl/bk_acqq_requests.sv
+rtl/bk_acqq_build.sv
+rtl/bk_acqq_handoff.sv
+rtl/bk_acqq.sv
 rtl/bk_host_tables.sv
 rtl/bk_host_slot.sv
 rtl/bk_host_regs.sv

@@ -477,6 +477,9 @@ module bk_top
   logic [31:0] slip_count;
   logic [31:0] integ_parity_count;
   logic [31:0] integ_discard_count;
+  logic [31:0] acq_job_count;
+  logic [31:0] handoff_count;
+  logic [31:0] cancel_count;
   logic [31:0] epoch_count;
   logic [31:0] epoch_skip_count;
   logic [31:0] record_count;
@@ -641,16 +644,12 @@ module bk_top
     unit_counters[4] = slip_count;
     unit_counters[5] = 32'(state_parity_count) + lock_parity_count + integ_parity_count;
     unit_counters[6] = 32'(code_parity_count);
+    unit_counters[7] = handoff_count;
+    unit_counters[8] = cancel_count;
+    unit_counters[9] = acq_job_count;
     unit_counters[10] = epoch_count;
     unit_counters[11] = record_count;
   end
-
-  // Restarts from the acquisition queue, idle until it lands
-  assign restart_valid = 1'b0;
-  assign restart = '0;
-  assign reacq_ready = 1'b1;
-  assign acq_event_valid = 1'b0;
-  assign acq_event = '0;
 
   // Measurement epochs and records
   logic meas_record_valid;
@@ -754,45 +753,177 @@ module bk_top
       .m_axi_bready    (m_axi_bready)
   );
 
-  // Acquisition results, idle until the acquisition chain lands
-  assign acq_record_valid = 1'b0;
-  assign acq_record = '0;
+  // Acquisition: capture and replay, the PE chain and the job queue
+  logic capture_req_valid;
+  logic capture_req_ready;
+  logic [1:0] capture_req_stream;
+  logic [2:0] capture_req_shift;
+  logic [16:0] capture_req_length;
+  logic capture_done;
+  logic [SAMPLE_INDEX_W-1:0] capture_index;
+  logic segment_valid;
+  logic segment_ready;
+  logic [bk_acq_pkg::CAPTURE_ADDR_W-1:0] segment_start;
+  logic [bk_acq_pkg::LENGTH_W-1:0] segment_length;
+  logic [CARR_FREQ_W-1:0] segment_freq;
+  logic [bk_acq_pkg::MIN_CYCLES_W-1:0] segment_min_cycles;
+  logic replay_valid;
+  logic replay_first;
+  bk_iq_t replay_sample;
+  logic snap_busy;
+  logic search_valid;
+  logic search_ready;
+  bk_acq_job_t search_job;
+  logic [bk_acq_pkg::LENGTH_W-1:0] search_coherent;
+  logic [bk_acq_pkg::LENGTH_W-1:0] search_total;
+  logic search_cyclic;
+  logic search_busy;
+  logic bin_valid;
+  logic bin_last;
+  bk_acq_bin_t bin_result;
+  bk_acq_job_t reacq_settings;
 
+  bk_snap #(
+      .frame_t(bk_frame_t),
+      .iq_t   (bk_iq_t)
+  ) u_snap (
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .frame_start       (frame_start),
+      .frame             (lane_frame),
+      .capture_req_valid (capture_req_valid),
+      .capture_req_ready (capture_req_ready),
+      .capture_req_stream(capture_req_stream),
+      .capture_req_shift (capture_req_shift),
+      .capture_req_length(capture_req_length),
+      .capture_done      (capture_done),
+      .capture_index     (capture_index),
+      .segment_valid     (segment_valid),
+      .segment_ready     (segment_ready),
+      .segment_start     (segment_start),
+      .segment_length    (segment_length),
+      .segment_freq      (segment_freq),
+      .segment_min_cycles(segment_min_cycles),
+      .replay_valid      (replay_valid),
+      .replay_first      (replay_first),
+      .replay_sample     (replay_sample),
+      .busy              (snap_busy)
+  );
 
-  // Acquisition code source, idle until the acquisition chain lands
-  assign acq_copy_start = 1'b0;
-  assign acq_copy_lane = '0;
-  assign acq_copy_code = '0;
-  assign acq_code_src = CODE_SRC_MEMORY;
-  assign acq_code_index = '0;
-  assign acq_code_length = '0;
-  assign acq_lfsr1_init = '0;
-  assign acq_lfsr2_init = '0;
-  assign acq_code_restart = 1'b0;
-  assign acq_code_advance = 1'b0;
+  bk_acq #(
+      .CFG      (CFG),
+      .acq_job_t(bk_acq_job_t),
+      .acq_bin_t(bk_acq_bin_t),
+      .iq_t     (bk_iq_t)
+  ) u_acq (
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .search_valid      (search_valid),
+      .search_ready      (search_ready),
+      .search_job        (search_job),
+      .search_coherent   (search_coherent),
+      .search_total      (search_total),
+      .search_cyclic     (search_cyclic),
+      .busy              (search_busy),
+      .segment_valid     (segment_valid),
+      .segment_ready     (segment_ready),
+      .segment_start     (segment_start),
+      .segment_length    (segment_length),
+      .segment_freq      (segment_freq),
+      .segment_min_cycles(segment_min_cycles),
+      .replay_valid      (replay_valid),
+      .replay_first      (replay_first),
+      .replay_sample     (replay_sample),
+      .acq_copy_start    (acq_copy_start),
+      .acq_copy_lane     (acq_copy_lane),
+      .acq_copy_code     (acq_copy_code),
+      .acq_copy_busy     (acq_copy_busy),
+      .acq_copy_error    (acq_copy_error),
+      .acq_code_src      (acq_code_src),
+      .acq_code_index    (acq_code_index),
+      .acq_code_length   (acq_code_length),
+      .acq_lfsr1_init    (acq_lfsr1_init),
+      .acq_lfsr2_init    (acq_lfsr2_init),
+      .acq_code_restart  (acq_code_restart),
+      .acq_code_advance  (acq_code_advance),
+      .acq_code_chip     (acq_code_chip),
+      .bin_valid         (bin_valid),
+      .bin_last          (bin_last),
+      .bin_result        (bin_result),
+      .result_req_valid  (result_req_valid),
+      .result_req_bin    (result_req_bin),
+      .result_rsp_valid  (result_rsp_valid),
+      .result_rsp        (result_rsp)
+  );
 
+  bk_acqq #(
+      .CFG      (CFG),
+      .acq_job_t(bk_acq_job_t),
+      .acq_bin_t(bk_acq_bin_t),
+      .commit_t (bk_commit_t),
+      .restart_t(bk_restart_t),
+      .reacq_t  (bk_reacq_t),
+      .event_t  (bk_event_t),
+      .record_t (bk_record_t)
+  ) u_acqq (
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .sample_index      (frame.index),
+      .job_valid         (job_valid),
+      .job_ready         (job_ready),
+      .job               (job),
+      .job_queue_level   (job_queue_level),
+      .job_queue_full    (job_queue_full),
+      .acq_busy          (acq_busy),
+      .capture_valid     (capture_valid),
+      .capture_reacq     (capture_reacq),
+      .capture_stream    (capture_stream),
+      .reacq_valid       (reacq_valid),
+      .reacq_ready       (reacq_ready),
+      .reacq             (reacq),
+      .lost_map          (lost_map),
+      .reacq_settings    (reacq_settings),
+      .commit_taken      (commit_valid && commit_ready),
+      .commit            (commit),
+      .restart_valid     (restart_valid),
+      .restart_ready     (restart_ready),
+      .restart           (restart),
+      .event_valid       (acq_event_valid),
+      .event_ready       (acq_event_ready),
+      .event_out         (acq_event),
+      .record_valid      (acq_record_valid),
+      .record_ready      (acq_record_ready),
+      .record            (acq_record),
+      .acq_done          (acq_done),
+      .job_count         (acq_job_count),
+      .handoff_count     (handoff_count),
+      .cancel_count      (cancel_count),
+      .capture_req_valid (capture_req_valid),
+      .capture_req_ready (capture_req_ready),
+      .capture_req_stream(capture_req_stream),
+      .capture_req_shift (capture_req_shift),
+      .capture_req_length(capture_req_length),
+      .capture_done      (capture_done),
+      .capture_index     (capture_index),
+      .search_valid      (search_valid),
+      .search_ready      (search_ready),
+      .search_job        (search_job),
+      .search_coherent   (search_coherent),
+      .search_total      (search_total),
+      .search_cyclic     (search_cyclic),
+      .bin_valid         (bin_valid),
+      .bin_last          (bin_last),
+      .bin_result        (bin_result)
+  );
 
-  // Acquisition
-  assign job_ready = 1'b1;
-  assign job_queue_full = 1'b0;
-  assign job_queue_level = '0;
-  assign acq_busy = 1'b0;
-  assign capture_valid = 1'b0;
-  assign capture_reacq = 1'b0;
-  assign capture_stream = '0;
-  assign acq_done = 1'b0;
-  assign result_rsp_valid = result_req_valid;
-  assign result_rsp = '0;
-
+  // Reacquisition search settings, until the register block carries them
+  assign reacq_settings = '0;
 
   // Signals whose consumers are not built yet
   logic unused_until_units;
   assign unused_until_units = ^{
-    job_valid, state_error_table,
-    restart_ready, discard_count, corr_event_drop_count, acq_copy_busy, acq_copy_error,
-    acq_code_chip, job,
-    result_req_bin, reacq_valid, reacq, lost_map, acq_event_ready, acq_record_ready, nav_drop_count,
-    integ_discard_count, corr_status_slot
+    state_error_table, discard_count, corr_event_drop_count, nav_drop_count, integ_discard_count,
+    corr_status_slot, snap_busy, search_busy
   };
 
 `ifndef SYNTHESIS
