@@ -319,10 +319,12 @@ def plant(row, rtl_copy):
         return line.strip().split("//", 1)[0].strip()
 
     if not (number <= len(lines) and code_of(lines[number - 1]) == row["old"]):
+        # The line moved: take the nearest line with the same text, within a short distance
         matches = [index + 1 for index, line in enumerate(lines) if code_of(line) == row["old"]]
-        if len(matches) != 1:
+        near = sorted((abs(match - number), match) for match in matches if abs(match - number) <= 40)
+        if not near or (len(near) > 1 and near[0][0] == near[1][0]):
             return "line gone"
-        number = matches[0]
+        number = near[0][1]
     original = lines[number - 1]
     indent = original[: len(original) - len(original.lstrip())]
     lines[number - 1] = f"{indent}{row['new']}\n"
