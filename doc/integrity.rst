@@ -233,9 +233,10 @@ taken.
 Threshold words
 ---------------
 
-The sixteen ``THRESHOLD`` words are read as they stand by every job. Words 9 to
-15 are reserved and read by nothing. The column "Start" gives a starting point
-for 1 ms integration at 35 to 50 dB-Hz. It is not a tuned figure.
+The sixteen ``THRESHOLD`` words are read as they stand by every job, and one
+set serves every slot. Words 9 to 15 are reserved and read by nothing. The
+column "Start" gives a starting point for 1 ms integration at 35 to 50 dB-Hz.
+It is not a tuned figure.
 
 ====  =================  =======  ==================  ========================================  ==========
 Word  Name               Bits     Field               Meaning                                   Start
@@ -279,7 +280,6 @@ written in the cycle bk_corr takes a commit (``commit_taken``): from
 =================  =========================================================
 Field              Use
 =================  =========================================================
-``role``           the slave test of the between-band check
 ``band``           which slave of a partner entry is band 0
 ``periods``        ``P``, the configured integration, for the long-integration
                    switch and the epoch adjust
@@ -298,11 +298,10 @@ Lock detector
 -------------
 
 bk_lock keeps one lock row per slot. A pair job updates the master's row from
-the master's results and the slave's row from the slave's. A row has a
-generation and is started afresh (*reset*) in a job when its slot restarts
-(see `Restarts and the head`_), when it has never been written, or when it
-fails its parity check. A reset row is cleared to zeros and the job then
-updates it like any other, with the first-dump rules below.
+the master's results and the slave's row from the slave's. A row is started
+afresh (*reset*) in a job when its part restarts (see `Restarts and the
+head`_), when it has never been written, or when it fails its parity check. A
+reset row is cleared to zeros and the job then updates it like any other.
 
 Inputs of one part of a job:
 
@@ -318,6 +317,9 @@ The dump fields ``index``, ``periods``, ``samples``, ``degraded``,
 ``prompt_i`` and ``sec_count`` come with the context, and ``e_f`` is
 ``freq_disc``. ``frozen`` is 1 when ``degraded`` is set, when the part's state
 at the head is DEGRADED or LOST, or when the power test below finds a drop.
+A slave part is *held* when its state at the head is WAIT_MASTER (a restart
+included), or SEED with ``seed_due`` or ``seed_skip`` set, which are the job
+of a seed step and the skipped job after it. A master or single is never held.
 
 Tables
 ~~~~~~
@@ -338,14 +340,30 @@ Phase-lock indicator
 The indicator of one dump is ``pli = PT[u]``, in Q2.14. For the master it is
 cos(2 phi) of the Costas error phi, so a data bit changes nothing. For the
 slave it is cos(2 pi e_r), because the differenced prompt carries no data.
-The row keeps the smoothed value. Unless the part is frozen::
+The row keeps the smoothed value ``pli_avg`` and a flag ``started``, both 0 in
+a reset row. A held part sets ``started`` to 0 and leaves ``pli_avg``.
+Otherwise, unless the part is frozen::
 
-    count == 0:  pli_avg = pli
-    otherwise:   pli_avg = pli_avg + ((pli - pli_avg) >> PLI_SHIFT)
+    started == 0:  pli_avg = pli, started = 1
+    otherwise:     pli_avg = pli_avg + ((pli - pli_avg) >> PLI_SHIFT)
 
-where ``count`` is the row's dump count below, before this job. ``phase_lock``
-is ``pli_avg >= PLI_LOCK`` and ``pli_drop`` is ``pli_avg < PLI_DROP``, both
-taken after the update.
+``phase_lock`` is ``started and pli_avg >= PLI_LOCK`` and ``pli_drop`` is
+``started and pli_avg < PLI_DROP``, both taken after the update. Until the
+average has started a part reports neither.
+
+So the average starts at the first job after a reset that is neither frozen nor
+held, and a bad first dump cannot seed it. For example, with ``PLI_SHIFT`` 2
+and ``PLI_LOCK`` 13107, a single whose first dump after a restart is degraded
+with the prompt at 0.2 cycle (``PT[51]`` = -13395), followed by clean dumps at
+0 cycle (``PT[0]`` = 16379), has ``pli_avg`` 0 and neither flag after the first
+job, and ``pli_avg`` 16379 with ``phase_lock`` after the second. For a master
+``started`` is 0 exactly when ``count`` below is 0.
+
+A slave's average starts again after every seed step. We hold it through
+WAIT_MASTER and the seed because the relative phase before the step is not the
+one the slave will track. An average carried over from WAIT_MASTER can start
+near -1 and keep ``pli_drop`` set for tens of dumps after the lock test has
+passed, which would take a fresh slave out of TRACK at once with a false slip.
 
 Magnitude, power tests and C/N0
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -454,17 +472,22 @@ After sync
 
 ``sync`` is ``sec_sync`` for a slot with ``sec_enable`` and ``bit_sync``
 otherwise. A job that starts with ``sync`` already set advances the symbol
-phase (the job that finds sync sets ``edge_phase`` itself, as above)::
+phase::
 
     symbol_end = edge_phase + dump.periods >= L_sym
     edge_phase = (edge_phase + dump.periods) mod L_sym
 
-Each job also reports two adjusts for the writer, computed from the phase
-after the job. With ``P`` the configured integration, ``epoch_adjust =
-edge_phase mod P``. For a secondary-synced slot the expected secondary chip of
-the period that ended with the dump is ``x = (edge_phase + Ls - 1) mod Ls``,
-and ``sec_adjust = (x - dump.sec_count) mod Ls``. Both are 0 before sync, and
-``sec_adjust`` is 0 for a bit-synced slot.
+The job that finds sync does not advance it and adds nothing to a symbol,
+because the ``edge_phase`` it sets already counts its own periods (bit sync) or
+ends with this dump (secondary sync).
+
+Each job also reports two adjusts for the writer, computed from the phase after
+the job, which for the job that finds sync is the phase it set. With ``P`` the
+configured integration, ``epoch_adjust = edge_phase mod P``. For a
+secondary-synced slot the expected secondary chip of the period that ended with
+the dump is ``x = (edge_phase + Ls - 1) mod Ls``, and ``sec_adjust = (x -
+dump.sec_count) mod Ls``. Both are 0 before sync, and ``sec_adjust`` is 0 for a
+bit-synced slot.
 
 Symbols and navigation packets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -482,18 +505,19 @@ Otherwise ``sym_sum = v`` and ``sym_dumps = dn``. The CORDIC gain of 1.647 in
 ``A`` and the two floors put a symbol of mean strength between about 40 and the
 clamp at 127, whatever the integration.
 
-A completed symbol is stored in the slot's packet only if the master's state
-at the head was TRACK. The first stored symbol of a packet notes the job's
+A completed symbol is stored in the slot's packet only if the master's state at
+the head was TRACK. The first stored symbol of a packet notes the job's
 ``index``. When the 48th symbol is stored the packet is sent. A packet that
-holds at least one symbol is also sent, short, at a job whose state at the
-head is not TRACK, which includes every restart job (the packet goes out
-before the row is reset). A row that fails its parity check loses its open
-packet. A sent packet has the layout of the interface's navigation symbol
-packet: the noted index, the slot, the symbol count, the slot's packet number
-(16 bits, from 0 after reset, incremented by every packet sent or dropped and
-kept through restarts), ``dn`` of its last symbol, and the row's ``bit_sync``
-and ``sec_sync`` as they were at the start of the job that closed the packet.
-Symbol j sits in byte j.
+holds at least one symbol is also sent, short, at a job whose state at the head
+is not TRACK, which includes every restart job (the packet goes out before the
+row is reset). A row that fails its parity check loses its open packet. A sent
+packet has the layout of the interface's navigation symbol packet: the noted
+index, the slot, the symbol count, the slot's packet number, ``dn`` of its last
+symbol, and the row's ``bit_sync`` and ``sec_sync`` as they were at the start
+of the job that closed the packet. Symbol j sits in byte j. The packet number
+is 16 bits per slot and counts every packet sent or dropped. It is kept outside
+the lock row, so a restart or a row parity failure leaves it and only a core
+reset clears it.
 
 Packets wait in a queue of 4 before the DMA port. A packet that finds the queue
 full is dropped and counted in ``nav_drop_count``. Packets leave in the order
@@ -581,20 +605,20 @@ Slave
 ~~~~~
 
 ``good`` is ``not degraded and power_ok`` of the slave part, and ``innov`` is
-``abs(rel_disc) > INNOV``. The slave row keeps two flags, ``seed_due`` and
-``seed_skip``, cleared at every state change except the one into SEED, which
-sets ``seed_due``.
+``abs(rel_disc) > INNOV``. The slave's status entry keeps two flags,
+``seed_due`` and ``seed_skip``. Every state change clears ``seed_skip`` and
+sets ``seed_due`` to 1 when the new state is SEED and to 0 otherwise.
 
 =================  ==================================================================
 State              Rule, first match wins
 =================  ==================================================================
 restart            go WAIT_MASTER (2)
 ``Sm' != TRACK``   go WAIT_MASTER (6), no change if already WAIT_MASTER
-parity pending     go SEED (7)
+parity pending     go SEED (7), a state change even from SEED
 WAIT_MASTER        good: go SEED (0)
 SEED, step due     the job was the seed step (relative mode SEED): if the job is
                    accepted, ``seed_due = 0``, ``seed_skip = 1`` and a slip with
-                   cause 3 is flagged
+                   cause 3 is flagged; otherwise nothing changes
 SEED, skip         ``seed_skip = 0`` and nothing is tested
 SEED               ``degraded``: go DEGRADED (7); slave ``power_drop``: go DEGRADED
                    (5); ``innov``: ``seed_due = 1`` and ``good = 0``; ``abs(rel_disc)
@@ -610,7 +634,17 @@ DEGRADED, LOST     good: ``good + 1``, ``bad = 0``, and at ``good >= RECOVER_DUM
 =================  ==================================================================
 
 The dump after a seed step is skipped because the step lands 256 samples into
-its integration, so its relative error is a mix of before and after.
+its integration, so its relative error is a mix of before and after. A seed
+step job that is not accepted writes no update, so no step reaches the lane.
+It changes nothing else either, and the next job is a seed step again.
+
+A parity report on a slave that is already in SEED restarts the seed. The job
+counts as a change from SEED to SEED: it queues a ``STATE`` event with reason
+7 (detail 0x711), clears ``good`` and ``bad`` and sets ``seed_due``, so the
+step and the whole lock test are done again. Every parity re-seed therefore
+shows as a ``STATE`` event. A report that a job takes while ``Sm'`` is not
+TRACK is overtaken by the WAIT_MASTER rule and then dropped, which loses
+nothing, because the slave seeds anyway once its master is back in TRACK.
 
 Validity
 ~~~~~~~~
@@ -707,23 +741,34 @@ locked             1     equal to valid
 lock_start         48    see below
 stamp              48    ``dump.index`` of the job
 good, bad          16    state counters
-dwell              16    state counter
-seed_due,          2     slave flags
+dwell              16    state counter (0 in a slave's entry)
+seed_due,          2     slave flags (0 in a master's or single's entry)
 seed_skip
-reacq_index        48    sample index of the last reacquisition request
+reacq_index        48    sample index of the last reacquisition request (0 in a
+                         slave's entry)
 =================  ====  ===========================================================
 
-A job writes its new entry at the tail. ``slip_count`` grows by the slips of
-the job (own and folded between-band slips), and restarts do not clear it.
-``lock_start`` becomes ``dump.index`` when the job makes the part valid from
-invalid, or flags any slip while it stays valid, and keeps its value otherwise,
-so lock time is the epoch sample minus ``lock_start`` while ``locked``.
+A job writes its new entry at the tail. It starts from the entry as read there,
+or from zeros when the entry has never been written or fails its parity check,
+and changes the fields as described on this page. A restart job does the same,
+so it keeps ``slip_count``, ``lock_start`` and, within an interval, ``slip``
+and ``dirty``, while its state change clears ``good``, ``bad``, ``dwell`` and
+the slave flags. A master or single restart also sets ``reacq_index`` to 0,
+which nothing can see because the field is read only while the slot is LOST
+and is written when the slot enters LOST.
+
+``slip_count`` grows by the slips of the job (own and folded between-band
+slips). ``lock_start`` becomes ``dump.index`` when the job makes the part valid
+from invalid, or flags any slip while it stays valid, and keeps its value
+otherwise, so lock time is the epoch sample minus ``lock_start`` while
+``locked``.
 
 Epoch copy
 ~~~~~~~~~~
 
 Let ``E`` be the sample of the last epoch taken (``epoch_last`` at the latest
-``epoch_taken``). Before the first epoch nothing is copied. When a job finds
+``epoch_taken``). There is no ``E`` between reset and the first
+``epoch_taken``, and in that time no job copies its entry. When a job finds
 that its entry's ``stamp`` is at or before ``E`` (or that the entry has never
 been written) and ``dump.index`` is after ``E``, it is the slot's first job
 after the epoch. It writes the old entry into the epoch copy in the same cycle
@@ -732,9 +777,10 @@ new entry's interval flags ``slip`` and ``dirty`` start from this job alone.
 Otherwise they are ORed with this job's.
 
 The status of slot s *as of the epoch* is the entry if its ``stamp`` is at or
-before ``E``, and otherwise the copy. A reader reads both in one cycle, so a job
-writing the slot in that cycle gives the old entry or the copy of it, which
-are the same. An entry never written reads as all zeros.
+before ``E`` or there is no ``E`` yet, and otherwise the copy. A reader reads
+both in one cycle, so a job writing the slot in that cycle gives the old entry
+or the copy of it, which are the same. An entry never written reads as all
+zeros.
 
 Readback
 ~~~~~~~~
@@ -778,8 +824,10 @@ slot order, and then an end marker. bk_integ stores each phase in a current
 bank per pair (``band_slot >> 1``) and marks the pair as seen. After the end
 marker it walks the ``PARTNER`` entries p from 0 to ``PAIRS - 1``. An entry
 with ENABLE, ``q = partner_pair[p]`` above p and below ``PAIRS`` is checked,
-using the slaves ``a = 2p + 1`` and ``b = 2q + 1``. It compares them when all
-of these hold:
+using the slaves ``a = 2p + 1`` and ``b = 2q + 1``. A checked entry always
+reads the status of a and of b as of this epoch, whether or not the pairs were
+seen. No role is tested, since bk_meas streams slaves only. The entry compares
+the two slaves when all of these hold:
 
 * both pairs were seen in this epoch and in the previous one;
 * the status of a and of b as of this epoch has ``valid`` set and ``dirty``
@@ -799,9 +847,9 @@ that of the band-0 slave and ``d1`` that of the band-1 slave::
 A flag sets both slaves' bits in ``verdict_slip`` and their pending-slip flags.
 After the walk every pair's current phase becomes its previous one. For each
 slave read in the walk, ``valid and not dirty`` as of this epoch is kept for
-the next check, whether it was compared or not, and for every other slave it
-is cleared. ``verdict_valid`` then pulses once with the bits. For example, with L5 on
-band 0 and L1 on band 1, ``BAND_RATIO`` is 1575.42 / 1176.45 = 1.33913
+the next check, whether it was compared or not, and for every other slave it is
+cleared. ``verdict_valid`` then pulses once with the bits. For example, with L5
+on band 0 and L1 on band 1, ``BAND_RATIO`` is 1575.42 / 1176.45 = 1.33913
 (0x55B45024), and an L5 slave that moved 2.0 cycles since the previous epoch
 must see its L1 partner move 2.678 cycles, within ``BAND_TOL``.
 
@@ -819,12 +867,13 @@ reacquisition, and a slave re-seeds (see the tables above). A restart in that
 job wins and clears the flag. If bk_corr turned the slot OFF, no job comes and
 the readback shows OFF.
 
-The chain's own tables are checked too. A status entry or lock row that fails
-its parity check is treated as never written, which restarts that part, and a
-loop result with ``state_error`` is counted. Each of these queues a
-``STATE_PARITY`` event for the slot with detail 0 and counts in
-``parity_count``. A code RAM parity error reaches the chain as ``degraded`` in
-the dump.
+The chain's own tables are checked too. A status entry that fails its parity
+check is treated as never written, which restarts that part. A lock row that
+fails is reset, and the part goes on in its state with the reset row. A loop
+result with ``state_error`` is counted. Each of these queues a ``STATE_PARITY``
+event for the slot with detail 0. Status entries and loop results count in the
+``parity_count`` of bk_integ, and lock rows in that of bk_lock. A code RAM
+parity error reaches the chain as ``degraded`` in the dump.
 
 Reacquisition
 ~~~~~~~~~~~~~
@@ -836,8 +885,12 @@ reacq_index) mod 2**48 >= reacq_delay`` offers another and notes the new index.
 So a failed reacquisition is asked for again after ``REACQ_DELAY`` samples,
 measured at the slot's dumps. The tail waits while a request is not yet taken.
 A LOST slot writes no updates. Its first job with a new generation is a restart
-and takes it to PULL_IN. ``lost_map`` follows the LOST states in the status
-table.
+and takes it to PULL_IN.
+
+Bit s of ``lost_map`` is set by a status write of slot s as a master or single
+in LOST, and cleared by any other write of that entry and by reset. It keeps
+its value while the slot has no jobs, so a LOST slot that software turns OFF
+keeps its bit.
 
 Events
 ------
@@ -863,38 +916,55 @@ bk_host_dma        13                      its valid and ready port
 In every cycle the queue takes the held event with the lowest type number, and
 between equal types the source higher in this table. The others hold. A
 front-end pulse is held from the cycle after it arrives, so it competes from
-that cycle on. A taken
-event enters the queue, with ``event_pushed``, unless the queue holds 64
-entries at the start of the cycle, in which case it is dropped, counted in
-``event_drop_count`` and ``event_dropped`` pulses. A pop in the same cycle does
-not make room. A front-end pulse that finds its register still full is dropped
-and counted the same way.
+that cycle on. A taken event enters the queue, with ``event_pushed``, unless
+the queue holds 64 entries at the start of the cycle, in which case it is
+dropped, counted in ``event_drop_count`` and ``event_dropped`` pulses. A pop in
+the same cycle does not make room. A front-end pulse that arrives while its
+register holds an event that the queue does not take in that cycle is dropped
+and counted the same way. If the queue takes the held event in that cycle, the
+pulse loads the freed register.
 
 The tail queues its events in this order within a job: ``STATE_PARITY``, the
 master's ``STATE``, the slave's ``SLIP`` events (a folded between-band slip
 before the job's own), and the slave's ``STATE``. A ``STATE`` event is queued at
 every state change and at every restart job, with the detail of the interface.
-Events carry ``dump.index``.
+Its old state ([6:4]) is the state field of the entry as read at the tail, or
+0 when the entry has never been written or fails its parity check. So a
+restart for a new generation or a change of role reports the state stored
+before it. Events carry ``dump.index``.
 
 Timing
 ------
 
+Cycles are counted from the cycle in which a handshake completes to the first
+cycle in which the output is high.
+
 ====================================================  ==========================
 Step                                                  Cycles
 ====================================================  ==========================
-dump taken at the head to ``loop_job_valid``          5 when its status reads
-                                                      do not wait
+dump taken at the head to ``loop_job_valid``          5 for a single, 6 for a
+                                                      pair, when its status
+                                                      reads do not wait
 bk_loop accepts (its 16-cycle grid)                   0 to 15
-bk_loop result taken to lock result offered           14
+bk_loop result taken to lock result offered           14 for a single, 15 for a
+                                                      pair
 lock result taken to ``loop_wb_valid``                6
 lock result taken to ``update_valid``                 10 when the writer is free
 ====================================================  ==========================
 
+The head reads one status entry for a single and two for a pair, one per
+cycle, which is where the pair's extra cycle comes from. Its reads wait only
+for the tail, which reads the entries of its own job in the first one or two
+cycles after it takes a lock result. In bk_lock the master part enters the
+13-stage lock pipeline in the cycle the loop result is taken, the slave part
+follows one cycle later, and the result is offered in the cycle after the last
+part leaves. The tail's schedule is fixed, so its figures never vary.
+
 The head holds one job toward bk_loop and prepares the next, so it takes a dump
 every 16 cycles while bk_loop does. bk_lock holds two jobs and the tail one,
 and each takes a job at least every 8 cycles while its output is taken. The
-figures were measured on a scratch run of the three units together and are
-not checked by a test of the project.
+``integ_timing`` test of the integrity bench measures these figures on jobs
+where nothing waits.
 
 Where requests meet
 -------------------
@@ -930,7 +1000,19 @@ the bank is refilled before it is read.
 
 The power test and the innovation test see a dump alone. A blockage that still
 leaves most of the power, or a fade at a low C/N0, can pass a first degraded
-dump. How close ``POWER_DROP`` and ``INNOV`` come to the slip and blockage
-targets is measured on the bk_integ bench, not stated here.
+dump.
+
+One set of threshold words serves every slot, and ``POWER_DROP`` is a fixed
+ratio to the slot's mean magnitude. A ratio tight enough to see a blockage at
+its first dump also passes more noise dumps as drops at a low C/N0, so the
+bk_integ bench measures the two targets with different words. The slip and
+false-flag run at 40 dB-Hz loads ``POWER_DROP`` 1024 and ``POWER_OK`` 512. The
+blockage run at 45 dB-Hz, the C/N0 of the accuracy target, loads
+``POWER_DROP`` 256 and ``POWER_OK`` 128. Both load ``PLI_DROP`` 4096,
+``FREQ_LOCK`` 8192, ``FREQ_DUMPS`` 10 and ``RELOCK`` 8192 and keep the start
+values of the other fields. Their results (``make test BENCH=integ`` with
+``TESTCASE=integ_slip_rate`` and ``TESTCASE=integ_blockage``) hold for those
+words only. No single set has been shown to meet both targets, and the design
+has no per-slot thresholds, so software loads one set for all slots.
 
 .. end of integrity specification

@@ -165,7 +165,6 @@ module bk_integ
   bk_chain_cfg_t second_fields;
 
   assign first_fields = '{
-          role: commit.first.role,
           band: commit.first.band,
           periods: commit.first.periods,
           sec_enable: commit.first.sec_enable,
@@ -174,7 +173,6 @@ module bk_integ
           track_set: commit.first.track_set
       };
   assign second_fields = '{
-          role: commit.second.role,
           band: commit.second.band,
           periods: commit.second.periods,
           sec_enable: commit.second.sec_enable,

@@ -67,6 +67,7 @@ module bk_integ_head
     logic [2:0] state;
     logic [GEN_W-1:0] generation;
     logic seed_due;
+    logic seed_skip;
   } head_view_t;
 
   head_view_t master_entry;
@@ -81,7 +82,8 @@ module bk_integ_head
           role: rsp_live.role,
           state: rsp_live.state,
           generation: rsp_live.generation,
-          seed_due: rsp_live.seed_due
+          seed_due: rsp_live.seed_due,
+          seed_skip: rsp_live.seed_skip
       };
   logic take;
   logic offer_free;
@@ -226,6 +228,8 @@ module bk_integ_head
     next_ctx.master_parity = prep_master_parity;
     next_ctx.slave_parity = prep_slave_parity;
     next_ctx.band_slip = prep_band_slip;
+    next_ctx.slave_pli_hold = prep_pair && (slave_state == SL_WAIT_MASTER ||
+        (slave_state == SL_SEED && (slave_entry.seed_due || slave_entry.seed_skip)));
     next_ctx.master_entry_bad = master_bad;
     next_ctx.slave_entry_bad = prep_pair && slave_bad;
   end
@@ -257,7 +261,7 @@ module bk_integ_head
 
   // Fields of the chain copy used elsewhere
   logic unused_cfg;
-  assign unused_cfg = ^{prep_cfg.role, prep_cfg.band, rsp_live, master_entry.seed_due};
+  assign unused_cfg = ^{prep_cfg.band, rsp_live, master_entry.seed_due, master_entry.seed_skip};
 
 `ifndef SYNTHESIS
   property p_job_held;

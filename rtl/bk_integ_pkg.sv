@@ -67,7 +67,6 @@ package bk_integ_pkg;
 
   // Chain copy of the loop and sync fields of a slot config
   typedef struct packed {
-    bk_role_e role;
     logic band;
     logic [PERIODS_W-1:0] periods;
     logic sec_enable;
@@ -101,6 +100,7 @@ package bk_integ_pkg;
     logic master_parity;
     logic slave_parity;
     logic band_slip;
+    logic slave_pli_hold;
     logic master_entry_bad;
     logic slave_entry_bad;
   } bk_ctx_t;
@@ -112,6 +112,7 @@ package bk_integ_pkg;
     logic [SLOT_W-1:0] slot;
     logic restart;
     logic [2:0] head_state;
+    logic pli_hold;
     logic [31:0] mag;
     logic signed [15:0] disc;
     logic signed [15:0] freq_disc;

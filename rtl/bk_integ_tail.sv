@@ -247,8 +247,10 @@ module bk_integ_tail
   always_comb begin
     step_t s;
     logic good;
+    logic reseed;
     logic [2:0] old_state;
     old_state = slave_old.state;
+    reseed = 1'b0;
     s = '0;
     s.state = old_state;
     s.good = slave_old.good;
@@ -267,10 +269,9 @@ module bk_integ_tail
         s.reason = REASON_MASTER_LOST;
       end
     end else if (ctx.slave_parity) begin
-      s.state = SL_SEED;
+      s.state  = SL_SEED;
       s.reason = REASON_PARITY;
-      s.seed_due = 1'b1;
-      s.seed_skip = 1'b0;
+      reseed   = 1'b1;
     end else begin
       case (old_state)
         SL_WAIT_MASTER: begin
@@ -347,7 +348,8 @@ module bk_integ_tail
         default: ;
       endcase
     end
-    if (s.state != old_state || ctx.slave_restart) begin
+    // A parity re-seed of a slave already in SEED restarts the seed, so it counts as a change
+    if (s.state != old_state || ctx.slave_restart || reseed) begin
       s.event_due = 1'b1;
       s.good = '0;
       s.bad = s.state == SL_DEGRADED ? 8'd1 : 8'd0;
@@ -656,6 +658,7 @@ module bk_integ_tail
     ctx.sec_index,
     ctx.master_state,
     ctx.slave_state,
+    ctx.slave_pli_hold,
     limits,
     master_done.seed_due,
     master_done.seed_skip,

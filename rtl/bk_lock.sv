@@ -160,6 +160,7 @@ module bk_lock
         slave_part.slot       <= job_ctx.slot + SLOT_W'(1);
         slave_part.restart    <= job_ctx.slave_restart;
         slave_part.head_state <= job_ctx.slave_state;
+        slave_part.pli_hold   <= job_ctx.slave_pli_hold;
         slave_part.mag        <= loop_out.slave_mag;
         slave_part.disc       <= loop_out.rel_disc;
         slave_part.freq_disc  <= '0;

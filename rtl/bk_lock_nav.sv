@@ -76,7 +76,14 @@ module bk_lock_nav
   logic ram_re;
   logic [ADDR_W-1:0] ram_raddr;
   logic [63:0] ram_rdata;
-  logic [ADDR_W-1:0] ram_waddr;
+  logic write_pending;
+  logic [ADDR_W-1:0] write_address;
+  logic [63:0] write_data;
+  logic [SLOT_W-1:0] write_slot;
+  logic write_bank;
+  logic [2:0] write_word;
+  logic bypass_hit;
+  logic [63:0] bypass_data;
 
   function automatic logic [ADDR_W-1:0] word_address(
       input logic [SLOT_W-1:0] slot, input logic bank_select, input logic [2:0] word);
@@ -85,11 +92,30 @@ module bk_lock_nav
     return ADDR_W'(base + (bank_select ? (ADDR_W + 4)'(PACKET_WORDS) : '0) + (ADDR_W + 4)'(word));
   endfunction
 
+  // Symbol RAM writes, one cycle late
+  // The address sum would otherwise drive every macro in the cycle it is formed. The bank is taken
+  // in the request cycle, before a close in that cycle flips it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_pending <= 1'b0;
+    end else begin
+      write_pending <= word_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_valid) begin
+      write_address <= word_address(word_slot, bank[word_slot[SLOT_INDEX_W-1:0]], word_index);
+      write_data    <= word_data;
+      write_slot    <= word_slot;
+      write_bank    <= bank[word_slot[SLOT_INDEX_W-1:0]];
+      write_word    <= word_index;
+    end
+  end
+
   // Symbol RAM
   // RAM enables are gated with reset, because the pipeline flops hold random values until the
   // first clock edge of a reset that starts low, and the RAM checks every access.
-  assign ram_waddr = word_address(word_slot, bank[word_slot[SLOT_INDEX_W-1:0]], word_index);
-
   bk_ram_1r1w #(
       .WIDTH(64),
       .DEPTH(DEPTH)
@@ -98,9 +124,9 @@ module bk_lock_nav
       .re   (ram_re),
       .raddr(ram_raddr),
       .rdata(ram_rdata),
-      .we   (word_valid && rst_n),
-      .waddr(ram_waddr),
-      .wdata(word_data)
+      .we   (write_pending && rst_n),
+      .waddr(write_address),
+      .wdata(write_data)
   );
 
   // Packet close: number and bank move on whether the packet is queued or dropped
@@ -151,6 +177,23 @@ module bk_lock_nav
     end
   end
 
+  // A read of the word whose write is still pending gets the pending data, as an unregistered write
+  // would have given. Only a bank refilled before the builder read it can meet this.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bypass_hit <= 1'b0;
+    end else begin
+      bypass_hit <= ram_re && write_pending && write_slot == building.slot &&
+          write_bank == building.bank && write_word == read_word;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_pending) begin
+      bypass_data <= write_data;
+    end
+  end
+
   // Builder
   assign queue_pop = build_state == BUILD_IDLE && queue_level != '0;
   assign ram_re = rst_n && build_state == BUILD_READ && read_word < 3'(PACKET_WORDS);
@@ -169,8 +212,8 @@ module bk_lock_nav
       pending_word <= read_word;
       if (read_pending) begin
         // Words past the last symbol hold old data, so they are sent as zeros
-        symbols[pending_word] <= {3'b0, pending_word} < (building.count + 6'd7) >> 3 ? ram_rdata :
-            '0;
+        symbols[pending_word] <= {3'b0, pending_word} < (building.count + 6'd7) >> 3 ?
+            (bypass_hit ? bypass_data : ram_rdata) : '0;
       end
       case (build_state)
         BUILD_IDLE: begin

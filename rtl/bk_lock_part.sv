@@ -56,6 +56,7 @@ module bk_lock_part
   // Lock row
   typedef struct packed {
     logic signed [15:0] pli_avg;
+    logic pli_started;
     logic [31:0] mag;
     logic [31:0] dev;
     logic [7:0] count;
@@ -282,12 +283,21 @@ module bk_lock_part
   always_comb begin
     work_t w;
     w = stage[4];
-    if (!w.frozen) begin
-      if (w.row.count == '0) begin
+
+    // A slave's relative phase before its seed step is not the one it will track, so its PLI
+    // average starts again at the first dump after the step and the skipped dump.
+    if (w.in.pli_hold) begin
+      w.row.pli_started = 1'b0;
+    end else if (!w.frozen) begin
+      if (!w.row.pli_started) begin
         w.row.pli_avg = w.pli;
+        w.row.pli_started = 1'b1;
       end else begin
         w.row.pli_avg = 16'(17'(w.row.pli_avg) + (w.pli_diff >>> limits.pli_shift));
       end
+    end
+
+    if (!w.frozen) begin
       if (w.first_means) begin
         w.row.mag = w.in.mag;
         w.row.dev = '0;
@@ -322,8 +332,8 @@ module bk_lock_part
     if (!w.frozen && !w.first_means) begin
       w.row.dev = 32'($signed({1'b0, w.row.dev}) + (w.dev_step >>> limits.dev_shift));
     end
-    w.phase_lock = w.row.pli_avg >= limits.pli_lock;
-    w.pli_drop = w.row.pli_avg < limits.pli_drop;
+    w.phase_lock = w.row.pli_started && w.row.pli_avg >= limits.pli_lock;
+    w.pli_drop = w.row.pli_started && w.row.pli_avg < limits.pli_drop;
     w.lead_new_a = lead_one(w.row.mag);
     w.lead_s = lead_one({10'b0, w.in.samples});
 
