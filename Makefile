@@ -27,7 +27,7 @@ PYTEST_WORKERS := $(if $(filter 1,$(JOBS)),-n 0,-n $(JOBS))
 VERILATOR_LINT := verilator --quiet --lint-only -Wall rtl/lint.vlt
 SLANG_LINT := slang -q -f rtl/slang.f
 
-.PHONY: ci help check-sources lint lint-verilator lint-slang lint-wrappers test coverage \
+.PHONY: ci help check-sources lint lint-verilator lint-slang lint-wrappers test test-long coverage \
 	format-check mutants mutants-draw clean
 
 ci: lint elab test
@@ -36,6 +36,7 @@ help:
 	@echo "make lint           Verilator -Wall and slang on the product and test builds"
 	@echo "make elab           synthesis elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make test           every bench; BENCH=name TESTCASE=test SEED=n narrow it"
+	@echo "make test-long      the same with the long tests that CI leaves out"
 	@echo "make coverage       line and branch coverage of the benches"
 	@echo "make format-check   reports RTL that the formatter would change"
 	@echo "make mutants        runs the planted faults of dv/mutants/table.tsv"
@@ -75,6 +76,10 @@ lint-wrappers: check-sources
 # Benches
 test:
 	$(PYTEST) $(PYTEST_WORKERS) dv/test_benches.py
+
+# The long tests too, which CI leaves out (each bench lists its own in long_tests)
+test-long:
+	LONG=1 $(PYTEST) $(PYTEST_WORKERS) dv/test_benches.py
 
 coverage:
 	COVERAGE=1 $(PYTEST) $(PYTEST_WORKERS) dv/test_benches.py

@@ -21,7 +21,9 @@ BENCHES = ROOT / "dv" / "benches"
 KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 
 REQUIRED_KEYS = {"toplevel", "filelist", "parameters", "test_module", "defines"}
-OPTIONAL_KEYS = {"extra_sources", "timescale", "build_args", "timeout", "plusargs", "python_paths"}
+OPTIONAL_KEYS = {
+    "extra_sources", "timescale", "build_args", "timeout", "plusargs", "python_paths", "long_tests"
+}
 
 DEFAULT_TIMEOUT = 600
 TIMEOUT_EXIT_CODES = {124, 137}
@@ -55,6 +57,7 @@ class Bench:
     timeout: int = DEFAULT_TIMEOUT
     plusargs: list = field(default_factory=list)
     python_paths: list = field(default_factory=list)
+    long_tests: list = field(default_factory=list)
 
     def tests(self) -> list[str]:
         return cocotb_tests(self.folder / f"{self.test_module}.py")
@@ -354,8 +357,12 @@ def read_results(results: Path, test: str) -> tuple[str, str]:
     return "passed", ""
 
 
-def select(benches: dict[str, Bench], bench_filter: str, testcase: str) -> list[tuple[Bench, str]]:
-    """(bench, test) pairs named by the BENCH and TESTCASE filters; an empty filter takes all."""
+def select(benches: dict[str, Bench], bench_filter: str, testcase: str,
+           long: bool = False) -> list[tuple[Bench, str]]:
+    """(bench, test) pairs named by the BENCH and TESTCASE filters; an empty filter takes all.
+
+    A bench's long tests are left out unless long is set or TESTCASE names them.
+    """
     wanted_benches = {name for name in bench_filter.replace(",", " ").split()}
     wanted_tests = {name for name in testcase.replace(",", " ").split()}
     unknown = wanted_benches - benches.keys()
@@ -368,7 +375,12 @@ def select(benches: dict[str, Bench], bench_filter: str, testcase: str) -> list[
         tests = bench.tests()
         if not tests:
             raise BenchError(f"bench {name} holds no cocotb test")
-        chosen += [(bench, test) for test in tests if not wanted_tests or test in wanted_tests]
+        for test in tests:
+            if wanted_tests and test not in wanted_tests:
+                continue
+            if test in bench.long_tests and not long and test not in wanted_tests:
+                continue
+            chosen.append((bench, test))
     found = {test for _, test in chosen}
     if wanted_tests - found:
         raise BenchError(f"no test named {', '.join(sorted(wanted_tests - found))}")

@@ -19,6 +19,7 @@ def run_settings():
         "seed": int(os.environ.get("SEED", "") or 1),
         "coverage": os.environ.get("COVERAGE", "0") == "1",
         "waves": os.environ.get("WAVES", "0") == "1",
+        "long": os.environ.get("LONG", "0") == "1",
     }
 
 
@@ -41,7 +42,8 @@ def pytest_configure(config):
         return
     settings = run_settings()
     try:
-        chosen = benchlib.select(benchlib.load_benches(), settings["bench"], settings["testcase"])
+        chosen = benchlib.select(benchlib.load_benches(), settings["bench"], settings["testcase"],
+                                 long=settings["long"])
     except benchlib.BenchError:
         return
     benches = sorted({bench.name: bench for bench, _ in chosen}.values(), key=benchlib.build_weight, reverse=True)

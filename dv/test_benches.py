@@ -8,7 +8,8 @@ from conftest import run_settings
 
 def pytest_generate_tests(metafunc):
     settings = run_settings()
-    chosen = benchlib.select(benchlib.load_benches(), settings["bench"], settings["testcase"])
+    chosen = benchlib.select(benchlib.load_benches(), settings["bench"], settings["testcase"],
+                            long=settings["long"])
     issues = benchlib.known_issues()
     cases = []
     for bench, test in chosen:
