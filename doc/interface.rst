@@ -887,6 +887,11 @@ Offset   Name                    Type  Reset     Fields
                                                  [16] PUSH_ERROR (W1C), [24] CAPTURE_VALID (RO),
                                                  [25] CAPTURE_REACQ (RO), [27:26] CAPTURE_STREAM (RO)
 0x548    ``REACQ_DELAY``         RW    204600    [31:0] samples before a LOST slot asks again
+0x54C    ``REACQ_BIN_STEP``      RW    0         [31:0] signed bin step of reacquisition jobs
+0x550    ``REACQ_BINS``          RW    0         [6:0] bin count, 1 to 64
+0x554    ``REACQ_INTEGRATION``   RW    0         [7:0] coherent, [15:8] noncoherent, [18:16] decim_shift
+0x558    ``REACQ_THRESHOLD``     RW    0         [31:0] minimum winner power
+0x55C    ``REACQ_RATIO``         RW    0         [15:0] minimum winner to runner-up ratio, unsigned 8.8
 =======  ======================  ====  ========  ========================================================
 
 The job searches ``JOB_BINS`` Doppler bins of ``JOB_HYP`` hypotheses, half a
@@ -916,6 +921,27 @@ applied together with the handoff's restart at the latest.
 A job asking for reuse runs on the last capture only if that capture was made
 by a software job on the same stream. Otherwise it captures again and its
 record has ``RECAPTURED`` set.
+
+When a master or single goes LOST, the job queue makes a reacquisition job for
+it. The five registers from ``REACQ_BIN_STEP`` to ``REACQ_RATIO`` hold the
+part of that job that software chooses (bin count, bin step, coherent and
+noncoherent counts, decimation shift, threshold and ratio). They are laid out
+like the staging words of the same names, and a zero count is taken as 1 and a
+bin count above 64 as 64, as for a software job. Everything else comes from
+the slot. Its code, stream and code period come from the config last committed
+to it, and the carrier frequency and code rate words come from the dump at
+which it asked, with the bins centred on that carrier word. The job searches
+one whole code period, never reuses a capture and hands a passing winner back
+to the slot. For example, ``REACQ_BINS`` = 5 and ``REACQ_BIN_STEP`` =
+0x00019A00 (about 500 Hz in the product) search the slot's last carrier word
+and two steps either side of it.
+
+A reacquisition job reads the settings when it starts, so a write reaches
+the jobs that start after its write response. With the reset values a job
+searches one bin at the slot's last carrier word over one code period, and
+passes whatever its winner, because a threshold and a ratio of 0 reject
+nothing. Software should therefore set these registers before it starts any
+slot.
 
 Acquisition result register file
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -958,6 +984,7 @@ Commit, then a job that targets the slot                   the handoff applies, 
 Job that targets a slot, then a commit or restart to it    the handoff is cancelled and reported
 Reacquisition capture while reuse jobs wait                the reuse jobs capture again and say so
 Reacquisition and software jobs both waiting               they start alternately
+Reacquisition settings write while such a job runs         the running job keeps the settings it started with
 Restart written to a LOST slot with a request pending      the restart clears the reacquisition request
 Host code RAM write and the acquisition code copy          order free (old or new word)
 Between-band slip and a job of that slave in the chain     a pending flag is set, folded in by the next job

@@ -175,6 +175,13 @@
 #define BK_ACQ_STATUS             0x00544u
 #define BK_REACQ_DELAY            0x00548u
 
+/* Reacquisition search settings, fields as in the JOB_ words of the same names */
+#define BK_REACQ_BIN_STEP         0x0054Cu
+#define BK_REACQ_BINS             0x00550u
+#define BK_REACQ_INTEGRATION      0x00554u
+#define BK_REACQ_THRESHOLD        0x00558u
+#define BK_REACQ_RATIO            0x0055Cu
+
 #define BK_JOB_STREAM_SHIFT       0
 #define BK_JOB_STREAM_MASK        0x00000003u
 #define BK_JOB_REUSE              (1u << 4)
@@ -197,6 +204,8 @@
 #define BK_JOB_NONCOHERENT_MASK   0x0000FF00u
 #define BK_JOB_DECIM_SHIFT_SHIFT   16
 #define BK_JOB_DECIM_SHIFT_MASK    0x00070000u
+#define BK_JOB_BINS_MASK          0x0000007Fu
+#define BK_JOB_RATIO_MASK         0x0000FFFFu
 #define BK_JOB_TARGET_SLOT_MASK   0x0000007Fu
 #define BK_JOB_TARGET_VALID       (1u << 31)
 

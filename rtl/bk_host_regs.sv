@@ -19,6 +19,8 @@ module bk_host_regs
     localparam int unsigned NUM_RINGS = 3,
     localparam int unsigned RING_INDEX_W = 16,
     localparam int unsigned UNIT_COUNTERS = 12,
+    localparam int unsigned NUM_COUNTERS = 16,
+    localparam int unsigned RING_SELECT_W = 2,
     localparam int unsigned NUM_PARTNERS = MAX_SLOTS / 2,
     localparam int unsigned PAIR_W = SLOT_W - 1,
     localparam int unsigned RESULT_BIN_W = 6,
@@ -120,6 +122,7 @@ module bk_host_regs
     input  logic                        capture_reacq,
     input  logic     [             1:0] capture_stream,
     output logic     [            31:0] reacq_delay,
+    output acq_job_t                    reacq_settings,
     output logic                        result_req_valid,
     output logic     [RESULT_BIN_W-1:0] result_req_bin,
     input  logic                        result_rsp_valid,
@@ -201,6 +204,11 @@ module bk_host_regs
   localparam logic [5:0] W_JOB_PUSH = 6'h10;
   localparam logic [5:0] W_ACQ_STATUS = 6'h11;
   localparam logic [5:0] W_REACQ_DELAY = 6'h12;
+  localparam logic [5:0] W_REACQ_BIN_STEP = 6'h13;
+  localparam logic [5:0] W_REACQ_BINS = 6'h14;
+  localparam logic [5:0] W_REACQ_INTEGRATION = 6'h15;
+  localparam logic [5:0] W_REACQ_THRESHOLD = 6'h16;
+  localparam logic [5:0] W_REACQ_RATIO = 6'h17;
 
   // Slot window words
   localparam logic [8:0] W_APPLY_LO = 9'h010;
@@ -305,6 +313,59 @@ module bk_host_regs
     return next;
   endfunction
 
+  // The reacq flag is set by the job queue and has no register.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [31:0] job_read(input acq_job_t staged, input logic [5:0] word);
+    logic [31:0] data;
+    data = '0;
+    case (word)
+      W_JOB_SOURCE: begin
+        data[1:0]   = staged.stream;
+        data[4]     = staged.reuse;
+        data[8]     = staged.code_src;
+        data[13:12] = staged.code_lane;
+        data[19:16] = staged.code_index;
+      end
+      W_JOB_CODE_LENGTH: data[CHIP_W-1:0] = staged.code_length;
+      W_JOB_LFSR: begin
+        data[13:0]  = staged.lfsr1_init;
+        data[29:16] = staged.lfsr2_init;
+      end
+      W_JOB_PERIOD:      data[15:0] = staged.period_samples;
+      W_JOB_CODE_RATE:   data = staged.code_rate;
+      W_JOB_CENTER_FREQ: data = $unsigned(staged.center_freq);
+      W_JOB_BIN_STEP:    data = $unsigned(staged.bin_step);
+      W_JOB_BINS:        data[6:0] = staged.bin_count;
+      W_JOB_HYP:         data = {staged.hyp_count, staged.hyp_start};
+      W_JOB_INTEGRATION: begin
+        data[7:0]   = staged.coherent;
+        data[15:8]  = staged.noncoherent;
+        data[18:16] = staged.shift;
+      end
+      W_JOB_THRESHOLD:   data = staged.threshold;
+      W_JOB_RATIO:       data[15:0] = staged.ratio;
+      W_JOB_TARGET: begin
+        data[SLOT_W-1:0] = staged.target_slot;
+        data[31]         = staged.target_valid;
+      end
+      default:           data = '0;
+    endcase
+    return data;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Reacquisition settings words in the layout of the job staging words they mirror
+  function automatic logic [5:0] staging_word(input logic [5:0] word);
+    case (word)
+      W_REACQ_BIN_STEP:    return W_JOB_BIN_STEP;
+      W_REACQ_BINS:        return W_JOB_BINS;
+      W_REACQ_INTEGRATION: return W_JOB_INTEGRATION;
+      W_REACQ_THRESHOLD:   return W_JOB_THRESHOLD;
+      W_REACQ_RATIO:       return W_JOB_RATIO;
+      default:             return W_JOB_PUSH;
+    endcase
+  endfunction
+
   // Channel holding registers
   logic bus_ready;
   logic aw_held;
@@ -340,7 +401,7 @@ module bk_host_regs
   logic in_code;
   logic [7:0] global_word;
   logic [5:0] dma_word;
-  logic [1:0] ring_select;
+  logic [RING_SELECT_W-1:0] ring_select;
   logic [2:0] ring_field;
   logic [5:0] acq_word;
   logic [8:0] slot_word;
@@ -376,6 +437,9 @@ module bk_host_regs
   logic [NUM_RINGS-1:0][AXI_ADDR_W-7:0] ring_base_q;
   logic [NUM_RINGS-1:0] ring_full;
   logic [3:0][31:0] host_counters;
+  logic [NUM_COUNTERS-1:0][31:0] counter_words;
+  logic [2**RING_SELECT_W-1:0][AXIL_DATA_W-1:0] ring_reads;
+  logic [2**RING_SELECT_W-1:0] ring_refusals;
   bk_slot_cfg_t first_cfg;
   bk_slot_cfg_t second_cfg;
   logic [SAMPLE_INDEX_W-1:0] apply_index;
@@ -545,8 +609,7 @@ module bk_host_regs
         W_EPOCH_LAST_HI: local_read_comb[15:0] = epoch_last_hi;
         default: begin
           if (global_word[7:4] == W_COUNTER[7:4]) begin
-            local_read_comb = global_word[3:2] == 2'b11 ? host_counters[global_word[1:0]] :
-                unit_counters[global_word[3:0]];
+            local_read_comb = counter_words[global_word[3:0]];
           end else if (!global_word[7]) begin
             mapped_comb = 1'b0;
           end
@@ -563,67 +626,15 @@ module bk_host_regs
         local_read_comb[2:0] = dma_outstanding;
       end else if (dma_word[5] == 1'b0 && ring_select != 2'd3) begin
         mapped_comb = 1'b1;
-        case (ring_field)
-          RING_BASE_LO: begin
-            local_read_comb = {ring_base_q[ring_select][25:0], 6'b0};
-            refuse_comb = op_write && ring_enable[ring_select];
-          end
-          RING_BASE_HI: begin
-            local_read_comb[7:0] = ring_base_q[ring_select][33:26];
-            refuse_comb = op_write && ring_enable[ring_select];
-          end
-          RING_SIZE: begin
-            local_read_comb[RING_INDEX_W-1:0] = ring_size[ring_select];
-            refuse_comb = op_write && ring_enable[ring_select];
-          end
-          RING_WRITE_INDEX: local_read_comb[RING_INDEX_W-1:0] = ring_write_index[ring_select];
-          RING_READ_INDEX: begin
-            local_read_comb[RING_INDEX_W-1:0] = ring_read_index[ring_select];
-            refuse_comb = op_write && write_data >= 32'(ring_size[ring_select]);
-          end
-          RING_CTRL: local_read_comb[0] = ring_enable[ring_select];
-          RING_STATUS: local_read_comb[1:0] = {ring_full[ring_select], ring_error[ring_select]};
-          RING_DROP_COUNT: local_read_comb = ring_drop_count[ring_select];
-          default: ;
-        endcase
+        local_read_comb = ring_reads[ring_select];
+        refuse_comb = op_write && ring_refusals[ring_select];
       end
     end
 
     if (in_acq) begin
       mapped_comb = 1'b1;
       if (acq_word <= W_JOB_TARGET) begin
-        case (acq_word)
-          W_JOB_SOURCE: begin
-            local_read_comb[1:0]   = staged_job.stream;
-            local_read_comb[4]     = staged_job.reuse;
-            local_read_comb[8]     = staged_job.code_src;
-            local_read_comb[13:12] = staged_job.code_lane;
-            local_read_comb[19:16] = staged_job.code_index;
-          end
-          W_JOB_CODE_LENGTH: local_read_comb[CHIP_W-1:0] = staged_job.code_length;
-          W_JOB_LFSR: begin
-            local_read_comb[13:0]  = staged_job.lfsr1_init;
-            local_read_comb[29:16] = staged_job.lfsr2_init;
-          end
-          W_JOB_PERIOD:      local_read_comb[15:0] = staged_job.period_samples;
-          W_JOB_CODE_RATE:   local_read_comb = staged_job.code_rate;
-          W_JOB_CENTER_FREQ: local_read_comb = $unsigned(staged_job.center_freq);
-          W_JOB_BIN_STEP:    local_read_comb = $unsigned(staged_job.bin_step);
-          W_JOB_BINS:        local_read_comb[6:0] = staged_job.bin_count;
-          W_JOB_HYP:         local_read_comb = {staged_job.hyp_count, staged_job.hyp_start};
-          W_JOB_INTEGRATION: begin
-            local_read_comb[7:0]   = staged_job.coherent;
-            local_read_comb[15:8]  = staged_job.noncoherent;
-            local_read_comb[18:16] = staged_job.shift;
-          end
-          W_JOB_THRESHOLD:   local_read_comb = staged_job.threshold;
-          W_JOB_RATIO:       local_read_comb[15:0] = staged_job.ratio;
-          W_JOB_TARGET: begin
-            local_read_comb[SLOT_W-1:0] = staged_job.target_slot;
-            local_read_comb[31]         = staged_job.target_valid;
-          end
-          default:           local_read_comb = '0;
-        endcase
+        local_read_comb = job_read(staged_job, acq_word);
       end else if (acq_word == W_JOB_PUSH) begin
         refuse_comb = op_write && job_queue_full;
         remote_comb = op_write && !job_queue_full ? REMOTE_PUSH : REMOTE_NONE;
@@ -637,6 +648,8 @@ module bk_host_regs
         local_read_comb[27:26] = capture_stream;
       end else if (acq_word == W_REACQ_DELAY) begin
         local_read_comb = reacq_delay;
+      end else if (acq_word >= W_REACQ_BIN_STEP && acq_word <= W_REACQ_RATIO) begin
+        local_read_comb = job_read(reacq_settings, staging_word(acq_word));
       end else begin
         mapped_comb = 1'b0;
       end
@@ -960,6 +973,9 @@ module bk_host_regs
     end
   end
 
+  // Counter window, the host's own four last
+  assign counter_words = {host_counters, unit_counters};
+
   // Host-side counters: commits, refused commits, pushes, refused pushes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -981,15 +997,54 @@ module bk_host_regs
   end
 
   // DMA registers
+  // Ring select 3 reads a zero entry, so the decode never indexes past the last ring, where
+  // simulation and the netlist would disagree.
+  assign ring_reads[2**RING_SELECT_W-1:NUM_RINGS] = '0;
+  assign ring_refusals[2**RING_SELECT_W-1:NUM_RINGS] = '0;
+
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
     logic select;
     logic [RING_INDEX_W-1:0] next_write;
+    logic [AXIL_DATA_W-1:0] read_value;
+    logic write_refused;
 
     assign select = write_exec && in_dma && dma_word[5] == 1'b0 && ring_select == 2'($unsigned(r));
     assign next_write = ring_write_index[r] + 1'b1 == ring_size[r] ? '0 :
         ring_write_index[r] + 1'b1;
     assign ring_full[r] = ring_size[r] <= RING_INDEX_W'(1'b1) || next_write == ring_read_index[r];
     assign ring_base[r] = {ring_base_q[r], 6'b0};
+
+    // Read value and write refusal of each field
+    always_comb begin
+      read_value    = '0;
+      write_refused = 1'b0;
+      case (ring_field)
+        RING_BASE_LO: begin
+          read_value    = {ring_base_q[r][25:0], 6'b0};
+          write_refused = ring_enable[r];
+        end
+        RING_BASE_HI: begin
+          read_value[7:0] = ring_base_q[r][33:26];
+          write_refused   = ring_enable[r];
+        end
+        RING_SIZE: begin
+          read_value[RING_INDEX_W-1:0] = ring_size[r];
+          write_refused                = ring_enable[r];
+        end
+        RING_WRITE_INDEX: read_value[RING_INDEX_W-1:0] = ring_write_index[r];
+        RING_READ_INDEX: begin
+          read_value[RING_INDEX_W-1:0] = ring_read_index[r];
+          write_refused                = write_data >= 32'(ring_size[r]);
+        end
+        RING_CTRL:        read_value[0] = ring_enable[r];
+        RING_STATUS:      read_value[1:0] = {ring_full[r], ring_error[r]};
+        RING_DROP_COUNT:  read_value = ring_drop_count[r];
+        default:          ;
+      endcase
+    end
+
+    assign ring_reads[r] = read_value;
+    assign ring_refusals[r] = write_refused;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -1032,9 +1087,10 @@ module bk_host_regs
   // Acquisition registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      staged_job  <= '0;
-      push_error  <= 1'b0;
-      reacq_delay <= REACQ_DELAY_RESET;
+      staged_job     <= '0;
+      push_error     <= 1'b0;
+      reacq_delay    <= REACQ_DELAY_RESET;
+      reacq_settings <= '0;
     end else begin
       if (write_exec && in_acq) begin
         if (acq_word <= W_JOB_TARGET) begin
@@ -1042,6 +1098,9 @@ module bk_host_regs
         end
         if (acq_word == W_REACQ_DELAY) begin
           reacq_delay <= write_data;
+        end
+        if (acq_word >= W_REACQ_BIN_STEP && acq_word <= W_REACQ_RATIO) begin
+          reacq_settings <= job_write(reacq_settings, staging_word(acq_word), write_data);
         end
       end
       if (irq_set[IRQ_PUSH_ERROR]) begin
@@ -1132,6 +1191,23 @@ module bk_host_regs
       result_rsp_valid |-> state == ACCESS_WAIT && remote == REMOTE_RESULT);
   a_pop_only_valid :
   assert property (@(posedge clk) disable iff (!rst_n) event_pop |-> event_valid);
+
+  // Fields that no reacquisition settings register sets stay 0
+  function automatic acq_job_t settings_mask();
+    acq_job_t mask;
+    mask             = '0;
+    mask.bin_step    = '1;
+    mask.bin_count   = '1;
+    mask.coherent    = '1;
+    mask.noncoherent = '1;
+    mask.shift       = '1;
+    mask.threshold   = '1;
+    mask.ratio       = '1;
+    return mask;
+  endfunction
+
+  a_reacq_settings_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) (reacq_settings & ~settings_mask()) == '0);
 `endif
 
 endmodule

@@ -6,6 +6,7 @@ module bk_host_tables
     parameter type sec_entry_t = bk_sec_entry_t,
     localparam int unsigned WORD_W = 10,
     localparam int unsigned NUM_PARTNERS = MAX_SLOTS / 2,
+    localparam int unsigned PARTNER_ENTRIES = 64,
     localparam int unsigned PAIR_W = SLOT_W - 1
 ) (
     input  logic                                                       clk,
@@ -57,6 +58,14 @@ module bk_host_tables
 
   table_hit_t write_hit;
   table_hit_t read_hit_flags;
+
+  // The partner table is read as the 64 entries of its window, the reserved ones 0, so an index
+  // past the last pair reads the same in simulation and in the netlist.
+  logic [PARTNER_ENTRIES-1:0] enable_entries;
+  logic [PARTNER_ENTRIES-1:0][PAIR_W-1:0] pair_entries;
+
+  assign enable_entries = PARTNER_ENTRIES'(partner_enable);
+  assign pair_entries = (PARTNER_ENTRIES * PAIR_W)'(partner_pair);
 
   assign write_hit = decode(write_word);
   assign read_hit_flags = decode(read_word);
@@ -146,9 +155,9 @@ module bk_host_tables
     if (read_hit_flags.ratio) begin
       read_data = band_ratio;
     end
-    if (read_hit_flags.partner && read_word[5:0] < 6'(NUM_PARTNERS)) begin
-      read_data[PARTNER_ENABLE_BIT] = partner_enable[read_word[5:0]];
-      read_data[PAIR_W-1:0] = partner_pair[read_word[5:0]];
+    if (read_hit_flags.partner) begin
+      read_data[PARTNER_ENABLE_BIT] = enable_entries[read_word[5:0]];
+      read_data[PAIR_W-1:0] = pair_entries[read_word[5:0]];
     end
   end
 

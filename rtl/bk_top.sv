@@ -198,6 +198,7 @@ module bk_top
   logic capture_reacq;
   logic [1:0] capture_stream;
   logic [31:0] reacq_delay;
+  bk_acq_job_t reacq_settings;
   logic result_req_valid;
   logic [RESULT_BIN_W-1:0] result_req_bin;
   logic result_rsp_valid;
@@ -298,6 +299,7 @@ module bk_top
       .capture_reacq   (capture_reacq),
       .capture_stream  (capture_stream),
       .reacq_delay     (reacq_delay),
+      .reacq_settings  (reacq_settings),
       .result_req_valid(result_req_valid),
       .result_req_bin  (result_req_bin),
       .result_rsp_valid(result_rsp_valid),
@@ -781,7 +783,6 @@ module bk_top
   logic bin_valid;
   logic bin_last;
   bk_acq_bin_t bin_result;
-  bk_acq_job_t reacq_settings;
 
   bk_snap #(
       .frame_t(bk_frame_t),
@@ -915,9 +916,6 @@ module bk_top
       .bin_last          (bin_last),
       .bin_result        (bin_result)
   );
-
-  // Reacquisition search settings, until the register block carries them
-  assign reacq_settings = '0;
 
   // Signals whose consumers are not built yet
   logic unused_until_units;
