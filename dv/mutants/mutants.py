@@ -27,6 +27,7 @@ sys.path.insert(0, str(ROOT / "dv"))
 import benchlib  # noqa: E402
 
 DEFAULT_TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
 TABLE = DEFAULT_TABLE
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "bench", "test"]
@@ -338,7 +339,26 @@ def run_row(row, benches, product_verdicts, seed):
     return row, verdict, detail, time.monotonic() - started
 
 
+def equivalent_rows():
+    """Rows that eqy has proved equivalent, with the reason, from dv/mutants/equivalent.txt."""
+    rows = {}
+    if EQUIVALENT.exists():
+        for line in EQUIVALENT.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                rows[name] = reason.strip()
+    return rows
+
+
 def _run_row(row, benches, product_verdicts, seed):
+    # A fault listed as equivalent is proved again, never taken on trust
+    if row["id"] in equivalent_rows():
+        result = subprocess.run([sys.executable, str(ROOT / "dv" / "mutants" / "equiv.py"), row["id"]],
+                                capture_output=True, text=True)
+        if result.returncode == 0:
+            return row, "equivalent", "proved by eqy"
+        return row, "survived", "listed as equivalent, but eqy did not prove it"
     bench = benches.get(row["bench"])
     if bench is None:
         return row, "not run", f"no bench {row['bench']}"
@@ -397,7 +417,7 @@ def run(arguments):
     for _, verdict, _, _ in results:
         counts[verdict] = counts.get(verdict, 0) + 1
     print(", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())) + f" (report {report})")
-    unkilled = [row for row, verdict, _, _ in results if verdict not in ("killed", "not run")]
+    unkilled = [row for row, verdict, _, _ in results if verdict not in ("killed", "equivalent", "not run")]
     return 1 if unkilled else 0
 
 
