@@ -364,3 +364,66 @@ async def random_traffic(dut):
     taken = sum(len(records) for records in env.taken)
     settled = sum(ring.advances + ring.drops for ring in env.model.rings)
     assert taken == settled, f"{taken} records taken, {settled} written or dropped"
+
+
+async def hold_in_flight(env, ring, count, limit=3000):
+    """Waits until the ring's queue is empty and exactly `count` bursts wait for a response."""
+    for _ in range(limit):
+        await RisingEdge(env.dut.clk)
+        state = env.model.rings[ring]
+        if (not env.queues[ring] and env.offered[ring] is None and not env.expected_w
+                and env.ram.allowance == 0 and len(state.inflight) == count and env.ram.pending() == count):
+            return
+    raise AssertionError(f"ring {ring} did not settle with {count} bursts in flight")
+
+
+@cocotb.test()
+async def dma_reenable_in_flight(dut):
+    """Re-enable with one to four old bursts in flight: they drop, and the index restarts at 0."""
+    env = await started(dut, 40000, slave="reorder", hold=1)
+    ring = 1
+    size = 16
+    fresh = 3
+    env.configure(ring, RING_BASES[ring], size)
+    env.ram.blocked = True
+    await ClockCycles(dut.clk, 3)
+    state = env.model.rings[ring]
+
+    for old in range(1, 5):
+        # Two records complete first, so the write index is away from 0 at the re-enable
+        written, dropped = state.advances, state.drops
+        env.ram.allowance = 2
+        env.push(ring, env.random_records(ring, 2 + old))
+        await hold_in_flight(env, ring, old)
+        index_before = state.write_index
+        seen = int(dut.ring_write_index.value) >> (ring * 16) & 0xFFFF
+        assert index_before != 0 and seen == index_before, f"write index {seen}, model {index_before}"
+        assert int(dut.dma_outstanding.value) == old, f"{int(dut.dma_outstanding.value)} bursts out, not {old}"
+
+        env.set_enable(ring, 0)
+        await ClockCycles(dut.clk, 2)
+        env.set_enable(ring, 1)
+        await ClockCycles(dut.clk, 3)
+        new_records = env.random_records(ring, fresh)
+        env.push(ring, new_records)
+        await ClockCycles(dut.clk, 60)
+
+        # The stale bursts hold the index until the last of them is answered
+        seen = int(dut.ring_write_index.value) >> (ring * 16) & 0xFFFF
+        assert seen == index_before, f"{old} old bursts out: write index {seen}, expected {index_before}"
+        assert len(state.inflight) == old + min(fresh, 4 - old)
+
+        env.ram.allowance = old + fresh
+        await env.wait_quiet()
+        seen = int(dut.ring_write_index.value) >> (ring * 16) & 0xFFFF
+        assert seen == fresh and state.write_index == fresh, f"{old} old bursts: write index {seen}, expected {fresh}"
+        check_totals(env, ring, written + 2 + fresh, dropped + old)
+        for slot, record in enumerate(new_records):
+            words = [env.ram.memory.get(RING_BASES[ring] + 64 * slot + 8 * beat) for beat in range(8)]
+            assert words == [record >> (64 * beat) & (2**64 - 1) for beat in range(8)], \
+                f"{old} old bursts: record {slot} of the new enable is not in memory"
+
+    env.check_memory()
+    env.finish()
+    taken = len(env.taken[ring])
+    assert taken == state.advances + state.drops, f"{taken} records taken, {state.advances + state.drops} counted"

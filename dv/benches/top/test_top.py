@@ -873,3 +873,196 @@ async def random_init(dut):
     if int(dut.irq.value) != 0:
         errors.append("irq high after reset")
     finish(tb, errors)
+
+
+# Slot status
+
+
+def core_cycle():
+    return int(get_sim_time("ps")) // CORE_PS
+
+
+class DumpWatch:
+    """Core cycles in which u_corr raises dump_valid and in which a dump is taken."""
+
+    def __init__(self, dut):
+        self.corr = dut.dut.u_corr
+        self.rises = []
+        self.taken = []
+        self.task = cocotb.start_soon(self._run(dut.clk))
+
+    async def _run(self, clock):
+        before = False
+        while True:
+            await RisingEdge(clock)
+            await ReadOnly()
+            valid, ready = self.corr.dump_valid.value, self.corr.dump_ready.value
+            if not (valid.is_resolvable and ready.is_resolvable):
+                before = False
+                continue
+            now = bool(int(valid))
+            if now and not before:
+                self.rises.append(core_cycle())
+            if now and int(ready):
+                self.taken.append(core_cycle())
+            before = now and not int(ready)
+
+    async def next_taken(self, clock, after, limit_cycles):
+        for _ in range(limit_cycles):
+            found = [cycle for cycle in self.taken if cycle > after]
+            if found:
+                return found[0]
+            await RisingEdge(clock)
+        return None
+
+    def stop(self):
+        self.task.cancel()
+
+
+def expected_status(role, generation, config_pending=False, restart_pending=False):
+    return ((role << HEADER.value("BK_SLOT_ROLE_SHIFT")) | (generation << HEADER.value("BK_SLOT_GENERATION_SHIFT"))
+            | (HEADER.value("BK_SLOT_CONFIG_PENDING") if config_pending else 0)
+            | (HEADER.value("BK_SLOT_RESTART_PENDING") if restart_pending else 0))
+
+
+@cocotb.test()
+async def slot_status_pending(dut):
+    """RESTART_PENDING holds until the apply sample, CONFIG_PENDING of a running slot until its dump."""
+    tb = Top(dut, "slot_status_pending", 150_000)
+    await tb.start(hold_fe_reset=True)
+    header = HEADER
+    errors = []
+    slot = 5
+    single = header.value("BK_ROLE_SINGLE")
+    off = header.value("BK_ROLE_OFF")
+    state_word = header.value("BK_SLOT_STATUS_STATE")
+    sample_lo = header.value("BK_SAMPLE_LO")
+    config_pending = header.value("BK_SLOT_CONFIG_PENDING")
+    restart_pending = header.value("BK_SLOT_RESTART_PENDING")
+    shown = (header.value("BK_SLOT_ROLE_MASK") | header.value("BK_SLOT_GENERATION_MASK") | config_pending
+             | restart_pending)
+    dumps = DumpWatch(dut)
+
+    async def status(label, expected, mask=0xFFFFFFFF):
+        value = await tb.read_ok(state_word)
+        if value & mask != expected & mask:
+            errors.append(f"{label}: SLOT_STATUS_STATE 0x{value:08x}, expected 0x{expected & mask:08x} "
+                          f"under mask 0x{mask:08x}")
+        return value
+
+    async def bracketed():
+        before = await tb.read_ok(sample_lo)
+        value = await tb.read_ok(state_word)
+        after = await tb.read_ok(sample_lo)
+        return before, value, after
+
+    async def commit(apply_index, start):
+        await tb.write_ok(header.value("BK_APPLY_INDEX_LO"), apply_index & 0xFFFFFFFF)
+        await tb.write_ok(header.value("BK_APPLY_INDEX_HI"), apply_index >> 32)
+        command = slot | (header.value("BK_COMMIT_START") if start else 0)
+        await tb.write_ok(header.value("BK_COMMIT"), command)
+        return core_cycle()
+
+    await tb.write_ok(header.value("BK_SLOT_STATUS_INDEX"), slot)
+    await status("after reset", 0)
+
+    # A single on a 300-chip Gold code at half a chip per sample, which dumps every 600 samples
+    mode = ((single << header.value("BK_MODE_ROLE_SHIFT")) | header.value("BK_MODE_CODE_SRC_GOLD")
+            | (300 << header.value("BK_MODE_CODE_LENGTH_SHIFT")))
+    words = {
+        "BK_CFG_MODE": mode,
+        "BK_CFG_LFSR": (1 << header.value("BK_LFSR_INIT1_SHIFT")) | (1 << header.value("BK_LFSR_INIT2_SHIFT")),
+        "BK_CFG_TRACK": (1 << header.value("BK_TRACK_PERIODS_SHIFT")) | (8 << header.value("BK_TRACK_SPACING_SHIFT")),
+        "BK_CFG_LOOP": 0,
+        "BK_CFG_CARR_FREQ": 0x0123_4567,
+        "BK_CFG_CODE_RATE": 0x8000_0000,
+        "BK_CFG_REL_FREQ": 0,
+    }
+    for name, value in words.items():
+        await tb.write_ok(header.value("BK_CFG_FIRST", header.value(name)), value)
+
+    # The slot takes its config at once and waits idle for a restart far ahead
+    now = await tb.read_ok(sample_lo)
+    first_apply = now + 300
+    await commit(first_apply, start=True)
+    await status("just after the first START commit", expected_status(single, 1, restart_pending=True),
+                 header.value("BK_SLOT_GENERATION_MASK") | restart_pending)
+    await tb.frames(2)
+    await status("idle slot with a restart waiting", expected_status(single, 1, restart_pending=True))
+
+    # A second START commit replaces the waiting restart and bumps the generation again
+    await tb.write_ok(header.value("BK_CFG_FIRST", header.value("BK_CFG_CARR_FREQ")), 0x0765_4321)
+    now = await tb.read_ok(sample_lo)
+    second_apply = now + 500
+    await commit(second_apply, start=True)
+    await tb.frames(2)
+    await status("after the replacing START commit", expected_status(single, 2, restart_pending=True))
+
+    between = after_apply = 0
+    for _ in range(3000):
+        before, value, after = await bracketed()
+        if after < second_apply:
+            if value != expected_status(single, 2, restart_pending=True):
+                errors.append(f"samples {before}..{after}, restart due at {second_apply}: "
+                              f"SLOT_STATUS_STATE 0x{value:08x}")
+            if before > first_apply:
+                between += 1
+        elif before > second_apply:
+            if value & shown != expected_status(single, 2):
+                errors.append(f"samples {before}..{after}, restart due at {second_apply}: "
+                              f"SLOT_STATUS_STATE 0x{value:08x}")
+            after_apply += 1
+            if after_apply == 3:
+                break
+        await tb.frames(5)
+    if not between:
+        errors.append("no status read fell between the replaced and the standing apply sample")
+    if after_apply < 3:
+        errors.append(f"only {after_apply} status reads after the apply sample {second_apply}")
+
+    # A running slot takes a commit without START at its next dump, after the dump
+    previous = await dumps.next_taken(dut.clk, core_cycle() - 1, 800 * FRAME_CYCLES)
+    if previous is None:
+        errors.append("the running slot did not dump within 800 samples")
+        dumps.stop()
+        finish(tb, errors)
+        return
+    await tb.write_ok(header.value("BK_CFG_FIRST", header.value("BK_CFG_MODE")), off)
+    committed = await commit(0, start=False)
+    reads = []
+    while True:
+        start = core_cycle()
+        value = await tb.read_ok(state_word)
+        reads.append((start, core_cycle(), value))
+        applied = [cycle for cycle in dumps.taken if cycle > committed]
+        if applied and len([read for read in reads if read[0] > applied[0]]) >= 2:
+            break
+        if core_cycle() - committed > 800 * FRAME_CYCLES:
+            errors.append("no dump within 800 samples of the commit to the running slot")
+            break
+        await ClockCycles(dut.clk, 100)
+    rises = [cycle for cycle in dumps.rises if cycle > committed]
+    applied = [cycle for cycle in dumps.taken if cycle > committed]
+    if rises and applied:
+        # The visit's flag update lands 6 cycles before dump_valid rises, so only reads that end
+        # 8 cycles before the rise are sure to see the commit still waiting.
+        waiting = [value for _, end, value in reads if end < rises[0] - 8]
+        done = [value for start, _, value in reads if start > applied[0]]
+        dut._log.info(f"{between} reads between the apply samples, {len(waiting)} before the dump that "
+                      f"applies the commit and {len(done)} after it")
+        if len(waiting) < 3:
+            errors.append(f"only {len(waiting)} status reads before the dump that applies the commit")
+        for value in waiting:
+            if value & shown != expected_status(single, 2, config_pending=True):
+                errors.append(f"commit waiting for the dump at cycle {rises[0]}: SLOT_STATUS_STATE 0x{value:08x}")
+        for value in done:
+            if value != expected_status(off, 2):
+                errors.append(f"after the dump at cycle {applied[0]}: SLOT_STATUS_STATE 0x{value:08x}")
+
+        # Turned OFF at that dump, so it never dumps again
+        await tb.frames(700)
+        later = [cycle for cycle in dumps.taken if cycle > applied[0]]
+        if later:
+            errors.append(f"{len(later)} dumps after the slot was committed OFF")
+    dumps.stop()
+    finish(tb, errors)
