@@ -138,17 +138,17 @@ The state is written back in cycle C + 9 and read again for the next sample in
 cycle C + ``FRAME_CYCLES``, which is at least C + 16, so a visit always sees the
 previous visit's write-back.
 
-================================================  ===========================================
-Latency                                           Cycles
-================================================  ===========================================
-frame taken by the slot                           C (``frame_cycle`` equal to the offset)
-wipe and accumulation of that sample              C + 6 to C + 8
-dump of a single into its lane FIFO               C + 9
-pair dump into the lane FIFO (C is the master's)  C + 10
-``dump_valid``, FIFO and output register empty    push cycle + 3 (C + 12 single, C + 13 pair)
-snapshot of the slot on ``snapshot_valid``        C + 10
-flag updates (pending, restart, sequence, role)   C + 6
-================================================  ===========================================
+=====================================================  ===========================================
+Latency                                                Cycles
+=====================================================  ===========================================
+frame taken by the slot                                C (``frame_cycle`` equal to the offset)
+wipe and accumulation of that sample                   C + 6 to C + 8
+dump of a single into its lane FIFO                    C + 9
+pair dump or lone master dump (C is the master's)      C + 10
+``dump_valid``, FIFO and output register empty         push cycle + 3 (C + 12 single, C + 13 pair)
+snapshot of the slot on ``snapshot_valid``             C + 10
+flag updates (pending, restart, sequence, role)        C + 6
+=====================================================  ===========================================
 
 Slots and pairs
 ---------------
@@ -167,6 +167,17 @@ state is held unchanged.
 A master dumps as a pair when the role of the slot after it, as seen in the
 master's read cycle, is SLAVE. Otherwise it runs and dumps alone, and its dump
 has role SINGLE. A slave never dumps on its own.
+
+The slave can still leave SLAVE at once in the frame in which its master dumps
+as a pair, when its own commit applies ahead of its own restart (see Commits)
+or a parity reload gives it a config of another role. It then does not run in
+that visit, and the master's part goes out as a *lone master dump*: role
+SINGLE, ``slave_i``, ``slave_q`` and ``rel_freq`` zero, pushed in the cycle a
+pair dump would have been. The slave's partial integration is dropped, as it is
+whenever a slave leaves SLAVE between dumps. For example, master 6 and slave 7
+dump as a pair at sample 580 and a start committed to slot 7 has apply index
+580. Slot 6 then dumps at 580 as a single, and slot 7 starts as a single with
+sample 580 as its first sample.
 
 The master's role that counts for its slave is the one its visit runs with,
 after any commit that applies at once and before the commits at the end of the
@@ -510,8 +521,8 @@ Then, if the slot is a single or master, the restart:
 * initializes the slave, if the slot is a master followed by a SLAVE.
 
 The sample of the restart visit is the first sample of the new integration and
-uses the new code phase. A restart that falls due in an OFF or SLAVE slot is
-consumed and does nothing else.
+uses the new code phase. A restart that falls due in a slot that is OFF or
+SLAVE once its own commit has applied is consumed and does nothing else.
 
 Between the write and the apply of a restart the slot runs on its present
 NCOs. Its dumps still carry the old generation, so their updates are discarded.
@@ -527,7 +538,8 @@ applied. A visit whose read cycle is T + 2 or later sees it.
 A pending commit applies in the first visit that sees it and in which:
 
 * the slot is OFF or idle, at once, before the sample is processed
-* a restart applies, at once, before the restart
+* a restart of the slot applies, at once, before the restart, whatever role
+  the slot has
 * the slot dumps, after the dump, so the config takes effect from sample k + 1
 
 A pair commit is decided in the master's visit and both slots apply in the
@@ -539,8 +551,14 @@ The odd slot may also have a commit of its own that it sees. That commit keeps
 its own conditions from the list above. Whether it applies at once is judged
 after the pair's at-once config, and it applies at the dump only if the odd
 slot dumps in this visit (a slave dumps with its master). Otherwise it waits
-for a later visit. Where both commits fall at the same point, the pair's goes
-first:
+for a later visit. A running slave is no exception to the restart condition, so
+a channel start sent to a slave's slot is never held back to a pair dump that
+would leave the slot idle. Take slot 7, running as master 6's slave, with a
+commit of its own (SINGLE, start set, apply index 320) taken in the frame of
+sample 100. At sample 320 slot 7 takes its config at once, the restart applies,
+and it runs as a single from that sample. Master 6 sees SINGLE beside it from
+the next frame and dumps alone. Where both commits fall at the same point, the
+pair's goes first:
 
 * at once, they apply in turn and each makes its own role change
 * at the end of the visit, the slot ends with its own config, and its state
@@ -713,12 +731,13 @@ that made it.
 
 An event arrives at its holding register in one fixed cycle of the visit that
 made it, and the full test above is made in that cycle. With C the read cycle
-of the visit (the master's for a pair dump), the cycles are:
+of the visit (the master's for a pair dump or a lone master dump), the cycles
+are:
 
 ====================================  ===============================================
 Event                                 Arrival cycle
 ====================================  ===============================================
-DUMP_OVERRUN                          the push cycle (C + 9 single, C + 10 pair)
+DUMP_OVERRUN                          the push cycle (see Frames and visits)
 LATE_UPDATE                           C + 4
 STATE_PARITY from the checks in S3    C + 4
 STATE_PARITY from a commit at a dump  C + 6

@@ -138,9 +138,11 @@ module bk_corr_apply
     end
 
     // Own commit at once: OFF, idle, or ahead of a restart
+    // A due restart takes the commit first whatever the role, running slave included, so a start
+    // committed to a slave's slot makes it a single at the restart sample instead of being consumed.
     idle_now = slot.role == ROLE_OFF || (is_code_role(slot.role) && !slot.run) ||
         (slot.role == ROLE_SLAVE && !master_running);
-    own_now = checked.flags.pending && (idle_now || (restart_applies && is_code_role(slot.role)));
+    own_now = checked.flags.pending && (idle_now || restart_applies);
     if (own_now) begin
       visit.clear_pending = 1'b1;
       if (checked.own_shadow_bad) begin
@@ -156,6 +158,7 @@ module bk_corr_apply
     visit.own_end = checked.flags.pending && !own_now && slot.role != ROLE_OFF;
     visit.pair_pending = checked.flags.pair_pending && !checked.offset[0];
 
+    visit.zeroed = slot.zero;
     if (slot.zero) begin
       st = '0;
     end

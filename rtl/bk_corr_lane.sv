@@ -768,7 +768,7 @@ module bk_corr_lane
   assert property (p_write_before_read);
 
   // Carrier phase is the sum of the applied frequency words: a shadow sum per slot, armed at the first
-  // running visit and again after a parity error
+  // running visit and again after a parity error or a visit that started the slot from zeros
   logic [  CARR_PHASE_W-1:0] shadow_phase [SLOTS_PER_LANE];
   logic [SLOTS_PER_LANE-1:0] shadow_known;
 
@@ -777,7 +777,7 @@ module bk_corr_lane
       shadow_known <= '0;
     end else if (r9.valid) begin
       if (r9.run_code && !r9.st.degraded) begin
-        shadow_phase[ADDR_W'(r9.offset)] <= shadow_known[ADDR_W'(r9.offset)] ?
+        shadow_phase[ADDR_W'(r9.offset)] <= shadow_known[ADDR_W'(r9.offset)] && !r9.zeroed ?
             shadow_phase[ADDR_W'(r9.offset)] + CARR_PHASE_W'(r9.st.carr_freq) : r9.st.carr_phase;
         shadow_known[ADDR_W'(r9.offset)] <= 1'b1;
       end else begin
@@ -788,11 +788,18 @@ module bk_corr_lane
 
   property p_phase_is_sum_of_increments;
     @(posedge clk) disable iff (!rst_n)
-        r9.valid && r9.run_code && !r9.st.degraded && shadow_known[ADDR_W'(r9.offset)] |->
+        r9.valid && r9.run_code && !r9.st.degraded && shadow_known[ADDR_W'(r9.offset)] && !r9.zeroed |->
         r9.st.carr_phase == shadow_phase[ADDR_W'(r9.offset)] + CARR_PHASE_W'(r9.st.carr_freq);
   endproperty
   a_phase_is_sum_of_increments :
   assert property (p_phase_is_sum_of_increments);
+
+  property p_zeroed_phase_starts_at_zero;
+    @(posedge clk) disable iff (!rst_n) r9.valid && r9.run_code && r9.zeroed |->
+        r9.st.carr_phase == CARR_PHASE_W'(r9.st.carr_freq);
+  endproperty
+  a_zeroed_phase_starts_at_zero :
+  assert property (p_zeroed_phase_starts_at_zero);
 
   property p_frame_cycle_in_range;
     @(posedge clk) disable iff (!rst_n) 32'(frame_cycle) < CFG.frame_cycles;

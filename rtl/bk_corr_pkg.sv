@@ -156,6 +156,7 @@ package bk_corr_pkg;
     logic hold;
     logic pair;
     logic fill;
+    logic zeroed;
     logic update_applied;
     logic signed [CARR_FREQ_W-1:0] update_rel_freq;
     logic signed [CARR_FREQ_W-1:0] rel_step;

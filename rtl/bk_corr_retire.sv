@@ -54,9 +54,15 @@ module bk_corr_retire
   // Dumps
   dump_t record9;
   dump_t pair_hold;
+  logic pair_parked;
+  logic pair_orphan;
   logic push9;
   logic fifo_full;
   slot_state_t write9;
+
+  // A slave that leaves SLAVE at once in its master's dump visit (its own commit ahead of its restart,
+  // or a parity reload) does not run. The parked part then goes out alone as a single, so no dump is lost.
+  assign pair_orphan = r9.valid && pair_parked && !r9.run_slave;
 
   always_comb begin
     record9 = '0;
@@ -84,16 +90,24 @@ module bk_corr_retire
       record9.slave_q = r9_acc.prompt_q;
       record9.rel_freq = r9.st.rel_freq;
       record9.degraded = pair_hold.degraded || r9.st.degraded;
+    end else if (pair_orphan) begin
+      record9 = pair_hold;
+      record9.role = ROLE_SINGLE;
     end
   end
 
-  assign push9 = r9.valid && r9_dump.dump && (r9.run_slave || (r9.run_code && !r9.pair));
+  assign push9 = pair_orphan ||
+      (r9.valid && r9_dump.dump && (r9.run_slave || (r9.run_code && !r9.pair)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_hold <= '0;
-    end else if (r9.valid && r9.run_code && r9.pair && r9_dump.dump) begin
-      pair_hold <= record9;
+      pair_hold   <= '0;
+      pair_parked <= 1'b0;
+    end else begin
+      pair_parked <= r9.valid && r9.run_code && r9.pair && r9_dump.dump;
+      if (r9.valid && r9.run_code && r9.pair && r9_dump.dump) begin
+        pair_hold <= record9;
+      end
     end
   end
 
@@ -179,7 +193,7 @@ module bk_corr_retire
 `ifndef SYNTHESIS
   // A pair dump always finds the master's part held one cycle earlier
   property p_pair_dump_held;
-    @(posedge clk) disable iff (!rst_n) push9 && r9.run_slave |->
+    @(posedge clk) disable iff (!rst_n) push9 && (r9.run_slave || pair_orphan) |->
         pair_hold.index == r9.index && pair_hold.slot == global_slot(
         r9.offset - 1'b1
     );
@@ -187,12 +201,19 @@ module bk_corr_retire
   a_pair_dump_held :
   assert property (p_pair_dump_held);
 
-  property p_master_and_slave_dump_together;
+  property p_parked_dump_leaves;
     @(posedge clk) disable iff (!rst_n) r9.valid && r9.run_code && r9.pair && r9_dump.dump |=>
-        r9.valid && r9.run_slave && r9_dump.dump;
+        push9 && ((r9.run_slave && r9_dump.dump) || pair_orphan);
   endproperty
-  a_master_and_slave_dump_together :
-  assert property (p_master_and_slave_dump_together);
+  a_parked_dump_leaves :
+  assert property (p_parked_dump_leaves);
+
+  // The odd slot cannot dump in the visit it leaves SLAVE, so it never pushes beside the orphan
+  property p_orphan_alone;
+    @(posedge clk) disable iff (!rst_n) pair_orphan |-> !r9_dump.dump;
+  endproperty
+  a_orphan_alone :
+  assert property (p_orphan_alone);
 `endif
 
 endmodule
