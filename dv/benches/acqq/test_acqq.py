@@ -7,6 +7,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from acqq_env import (
     JOB,
+    NUM_PE,
     RESET_LOW,
     ROLE_MASTER,
     AcqqBench,
@@ -381,4 +382,118 @@ async def acqq_reset(dut):
     records = bench.check(logs, bench.replay(logs), "after the reset in search")
     bench.expect((records[0].job_number, records[0].bin_count, records[0].reused) == (0, 2, 0),
                  f"first job after the second reset {records[0]}")
+    bench.verdict()
+
+
+class ReplayWatch:
+    """Segments taken by bk_snap and the replay samples it sends, cycle by cycle."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.taken = []
+        self.replays = []
+        self.errors = []
+        self.running = True
+
+    async def run(self):
+        dut = self.dut
+        while self.running:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            cycle = to_int(dut.cycle)
+            if dut.segment_valid.value == 1 and dut.segment_ready.value == 1:
+                self.taken.append({"cycle": cycle, "start": to_int(dut.segment_start),
+                                   "length": to_int(dut.segment_length), "freq": to_int(dut.segment_freq),
+                                   "min_cycles": to_int(dut.segment_min_cycles)})
+            if dut.replay_valid.value != 1:
+                continue
+            if dut.replay_first.value == 1:
+                self.replays.append({"first": cycle, "last": cycle, "count": 1})
+            elif not self.replays or self.replays[-1]["last"] != cycle - 1:
+                self.errors.append(f"replay sample in cycle {cycle} does not follow its segment's previous one")
+            else:
+                self.replays[-1]["last"] = cycle
+                self.replays[-1]["count"] += 1
+
+
+def check_segments(bench, watch, jobs, first_segment, label):
+    """The segments of `jobs` from the model, and their replay timing; returns the index after them."""
+    spacing = acq.min_segment_cycles(NUM_PE)
+    number = first_segment
+    for job in jobs:
+        wanted = acq.segments(job, NUM_PE)
+        taken = watch.taken[number:number + len(wanted)]
+        replays = watch.replays[number:number + len(wanted)]
+        seen = [(s["start"], s["length"], s["freq"], s["min_cycles"]) for s in taken]
+        expected = [(s.start, s.length, s.freq, spacing) for s in wanted]
+        bench.expect(seen == expected, f"{label}: segments {seen[:4]} (of {len(seen)}), "
+                                       f"expected {expected[:4]} (of {len(expected)})")
+        counts = [r["count"] for r in replays]
+        bench.expect(counts == [s.length for s in wanted], f"{label}: replayed {counts}, expected "
+                                                           f"{[s.length for s in wanted]}")
+
+        # Within a job the next segment is ready in time, so a start waits only for the spacing
+        for previous, current, segment in zip(replays, replays[1:], wanted):
+            gap = current["first"] - previous["first"]
+            bench.expect(gap == max(segment.length, spacing),
+                         f"{label}: segment after cycle {previous['first']} ({segment.length} samples) "
+                         f"followed {gap} cycles later, expected {max(segment.length, spacing)}")
+        number += len(wanted)
+
+    for previous, current in zip(watch.replays[first_segment:number], watch.replays[first_segment + 1:number]):
+        bench.expect(current["first"] - previous["first"] >= spacing,
+                     f"{label}: segments started in cycles {previous['first']} and {current['first']}, "
+                     f"less than {spacing} apart")
+    return number
+
+
+@cocotb.test()
+async def acqq_short_segments(dut):
+    """Passes shorter than the segment spacing get idle cycles; the shortest legal passes give the model's bins."""
+    bench = await start_bench(dut, 200_000)
+    watch = ReplayWatch(dut)
+    watcher = cocotb.start_soon(watch.run())
+
+    # Shortest legal coherent interval (128 samples) with few hypotheses and many bins
+    legal = [
+        small_job(stream=1, hyp_start=3, hyp_count=17, bin_count=6, bin_step=(-3 << 22) & 0xFFFF_FFFF),
+        small_job(stream=1, reuse=1, hyp_count=1, bin_count=12, center_freq=5 << 21, bin_step=1 << 23),
+        small_job(stream=1, reuse=1, hyp_start=9, hyp_count=3, bin_count=8, bin_step=3 << 21),
+        small_job(stream=1, reuse=1, hyp_count=16, bin_count=4, center_freq=(-1 << 24) & 0xFFFF_FFFF),
+    ]
+    for job in legal:
+        await bench.push(job)
+    await bench.wait_records(len(legal))
+    await bench.quiet(200)
+    logs = bench.logs()
+    bench.check(logs, bench.replay(logs), "legal passes")
+    done = check_segments(bench, watch, legal, 0, "legal passes")
+
+    # Passes under the spacing need coherent intervals below the 128-sample minimum. Their powers
+    # are not specified, so only the segments and their replay timing are checked here.
+    short = [
+        small_job(stream=1, reuse=1, code_length=16, period_samples=64, hyp_count=2, bin_count=8,
+                  bin_step=1 << 22),
+        small_job(stream=1, reuse=1, code_length=4, period_samples=16, coherent=2, hyp_count=1,
+                  bin_count=16, bin_step=1 << 22),
+    ]
+    wanted = sum(len(acq.segments(job, NUM_PE)) for job in short)
+    for job in short:
+        await bench.push(job)
+
+    # A chain that stalls on a crowded pass is reported by the checks below, not by the watchdog
+    last = done + wanted - 1
+    limit = bench.now() + 4 * wanted * acq.min_segment_cycles(NUM_PE) + 20_000
+    while bench.now() < limit and (min(len(watch.replays), len(watch.taken)) <= last
+                                   or watch.replays[last]["count"] < watch.taken[last]["length"]):
+        await ClockCycles(dut.clk, 16)
+    await bench.quiet(2 * acq.min_segment_cycles(NUM_PE))
+    watch.running = False
+    await watcher
+
+    check_segments(bench, watch, short, done, "short passes")
+    bench.expect(len(watch.replays) == done + wanted,
+                 f"{len(watch.replays)} segments replayed, expected {done + wanted}")
+    bench.expect(not watch.errors, f"replay gaps: {watch.errors[:4]}")
+    dut._log.info(f"segment starts of the short passes: {[r['first'] for r in watch.replays[done:done + 6]]}")
     bench.verdict()
