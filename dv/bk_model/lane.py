@@ -476,8 +476,18 @@ class Correlator:
             self._slave_visit(slot, lane, frame, read_cycle, forward)
             return
         if forward.dumped:
-            self.unspecified.append(f"slot {slot.number}: left SLAVE at once in the visit of its master's pair dump")
+            self._lone_master_dump(forward.dump, read_cycle)
         self._visit(slot, lane, frame, read_cycle, forward, checked=True)
+
+    def _lone_master_dump(self, dump, read_cycle):
+        """The master's part of a pair dump whose slave left SLAVE at once in the same frame."""
+        # degraded stays the master's own, because the slave's integration is dropped with the rest of it
+        dump.role = ROLE_SINGLE
+        dump.slave_i = 0
+        dump.slave_q = 0
+        dump.rel_freq = 0
+        dump.push_cycle = read_cycle + READ_TO_DUMP
+        self.dumps.append(dump)
 
     def _apply_config(self, slot, config):
         old = slot.config.role

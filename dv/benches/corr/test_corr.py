@@ -1098,6 +1098,137 @@ async def corr_odd_own_commit(dut):
 
 
 @cocotb.test()
+async def corr_lone_master(dut):
+    """A slave that leaves SLAVE at once in the frame of its master's pair dump, so the master dumps alone."""
+    bench = await start_bench(dut, 55000)
+    rng = bench.rng
+    now = bench.index_now()
+    rate = stimulus.rate_for(127, 520)
+    start = now + 60
+    first, second = epoch_samples(start, 127, rate, 2)
+    start_full = start + 560
+    lone_full = epoch_samples(start_full, 127, rate, 1)[0]
+
+    # Pairs whose slaves leave at sample first, and pair 110/111 whose slave leaves at lone_full
+    masters = (6, 8, 40, 58, 110)
+    pairs = {}
+    for master_slot in masters:
+        master = gold_single(rng, lane.ROLE_MASTER)
+        pairs[master_slot] = (master, stimulus.random_slave(rng, master))
+        pair_start = start_full if master_slot == 110 else start
+        bench.commit(master_slot, *pairs[master_slot], pair=True, start=True, apply_index=pair_start)
+
+    # Lane 3 fills its dump FIFO while the output is held: 84 and 85 dump twice before lone_full and 86 to
+    # 109 once, 28 in all. Slot 0 dumps first, so its dump is the one that waits in the output register.
+    early = lone_full - epoch_samples(0, 127, rate, 2)[1]
+    fillers = {0: early - 5, 84: early - 2, 85: early - 1}
+    fillers.update({slot: early + 10 + slot - 86 for slot in range(86, 110)})
+    for slot, slot_start in fillers.items():
+        bench.commit(slot, gold_single(rng), start=True, apply_index=slot_start)
+    stall_from = read_cycle(bench, 0, lone_full - 530)
+    stall_to = read_cycle(bench, 0, lone_full + 2)
+    bench.dump_ready = lambda cycle: not (stall_from <= cycle < stall_to)
+    in_stall = {slot: [index for index in epoch_samples(slot_start, 127, rate, 3)
+                       if lone_full - 530 <= index < lone_full] for slot, slot_start in fillers.items()}
+    assert first < lone_full - 535 and in_stall[0]
+    assert sum(len(in_stall[slot]) for slot in range(84, 110)) == SLOTS_PER_LANE
+    assert min(in_stall[0]) < min(index for slot in range(84, 110) for index in in_stall[slot])
+
+    # Snapshots before the slaves leave, on the sample they leave and on lone_full
+    for index in (first - 100, first, lone_full):
+        bench.arm_epoch(index)
+    bench.check_event_cycles = True
+
+    # Slave 9 is marked degraded by a reload in mid-integration, then reloaded from a bad shadow in the
+    # frame of its master's dump and turned OFF. The lone dump of master 8 carries only its own flag.
+    bench.flip(lane.TABLE_CONFIG, 9, flip_cycle(bench, 9, first - 200))
+    for table in (lane.TABLE_CONFIG, lane.TABLE_SHADOW):
+        bench.flip(table, 9, flip_cycle(bench, 9, first))
+
+    # Own commits go in after the pair commits have applied, because they share the slave's shadow word
+    after_start = read_cycle(bench, 0, start + 5)
+    own = {
+        7: bench.commit(7, gold_single(rng), start=True, apply_index=first, not_before=after_start),
+        41: bench.commit(41, lane.SlotConfig(), start=True, apply_index=first, not_before=after_start),
+        111: bench.commit(111, gold_single(rng), start=True, apply_index=lone_full,
+                          not_before=read_cycle(bench, 0, start_full + 5)),
+    }
+
+    # Pair 58/59 also applies a pair commit at the dump. Slot 59's own commit is taken one cycle before the
+    # master's read cycle, so the master still reads the pair's SLAVE config and slot 59 ends as a slave.
+    moved = replace(pairs[58][0], band=1 - pairs[58][0].band)
+    bench.commit(58, moved, stimulus.random_slave(rng, moved), pair=True, not_before=after_start)
+    taken_59 = read_cycle(bench, 58, first) - 1
+    own[59] = bench.commit(59, gold_single(rng), start=True, apply_index=first, not_before=taken_59)
+    bench.commits.queue = type(bench.commits.queue)(sorted(bench.commits.queue, key=lambda e: e.not_before))
+
+    # Master 6 applies a loop update in its lone dump visit, relative words included
+    update = lane.Update(slot=6, generation=1, apply_index=first,
+                         carr_freq=lane.wrap32(pairs[6][0].carr_freq + 4321), code_rate=rate,
+                         rel_freq=0x1234, rel_phase_step=0x5_0000, sec_sync=1)
+    bench.update(update, not_before=after_start)
+
+    await bench.until_index(lone_full + 40)
+    statuses = {slot: await bench.read_status(slot) for slot in (7, 9, 41, 59, 111)}
+    await bench.finish()
+
+    planned(bench, own[59], taken_59, "the own commit of slot 59")
+    for slot in (7, 41, 111):
+        latest = read_cycle(bench, slot, first if slot != 111 else lone_full) - 2
+        bench.expect(own[slot].taken is not None and own[slot].taken <= latest,
+                     f"own commit of slot {slot} taken in cycle {own[slot].taken}, after {latest}")
+
+    def dump_at(slot, index):
+        found = [d for d in dumps_of(bench, slot) if d["index"] == index]
+        return found[0] if len(found) == 1 else None
+
+    for master_slot in (6, 8, 40, 58):
+        made = dump_at(master_slot, first)
+        bench.expect(made is not None and made["role"] == lane.ROLE_SINGLE
+                     and (made["slave_i"], made["slave_q"], made["rel_freq"]) == (0, 0, 0),
+                     f"master {master_slot} at sample {first}: {made}, a lone master dump expected")
+    lone_eight = dump_at(8, first)
+    bench.expect(lone_eight is not None and lone_eight["degraded"] == 0,
+                 f"the lone dump of master 8 took the degraded flag of the slave it left behind: {lone_eight}")
+    lone_six = dump_at(6, first)
+    bench.expect(lone_six is not None and lone_six["carr_freq"] == update.carr_freq,
+                 f"master 6 did not apply its update in the lone dump visit: {lone_six}")
+    seven = dump_at(7, second)
+    bench.expect(seven is not None and seven["role"] == lane.ROLE_SINGLE and seven["generation"] == 1
+                 and seven["samples"] == second - first + 1,
+                 f"slot 7 did not start as a single at sample {first}: {seven}")
+    bench.expect(not dumps_of(bench, 9) and not dumps_of(bench, 41), "slot 9 or 41 dumped after leaving SLAVE")
+    later = dump_at(58, second)
+    bench.expect(later is not None and later["role"] == lane.ROLE_MASTER,
+                 f"pair 58/59 did not pair again after its commit at the lone dump: {later}")
+
+    # Lane 3: the lone master dump is the one push that finds the FIFO full
+    dropped = [(dump.slot, dump.index, dump.role) for dump in bench.expected_dropped]
+    bench.expect(dropped == [(110, lone_full, lane.ROLE_SINGLE)], f"dropped dumps {dropped}")
+    bench.expect((lane.EV_DUMP_OVERRUN, 110, 3, lone_full) in bench.seen_events,
+                 f"no DUMP_OVERRUN event for the lone dump of slot 110: {bench.seen_events}")
+    bench.expect(dump_at(110, lone_full) is None, "the dropped lone dump of slot 110 left bk_corr")
+
+    roles = {7: (lane.ROLE_SLAVE, lane.ROLE_SINGLE), 9: (lane.ROLE_SLAVE, lane.ROLE_OFF),
+             41: (lane.ROLE_SLAVE, lane.ROLE_OFF), 59: (lane.ROLE_SLAVE, lane.ROLE_SINGLE)}
+    for slot, expected in roles.items():
+        seen = (snapshot_of(bench, slot, first - 100), snapshot_of(bench, slot, first))
+        bench.expect(None not in seen and (seen[0]["role"], seen[1]["role"]) == expected,
+                     f"slot {slot} snapshots at samples {first - 100} and {first}: {seen}, roles {expected} expected")
+    for slot in (6, 8, 40, 58):
+        seen = snapshot_of(bench, slot, first)
+        bench.expect(seen is not None and seen["role"] == lane.ROLE_MASTER,
+                     f"master {slot} snapshot at sample {first}: {seen}")
+    seen = (snapshot_of(bench, 110, lone_full), snapshot_of(bench, 111, lone_full))
+    bench.expect(None not in seen and (seen[0]["role"], seen[1]["role"]) == (lane.ROLE_MASTER, lane.ROLE_SINGLE),
+                 f"pair 110/111 snapshots at sample {lone_full}: {seen}")
+    for slot, role in ((7, lane.ROLE_SINGLE), (9, lane.ROLE_OFF), (41, lane.ROLE_OFF), (59, lane.ROLE_SLAVE),
+                       (111, lane.ROLE_SINGLE)):
+        bench.expect(statuses[slot]["role"] == role, f"slot {slot} status {statuses[slot]}, role {role} expected")
+    bench.report()
+
+
+@cocotb.test()
 async def corr_state_parity(dut):
     """A bit flipped in each channel-state table, and what the lane reports and does with the slot."""
     bench = await start_bench(dut, 80000)
