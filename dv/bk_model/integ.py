@@ -165,7 +165,6 @@ START_THRESHOLDS = Thresholds(
 
 @dataclass
 class ConfigCopy:
-    role: int = ROLE_OFF
     band: int = 0
     periods: int = 0
     sec_enable: int = 0
@@ -175,7 +174,7 @@ class ConfigCopy:
 
     @classmethod
     def from_cfg(cls, cfg):
-        return cls(role=cfg["role"], band=cfg["band"], periods=cfg["periods"],
+        return cls(band=cfg["band"], periods=cfg["periods"],
                    sec_enable=cfg["sec_enable"], sec_index=cfg["sec_index"],
                    pull_in_set=cfg["pull_in_set"], track_set=cfg["track_set"])
 
@@ -212,6 +211,7 @@ class StatusEntry:
 @dataclass
 class LockRow:
     pli_avg: int = 0
+    started: int = 0
     mag: int = 0
     dev: int = 0
     count: int = 0
@@ -322,8 +322,8 @@ class IntegModel:
         self.slip_pending = [False] * n
         self.packet_number = [0] * n
         self.late_count = [0] * n
-        # E before the first epoch is 0
-        self.epoch = 0
+        # No E until the first epoch is taken
+        self.epoch = None
         self.cur_phase = [0] * self.pairs
         self.prev_phase = [0] * self.pairs
         self.cur_seen = [False] * self.pairs
@@ -364,7 +364,7 @@ class IntegModel:
 
     def as_of_epoch(self, slot):
         live = self.entry(slot)
-        if at_or_before(live.stamp, self.epoch):
+        if self.epoch is None or at_or_before(live.stamp, self.epoch):
             return live
         found = self.copy[slot]
         return replace(found) if found is not None else StatusEntry()
@@ -439,38 +439,42 @@ class IntegModel:
             m, e = loop_out["slave_mag"], loop_out["rel_disc"]
             u = min(abs(e) >> 9, 63)
             reset = head.restart_slave
-            held = head.state_slave in (SL_DEGRADED, SL_LOST) and not reset
+            coasting = head.state_slave in (SL_DEGRADED, SL_LOST) and not reset
+            # WAIT_MASTER, a seed step and the skipped dump after it hold the PLI average
+            held = (reset or head.state_slave == SL_WAIT_MASTER
+                    or (head.state_slave == SL_SEED and (head.seed_due or head.seed_skip)))
         else:
             m, e = loop_out["prompt_mag"], loop_out["carr_disc"]
             u = min(abs(e) >> 8, 63)
             reset = head.restart_master
-            held = head.state_master in (CH_DEGRADED, CH_LOST) and not reset
+            coasting = head.state_master in (CH_DEGRADED, CH_LOST) and not reset
+            held = False
 
         row = self.rows[slot]
         result = PartResult()
         if row is None or reset:
             if row is not None and not slave and row.symbols:
-                self._send_packet(slot, row, nav)
+                self._send_packet(slot, row, nav, row.bit_sync, row.sec_sync)
             row = LockRow()
-            first = True
-        else:
-            first = False
 
         ratio = 0 if row.count == 0 else log2_fixed(row.mag) - log2_fixed(m)
         result.power_drop = int(ratio > t.power_drop)
         result.power_ok = int(ratio <= t.power_ok)
-        frozen = bool(dump["degraded"]) or held or bool(result.power_drop)
+        frozen = bool(dump["degraded"]) or coasting or bool(result.power_drop)
 
         pli = PT[u]
-        if first:
-            row.pli_avg = pli
+        if held:
+            row.started = 0
         elif not frozen:
-            row.pli_avg = row.pli_avg + ((pli - row.pli_avg) >> t.pli_shift)
-        result.phase_lock = int(row.pli_avg >= t.pli_lock)
-        result.pli_drop = int(row.pli_avg < t.pli_drop)
+            if row.started:
+                row.pli_avg = row.pli_avg + ((pli - row.pli_avg) >> t.pli_shift)
+            else:
+                row.pli_avg, row.started = pli, 1
+        result.phase_lock = int(bool(row.started) and row.pli_avg >= t.pli_lock)
+        result.pli_drop = int(bool(row.started) and row.pli_avg < t.pli_drop)
 
         if not frozen:
-            if first or dump["periods"] != row.periods:
+            if row.count == 0 or dump["periods"] != row.periods:
                 row.mag, row.dev, row.count, row.periods = m, 0, 1, dump["periods"]
             else:
                 d = min(abs(m - row.mag), MASK32)
@@ -492,6 +496,7 @@ class IntegModel:
         dump = head.dump
         config = head.config
         periods = dump["periods"]
+        flags_before = (row.bit_sync, row.sec_sync)
 
         if not frozen:
             if abs(loop_out["freq_disc"]) <= t.freq_lock:
@@ -577,16 +582,16 @@ class IntegModel:
             row.symbols.append(symbol[0])
             row.last_dn = symbol[1]
             if len(row.symbols) == SYMBOLS_PER_PACKET:
-                self._send_packet(slot, row, nav)
+                self._send_packet(slot, row, nav, *flags_before)
         if not in_track and row.symbols:
-            self._send_packet(slot, row, nav)
+            self._send_packet(slot, row, nav, *flags_before)
 
-    def _send_packet(self, slot, row, nav):
+    def _send_packet(self, slot, row, nav, bit_sync, sec_sync):
         # Packet numbers live outside the lock row and only a core reset clears them.
         packet = {
             "index": row.packet_index & INDEX_MASK, "slot": slot, "count": len(row.symbols),
             "number": self.packet_number[slot], "dumps": row.last_dn,
-            "bit_sync": row.bit_sync, "sec_sync": row.sec_sync, "symbols": list(row.symbols),
+            "bit_sync": bit_sync, "sec_sync": sec_sync, "symbols": list(row.symbols),
         }
         self.packet_number[slot] = (self.packet_number[slot] + 1) & 0xFFFF
         row.symbols = []
@@ -610,8 +615,8 @@ class IntegModel:
             self.parity_total += 1
 
         # Master or single. A restart keeps every field that its state change does not name
-        # (slip count, lock start, interval flags, reacquisition index), and its event carries
-        # the stored state as the old one.
+        # (slip count, lock start, interval flags) and clears the reacquisition index, and its
+        # event carries the stored state as the old one.
         old_m = self.entry(slot)
         new_m = replace(old_m) if self.status[slot] is not None else StatusEntry()
         state_m = old_m.state
@@ -620,6 +625,7 @@ class IntegModel:
         good_m = not dump["degraded"] and lock_m.power_ok
         if head.restart_master:
             target, reason = CH_PULL_IN, REASON_RESTART
+            new_m.reacq_index = 0
         elif head.parity_master and state_m != CH_LOST:
             target, reason = CH_LOST, REASON_PARITY
         elif state_m == CH_PULL_IN:
@@ -661,7 +667,8 @@ class IntegModel:
             new_m.reacq_index = index
 
         valid_m = int(new_m.state == CH_TRACK)
-        self._write_common(new_m, old_m, dump, dump["role"], valid_m, lock_m, 0)
+        self._write_common(slot, new_m, old_m, dump, dump["role"], valid_m, lock_m, 0)
+        new_m.seed_due = new_m.seed_skip = 0
         new_m.freq_lock, new_m.bit_sync, new_m.sec_sync = lock_m.freq_lock, lock_m.bit_sync, lock_m.sec_sync
 
         # Verdict
@@ -783,13 +790,20 @@ class IntegModel:
         seeded = CAUSE_RESEED in slips
         new.slip_count = (new.slip_count + len(slips)) & MASK32
         self.slip_total = (self.slip_total + len(slips)) & MASK32
-        self._write_common(new, old, dump, ROLE_SLAVE, valid, lock, own_slip,
+        self._write_common(slot, new, old, dump, ROLE_SLAVE, valid, lock, own_slip,
                            dirty_extra=bool(slips) or seeded, slipped=bool(slips))
         new.freq_lock = new.bit_sync = new.sec_sync = 0
+        new.dwell = new.reacq_index = 0
         self._store(slot, old, new, index)
         return new, events
 
-    def _write_common(self, new, old, dump, role, valid, lock, own_slip, dirty_extra=False,
+    def _first_after_epoch(self, slot, old, index):
+        if self.epoch is None:
+            return False
+        unwritten = self.status[slot] is None
+        return (unwritten or at_or_before(old.stamp, self.epoch)) and after(index, self.epoch)
+
+    def _write_common(self, slot, new, old, dump, role, valid, lock, own_slip, dirty_extra=False,
                       slipped=False):
         index = dump["index"]
         new.role = role
@@ -801,15 +815,16 @@ class IntegModel:
         new.phase_lock = lock.phase_lock
         new.cn0 = lock.cn0
         dirty = int(not valid or dirty_extra)
-        if at_or_before(old.stamp, self.epoch) and after(index, self.epoch):
+        if self._first_after_epoch(slot, old, index):
             new.slip, new.dirty = own_slip, dirty
         else:
             new.slip, new.dirty = old.slip | own_slip, old.dirty | dirty
         new.stamp = index
 
     def _store(self, slot, old, new, index):
-        if at_or_before(old.stamp, self.epoch) and after(index, self.epoch):
-            self.copy[slot] = replace(old)
+        if self._first_after_epoch(slot, old, index):
+            # A never-written entry gives a never-written copy
+            self.copy[slot] = replace(old) if self.status[slot] is not None else None
         self.status[slot] = replace(new)
 
     # Update writer

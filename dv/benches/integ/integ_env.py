@@ -992,18 +992,20 @@ class IntegBench:
         previous_update = None
         for job in self.jobs_seen:
             c = job.cycles
-            where = f"slot {job.slot} index {job.dump['index']}"
-            if c.get("head_idle") and "job_valid" in c and c["job_valid"] - c["taken"] != 5:
+            pair = job.dump["role"] == im.ROLE_MASTER
+            where = f"{'pair' if pair else 'single'} slot {job.slot} index {job.dump['index']}"
+            head, lock = (6, 15) if pair else (5, 14)
+            if c.get("head_idle") and "job_valid" in c and c["job_valid"] - c["taken"] != head:
                 problems.append(f"{where}: loop_job_valid {c['job_valid'] - c['taken']} cycles "
-                                "after the dump was taken, not 5")
+                                f"after the dump was taken, not {head}")
             if c.get("lock_idle") and c.get("lock_valid") is not None and "loop_taken" in c \
-                    and c["lock_valid"] - c["loop_taken"] != 10:
+                    and c["lock_valid"] - c["loop_taken"] != lock:
                 problems.append(f"{where}: lock result offered {c['lock_valid'] - c['loop_taken']}"
-                                " cycles after the loop result was taken, not 10")
+                                f" cycles after the loop result was taken, not {lock}")
             if "wb" in c and "lock_taken" in c and job.outcome is not None \
-                    and job.outcome.reacq is None and c["wb"] - c["lock_taken"] != 8:
+                    and job.outcome.reacq is None and c["wb"] - c["lock_taken"] != 6:
                 problems.append(f"{where}: loop_wb_valid {c['wb'] - c['lock_taken']} cycles after "
-                                "the lock result was taken, not 8")
+                                "the lock result was taken, not 6")
             if job.update is not None and "lock_taken" in c:
                 update = updates.get((job.slot, job.update["apply_index"]))
                 free = previous_update is None or previous_update["cycle"] < c["lock_taken"] + 10

@@ -265,6 +265,16 @@ async def integ_epoch_copy(dut):
     await bench.drain()
     await to_track(pair, phase=0.01)
 
+    # Before the first epoch the live entries are read
+    bench.meas_request(14)
+    bench.meas_request(15)
+    await bench.drain()
+    expect(bench, [slot for slot, _ in bench.meas_results] == [14, 15],
+           f"reads before the first epoch {bench.meas_results}")
+    for slot, seen in bench.meas_results[-2:]:
+        expect(bench, seen["valid"] == 1 and seen["state"] == im.CH_TRACK,
+               f"slot {slot} before the first epoch reads {seen}")
+
     # A slip before the epoch, then the epoch
     await pair.dump(phase=0.01, rel=0.3)
     epoch = pair.index + 100
@@ -307,6 +317,21 @@ async def integ_epoch_copy(dut):
     clean = bench.meas_results[-1][1]
     expect(bench, clean["slip"] == 0 and clean["valid"] == 1 and clean["locked"] == 1,
            f"a clean interval reads {clean}")
+
+    # A restart keeps the slip count and, within the interval, the slip flag
+    await pair.dump(phase=0.01, rel=0.3)
+    count = (await pair.status(slave=True))["slip_count"]
+    pair.start()
+    await bench.drain()
+    await pair.dump(phase=0.01)
+    bench.epoch(pair.index + 50)
+    await bench.drain()
+    bench.meas_request(15)
+    await bench.drain()
+    restarted = bench.meas_results[-1][1]
+    expect(bench, restarted["slip"] == 1 and restarted["slip_count"] == count
+           and restarted["state"] == im.SL_WAIT_MASTER and restarted["valid"] == 0,
+           f"after a restart in the interval the slave reads {restarted}")
     bench.check_counters()
     bench.check("integ_epoch_copy")
 
@@ -948,6 +973,11 @@ async def integ_timing(dut):
     problems = bench.timing_problems()
     for job in bench.jobs_seen[:4]:
         dut._log.info(f"cycles of slot {job.slot}: {job.cycles}")
+        c = job.cycles
+        measured = (c.get("head_idle") and c.get("lock_idle") and "job_valid" in c
+                    and c.get("lock_valid") is not None and "wb" in c and job.update is not None)
+        if not measured:
+            problems.append(f"slot {job.slot}: not every step was measured ({c})")
 
     jobs = [bench.submit(channel.make(phase=0.01)) for channel in channels]
     await bench.drain()
@@ -960,26 +990,77 @@ async def integ_timing(dut):
     bench.check("integ_timing")
 
 
+def loop_result(carr_disc=0, rel_disc=0, mag=30000, slave_mag=None, freq_disc=0):
+    """A loop result chosen directly, for tests that set the lock detector's inputs."""
+    return {"carr_disc": carr_disc, "freq_disc": freq_disc, "code_disc": 0, "rel_disc": rel_disc,
+            "prompt_mag": mag, "slave_mag": mag if slave_mag is None else slave_mag,
+            "carr_freq": 73400, "code_rate": 0x0CCCCCCD, "rel_freq": 0, "rel_phase_step": 0,
+            "prompt_angle": 0, "state_error": 0}
+
+
+async def chosen_dump(channel, out, **values):
+    job = channel.bench.submit(channel.make(**values), loop_override=out)
+    await channel.bench.drain(extra=8)
+    return job
+
+
 @cocotb.test()
 async def integ_degraded_first(dut):
-    """A degraded first dump after a restart still sets the PLI average, which later dumps
-    smooth as usual."""
+    """A degraded first dump after a restart leaves the PLI average unstarted, and the first
+    clean dump starts it."""
     bench = await setup(dut)
     single = Channel(bench, 26, pair=False)
     single.start()
     await bench.drain()
-    states = []
-    job = await single.dump(phase=0.2, degraded=1)
-    states.append(job.outcome.master.state)
-    for _ in range(9):
-        job = await single.dump(phase=0.0)
-        states.append(job.outcome.master.state)
-    # From PT of 0.2 cycle (-13395) with PLI_SHIFT 2, the average reaches PLI_LOCK at the 8th
-    # clean dump
-    want = [im.CH_PULL_IN] * 8 + [im.CH_TRACK] * 2
-    expect(bench, states == want, f"states {states}, expected {want}")
+
+    # Prompt at 0.2 cycle (PT[51] = -13395) on the degraded dump, then at 0 (PT[0] = 16379)
+    seen = []
+    for number in range(8):
+        degraded = int(number == 0)
+        out = loop_result(carr_disc=13107 if degraded else 0, rel_disc=0, slave_mag=0)
+        await chosen_dump(single, out, degraded=degraded)
+        status = await single.status()
+        seen.append((status["state"], status["phase_lock"], status["freq_lock"]))
+
+    # FREQ_DUMPS 3 counts from the first clean dump, since the degraded one is frozen
+    want = [(im.CH_PULL_IN, 0, 0), (im.CH_PULL_IN, 1, 0), (im.CH_PULL_IN, 1, 0),
+            (im.CH_TRACK, 1, 1)] + [(im.CH_TRACK, 1, 1)] * 4
+    expect(bench, seen == want, f"(state, phase_lock, freq_lock) {seen}, expected {want}")
     bench.check_counters()
     bench.check("integ_degraded_first")
+
+
+@cocotb.test()
+async def integ_slave_hold(dut):
+    """The slave's PLI average is held through WAIT_MASTER, the seed step and the skipped dump,
+    so a slave that waited near half a cycle does not drop out of TRACK after its lock test."""
+    bench = await setup(dut, thresholds=replace(DIRECTED, pli_shift=4))
+    pair = Channel(bench, 44)
+    pair.start()
+    await bench.drain()
+    start = len(bench.popped)
+
+    # Relative error at 0.45 cycle (PT[57] = -15557) until the seed step, then in phase
+    states = []
+    locks = []
+    seeded = False
+    for _ in range(14):
+        out = loop_result(rel_disc=0 if seeded else 29491)
+        job = await chosen_dump(pair, out)
+        seeded = seeded or job.dut_mode[1] == lm.LOOP_SEED
+        status = await pair.status(slave=True)
+        states.append(status["state"])
+        locks.append(status["phase_lock"])
+    want = [im.SL_WAIT_MASTER] * 2 + [im.SL_SEED] * 5 + [im.SL_TRACK] * 7
+    expect(bench, states == want, f"slave states {states}, expected {want}")
+    # Held (and reporting no lock) until the first lock-test dump starts the average at PT[0]
+    want_locks = [0] * 5 + [1] * 9
+    expect(bench, locks == want_locks, f"slave phase_lock {locks}, expected {want_locks}")
+    slips_seen = [ev for ev in events_of(bench, start) if ev[0] == im.EV_SLIP]
+    expect(bench, slips_seen == [(im.EV_SLIP, 45, im.CAUSE_RESEED)],
+           f"slips {slips_seen}, expected the seed step's only")
+    bench.check_counters()
+    bench.check("integ_slave_hold")
 
 
 # Targets of the specification
