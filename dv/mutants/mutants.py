@@ -28,6 +28,8 @@ import benchlib  # noqa: E402
 
 DEFAULT_TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.txt"
+WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
+MAX_WAIVED = 2
 TABLE = DEFAULT_TABLE
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "bench", "test"]
@@ -339,6 +341,20 @@ def run_row(row, benches, product_verdicts, seed):
     return row, verdict, detail, time.monotonic() - started
 
 
+def waived_rows():
+    """Survivors waived with a reason, from dv/mutants/waived.txt; the requirements allow two."""
+    rows = {}
+    if WAIVED.exists():
+        for line in WAIVED.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                rows[name] = reason.strip()
+    if len(rows) > MAX_WAIVED:
+        raise SystemExit(f"{WAIVED} waives {len(rows)} faults, more than {MAX_WAIVED}")
+    return rows
+
+
 def equivalent_rows():
     """Rows that eqy has proved equivalent, with the reason, from dv/mutants/equivalent.txt."""
     rows = {}
@@ -417,7 +433,14 @@ def run(arguments):
     for _, verdict, _, _ in results:
         counts[verdict] = counts.get(verdict, 0) + 1
     print(", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())) + f" (report {report})")
-    unkilled = [row for row, verdict, _, _ in results if verdict not in ("killed", "equivalent", "not run")]
+    # A waived survivor still shows as survived, and only it may
+    waived = waived_rows()
+    unkilled = [row for row, verdict, _, _ in results
+                if verdict not in ("killed", "equivalent", "not run")
+                and not (verdict == "survived" and row["id"] in waived)]
+    for row, verdict, _, _ in results:
+        if verdict == "survived" and row["id"] in waived:
+            print(f"{row['id']} survived and is waived: {waived[row['id']]}")
     return 1 if unkilled else 0
 
 
