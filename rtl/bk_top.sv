@@ -326,6 +326,7 @@ module bk_top
   bk_restart_t restart;
   logic epoch_arm;
   logic [SAMPLE_INDEX_W-1:0] epoch_index;
+  logic [SLOT_W-1:0] corr_status_slot;
   bk_role_e status_role;
   logic [GEN_W-1:0] status_generation;
   logic status_config_pending;
@@ -398,7 +399,7 @@ module bk_top
       .state_error_valid     (state_error_valid),
       .state_error_slot      (state_error_slot),
       .state_error_table     (state_error_table),
-      .status_slot           (status_req_slot),
+      .status_slot           (corr_status_slot),
       .status_role           (status_role),
       .status_generation     (status_generation),
       .status_config_pending (status_config_pending),
@@ -448,7 +449,6 @@ module bk_top
   bk_record_t nav_packet;
   logic [31:0] nav_drop_count;
   logic [31:0] lock_parity_count;
-  logic [SLOT_W-1:0] corr_status_slot;
   logic reacq_valid;
   logic reacq_ready;
   bk_reacq_t reacq;
@@ -917,11 +917,11 @@ module bk_top
       .bin_result        (bin_result)
   );
 
-  // Signals whose consumers are not built yet
+  // Unit outputs that no register reads yet
   logic unused_until_units;
   assign unused_until_units = ^{
     state_error_table, discard_count, corr_event_drop_count, nav_drop_count, integ_discard_count,
-    corr_status_slot, snap_busy, search_busy
+    snap_busy, search_busy
   };
 
 `ifndef SYNTHESIS
