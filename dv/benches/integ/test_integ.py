@@ -1167,3 +1167,76 @@ async def integ_blockage(dut):
     assert not late, f"slaves {late} stayed valid at their first degraded dump"
     assert not slow, f"slaves {slow} did not re-lock within {RELOCK_DUMPS} dumps"
 
+
+
+@cocotb.test()
+async def integ_symbol_saturation(dut):
+    """Symbols of a bit-synced master whose sums leave the 8-bit range clamp at +127 and -127."""
+    bench = await setup(dut, 60_000, replace(DIRECTED, bit_periods=4, bit_edges=2))
+    pair = Channel(bench, 20)
+    pair.start()
+    await bench.drain()
+
+    # Data bits of four dumps, alternating in sign, at three strengths
+    strengths = (40000, 9000, 65000)
+    bits = [(1 if number % 2 == 0 else -1) * strengths[number % 3] for number in range(24)]
+    packets = []
+    for prompt in [bit for bit in bits for _ in range(4)]:
+        job = await chosen_dump(pair, loop_result(mag=30000), prompt_i=prompt)
+        packets += job.outcome.nav
+
+    # A restart closes the open packet
+    pair.start()
+    await bench.drain()
+    job = await chosen_dump(pair, loop_result(mag=30000), prompt_i=bits[0])
+    packets += job.outcome.nav
+
+    # With A at 30000 and four dumps a symbol, n = 14 + 2 - 6 = 10
+    expected = [max(-127, min(127, (4 * bit) >> 10)) for bit in bits]
+    symbols = [symbol for packet in packets for symbol in packet["symbols"]]
+    runs = [first for first in range(len(expected) - len(symbols) + 1)
+            if expected[first:first + len(symbols)] == symbols]
+    expect(bench, len(symbols) >= 12 and runs, f"model symbols {symbols}, data bits {expected}")
+    expect(bench, 127 in symbols and -127 in symbols, f"no saturated symbol in {symbols}")
+    expect(bench, bench.nav_count == len(packets),
+           f"{bench.nav_count} packets seen, {len(packets)} expected")
+    bench.check_counters()
+    bench.check("integ_symbol_saturation")
+
+
+@cocotb.test()
+async def integ_parity_reason(dut):
+    """A degraded dump takes a tracking slave to DEGRADED with reason 7 while its master enters
+    TRACK from PULL_IN in the same job."""
+    bench = await setup(dut, 60_000, replace(DIRECTED, freq_dumps=1))
+    pair = Channel(bench, 30)
+    pair.start()
+    await bench.drain()
+    for _ in range(20):
+        job = await chosen_dump(pair, loop_result())
+        if job.outcome.master.valid and job.outcome.slave.valid:
+            break
+    expect(bench, job.outcome.slave.state == im.SL_TRACK, "the slave did not reach TRACK")
+
+    # Restart the master alone with single dumps and return to the pair's generation, which
+    # leaves the slave's entry in TRACK and the master in PULL_IN with phase and frequency lock
+    generation = pair.generation
+    pair.pair = False
+    await chosen_dump(pair, loop_result(), generation=(generation + 1) & 0xF)
+    job = await chosen_dump(pair, loop_result(), generation=generation)
+    pair.pair = True
+    expect(bench, job.outcome.master.state == im.CH_PULL_IN, "the master is not in PULL_IN")
+
+    # Degraded pair dump
+    start = len(bench.popped)
+    job = await chosen_dump(pair, loop_result(), degraded=1)
+    found = events_of(bench, start, {im.EV_STATE})
+    want = [(im.EV_STATE, 30, 0x900 | im.CH_PULL_IN << 4 | im.CH_TRACK),
+            (im.EV_STATE, 31, 0x700 | im.SL_TRACK << 4 | im.SL_DEGRADED)]
+    expect(bench, found == want, f"STATE events {[hex(ev[2]) for ev in found]}, expected "
+           f"{[hex(ev[2]) for ev in want]}")
+    status = await pair.status(slave=True)
+    expect(bench, status["state"] == im.SL_DEGRADED and not status["valid"],
+           f"slave status {status}")
+    bench.check_counters()
+    bench.check("integ_parity_reason")
