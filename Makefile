@@ -40,6 +40,7 @@ help:
 	@echo "make coverage       line and branch coverage of the benches"
 	@echo "make format-check   reports RTL that the formatter would change"
 	@echo "make mutants        runs the planted faults of dv/mutants/table.tsv"
+	@echo "make formal         the SymbiYosys proofs of formal/"
 	@echo "make mutants-draw   UNIT=bk_fe COUNT=2 BENCH=bench TEST=test adds faults to the table"
 	@echo "make synth          full-size synthesis timed at the slow corner"
 	@echo "make pnr            synthesis, place and route at the layout size"
@@ -104,3 +105,4 @@ clean:
 
 # Synthesis, layout and the simulator-specific runs
 include tools/tools.mk
+include formal/formal.mk
