@@ -24,9 +24,10 @@ review and the last five from the second. Each test named below runs in
        generation is bumped when a restart is written, updates of another
        generation are dropped, and the slot stays LOST until its first job of
        the new generation.
-     - bk_corr bench, ``corr_restart_parked``: the restart applies at its
-       sample while the slot keeps dumping and no update of the old generation
-       lands after it.
+     - bk_corr bench, ``corr_restart_parked``, and top-level
+       ``restart_no_stale_update``: the restart applies at its sample while
+       the slot keeps dumping and no update of the old generation lands after
+       it.
    * - Firmware commits a new code to a running slot and then pushes a job that
        targets it. The job captured the old generation, so the passing handoff
        is dropped and the slot runs the new code with no phase. A LOST master's
@@ -146,5 +147,6 @@ review and the last five from the second. Each test named below runs in
      - The active config is reloaded from the parity-checked shadow before the
        re-seed or reacquisition. If the shadow is bad too, the slot is turned
        OFF and a parity event says so.
-     - bk_integ bench, ``integ_parity_reload``, for the reload decision. The
-       flip of a stored config word in the lane is not yet tested.
+     - bk_integ bench, ``integ_parity_reload``, for the reload decision, and
+       bk_corr bench, ``corr_state_parity``, for a flipped config word
+       reloaded from its shadow or turning the slot OFF.
