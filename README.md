@@ -68,10 +68,15 @@ make elab         # synthesis elaboration: no latch, loop, undriven or multiply 
 make test         # every bench; CI runs this
 make test TESTCASE=loop_rel_phase_accuracy SEED=3
 make test BENCH=corr
+make test-long    # also the long tests that CI leaves out
+make formal       # SymbiYosys proofs
+make mutants      # the planted faults of dv/mutants/table.tsv, each on a copy of rtl/
 make synth        # full-size synthesis at the slow corner (outside CI)
+make pnr          # synthesis, place and route at the test size (outside CI)
 ```
 
-CI runs `.ci/run`, which installs its packages and calls `make lint`, `make elab` and `make test`.
+CI runs `.ci/run`, which installs its packages and calls `make lint`, `make elab`, `make test`,
+`make formal` and `make mutants`; on 8 cores it takes about 16 minutes.
 The tools behind each target are listed in `tools/README.rst`.
 
 Scenarios come from the model package, for example:
