@@ -92,14 +92,14 @@ Figures from seed 1 on the test build (4 slots per lane) unless the row says oth
 | Target | Figure | Measured by |
 | --- | --- | --- |
 | Relative phase within 0.02 cycle RMS (45 dB-Hz, 2 m baseline at 30 degrees per second, 1 ms, 1,000 dumps), loop processor bench | 0.0059 cycle RMS | `make test BENCH=loop TESTCASE=loop_rel_phase_accuracy` |
-| The same end to end at the top level, short code, records from the ring | 0.0099 cycle RMS over 67 records | `make test BENCH=top_chain TESTCASE=pair_track` |
+| The same end to end at the top level, short code, records from the ring | 0.0058 cycle RMS over 129 records | `make test BENCH=top_chain TESTCASE=pair_track` |
 | CORDIC phase error within 1/4096 cycle (16 units of 2^-16 cycle) | worst 1.94 units | `make test BENCH=loop TESTCASE=loop_cordic_accuracy` |
-| Every NCO update within 256 samples of its dump, all 112 slots dumping on one sample (product size) | worst chain latency 1,892 cycles, 5,301 of 7,168 cycles to spare, no late update | `make test BENCH=top_full TESTCASE=update_latency` |
+| Every NCO update within 256 samples of its dump, all 112 slots dumping on one sample (product size) | worst chain latency 1,892 cycles, 5,301 of 7,168 cycles to spare, no late update (measured before the acquisition chain and the last lock-detector changes went in; not rerun since) | `make test BENCH=top_full TESTCASE=update_latency` |
 | The same at the test size | worst 356 cycles of 4,096 | `make test BENCH=top_chain TESTCASE=update_latency` |
 | At least 99% of slips of one cycle or more flagged within two epochs | 152 of 153 (99.35%) | `make test BENCH=integ TESTCASE=integ_slip_rate` |
 | Fewer than one false flag per 10,000 clean dumps at 40 dB-Hz | 0 in 10,674 dumps | `make test BENCH=integ TESTCASE=integ_slip_rate` |
 | After a 50 ms blockage the slave is invalid at its first degraded dump and re-locks within 30 dumps | 56 of 56 slaves invalid at once, re-locked after 12 to 16 dumps | `make test BENCH=integ TESTCASE=integ_blockage` |
-| The same end to end at the top level | back in track at the 12th clear dump | `make test TESTCASE=slave_relock` (a long test) |
+| The same end to end at the top level | back in track at the 12th clear dump, seen in a run made before the status-port fix, in which the test failed its bit-exact dump comparison; not rerun since | `make test TESTCASE=slave_relock` (a long test) |
 | Each acquisition pass within 1,024 cycles beyond its replayed samples | worst 96 cycles (16 PEs) | `make test BENCH=acq TESTCASE=acq_pass_budget` |
 | 2,046 hypotheses, 21 bins, 4 ms under 1.5 million cycles | 1,461,332 cycles, scaled from the 16-PE passes to 512 PEs | `make test BENCH=acq TESTCASE=acq_pass_budget` |
 | Clock 572.88 MHz at the slow corner, full size | met by +28 ps on the synthesis estimate of the layout | `make synth` |
