@@ -126,7 +126,8 @@ them as expected failures.
   in PULL_IN, which in running use needs a master-only restart. `integ_parity_reason` reaches the
   TRACK rule by driving generations directly.
 - `update_latency` at full size (`top_full`) and `slave_relock` take too long for CI and run with
-  `make test-long`.
+  `make test-long`. Neither has been rerun since the last correlator, lock-detector and top-level
+  changes, so their figures above are from older runs.
 - A write response that takes effect in the cycle a ring's ENABLE rises pulses the advance
   interrupt while the write index is cleared, so that record is counted neither as a write index
   step nor as a drop (found by the DMA proof, `formal/README.rst`; listed as a known failing proof).
