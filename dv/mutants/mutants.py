@@ -341,15 +341,21 @@ def run_row(row, benches, product_verdicts, seed):
     return row, verdict, detail, time.monotonic() - started
 
 
-def waived_rows():
-    """Survivors waived with a reason, from dv/mutants/waived.txt; the requirements allow two."""
+def reasons_by_row(path):
+    """Row id -> reason, one line each, from a list such as dv/mutants/equivalent.txt."""
     rows = {}
-    if WAIVED.exists():
-        for line in WAIVED.read_text().splitlines():
+    if path.exists():
+        for line in path.read_text().splitlines():
             line = line.strip()
             if line and not line.startswith("#"):
                 name, _, reason = line.partition(" ")
                 rows[name] = reason.strip()
+    return rows
+
+
+def waived_rows():
+    """Survivors waived with a reason, from dv/mutants/waived.txt; the requirements allow two."""
+    rows = reasons_by_row(WAIVED)
     if len(rows) > MAX_WAIVED:
         raise SystemExit(f"{WAIVED} waives {len(rows)} faults, more than {MAX_WAIVED}")
     return rows
@@ -357,14 +363,7 @@ def waived_rows():
 
 def equivalent_rows():
     """Rows that eqy has proved equivalent, with the reason, from dv/mutants/equivalent.txt."""
-    rows = {}
-    if EQUIVALENT.exists():
-        for line in EQUIVALENT.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                rows[name] = reason.strip()
-    return rows
+    return reasons_by_row(EQUIVALENT)
 
 
 def _run_row(row, benches, product_verdicts, seed):
