@@ -280,20 +280,165 @@ Ingress registers
 =======  ====================  ====  =====  ==================================================
 Offset   Name                  Type  Reset  Fields
 =======  ====================  ====  =====  ==================================================
-0x040    ``INGRESS_CTRL``      RW    0      [3:0] DC_SHIFT (k; 0 bypasses DC removal)
-0x044    ``BLANK_CTRL``        RO    0      Reserved for pulse blanking controls
-0x048    ``HIST_CTRL``         RO    0      Reserved for histogram controls
-0x04C    ``STUCK_STATUS``      RO    0      Reserved for stuck-bit detection
+0x040    ``INGRESS_CTRL``      RW    0      [3:0] DC_SHIFT (k; 0 bypasses DC removal),
+                                            [8] GAP_EVENT_OFF, [9] BLANK_EVENT_OFF
+0x044    ``BLANK_CTRL``        RW    0      [7:0] threshold of stream 0, [15:8] stream 1,
+                                            [23:16] stream 2, [31:24] stream 3
+0x048    ``INGRESS_WINDOW``    RW    0      [23:0] window length in samples (0 stops windows)
+0x04C    ``STUCK_STATUS``      RO    0      [31:0] fe_data bits stuck in the last window
 0x050    ``UNDERFLOW_COUNT``   RO    0      [31:0] frames that found the FIFO empty while primed
 0x054    ``OVERFLOW_COUNT``    RO    0      [31:0] fe writes dropped by a full FIFO
 0x058    ``GAP_COUNT``         RO    0      [31:0] popped entries written while fe_valid was low
-0x200    ``HISTOGRAM``         RO    0      Reserved window 0x200 to 0x3FF for the amplitude
-                                            histograms (4 streams x I/Q x 16 bins)
+0x05C    ``BLANK_HOLD``        RW    0      [7:0] hold of stream 0 in samples, [15:8] stream 1,
+                                            [23:16] stream 2, [31:24] stream 3
+0x060    ``WINDOW_STATUS``     RO    0      [15:0] SEQUENCE, windows finished (wrapping),
+                                            [16] VALID
+0x064    ``WINDOW_END_LO``     RL    0      [31:0] sample index of the last frame of the last
+                                            finished window, bits 31:0
+0x068    ``WINDOW_END_HI``     RO    0      [15:0] bits 47:32, as latched
+0x06C    ``STUCK_LEVEL``       RO    0      [31:0] value of each fe_data bit over the last window
+0x070    ``BLANK_COUNT0``      RO    0      [31:0] blanked samples of stream 0
+0x074    ``BLANK_COUNT1``      RO    0      [31:0] blanked samples of stream 1
+0x078    ``BLANK_COUNT2``      RO    0      [31:0] blanked samples of stream 2
+0x07C    ``BLANK_COUNT3``      RO    0      [31:0] blanked samples of stream 3
+0x200    ``HISTOGRAM``         RO    0      128 words to 0x3FF, [23:0] count of one bin
 =======  ====================  ====  =====  ==================================================
 
-The reserved ingress registers read 0 until pulse blanking, histograms and
-stuck-bit detection are built. Their layout will be added here without moving
-anything else.
+Pulse blanking
+~~~~~~~~~~~~~~
+
+Each stream has a threshold T and a hold H, one byte each in ``BLANK_CTRL``
+and ``BLANK_HOLD``. The power of a sample is I^2 + Q^2 of the 4-bit values as
+they came from the port, before DC removal, so it runs from 0 to 128. A
+sample is hit when T is not 0 and its power is T or more. A pulse from the
+signal generator saturates both components and gives a power of 98 to 128,
+while noise at the usual levels stays far below 64, so a threshold near 80
+is a reasonable start. T = 0 turns the detection of that stream off.
+
+Each stream keeps a hold counter, cleared by core reset. Frames are taken in
+order and for each stream:
+
+* a non-blank frame whose sample is hit is blanked, and the counter is loaded
+  with H;
+* otherwise, if the counter is not 0, the sample is blanked if the frame is
+  not blank, and the counter decrements;
+* otherwise the sample passes.
+
+The counter runs in sample periods, so blank frames (gaps, underflows) count
+down the hold as well without being blanked themselves. For example, with
+H = 3 a single hit at sample 100 blanks samples 100 to 103, and a gap at
+samples 101 and 102 leaves only 100 and 103 blanked. T and H are read at each
+frame, and a change takes effect within one frame of the write. Setting T to
+0 stops new hits but lets a running hold finish.
+
+A blanked sample has I = 0 and Q = 0 in the frame. It does not update the DC
+accumulators of its stream, as if it were blank. The frame's blanked flag is
+set only when all four streams are blanked, and the lanes and the capture
+then skip that frame as they skip a blank one. Otherwise they take the zeros
+of the blanked streams, which add nothing to any accumulator, so every slot
+and the capture see the same samples. Each blanked sample increments the
+``BLANK_COUNT`` of its stream (32 bits, wrapping, cleared by core reset
+only), and the count is visible from the cycle after the ``frame_start`` of
+its frame.
+
+Ingress window, histograms and stuck bits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One window serves the amplitude histograms and the stuck-bit check. It is
+``INGRESS_WINDOW`` frames long, counted in sample periods, so blank frames
+take their place in a window like any other. Windows follow back to back.
+Writing ``INGRESS_WINDOW`` (with any value) abandons the window in progress
+and its counts, and the next window starts with the next frame boundary
+after the write (within one frame of it).
+A length of 0 stops windows. Nothing already published is cleared by the
+write.
+
+Over a window the ingress counts, for every non-blank frame and every stream
+not blanked in that frame, the I value and the Q value of the sample as it
+came from the port (before DC removal) into 16 bins per component. At the
+end of the window the counts are published in ``HISTOGRAM`` in one cycle,
+replacing the previous window's, and counting starts again from zero for the
+next window. Bin b of component c of stream s is at::
+
+    0x200 + 0x80 x s + 0x40 x c + 4 x b      (c = 0 for I, 1 for Q; b = value + 8)
+
+so the count of I = -8 on stream 0 is at 0x200, and that of Q = 7 on stream 3
+at 0x3FC. Each count has 24 bits and cannot wrap, because a window is at most
+2^24 - 1 frames. The sum of the 16 bins of a component is the number of
+samples that the window counted for that stream.
+
+Over the same window every bit of ``fe_data`` is followed across the
+non-blank entries of the window (as written at the port, blanked or not). A
+bit is stuck in a window when the window holds at least 64 such entries and
+the bit had one value in all of them. A bit that changes once in the window is
+therefore not stuck. At the window end ``STUCK_STATUS`` is replaced by the
+window's stuck bits and ``STUCK_LEVEL`` by the value that each bit held last
+(meaningful where the bit is stuck). A window with fewer than 64 non-blank
+entries leaves both registers as they are. A stuck bit is reported and
+nothing else. Its samples pass on unchanged, because a stuck low bit costs
+little and software is better placed to decide whether to stop using the
+stream.
+
+Also at each window end ``WINDOW_STATUS.SEQUENCE`` increments,
+``WINDOW_STATUS.VALID`` is set, ``WINDOW_END`` is set to the sample index of
+the window's last frame, an ``FE_WINDOW`` event is queued and
+``IRQ_STATUS.FE_WINDOW`` is set. All of this happens in one cycle, 4 core
+cycles after the ``frame_start`` of the window's last frame. The bit number of
+``fe_data`` is 8s + 4 + b for bit b of I and 8s + b for bit b of Q on stream
+s, as in the port layout.
+
+Software reads a histogram by reading ``WINDOW_STATUS``, the bins it needs
+and ``WINDOW_STATUS`` again. If ``SEQUENCE`` did not change, all the bins
+come from the window that ``WINDOW_END`` names. Otherwise a window ended in
+between and the read is repeated. A window of 1,024 samples leaves about
+14,000 core cycles in the product for the reads, which is ample. Reading
+``WINDOW_END_LO`` latches ``WINDOW_END_HI`` in the way ``SAMPLE_LO`` does.
+
+Ingress events and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of the five ingress conditions sets an interrupt bit every time it
+occurs and queues an event as below. The event index is the sample index of
+the frame in which the condition occurred (for an overflow, the index when
+the core side saw it, as before).
+
+=============  ====================  ======================================================
+Condition      Interrupt bit         Event
+=============  ====================  ======================================================
+Underflow      ``FE_UNDERFLOW``      ``FE_UNDERFLOW`` at every underflow
+Overflow       ``FE_OVERFLOW``       ``FE_OVERFLOW`` at every dropped write
+Gap            ``FE_GAP``            ``FE_GAP`` at a popped gap entry whose previous popped
+                                     entry was not a gap entry, or which is the first
+                                     popped since core reset
+Stuck bit      ``FE_STUCK``          ``FE_WINDOW`` with NEW_STUCK set, at a window end where
+                                     a bit is stuck that was not set in ``STUCK_STATUS``
+Pulse          ``FE_BLANK``          ``FE_BLANK`` per stream, at a blanked sample whose
+                                     previous frame did not blank that stream
+=============  ====================  ======================================================
+
+``FE_GAP``, ``FE_BLANK`` and ``FE_STUCK`` in ``IRQ_STATUS`` are set by every
+popped gap entry, every blanked sample and every window end with a newly
+stuck bit. Because a gap or a pulse train can make many events, the gap and
+blank events can be turned off with ``INGRESS_CTRL.GAP_EVENT_OFF`` and
+``BLANK_EVENT_OFF``, while the counters and interrupt bits still work. Each
+ingress event source holds one event until the queue takes it. A gap or
+blank event that arises while the previous one of the same source still
+waits is merged into it, which can only happen while many sources compete for
+the queue in the same few cycles.
+
+Resets and the ingress state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Core reset clears every ingress register and all ingress state: the
+counters, both histograms, the window position and ``SEQUENCE``,
+``WINDOW_END``, ``STUCK_STATUS``, ``STUCK_LEVEL``, the hold counters and the
+held events. As ``INGRESS_WINDOW`` and ``BLANK_CTRL`` reset to 0, no window
+runs and nothing is blanked until software sets them. A reset of the fe
+domain alone clears none of them. The core keeps making frames, which are
+blank until the FIFO has primed again, so the window in progress goes on,
+counts nothing for those frames and ends on time, and hold counters keep
+counting down. If that leaves the window with fewer than 64 non-blank
+entries, the stuck registers keep their values.
 
 Interrupts
 ~~~~~~~~~~
@@ -320,12 +465,18 @@ Bit  Name                Set when
 8    ``RING_DROP``       any ring drops a record
 9    ``COMMIT_ERROR``    a commit is refused
 10   ``PUSH_ERROR``      a job push is refused
+11   ``FE_UNDERFLOW``    the underflow count increments
+12   ``FE_OVERFLOW``     the overflow count increments
+13   ``FE_GAP``          the gap count increments
+14   ``FE_STUCK``        an ingress window ends with a newly stuck bit
+15   ``FE_BLANK``        a sample is blanked on any stream
 16   ``MEAS_RING_ERR``   level copy of ``MEAS_RING_STATUS.ERROR`` (not W1C)
 17   ``NAV_RING_ERR``    level copy of ``NAV_RING_STATUS.ERROR`` (not W1C)
 18   ``ACQ_RING_ERR``    level copy of ``ACQ_RING_STATUS.ERROR`` (not W1C)
+19   ``FE_WINDOW``       an ingress window ends
 ===  ==================  =================================================================
 
-Bits 0 to 10 are sticky and cleared by writing 1. Bits 16 to 18 follow the
+Bits 0 to 15 and 19 are sticky and cleared by writing 1. Bits 16 to 18 follow the
 ring error bits and are cleared through the ring status registers. Other bits
 read 0, in ``IRQ_ENABLE`` as well. ``irq`` is a register that is updated every cycle to the OR of
 ``IRQ_STATUS & IRQ_ENABLE``, so it follows a change of either one ``clk``
@@ -363,7 +514,9 @@ finds the queue full drops it, counts it in ``EVENT_DROP_COUNT`` and sets
 ==  ======================  ============================================================
 0   ``FE_UNDERFLOW``        slot 0, detail 0
 1   ``FE_OVERFLOW``         slot 0, detail 0
-2   ``FE_STUCK``            slot 0, [1:0] stream, [2] Q component, [5:3] bit
+2   ``FE_WINDOW``           slot 0, [15:0] SEQUENCE of the window, [16] NEW_STUCK,
+                            [21:17] lowest newly stuck fe_data bit (0 unless NEW_STUCK);
+                            the index is the window's last frame
 3   ``DUMP_OVERRUN``        the slot whose dump was dropped, [1:0] lane
 4   ``LATE_UPDATE``         the slot, [15:0] samples late (saturates at 65,535)
 5   ``SLIP``                the slave, [1:0] cause (0 innovation, 1 lock drop,
@@ -376,6 +529,8 @@ finds the queue full drops it, counts it in ``EVENT_DROP_COUNT`` and sets
 11  ``ACQ_DONE``            the target slot or 0, [15:0] job number, [16] passed
 12  ``EPOCH_SKIP``          slot 0, detail 0
 13  ``RING_DROP``           slot 0, [1:0] ring
+14  ``FE_GAP``              slot 0, detail 0
+15  ``FE_BLANK``            slot 0, [1:0] stream
 ==  ======================  ============================================================
 
 The state reason codes of ``STATE`` events are 0 none, 1 software commit, 2
@@ -1007,6 +1162,10 @@ Slot status read while a job of that slot finishes         order free, each word
 Result file read while a job writes that bin               order free, each word is old or new
 ``EPOCH_PERIOD`` write while epochs run                    the gap after the next epoch uses it
 ``IRQ_ENABLE`` write and a status set in one cycle         ``irq`` reflects both one cycle later
+``INGRESS_WINDOW`` write and a window end in one cycle     the write wins, the window is abandoned unpublished
+Histogram read while a window is published                 order free, each word is old or new (``SEQUENCE``
+                                                           tells)
+Gap or blank event while the previous one still waits      merged into the waiting event
 =========================================================  ========================================================
 
 .. end of interface specification

@@ -34,15 +34,38 @@
 /* Ingress */
 #define BK_INGRESS_CTRL           0x00040u
 #define BK_BLANK_CTRL             0x00044u
-#define BK_HIST_CTRL              0x00048u
+#define BK_INGRESS_WINDOW         0x00048u
 #define BK_STUCK_STATUS           0x0004Cu
 #define BK_UNDERFLOW_COUNT        0x00050u
 #define BK_OVERFLOW_COUNT         0x00054u
 #define BK_GAP_COUNT              0x00058u
+#define BK_BLANK_HOLD             0x0005Cu
+#define BK_WINDOW_STATUS          0x00060u
+#define BK_WINDOW_END_LO          0x00064u
+#define BK_WINDOW_END_HI          0x00068u
+#define BK_STUCK_LEVEL            0x0006Cu
+#define BK_BLANK_COUNT(s)         (0x00070u + 4u * (unsigned)(s))
 #define BK_HISTOGRAM_BASE         0x00200u
+#define BK_HIST_BIN(s, c, b)      (BK_HISTOGRAM_BASE + 0x80u * (unsigned)(s) + 0x40u * (unsigned)(c) + 4u * (unsigned)(b))
 
 #define BK_INGRESS_DC_SHIFT_SHIFT 0
 #define BK_INGRESS_DC_SHIFT_MASK  0x0000000Fu
+#define BK_INGRESS_GAP_EVENT_OFF  (1u << 8)
+#define BK_INGRESS_BLANK_EVENT_OFF (1u << 9)
+
+#define BK_BLANK_FIELD_SHIFT(s)   (8u * (unsigned)(s))
+#define BK_BLANK_FIELD_MASK       0x000000FFu
+#define BK_BLANK_POWER_MAX        128u
+
+#define BK_INGRESS_WINDOW_MASK    0x00FFFFFFu
+#define BK_STUCK_MIN_ENTRIES      64u
+#define BK_HIST_I                 0u
+#define BK_HIST_Q                 1u
+#define BK_HIST_BINS              16u
+#define BK_HIST_COUNT_MASK        0x00FFFFFFu
+
+#define BK_WINDOW_SEQUENCE_MASK   0x0000FFFFu
+#define BK_WINDOW_VALID           (1u << 16)
 
 /* Interrupts */
 #define BK_IRQ_STATUS             0x00080u
@@ -60,11 +83,17 @@
 #define BK_IRQ_RING_DROP          (1u << 8)
 #define BK_IRQ_COMMIT_ERROR       (1u << 9)
 #define BK_IRQ_PUSH_ERROR         (1u << 10)
+#define BK_IRQ_FE_UNDERFLOW       (1u << 11)
+#define BK_IRQ_FE_OVERFLOW        (1u << 12)
+#define BK_IRQ_FE_GAP             (1u << 13)
+#define BK_IRQ_FE_STUCK           (1u << 14)
+#define BK_IRQ_FE_BLANK           (1u << 15)
 #define BK_IRQ_MEAS_RING_ERR      (1u << 16)
 #define BK_IRQ_NAV_RING_ERR       (1u << 17)
 #define BK_IRQ_ACQ_RING_ERR       (1u << 18)
-#define BK_IRQ_STICKY_MASK        0x000007FFu
-#define BK_IRQ_ALL_MASK           0x000707FFu
+#define BK_IRQ_FE_WINDOW          (1u << 19)
+#define BK_IRQ_STICKY_MASK        0x0008FFFFu
+#define BK_IRQ_ALL_MASK           0x000FFFFFu
 
 /* Events */
 #define BK_EVENT_WORD0            0x000A0u
@@ -82,7 +111,7 @@
 
 #define BK_EV_FE_UNDERFLOW        0u
 #define BK_EV_FE_OVERFLOW         1u
-#define BK_EV_FE_STUCK            2u
+#define BK_EV_FE_WINDOW           2u
 #define BK_EV_DUMP_OVERRUN        3u
 #define BK_EV_LATE_UPDATE         4u
 #define BK_EV_SLIP                5u
@@ -94,6 +123,13 @@
 #define BK_EV_ACQ_DONE            11u
 #define BK_EV_EPOCH_SKIP          12u
 #define BK_EV_RING_DROP           13u
+#define BK_EV_FE_GAP              14u
+#define BK_EV_FE_BLANK            15u
+
+#define BK_EV_WINDOW_SEQUENCE_MASK 0x0000FFFFu
+#define BK_EV_WINDOW_NEW_STUCK    (1u << 16)
+#define BK_EV_WINDOW_BIT_SHIFT    17
+#define BK_EV_WINDOW_BIT_MASK     0x003E0000u
 
 /* Counters */
 #define BK_COUNTER(i)             (0x000C0u + 4u * (unsigned)(i))
@@ -327,6 +363,7 @@
 #define BK_BAND_RATIO             0x01440u
 #define BK_PARTNER(p)             (0x01500u + 4u * (unsigned)(p))
 
+#define BK_NUM_STREAMS            4u
 #define BK_NUM_TAP_ENTRIES        16u
 #define BK_NUM_SEC_ENTRIES        8u
 #define BK_NUM_COEF_SETS          8u
