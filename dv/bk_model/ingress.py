@@ -1,4 +1,5 @@
-"""Bit-exact model of the sample ingress: fe word format, FIFO, frames and DC removal."""
+"""Bit-exact model of the sample ingress: fe word format, FIFO, frames, DC removal, blanking,
+histograms, stuck bits and ingress events."""
 
 from bisect import bisect_right
 from dataclasses import dataclass, field
@@ -219,3 +220,203 @@ def simulate_fifo(write_times, entries, frame_times, read_sees_write_after, writ
             frames.append((True, 0, None))
         f += 1
     return FifoResult(frames, underflows, overflows, gaps, dropped, underflow_frames)
+
+
+# Blanking, histograms, stuck bits and ingress events, frame by frame
+
+BLANK_COUNT_BITS = 32
+WINDOW_BITS = 24
+HIST_BINS = 16
+HIST_COUNT_BITS = 24
+STUCK_MIN_ENTRIES = 64
+SEQUENCE_BITS = 16
+FE_DATA_BITS = 32
+
+EV_FE_UNDERFLOW = 0
+EV_FE_OVERFLOW = 1
+EV_FE_WINDOW = 2
+EV_FE_GAP = 14
+EV_FE_BLANK = 15
+
+WINDOW_NEW_STUCK = 1 << 16
+WINDOW_BIT_SHIFT = 17
+
+
+def sample_power(i_value, q_value):
+    return i_value * i_value + q_value * q_value
+
+
+def fe_bit(stream, component, bit):
+    """fe_data bit number of bit b of component 0 (I) or 1 (Q) of a stream."""
+    return 8 * stream + (4 if component == 0 else 0) + bit
+
+
+def stuck_event_detail(sequence, newly_stuck):
+    detail = sequence & ((1 << SEQUENCE_BITS) - 1)
+    if newly_stuck:
+        lowest = (newly_stuck & -newly_stuck).bit_length() - 1
+        detail |= WINDOW_NEW_STUCK | (lowest << WINDOW_BIT_SHIFT)
+    return detail
+
+
+@dataclass
+class WindowResult:
+    sequence: int
+    end_index: int
+    histogram: list
+    entries: int
+    stuck: int
+    level: int
+    newly_stuck: int
+
+
+class IngressCore:
+    """Core-side ingress after the FIFO: blanking, DC removal, histograms, stuck bits and events.
+
+    step() takes one frame as the FIFO delivers it (blank flag and the fe_data
+    word as written at the port) with its sample index, and returns the frame
+    as the lanes see it. Settings are plain attributes that step() reads at
+    every frame, as the hardware reads its registers at the frame boundary.
+    """
+
+    def __init__(self, dc_shift=0, thresholds=(0,) * NUM_STREAMS, holds=(0,) * NUM_STREAMS,
+                 window=0, gap_events=True, blank_events=True):
+        self.dc = DcRemoval(dc_shift)
+        self.thresholds = list(thresholds)
+        self.holds = list(holds)
+        self.window = window
+        self.gap_events = gap_events
+        self.blank_events = blank_events
+        self.reset()
+
+    def reset(self):
+        """Core reset."""
+        self.dc.reset()
+        self.hold_counters = [0] * NUM_STREAMS
+        self.previous_blanked = [False] * NUM_STREAMS
+        self.previous_gap = False
+        self.blank_counts = [0] * NUM_STREAMS
+        self.gap_count = 0
+        self.events = []
+        self.windows = []
+        self.sequence = 0
+        self.stuck_status = 0
+        self.stuck_level = 0
+        self.published = self._empty_histogram()
+        self._restart_counts()
+
+    @staticmethod
+    def _empty_histogram():
+        return [[[0] * HIST_BINS for _ in range(2)] for _ in range(NUM_STREAMS)]
+
+    def _restart_counts(self):
+        self.position = 0
+        self.counting = self._empty_histogram()
+        self.entries = 0
+        self.seen_one = 0
+        self.seen_zero = 0
+        self.last_word = 0
+
+    def restart_window(self, length=None):
+        """A write of INGRESS_WINDOW: the window in progress is abandoned."""
+        if length is not None:
+            self.window = length & ((1 << WINDOW_BITS) - 1)
+        self._restart_counts()
+
+    def step(self, index, blank, word):
+        """One frame. Returns (blank, blanked per stream, output word, frame blanked flag)."""
+        word = int(word) & 0xFFFFFFFF
+        iq = unpack_word(word) if not blank else np.zeros((NUM_STREAMS, 2), dtype=np.int64)
+
+        # Blanking
+        blanked = [False] * NUM_STREAMS
+        for stream in range(NUM_STREAMS):
+            threshold = self.thresholds[stream] & 0xFF
+            hit = (not blank and threshold != 0
+                   and sample_power(int(iq[stream][0]), int(iq[stream][1])) >= threshold)
+            if hit:
+                blanked[stream] = True
+                self.hold_counters[stream] = self.holds[stream] & 0xFF
+            elif self.hold_counters[stream] != 0:
+                blanked[stream] = not blank
+                self.hold_counters[stream] -= 1
+            if blanked[stream]:
+                self.blank_counts[stream] = (self.blank_counts[stream] + 1) % (1 << BLANK_COUNT_BITS)
+                if self.blank_events and not self.previous_blanked[stream]:
+                    self.events.append((EV_FE_BLANK, stream, index))
+            self.previous_blanked[stream] = blanked[stream]
+
+        # Gap runs, counted only for popped gap entries
+        # The caller marks a popped gap entry with blank=True and gap=True through step_entry.
+
+        # DC removal of the samples that are neither blank nor blanked
+        out = np.zeros((NUM_STREAMS, 2), dtype=np.int64)
+        if not blank:
+            for stream in range(NUM_STREAMS):
+                if blanked[stream]:
+                    continue
+                for component in range(2):
+                    out[stream, component] = self.dc.step_component(stream, component,
+                                                                    int(iq[stream][component]))
+        out_word = pack_word(out)
+
+        # Window counts
+        if self.window != 0:
+            if not blank:
+                for stream in range(NUM_STREAMS):
+                    if blanked[stream]:
+                        continue
+                    for component in range(2):
+                        self.counting[stream][component][int(iq[stream][component]) + 8] += 1
+                self.entries += 1
+                self.seen_one |= word
+                self.seen_zero |= ~word & 0xFFFFFFFF
+                self.last_word = word
+            self.position += 1
+            if self.position == self.window:
+                self._end_window(index)
+
+        return blank, blanked, out_word, all(blanked)
+
+    def step_entry(self, index, entry):
+        """One frame from a FIFO result entry (blank, word, entry index or None).
+
+        A popped gap entry has an entry index and blank set. Gap runs are
+        followed over popped entries only, so an unprimed or underflow frame
+        (entry index None) neither starts nor ends a run.
+        """
+        blank, word, popped = entry
+        if popped is not None:
+            if blank:
+                self.gap_count = (self.gap_count + 1) % (1 << COUNTER_BITS)
+                if self.gap_events and not self.previous_gap:
+                    self.events.append((EV_FE_GAP, 0, index))
+            self.previous_gap = bool(blank)
+        return self.step(index, blank, word)
+
+    def _end_window(self, index):
+        self.sequence = (self.sequence + 1) % (1 << SEQUENCE_BITS)
+        newly_stuck = 0
+        stuck = self.stuck_status
+        level = self.stuck_level
+        if self.entries >= STUCK_MIN_ENTRIES:
+            stuck = ~(self.seen_one & self.seen_zero) & 0xFFFFFFFF
+            level = self.last_word
+            newly_stuck = stuck & ~self.stuck_status
+            self.stuck_status = stuck
+            self.stuck_level = level
+        self.published = self.counting
+        self.windows.append(WindowResult(self.sequence, index, self.counting, self.entries, stuck,
+                                         level, newly_stuck))
+        self.events.append((EV_FE_WINDOW, stuck_event_detail(self.sequence, newly_stuck), index))
+        self._restart_counts()
+
+
+def histogram_words(histogram):
+    """The 128 HISTOGRAM words in address order."""
+    return [histogram[stream][component][bin_index]
+            for stream in range(NUM_STREAMS) for component in range(2) for bin_index in range(HIST_BINS)]
+
+
+def histogram_address(stream, component, bin_index, base=0x200):
+    return base + 0x80 * stream + 0x40 * component + 4 * bin_index

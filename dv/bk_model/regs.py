@@ -187,8 +187,16 @@ def register_map(header=None, spec=SPEC):
             register.w1c = header.value("BK_IRQ_STICKY_MASK")
         elif register.name == "IRQ_ENABLE":
             register.writable = header.value("BK_IRQ_ALL_MASK")
-        elif register.name == "HISTOGRAM":
-            register.fields = "reserved window"
+
+    histogram = [r for r in registers if r.name == "HISTOGRAM"]
+    for register in histogram:
+        registers.remove(register)
+        for stream in range(header.value("BK_NUM_STREAMS")):
+            for component, part in enumerate("IQ"):
+                for bin_index in range(header.value("BK_HIST_BINS")):
+                    registers.append(Register(f"HIST_{stream}_{part}_{bin_index}",
+                                              header.value("BK_HIST_BIN", stream, component, bin_index),
+                                              "RO", 0, "[23:0] count"))
 
     for word in range(7):
         for prefix, macro in (("CFG_FIRST", "BK_CFG_FIRST"), ("CFG_SECOND", "BK_CFG_SECOND")):
