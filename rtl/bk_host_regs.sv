@@ -24,7 +24,11 @@ module bk_host_regs
     localparam int unsigned NUM_PARTNERS = MAX_SLOTS / 2,
     localparam int unsigned PAIR_W = SLOT_W - 1,
     localparam int unsigned RESULT_BIN_W = 6,
-    localparam int unsigned SLOT_STATUS_W = 96
+    localparam int unsigned SLOT_STATUS_W = 96,
+    localparam int unsigned WINDOW_W = 24,
+    localparam int unsigned HIST_ADDR_W = 7,
+    localparam int unsigned HIST_COUNT_W = 24,
+    localparam int unsigned FE_IRQ_SOURCES = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,6 +60,22 @@ module bk_host_regs
     input  logic [              31:0] underflow_count,
     input  logic [              31:0] overflow_count,
     input  logic [              31:0] gap_count,
+
+    output logic                            gap_event_off,
+    output logic                            blank_event_off,
+    output logic [   NUM_STREAMS-1:0][ 7:0] blank_threshold,
+    output logic [   NUM_STREAMS-1:0][ 7:0] blank_hold,
+    output logic [      WINDOW_W-1:0]       window_length,
+    output logic                            window_restart,
+    input  logic [   NUM_STREAMS-1:0][31:0] blank_count,
+    input  logic [              15:0]       window_sequence,
+    input  logic                            window_valid,
+    input  logic [SAMPLE_INDEX_W-1:0]       window_end,
+    input  logic [              31:0]       stuck_status,
+    input  logic [              31:0]       stuck_level,
+    output logic [   HIST_ADDR_W-1:0]       hist_read_bin,
+    input  logic [  HIST_COUNT_W-1:0]       hist_read_data,
+    input  logic [FE_IRQ_SOURCES-1:0]       fe_irq,
 
     input  logic                 event_pushed,
     input  logic                 event_dropped,
@@ -154,11 +174,17 @@ module bk_host_regs
   localparam logic [7:0] W_SAMPLE_HI = 8'h09;
   localparam logic [7:0] W_INGRESS_CTRL = 8'h10;
   localparam logic [7:0] W_BLANK_CTRL = 8'h11;
-  localparam logic [7:0] W_HIST_CTRL = 8'h12;
+  localparam logic [7:0] W_INGRESS_WINDOW = 8'h12;
   localparam logic [7:0] W_STUCK_STATUS = 8'h13;
   localparam logic [7:0] W_UNDERFLOW = 8'h14;
   localparam logic [7:0] W_OVERFLOW = 8'h15;
   localparam logic [7:0] W_GAP = 8'h16;
+  localparam logic [7:0] W_BLANK_HOLD = 8'h17;
+  localparam logic [7:0] W_WINDOW_STATUS = 8'h18;
+  localparam logic [7:0] W_WINDOW_END_LO = 8'h19;
+  localparam logic [7:0] W_WINDOW_END_HI = 8'h1A;
+  localparam logic [7:0] W_STUCK_LEVEL = 8'h1B;
+  localparam logic [7:0] W_BLANK_COUNT = 8'h1C;
   localparam logic [7:0] W_IRQ_STATUS = 8'h20;
   localparam logic [7:0] W_IRQ_ENABLE = 8'h21;
   localparam logic [7:0] W_IRQ_PENDING = 8'h22;
@@ -231,9 +257,11 @@ module bk_host_regs
   localparam int unsigned IRQ_RING_DROP = 8;
   localparam int unsigned IRQ_COMMIT_ERROR = 9;
   localparam int unsigned IRQ_PUSH_ERROR = 10;
-  localparam int unsigned IRQ_STICKY_W = 11;
+  localparam int unsigned IRQ_FE_FIRST = 11;
+  localparam int unsigned IRQ_STICKY_W = 16;
   localparam int unsigned IRQ_RING_ERROR = 16;
-  localparam logic [31:0] IRQ_MASK = 32'h0007_07FF;
+  localparam int unsigned IRQ_FE_WINDOW = 19;
+  localparam logic [31:0] IRQ_MASK = 32'h000F_FFFF;
 
   localparam logic [2:0] REASON_NONE = 3'd0;
 
@@ -430,7 +458,9 @@ module bk_host_regs
   logic [31:0] scratch;
   logic [15:0] sample_hi;
   logic [15:0] epoch_last_hi;
+  logic [15:0] window_end_hi;
   logic [IRQ_STICKY_W-1:0] irq_sticky;
+  logic irq_window;
   logic [IRQ_STICKY_W-1:0] irq_set;
   logic [31:0] irq_status;
   logic [31:0] irq_enable;
@@ -522,6 +552,7 @@ module bk_host_regs
   assign code_lane = word_addr[12:11];
   assign code_word = word_addr[10:0];
   assign result_bin = word_addr[7:2];
+  assign hist_read_bin = global_word[HIST_ADDR_W-1:0];
   assign result_field = word_addr[1:0];
 
   bk_host_slot #(
@@ -581,11 +612,22 @@ module bk_host_regs
         W_SCRATCH: local_read_comb = scratch;
         W_SAMPLE_LO: local_read_comb = sample_index[31:0];
         W_SAMPLE_HI: local_read_comb[15:0] = sample_hi;
-        W_INGRESS_CTRL: local_read_comb[3:0] = dc_shift;
-        W_BLANK_CTRL, W_HIST_CTRL, W_STUCK_STATUS: local_read_comb = '0;
+        W_INGRESS_CTRL: begin
+          local_read_comb[3:0] = dc_shift;
+          local_read_comb[8]   = gap_event_off;
+          local_read_comb[9]   = blank_event_off;
+        end
+        W_BLANK_CTRL: local_read_comb = blank_threshold;
+        W_INGRESS_WINDOW: local_read_comb[WINDOW_W-1:0] = window_length;
+        W_STUCK_STATUS: local_read_comb = stuck_status;
         W_UNDERFLOW: local_read_comb = underflow_count;
         W_OVERFLOW: local_read_comb = overflow_count;
         W_GAP: local_read_comb = gap_count;
+        W_BLANK_HOLD: local_read_comb = blank_hold;
+        W_WINDOW_STATUS: local_read_comb[16:0] = {window_valid, window_sequence};
+        W_WINDOW_END_LO: local_read_comb = window_end[31:0];
+        W_WINDOW_END_HI: local_read_comb[15:0] = window_end_hi;
+        W_STUCK_LEVEL: local_read_comb = stuck_level;
         W_IRQ_STATUS: local_read_comb = irq_status;
         W_IRQ_ENABLE: local_read_comb = irq_enable;
         W_IRQ_PENDING: local_read_comb = irq_status & irq_enable;
@@ -610,7 +652,11 @@ module bk_host_regs
         default: begin
           if (global_word[7:4] == W_COUNTER[7:4]) begin
             local_read_comb = counter_words[global_word[3:0]];
-          end else if (!global_word[7]) begin
+          end else if (global_word[7:2] == W_BLANK_COUNT[7:2]) begin
+            local_read_comb = blank_count[global_word[1:0]];
+          end else if (global_word[7]) begin
+            local_read_comb[HIST_COUNT_W-1:0] = hist_read_data;
+          end else begin
             mapped_comb = 1'b0;
           end
         end
@@ -897,15 +943,21 @@ module bk_host_regs
   // Global registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      core_enable   <= 1'b0;
-      scratch       <= '0;
-      dc_shift      <= '0;
-      irq_enable    <= '0;
-      epoch_next    <= '0;
-      epoch_period  <= EPOCH_PERIOD_RESET;
-      epoch_enable  <= 1'b0;
-      sample_hi     <= '0;
-      epoch_last_hi <= '0;
+      core_enable     <= 1'b0;
+      scratch         <= '0;
+      dc_shift        <= '0;
+      gap_event_off   <= 1'b0;
+      blank_event_off <= 1'b0;
+      blank_threshold <= '0;
+      blank_hold      <= '0;
+      window_length   <= '0;
+      irq_enable      <= '0;
+      epoch_next      <= '0;
+      epoch_period    <= EPOCH_PERIOD_RESET;
+      epoch_enable    <= 1'b0;
+      sample_hi       <= '0;
+      epoch_last_hi   <= '0;
+      window_end_hi   <= '0;
     end else begin
       if (state == ACCESS_DECODE && !op_write && in_global) begin
         if (global_word == W_SAMPLE_LO) begin
@@ -914,29 +966,41 @@ module bk_host_regs
         if (global_word == W_EPOCH_LAST_LO) begin
           epoch_last_hi <= epoch_last[47:32];
         end
+        if (global_word == W_WINDOW_END_LO) begin
+          window_end_hi <= window_end[47:32];
+        end
       end
       if (write_exec && in_global) begin
         case (global_word)
-          W_CONTROL: core_enable <= write_data[0];
-          W_SCRATCH: scratch <= write_data;
-          W_INGRESS_CTRL: dc_shift <= write_data[3:0];
-          W_IRQ_ENABLE: irq_enable <= write_data & IRQ_MASK;
-          W_EPOCH_NEXT_LO: epoch_next[31:0] <= write_data;
-          W_EPOCH_NEXT_HI: epoch_next[47:32] <= write_data[15:0];
-          W_EPOCH_PERIOD: epoch_period <= write_data;
-          W_EPOCH_CTRL: epoch_enable <= write_data[0];
-          default: ;
+          W_CONTROL:        core_enable <= write_data[0];
+          W_SCRATCH:        scratch <= write_data;
+          W_INGRESS_CTRL: begin
+            dc_shift        <= write_data[3:0];
+            gap_event_off   <= write_data[8];
+            blank_event_off <= write_data[9];
+          end
+          W_BLANK_CTRL:     blank_threshold <= write_data;
+          W_BLANK_HOLD:     blank_hold <= write_data;
+          W_INGRESS_WINDOW: window_length <= write_data[WINDOW_W-1:0];
+          W_IRQ_ENABLE:     irq_enable <= write_data & IRQ_MASK;
+          W_EPOCH_NEXT_LO:  epoch_next[31:0] <= write_data;
+          W_EPOCH_NEXT_HI:  epoch_next[47:32] <= write_data[15:0];
+          W_EPOCH_PERIOD:   epoch_period <= write_data;
+          W_EPOCH_CTRL:     epoch_enable <= write_data[0];
+          default:          ;
         endcase
       end
     end
   end
 
-  // Event pop
+  // Event pop and window restart
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_pop <= 1'b0;
+      event_pop      <= 1'b0;
+      window_restart <= 1'b0;
     end else begin
-      event_pop <= write_exec && in_global && global_word == W_EVENT_POP && event_valid;
+      event_pop      <= write_exec && in_global && global_word == W_EVENT_POP && event_valid;
+      window_restart <= write_exec && in_global && global_word == W_INGRESS_WINDOW;
     end
   end
 
@@ -952,22 +1016,27 @@ module bk_host_regs
       strobe_full && refuse_q && in_slot && slot_word == W_COMMIT;
   assign irq_set[IRQ_PUSH_ERROR] = state == ACCESS_EXECUTE && op_write && mapped_q &&
       strobe_full && refuse_q && in_acq && acq_word == W_JOB_PUSH;
+  assign irq_set[IRQ_FE_FIRST+:FE_IRQ_SOURCES-1] = fe_irq[FE_IRQ_SOURCES-2:0];
 
   always_comb begin
     irq_status = '0;
     irq_status[IRQ_STICKY_W-1:0] = irq_sticky;
     irq_status[IRQ_RING_ERROR+:NUM_RINGS] = ring_error;
+    irq_status[IRQ_FE_WINDOW] = irq_window;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_sticky <= '0;
+      irq_window <= 1'b0;
       irq        <= 1'b0;
     end else begin
       if (write_exec && in_global && global_word == W_IRQ_STATUS) begin
         irq_sticky <= (irq_sticky & ~write_data[IRQ_STICKY_W-1:0]) | irq_set;
+        irq_window <= (irq_window && !write_data[IRQ_FE_WINDOW]) || fe_irq[FE_IRQ_SOURCES-1];
       end else begin
         irq_sticky <= irq_sticky | irq_set;
+        irq_window <= irq_window || fe_irq[FE_IRQ_SOURCES-1];
       end
       irq <= |(irq_status & irq_enable);
     end

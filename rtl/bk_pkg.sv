@@ -275,7 +275,7 @@ package bk_pkg;
   typedef enum logic [3:0] {
     EV_FE_UNDERFLOW   = 4'd0,
     EV_FE_OVERFLOW    = 4'd1,
-    EV_FE_STUCK       = 4'd2,
+    EV_FE_WINDOW      = 4'd2,
     EV_DUMP_OVERRUN   = 4'd3,
     EV_LATE_UPDATE    = 4'd4,
     EV_SLIP           = 4'd5,
@@ -286,7 +286,9 @@ package bk_pkg;
     EV_HANDOFF_CANCEL = 4'd10,
     EV_ACQ_DONE       = 4'd11,
     EV_EPOCH_SKIP     = 4'd12,
-    EV_RING_DROP      = 4'd13
+    EV_RING_DROP      = 4'd13,
+    EV_FE_GAP         = 4'd14,
+    EV_FE_BLANK       = 4'd15
   } bk_event_type_e;
 
   typedef struct packed {

@@ -96,6 +96,24 @@ module bk_top
   logic primed;
   logic [3:0] dc_shift;
   logic core_enable;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Taken by the ingress once blanking and windows are built
+  logic gap_event_off;
+  logic blank_event_off;
+  logic [NUM_STREAMS-1:0][7:0] blank_threshold;
+  logic [NUM_STREAMS-1:0][7:0] blank_hold;
+  logic [23:0] window_length;
+  logic window_restart;
+  logic [6:0] hist_read_bin;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_STREAMS-1:0][31:0] blank_count;
+  logic [15:0] window_sequence;
+  logic window_valid;
+  logic [SAMPLE_INDEX_W-1:0] window_end;
+  logic [31:0] stuck_status;
+  logic [31:0] stuck_level;
+  logic [23:0] hist_read_data;
+  logic [5:0] fe_irq;
 
   bk_fe #(
       .CFG    (CFG),
@@ -118,6 +136,16 @@ module bk_top
       .gap_count      (gap_count),
       .primed         (primed)
   );
+
+  // Blanking, windows and their status are not built yet and read as zero
+  assign blank_count     = '0;
+  assign window_sequence = '0;
+  assign window_valid    = 1'b0;
+  assign window_end      = '0;
+  assign stuck_status    = '0;
+  assign stuck_level     = '0;
+  assign hist_read_data  = '0;
+  assign fe_irq          = {4'b0, overflow_pulse, underflow_pulse};
 
   // Soft enable, taken at frame boundaries
   // The enable is sampled in the last cycle of a frame so the frame seen downstream never changes
@@ -243,6 +271,21 @@ module bk_top
       .underflow_count (underflow_count),
       .overflow_count  (overflow_count),
       .gap_count       (gap_count),
+      .gap_event_off   (gap_event_off),
+      .blank_event_off (blank_event_off),
+      .blank_threshold (blank_threshold),
+      .blank_hold      (blank_hold),
+      .window_length   (window_length),
+      .window_restart  (window_restart),
+      .blank_count     (blank_count),
+      .window_sequence (window_sequence),
+      .window_valid    (window_valid),
+      .window_end      (window_end),
+      .stuck_status    (stuck_status),
+      .stuck_level     (stuck_level),
+      .hist_read_bin   (hist_read_bin),
+      .hist_read_data  (hist_read_data),
+      .fe_irq          (fe_irq),
       .event_pushed    (event_pushed),
       .event_dropped   (event_dropped),
       .ring_advanced   (ring_advanced),
