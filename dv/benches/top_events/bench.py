@@ -1,0 +1,12 @@
+"""Top-level events bench: bk_top at 4 slots per lane in the chain harness."""
+
+BENCH = {
+    "toplevel": "bk_chain_tb",
+    "filelist": "rtl/bk_top.f",
+    "extra_sources": ["../../bk_player.sv", "../top_chain/bk_chain_tb.sv"],
+    "parameters": {"SLOTS_PER_LANE": 4},
+    "test_module": "test_top_events",
+    "defines": {},
+    "python_paths": ["../top_chain"],
+    "timeout": 1800,
+}
