@@ -6,10 +6,10 @@ FORMAL_BUILD := build/formal
 
 # proof.task runs that must pass, and those that fail today and are listed in formal/README.rst
 FORMAL_RUNS := async_fifo.prove async_fifo.cover \
-	integ_events.prove integ_events.valid_host integ_events.cover \
+	integ_events.prove integ_events.cover \
 	host_dma.prove host_dma.cover \
 	corr_dump.prove corr_dump.cover
-FORMAL_KNOWN := integ_events.valid host_dma.meeting
+FORMAL_KNOWN := host_dma.meeting
 
 FORMAL_TARGETS := $(addprefix formal-run-,$(FORMAL_RUNS) $(FORMAL_KNOWN))
 

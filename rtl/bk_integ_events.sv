@@ -145,7 +145,10 @@ module bk_integ_events
 
   assign push = take && level != LEVEL_W'(DEPTH);
   assign pop = event_pop && out_count != '0;
-  assign bypass = push && ram_count == '0 && !read_inflight && ({1'b0, out_count} - 3'(pop)) < 3'd2;
+  // A push may skip the RAM behind a read in flight, because the read data lands first. Sending it
+  // to the RAM instead would leave the head empty for a cycle under back-to-back pops.
+  assign bypass = push && ram_count == '0 &&
+      ({1'b0, out_count} - 3'(pop) + 3'(read_inflight)) < 3'd2;
   assign ram_write = push && !bypass;
 
   // Refill the output registers from the RAM, counting a read still in flight. Reset gates the
@@ -259,6 +262,12 @@ module bk_integ_events
     a_source_held :
     assert property (p_source_held);
   end
+
+  property p_valid_when_held;
+    @(posedge clk) disable iff (!rst_n) event_valid == (level != '0);
+  endproperty
+  a_valid_when_held :
+  assert property (p_valid_when_held);
 
   property p_pop_only_valid;
     @(posedge clk) disable iff (!rst_n) pop |-> event_valid;

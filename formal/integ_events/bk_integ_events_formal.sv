@@ -193,20 +193,6 @@ module bk_integ_events_formal
     end
   end
 
-  // The register block never pops in two consecutive cycles. Only the valid_host task keeps this.
-  logic popped_before;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      popped_before <= 1'b0;
-    end else begin
-      popped_before <= event_pop;
-    end
-  end
-
-  m_pops_apart :
-  assume property (@(posedge clk) !(popped_before && event_pop));
-
   // Books
   logic [LEVEL_W-1:0] occupancy;
   logic pop_accept;
