@@ -70,19 +70,18 @@ module bk_loop_sum
   end
 
   // Carry selection
-  logic signed [     SUM_W-1:0] total;
-  logic        [     SUM_W-1:0] selected;
-  logic        [NUM_CHUNKS-1:1] carry_into;
-  logic                         valid2;
+  logic signed [SUM_W-1:0] total;
+  logic        [SUM_W-1:0] selected;
+  logic                    valid2;
 
-  assign carry_into[1]         = low_chunk_held[CHUNK_W];
-  assign selected[CHUNK_W-1:0] = low_chunk_held[CHUNK_W-1:0];
-
-  for (genvar chunk = 1; chunk < NUM_CHUNKS; chunk++) begin : g_select
-    assign selected[chunk*CHUNK_W+:CHUNK_W] =
-        upper_chunk_held[chunk-1][carry_into[chunk]][CHUNK_W-1:0];
-    if (chunk + 1 < NUM_CHUNKS) begin : g_carry
-      assign carry_into[chunk+1] = upper_chunk_held[chunk-1][carry_into[chunk]][CHUNK_W];
+  // One process walks the chunks, so the simulator sees no loop through a carry vector
+  always_comb begin
+    logic carry_into;
+    selected[CHUNK_W-1:0] = low_chunk_held[CHUNK_W-1:0];
+    carry_into = low_chunk_held[CHUNK_W];
+    for (int unsigned chunk = 1; chunk < NUM_CHUNKS; chunk++) begin
+      selected[chunk*CHUNK_W+:CHUNK_W] = upper_chunk_held[chunk-1][carry_into][CHUNK_W-1:0];
+      carry_into = upper_chunk_held[chunk-1][carry_into][CHUNK_W];
     end
   end
 
