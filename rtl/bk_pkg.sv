@@ -363,15 +363,6 @@ package bk_pkg;
     logic [63:0] word0;
   } bk_record_t;
 
-  // Slot position helpers
-  function automatic int unsigned slot_lane(input int unsigned slot, input bk_cfg_t cfg);
-    return slot / cfg.slots_per_lane;
-  endfunction
-
-  function automatic int unsigned slot_offset(input int unsigned slot, input bk_cfg_t cfg);
-    return slot % cfg.slots_per_lane;
-  endfunction
-
   // Slot status as of its last dump at or before an epoch, read for measurement records
   typedef struct packed {
     logic [2:0] state;

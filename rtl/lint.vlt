@@ -8,6 +8,3 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
 
 // bk_pkg holds the constants and helpers of every unit, and one build uses only some of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/bk_pkg.sv"
-
-// The slot helpers in bk_pkg take the whole configuration struct and read one field of it.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bk_pkg.sv" -match "Bits of function variable are not used: 'cfg'*"
