@@ -147,7 +147,10 @@ its value until the last of them has completed and then goes to 0, so old
 responses never move it. The issue index goes to 0 at once, so new records
 can be written from slot 0 straight away. Their responses follow the stale
 ones, because they share the ring's ID. The stale completions are counted as
-drops, as their records never reach software in the new ring.
+drops, as their records never reach software in the new ring. A response that
+acts in the very cycle ``ENABLE`` rises is treated the same way. Its burst was
+in flight when the new enable began, so it drops and never steps the write
+index, which is cleared in that cycle when no other old burst is left.
 
 Timing
 ------
@@ -169,6 +172,9 @@ record taken in cycle T                              ``dma_outstanding`` and the
                                                      an error response acts in cycle k
 ``ENABLE`` rises in cycle c                          issue index 0, and the write index 0 from
                                                      cycle c + 1 when no old burst is in flight
+response handshake in cycle c - 1, ``ENABLE``        the record is dropped, the drop count
+rises in cycle c                                     changes in cycle c + 1 and
+                                                     ``ring_advanced`` stays low
 first cycle after ``rst_n`` rises                    ``BREADY`` still low, ENABLE seen as
                                                      rising if it is set
 ===================================================  =======================================

@@ -915,7 +915,11 @@ it at the same write index.
 Writing ``ENABLE`` from 0 to 1 clears the write index and the read index to
 0. Bursts of an earlier enable that are still in flight then complete as
 drops, so every record the engine takes is counted exactly once, as a write
-index step or as a drop. Clearing ``ENABLE`` stops new bursts, and bursts already issued complete
+index step or as a drop. A write response acts on its ring in the cycle after
+its handshake. One that acts in the cycle the ring sees ``ENABLE`` rise also
+belongs to the earlier enable: its record is dropped and counted, the write
+index goes to 0 without a step, and ``MEAS_RECORD``, ``NAV_RECORD`` or
+``ACQ_RECORD`` is not set for it. Clearing ``ENABLE`` stops new bursts, and bursts already issued complete
 and advance the write index. While a ring is enabled, writes of
 ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` are refused with
 ``SLVERR``. A write of ``RING_READ_INDEX`` at or above ``RING_SIZE`` is
@@ -1158,6 +1162,7 @@ Ring ``ERROR`` clear and a new error response in a cycle   set wins, the ring st
 Ring disabled with bursts outstanding                      they complete and advance the write index
 Ring enabled again while its old bursts are outstanding    the index is cleared once they complete, and they do
                                                            not advance it
+Ring enabled in the cycle an old burst's response acts     the record is dropped and counted, the index is cleared
 Slot status read while a job of that slot finishes         order free, each word is old or new
 Result file read while a job writes that bin               order free, each word is old or new
 ``EPOCH_PERIOD`` write while epochs run                    the gap after the next epoch uses it

@@ -9,7 +9,7 @@ FORMAL_RUNS := async_fifo.prove async_fifo.cover \
 	integ_events.prove integ_events.cover \
 	host_dma.prove host_dma.cover \
 	corr_dump.prove corr_dump.cover
-FORMAL_KNOWN := host_dma.meeting
+FORMAL_KNOWN :=
 
 FORMAL_TARGETS := $(addprefix formal-run-,$(FORMAL_RUNS) $(FORMAL_KNOWN))
 

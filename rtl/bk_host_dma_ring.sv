@@ -65,8 +65,10 @@ module bk_host_dma_ring
   assign rising = enable && !enable_q;
   assign error_set = response && response_error;
   assign error_restart = error && error_clear && !error_set;
-  assign advance = response && !response_error && stale == '0;
-  assign response_drop = response && (response_error || stale != '0);
+  // A response that acts in the cycle ENABLE rises belongs to the run that the rise ends, so it
+  // drops like the bursts still in flight rather than stepping an index that is being cleared
+  assign advance = response && !response_error && stale == '0 && !rising;
+  assign response_drop = response && (response_error || stale != '0 || rising);
   assign outstanding_next = outstanding + COUNT_W'(issue) - COUNT_W'(response);
 
   // A new error or a re-enable makes every burst still in flight stale

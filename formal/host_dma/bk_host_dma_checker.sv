@@ -16,6 +16,7 @@ module bk_host_dma_checker
     input logic [ NUM_RINGS-1:0][RING_INDEX_W-1:0] ring_write_index,
     input logic [ NUM_RINGS-1:0]                   ring_error,
     input logic [ NUM_RINGS-1:0]                   ring_advanced,
+    input logic [ NUM_RINGS-1:0][              31:0] ring_drop_count,
     input logic [           2:0]                   dma_outstanding,
     input logic [  AXI_ID_W-1:0]                   m_axi_awid,
     input logic [AXI_ADDR_W-1:0]                   m_axi_awaddr,
@@ -119,6 +120,8 @@ module bk_host_dma_checker
   logic [NUM_RINGS-1:0] run_ends;
   logic [NUM_RINGS-1:0] run_ended_before;
   logic [NUM_RINGS-1:0] advance_due;
+  logic [NUM_RINGS-1:0] settle_due;
+  logic [NUM_RINGS-1:0][31:0] drop_count_before;
   logic [NUM_RINGS-1:0][RING_INDEX_W-1:0] acting_slot;
   logic [NUM_RINGS-1:0][RING_INDEX_W-1:0] advance_slot;
   logic [NUM_RINGS-1:0] rearmed;
@@ -156,6 +159,8 @@ module bk_host_dma_checker
         acting_advances[r]    <= 1'b0;
         run_ended_before[r]   <= 1'b0;
         advance_due[r]        <= 1'b0;
+        settle_due[r]         <= 1'b0;
+        drop_count_before[r]  <= '0;
         acting_slot[r]        <= '0;
         advance_slot[r]       <= '0;
         rearmed[r]            <= 1'b0;
@@ -193,7 +198,9 @@ module bk_host_dma_checker
         acting_error[r] <= !b_okay;
         acting_advances[r] <= response_advances[r];
         run_ended_before[r] <= run_ends[r];
-        advance_due[r] <= acting_advances[r];
+        advance_due[r] <= acting_advances[r] && !enable_rise[r];
+        settle_due[r] <= response_acting[r];
+        drop_count_before[r] <= ring_drop_count[r];
         acting_slot[r] <= queue_slot[r][0];
         advance_slot[r] <= acting_slot[r];
         write_index_before[r] <= ring_write_index[r];
@@ -239,8 +246,10 @@ module bk_host_dma_checker
     assume property (@(posedge clk) disable iff (!rst_n)
         enable_rise[r] |-> ring_read_index[r] == '0);
 
-    m_no_rise_at_response :
-    assume property (@(posedge clk) disable iff (!rst_n) !(enable_rise[r] && response_acting[r]));
+    // Every response that acts is counted once, as a step or as a drop
+    a_response_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        settle_due[r] |-> ring_advanced[r] || ring_drop_count[r] != drop_count_before[r]);
 
     // The write index steps by one over the slot its response wrote, at the time the specification
     // gives

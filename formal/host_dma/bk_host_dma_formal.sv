@@ -281,6 +281,8 @@ module bk_host_dma_formal
   logic [NUM_RINGS-1:0] run_ends;
   logic [NUM_RINGS-1:0] run_ended_before;
   logic [NUM_RINGS-1:0] advance_due;
+  logic [NUM_RINGS-1:0] settle_due;
+  logic [NUM_RINGS-1:0][31:0] drop_count_before;
   logic [NUM_RINGS-1:0][SLOT_INDEX_W-1:0] acting_slot;
   logic [NUM_RINGS-1:0][SLOT_INDEX_W-1:0] advance_slot;
   logic [NUM_RINGS-1:0] rearmed;
@@ -321,7 +323,8 @@ module bk_host_dma_formal
 
     // A response acts in the cycle after its handshake. The run of a ring ends when ENABLE rises or
     // an error response acts, and every burst then in flight, up to one taken in that cycle, is
-    // stale: its response acts without moving the write index.
+    // stale: its response acts without moving the write index. So does a response that acts in the
+    // cycle where ENABLE rises.
     assign enable_rise = ring_enable[r] && !enable_before[r];
     assign offer_here = aw_offer && m_axi_awid == AXI_ID_W'(r);
     assign response_here[r] = b_handshake && m_axi_bid == AXI_ID_W'(r);
@@ -364,6 +367,8 @@ module bk_host_dma_formal
         acting_current[r]     <= 1'b0;
         run_ended_before[r]   <= 1'b0;
         advance_due[r]        <= 1'b0;
+        settle_due[r]         <= 1'b0;
+        drop_count_before[r]  <= '0;
         acting_slot[r]        <= '0;
         advance_slot[r]       <= '0;
         rearmed[r]            <= 1'b0;
@@ -380,7 +385,9 @@ module bk_host_dma_formal
         acting_advances[r] <= response_advances[r];
         acting_current[r] <= response_here[r] && queue_current[r][0] && !run_ends[r];
         run_ended_before[r] <= run_ends[r];
-        advance_due[r] <= acting_advances[r];
+        advance_due[r] <= acting_advances[r] && !enable_rise;
+        settle_due[r] <= response_acting[r];
+        drop_count_before[r] <= ring_drop_count[r];
         write_index_before[r] <= ring_write_index[r];
 
         acting_slot[r] <= queue_slot[r][0];
@@ -394,10 +401,10 @@ module bk_host_dma_formal
       end
     end
 
-    // A response acting in the cycle where ENABLE rises is kept out of the main proof. It pulses
-    // ring_advanced while the write index is cleared, which is listed as a known issue.
-    m_no_rise_at_response :
-    assume property (@(posedge clk) !(enable_rise && response_acting[r]));
+    // Every response that acts is counted once, as a step or as a drop
+    a_response_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !settle_due[r] || ring_advanced[r] || ring_drop_count[r] != drop_count_before[r]);
 
     // The write index steps by one over the slot its response wrote, at the time the specification
     // gives

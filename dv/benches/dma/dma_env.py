@@ -167,6 +167,7 @@ class DmaEnv:
         self.take_cycles = []
         self.release_cycles = []
         self.last_beats = []
+        self.response_cycles = []
 
     def fail(self, message):
         self.errors.append(f"cycle {self.cycle}: {message}")
@@ -339,6 +340,7 @@ class DmaEnv:
         response = None
         if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
             response = (int(dut.m_axi_bid.value), int(dut.m_axi_bresp.value))
+            self.response_cycles.append(self.cycle)
 
         self.check_aw()
         self.check_w()

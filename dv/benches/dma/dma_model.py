@@ -106,13 +106,17 @@ class DmaModel:
                 if len(ring.inflight) > MAX_OUTSTANDING:
                     raise AssertionError(f"model: ring {number} has more than 4 bursts in flight")
 
-        # The response handshaken last cycle acts in this one
+        # The response handshaken last cycle acts in this one. In the cycle ENABLE rises it belongs
+        # to the run that the rise ends, like every burst still in flight.
         if self.response_stage is not None:
             bid, bresp = self.response_stage
             ring = self.rings[bid]
             if not ring.inflight:
                 raise AssertionError(f"model: response for ring {bid} with nothing in flight")
             burst = ring.inflight.popleft()
+            if inputs[bid].enable and not ring.enable_before:
+                burst.stale = True
+                self.events.append((cycle, "response at rise", bid))
             if bresp in (SLVERR, DECERR):
                 error_set[bid] = True
                 ring.drops += 1

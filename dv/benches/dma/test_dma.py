@@ -427,3 +427,59 @@ async def dma_reenable_in_flight(dut):
     env.finish()
     taken = len(env.taken[ring])
     assert taken == state.advances + state.drops, f"{taken} records taken, {state.advances + state.drops} counted"
+
+
+@cocotb.test()
+async def reenable_meets_response(dut):
+    """ENABLE rises in the cycle an old burst's response acts, and one and two cycles after it."""
+    env = await started(dut, 40000, slave="reorder", hold=1)
+    ring = 0
+    env.configure(ring, RING_BASES[ring], 8)
+    env.ram.blocked = True
+    await ClockCycles(dut.clk, 3)
+    state = env.model.rings[ring]
+
+    def rise():
+        env.read_index[ring] = 0
+        env.enable[ring] = 1
+
+    for delay in (0, 1, 2):
+        written, dropped = state.advances, state.drops
+        env.ram.allowance = 2
+        env.push(ring, env.random_records(ring, 3))
+        await hold_in_flight(env, ring, 1)
+        env.set_enable(ring, 0)
+        await ClockCycles(dut.clk, 4)
+
+        # A response handshaken in cycle c acts in c + 1, which is where delay 0 puts the rise
+        answered = len(env.response_cycles)
+        env.ram.allowance = 1
+        for _ in range(200):
+            await RisingEdge(dut.clk)
+            if len(env.response_cycles) > answered:
+                break
+        assert len(env.response_cycles) > answered, "the held burst was never answered"
+        acting = env.response_cycles[-1] + 1
+        env.at_cycle(acting + delay, rise)
+        await ClockCycles(dut.clk, 10)
+
+        met = any(event == (acting, "response at rise", ring) for event in env.model.events)
+        assert met == (delay == 0), f"delay {delay}: the rise and the response met: {met}"
+        if delay == 0:
+            check_totals(env, ring, written + 2, dropped + 1)
+        else:
+            check_totals(env, ring, written + 3, dropped)
+        seen = int(dut.ring_write_index.value) >> (ring * 16) & 0xFFFF
+        assert seen == 0, f"delay {delay}: write index {seen} after the re-enable"
+
+        # The new run starts at slot 0
+        env.ram.allowance = 2
+        env.push(ring, env.random_records(ring, 2))
+        await env.wait_quiet()
+        seen = int(dut.ring_write_index.value) >> (ring * 16) & 0xFFFF
+        assert seen == 2, f"delay {delay}: write index {seen} after two records of the new run"
+
+    env.check_memory()
+    env.finish()
+    taken = len(env.taken[ring])
+    assert taken == state.advances + state.drops, f"{taken} records taken, {state.advances + state.drops} counted"
