@@ -17,7 +17,6 @@ CLOCK_NS = 2
 PACKAGE = Package()
 JOB = PACKAGE["bk_acq_job_t"]
 BIN = PACKAGE["bk_acq_bin_t"]
-MIN_CYCLES = acq.min_segment_cycles(NUM_PE)
 COPY_CYCLES = 150
 
 # Outputs that must be low while in reset and in the first cycle after it
@@ -73,6 +72,7 @@ class AcqBench:
         self.memory = acq.CaptureMemory()
         self.chips = None
         self.written_bins = {}
+        self.num_pe = NUM_PE
 
     async def start(self):
         dut = self.dut
@@ -92,6 +92,7 @@ class AcqBench:
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         await ClockCycles(dut.clk, 2)
+        self.num_pe = to_int(dut.pe_count)
 
     # Stimulus
 
@@ -136,7 +137,7 @@ class AcqBench:
         """Runs one search to its last bin and returns the measured timing."""
         dut = self.dut
         job = job.effective()
-        shape = acq.plan(job, NUM_PE)
+        shape = acq.plan(job, self.num_pe)
         await FallingEdge(dut.clk)
         segments_before = to_int(dut.segment_count)
         bins_before = to_int(dut.bin_count)
@@ -201,7 +202,7 @@ class AcqBench:
     # Checks
 
     def expected(self, job):
-        return acq.search(self.memory, job, self.chips, NUM_PE)
+        return acq.search(self.memory, job, self.chips, self.num_pe)
 
     def check(self, job, measured, label=""):
         """Segments, bins and flags of one search against the model; returns the model's bins."""
@@ -209,10 +210,11 @@ class AcqBench:
         job = job.effective()
         errors = []
 
-        wanted_segments = acq.segments(job, NUM_PE)
+        wanted_segments = acq.segments(job, self.num_pe)
         seen_segments = [(seen["start"], seen["length"], seen["freq"], seen["min_cycles"])
                          for seen in measured.segments]
-        wanted = [(s.start, s.length, s.freq, MIN_CYCLES) for s in wanted_segments]
+        minimum = acq.min_segment_cycles(self.num_pe)
+        wanted = [(s.start, s.length, s.freq, minimum) for s in wanted_segments]
         if seen_segments != wanted:
             errors.append(f"segments {seen_segments[:6]} (of {len(seen_segments)}), "
                           f"expected {wanted[:6]} (of {len(wanted)})")

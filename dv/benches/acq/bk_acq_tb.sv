@@ -1,8 +1,21 @@
 // Bench top of bk_acq: a replay source standing in for bk_snap and a code source for bk_corr's
+package bk_acq_tb_pkg;
+  import bk_pkg::*;
+
+  function automatic bk_cfg_t with_pe(int unsigned count);
+    bk_cfg_t cfg;
+    cfg = BK_CFG_TEST;
+    cfg.num_pe = count;
+    return cfg;
+  endfunction
+endpackage
+
 module bk_acq_tb
   import bk_pkg::*;
+  import bk_acq_tb_pkg::*;
 #(
-    localparam bk_cfg_t CFG = BK_CFG_TEST,
+    parameter int unsigned NUM_PE = 16,
+    localparam bk_cfg_t CFG = with_pe(NUM_PE),
     localparam int unsigned LOG_DEPTH = 1024,
     localparam int unsigned LOG_W = $clog2(LOG_DEPTH),
     localparam int unsigned CAPTURE_SAMPLES = 65536
@@ -35,6 +48,7 @@ module bk_acq_tb
     output logic                 replay_valid,
     output logic                 replay_first,
     output logic [         31:0] cycle,
+    output logic [         15:0] pe_count,
     output logic [    LOG_W-1:0] segment_count,
     output logic [    LOG_W-1:0] bin_count,
     output logic                 code_during_copy,
@@ -73,6 +87,7 @@ module bk_acq_tb
   logic acq_code_chip;
 
   assign job = bk_acq_job_t'(search_job);
+  assign pe_count = 16'(NUM_PE);
   assign bin_result = result;
   assign result_rsp = response;
   assign code_src = acq_code_src;

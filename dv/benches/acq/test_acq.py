@@ -32,6 +32,7 @@ async def start_bench(dut, cycles):
     cocotb.start_soon(watchdog(dut.clk, cycles))
     bench = AcqBench(dut, cocotb.RANDOM_SEED)
     await bench.start()
+    assert bench.num_pe == NUM_PE, f"the harness was built with {bench.num_pe} PEs, these tests assume {NUM_PE}"
     return bench
 
 
