@@ -86,7 +86,8 @@ review and the last five from the second. Each test named below runs in
        shadows are written. The lane decides in the master's cycle and forwards
        the decision to the slave.
      - bk_corr bench, ``corr_pair_commit_offsets``, with
-       ``corr_commit_at_dump``.
+       ``corr_commit_at_dump``, and top-level ``commit_at_dump_pair`` and
+       ``commit_at_dump_single``.
    * - The between-band check increments slave 11's slip count at epoch
        E + 256 while a job of slot 11, read earlier, writes the old status
        back at E + 270. The increment is lost, and the epoch copy depends on
@@ -102,7 +103,8 @@ review and the last five from the second. Each test named below runs in
      - medium
      - Words of 32 chips and 2 parity bits, in 7 macros of 256 x 34 per lane.
      - bk_corr bench, ``corr_code_parity``: a bit flipped in the code RAM
-       model raises the event and marks the dump degraded.
+       model raises the event and marks the dump degraded. Top-level
+       ``parity_code_ram`` does the same under a tracked pair.
    * - A loop update is stored for slot 10 while a restart is pending. The
        update writer checked the generation before the restart was written, so
        the update falls due after the restart and steps the fresh NCOs with a
@@ -149,4 +151,6 @@ review and the last five from the second. Each test named below runs in
        OFF and a parity event says so.
      - bk_integ bench, ``integ_parity_reload``, for the reload decision, and
        bk_corr bench, ``corr_state_parity``, for a flipped config word
-       reloaded from its shadow or turning the slot OFF.
+       reloaded from its shadow or turning the slot OFF. Top-level
+       ``parity_state_reload`` runs both cases on a tracking pair and a
+       single.

@@ -52,9 +52,82 @@ AXI4-Lite pins directly.
        with a disabled ring, an epoch skipped behind a stalled write address channel and a record that
        gets ``SLVERR``, and the epoch, record, skip and drop counts and events they give.
      - ``top_events``
+   * - ``parity_code_ram``
+     - A chip bit of the tracked master's memory code flipped in the code RAM model for three code
+       periods and then restored. Every lane read of the word gives a ``CODE_PARITY`` event until the
+       queue is full, the dumps that read it are marked degraded, a host read of the word gets
+       ``SLVERR`` with the flipped data, and ``EVENT_DROP`` is raised, masked and cleared. Dumps,
+       records, counts and events against the model.
+     - ``top_events``
+   * - ``parity_state_reload``
+     - The tracked slave's active config word flipped: ``STATE_PARITY`` with detail 0, reload from
+       the shadow, re-seed with a slip and VALID again. A running single with its shadow and active
+       config both flipped is turned OFF with detail bit 0 set. Dumps, records and events against the
+       model.
+     - ``top_events``
+   * - ``reset_core_alone``
+     - Core reset with records, a register write and write responses in flight while the fe side runs.
+       Outputs quiet during reset, a register write offered in the first cycle after it taken at edge
+       4, an error write response offered in that cycle ignored, every register at its reset value,
+       then traffic again against the model.
+     - ``top_events``
+   * - ``reset_fe_alone``
+     - fe reset for 24 sample periods while slots run. One underflow with its event and interrupt,
+       blank frames on which every NCO keeps moving, the sample at fe edge 5 after the release as the
+       first one taken, and every dump and record against the model.
+     - ``top_events``
+   * - ``mixed_modes``
+     - All 16 slots active: singles and pairs on both bands and antennas, memory and Gold codes,
+       BOC(1,1), secondary codes of 10 and 128 chips, integrations of 1 to 20 periods, eight
+       coefficient sets and three spacings, with a config change and a restart in mid-run. Dumps,
+       updates and records against the model, and the three invariants on every record: one sample
+       index per epoch, a slave's code phase equal to its master's, and carrier phase equal to the sum
+       of the frequency words applied since the slot left OFF (a slave's equal to its master's plus its
+       relative phase).
+     - ``top_events``
+   * - ``fifo_gap_all_slots``
+     - The same run with ``fe_valid`` low for 300 samples. Every slot has a dump across the gap and all
+       of them match the model, ``GAP_COUNT`` grows by 300 and one ``FE_GAP`` event marks the start.
+     - ``top_events``
 
 Top level: ingress
 ------------------
+
+These tests use the chain harness of the tracking tests and feed the ingress model
+(``bk_model.ingress.IngressCore``) with the frames the stream file gives. Its output frames go on to
+the chain model, so blanking is checked in every dump as well as in the counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 57 15
+
+   * - Test
+     - What it checks
+     - Bench
+   * - ``ingress_pulse_pair``
+     - A pair on band 1 tracking through a pulse train of 20-sample pulses, blanked at threshold 80 with
+       a hold of 3. Frames, dumps, updates and records against the models, ``BLANK_COUNT`` of each
+       stream, ``FE_BLANK`` events and the ``FE_BLANK`` interrupt.
+     - ``top_ingress``
+   * - ``ingress_histograms``
+     - Windows of 1,024 samples with slots running and a gap of 200 samples. Histograms read over
+       AXI4-Lite during traffic with the sequence check, window ends, ``FE_WINDOW`` events and the
+       interrupt, all against the model.
+     - ``top_ingress``
+   * - ``ingress_stuck_bit``
+     - Bit 2 of stream 2's Q held at 1 at the fe port. ``STUCK_STATUS``, ``STUCK_LEVEL``, the
+       ``FE_WINDOW`` event with ``NEW_STUCK`` and the bit, and the ``FE_STUCK`` interrupt, against the
+       model.
+     - ``top_ingress``
+   * - ``ingress_reset_fe_mid_window``
+     - fe reset in the middle of a window. The window ends on time and its histogram, which counts
+       nothing for the blank frames, matches the model.
+     - ``top_ingress``
+   * - ``ingress_reset_core_mid_window``
+     - Core reset in the middle of a window with blanking on. Every ingress register and histogram word
+       reads its reset value, no window runs until ``INGRESS_WINDOW`` is written again, and the
+       windows after that match the model.
+     - ``top_ingress``
 
 Cover points
 ------------

@@ -6,11 +6,11 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
-from bk_model import chain, ingress, lane
+from bk_model import chain, ingress, lane, records
 from bk_model.signal import GOLD_PAIRS
-from chain_env import (CORE_PS, INDEX_MASK, ChainBench, Commit, LoopPlan, check_frames, coefficient_words,
-                       compare_dumps, compare_updates, config_words, cycle_watchdog, hz_word, model_frames, reg,
-                       short_code_thresholds, word_streams)
+from chain_env import (CORE_PS, INDEX_MASK, REPO, ChainBench, Commit, LoopPlan, Scenario, check_frames,
+                       coefficient_words, compare_dumps, compare_updates, config_words, cycle_watchdog, hz_word,
+                       model_frames, pair_setup, reg, short_code_thresholds, word_streams)
 
 BENCH = "top_events"
 SLOTS_PER_LANE = 4
@@ -67,6 +67,8 @@ def build_parity_model(bench, log, firmware, flips=()):
         model.write_code(lane_number, address, word)
     for number, words in firmware.coefs.items():
         model.set_coef(number, words)
+    for entry, (length, chips) in firmware.secs.items():
+        model.set_sec(entry, length, chips)
     model.set_thresholds(firmware.thresholds)
     if len(log.commits) != len(firmware.commits):
         raise AssertionError(f"{len(firmware.commits)} commits written, {len(log.commits)} taken by u_corr")
@@ -158,8 +160,14 @@ class EventsBench(ChainBench):
 
     async def start_noise_run(self, samples, seed, gaps=()):
         """Tap entry, fixed-code loop sets, thresholds, enable and the stream; returns (lag, first live)."""
-        firmware = self.firmware
         self.noise_stream(samples, seed, gaps=gaps)
+        await self.load_tables()
+        await self.play()
+        return await self.find_lag(self.words)
+
+    async def load_tables(self):
+        """Tap entry, fixed-code loop sets and thresholds, then CONTROL.ENABLE."""
+        firmware = self.firmware
         taps1, taps2 = GOLD_PAIRS[7]
         await firmware.load_tap(GOLD_ENTRY, 7, taps1, taps2, 0)
         pull_in, track = fixed_code_coefficients()
@@ -168,8 +176,6 @@ class EventsBench(ChainBench):
         await firmware.load_thresholds(short_code_thresholds(10.0).words())
         await firmware.write("INGRESS_CTRL", 0)
         await firmware.write("CONTROL", reg("CONTROL_ENABLE"))
-        await self.play()
-        return await self.find_lag(self.words)
 
     async def commit_at(self, slot, first, second, start, apply_index, cycle):
         """Staging words through the master, then COMMIT offered at rising edge `cycle`."""
@@ -226,6 +232,281 @@ async def start_bench(dut, samples, what):
     return tb
 
 
-__all__ = ["BENCH", "CODE_PERIOD", "EIGHTH_CHIP", "EventsBench", "FRAME_CYCLES", "INDEX_MASK", "SLOTS",
-           "SLOTS_PER_LANE", "ParityChainModel", "build_parity_model", "check_frames", "gap_frames",
-           "gold_config", "model_errors", "run_frames", "start_bench"]
+MEAS_BASE = 0x10_0000
+EPOCH_PERIOD = 1024
+
+
+# Interrupts, rings and traffic
+
+async def irq_check(tb, bit, name, errors, clear_through=None):
+    """A raised status bit: masked it keeps irq low, enabled it drives irq, and its own clear drops it.
+
+    clear_through is (register, value, *args) for a level bit that is cleared at its source.
+    """
+    dut = tb.dut
+    firmware = tb.firmware
+    status = await firmware.read("IRQ_STATUS")
+    pending = await firmware.read("IRQ_PENDING")
+    if not status & bit:
+        errors.append(f"{name}: IRQ_STATUS 0x{status:05x} lacks the bit after its source fired")
+        return
+    if pending & bit or dut.irq.value != 0:
+        errors.append(f"{name}: masked, yet IRQ_PENDING 0x{pending:05x}, irq {dut.irq.value}")
+
+    _, offered = await tb.write_at(reg("IRQ_ENABLE"), bit)
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    pending = await firmware.read("IRQ_PENDING")
+    if dut.irq.value != 1 or not pending & bit:
+        errors.append(f"{name}: enabled, yet irq {dut.irq.value}, IRQ_PENDING 0x{pending:05x}")
+
+    if clear_through is None:
+        await tb.write_at(reg("IRQ_STATUS"), bit)
+    else:
+        # A level bit ignores a write of 1 to IRQ_STATUS
+        await tb.write_at(reg("IRQ_STATUS"), bit)
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        if dut.irq.value != 1:
+            errors.append(f"{name}: a write of 1 to IRQ_STATUS cleared a level bit")
+        register, value, *args = clear_through
+        await tb.write_at(reg(register, *args), value)
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    status = await firmware.read("IRQ_STATUS")
+    if dut.irq.value != 0 or status & bit:
+        errors.append(f"{name}: after the clear irq {dut.irq.value}, IRQ_STATUS 0x{status:05x}")
+    await tb.write_at(reg("IRQ_ENABLE"), 0)
+
+
+async def ring_contents(tb, ring, base):
+    count = await tb.firmware.read("RING_WRITE_INDEX", ring)
+    return [tb.read_raw_record(base, index) for index in range(count)]
+
+
+async def start_traffic(tb, base=MEAS_BASE):
+    """A pair and three singles over all four streams, ring 0 and epochs; returns the first epoch."""
+    firmware = tb.firmware
+    start = int(tb.dut.frame_index.value) + 600
+    await firmware.commit(PAIR_MASTER, gold_config(role=lane.ROLE_MASTER),
+                          lane.SlotConfig(role=lane.ROLE_SLAVE, antenna=1, band=0), True, start)
+    await firmware.commit(0, gold_config(), None, True, start)
+    await firmware.commit(5, gold_config(antenna=1, band=1, carrier_hz=-2.5e6), None, True, start + 7)
+    await firmware.commit(9, gold_config(band=1, spacing=8), None, True, start + 300)
+    await firmware.setup_ring(records.RING_MEAS, base, 64)
+    first_epoch = int(tb.dut.frame_index.value) + 1100
+    await firmware.start_epochs(first_epoch, EPOCH_PERIOD)
+    return first_epoch
+
+
+# A tracked pair from a scenario
+
+CN0 = 65.0
+PAIR_MASTER = 2
+PAIR_SLAVE = 3
+MEMORY_CODE = 3
+PAIR_SCENARIO_SEED = 7
+
+
+class PairRun:
+    def __init__(self, scenario, setup, lag, live, first_epoch):
+        self.scenario = scenario
+        self.setup = setup
+        self.lag = lag
+        self.live = live
+        self.first_epoch = first_epoch
+
+
+def scenario_for(name, seconds, seed=PAIR_SCENARIO_SEED, **options):
+    """A short-code scenario without data bits or secondary code, so the pair reaches TRACK within about
+    20,000 samples of its start."""
+    folder = REPO / "build" / BENCH / "scenarios" / f"{name}_{seed}"
+    return Scenario.make(folder, short=True, cn0=CN0, seconds=seconds, seed=seed, no_data=True, no_secondary=True,
+                         **options)
+
+
+async def start_scenario_pair(tb, scenario, ring_base, ring_size, epoch_period, lead=1500, bit_periods=None):
+    """Master 2 and slave 3 on band 1 from the scenario's truth, ring 0 and epochs, as firmware brings them up.
+
+    bit_periods replaces that threshold field; 1 makes every dump a symbol once the master has phase lock.
+    """
+    firmware = tb.firmware
+    tb.words = scenario.words
+    tb.valid = scenario.valid
+    tb.link_stream(scenario.folder / "fe.hex")
+    await firmware.load_memory_code(0, MEMORY_CODE, scenario.chips(1))
+    await firmware.write("INGRESS_CTRL", 0)
+    await firmware.write("CONTROL", reg("CONTROL_ENABLE"))
+    await firmware.setup_ring(records.RING_MEAS, ring_base, ring_size)
+    await tb.play()
+    lag, live = await tb.find_lag(scenario.words)
+
+    now = int(tb.dut.frame_index.value)
+    setup = pair_setup(scenario, now + lead, lag, CN0)
+    thresholds = list(setup.thresholds)
+    if bit_periods is not None:
+        thresholds[4] = (thresholds[4] & ~0xFF) | bit_periods
+    await firmware.load_coefficients(0, setup.pull_in)
+    await firmware.load_coefficients(1, setup.track)
+    await firmware.load_thresholds(thresholds)
+    now = int(tb.dut.frame_index.value)
+    assert setup.apply_index > now + 256, f"the start at {setup.apply_index} is too close to sample {now}"
+    await firmware.commit(PAIR_MASTER, setup.master, setup.slave, True, setup.apply_index)
+    first_epoch = setup.apply_index + lead
+    await firmware.start_epochs(first_epoch, epoch_period)
+    return PairRun(scenario, setup, lag, live, first_epoch)
+
+
+async def wait_valid(tb, slot, limit_samples, step=512, valid=True):
+    """Polls SLOT_STATUS until the slot's VALID reads `valid`; returns the sample index or None."""
+    firmware = tb.firmware
+    await firmware.write("SLOT_STATUS_INDEX", slot)
+    waited = 0
+    while waited < limit_samples:
+        state = await firmware.read("SLOT_STATUS_STATE")
+        if bool(state & reg("SLOT_VALID")) == valid:
+            return int(tb.dut.frame_index.value)
+        await tb.wait_samples(step)
+        waited += step
+    return None
+
+
+class RamArray:
+    """The word array g_flops.mem of a RAM wrapper's simulation model."""
+
+    def __init__(self, wrapper):
+        self.handle = wrapper.g_flops.mem
+
+    def flip(self, word, bit):
+        element = self.handle[word]
+        element.value = int(element.value) ^ (1 << bit)
+
+
+def code_ram(dut, lane_number):
+    return RamArray(dut.dut.u_corr.u_code.g_lane[lane_number].u_ram)
+
+
+def table_ram(dut, table, slot):
+    """(array, word) of a slot's word in a channel-state table, at the paths the tracking document gives."""
+    lane_number, offset = divmod(slot, SLOTS_PER_LANE)
+    block = dut.dut.u_corr.g_lane[lane_number].u_lane
+    if table == lane.TABLE_SHADOW:
+        return RamArray(block.u_shadow_odd if offset % 2 else block.u_shadow_even), offset // 2
+    names = {lane.TABLE_STATE: "u_state", lane.TABLE_CONFIG: "u_config", lane.TABLE_UPDATE: "u_update",
+             lane.TABLE_RESTART: "u_restart"}
+    return RamArray(getattr(block, names[table])), offset
+
+
+def model_events(model):
+    """The correlator's events in the order they reach the queue, then the chain tail's."""
+    early = sorted(model.corr.events, key=lambda item: item.cycle)
+    return [event_key(item) for item in early] + [event_key(item) for item in model.events]
+
+
+def event_key(item):
+    if isinstance(item, dict):
+        return (item["kind"], item["slot"], item["detail"], item["index"])
+    return (item.kind, item.slot, item.detail, item.index)
+
+
+def check_event_prefixes(seen, expected, kinds):
+    """Per kind, the events read from the queue must be the model's events of that kind from the first on.
+
+    Arrival order across sources depends on chain timing that the model does not keep, so only the
+    order within one kind is compared.
+    """
+    errors = []
+    for kind in kinds:
+        got = [key for key in seen if key[0] == kind]
+        want = [key for key in expected if key[0] == kind]
+        if got != want[:len(got)]:
+            errors.append(f"events of type {kind} (seen, model): {got[:8]} {want[:8]}")
+    return errors
+
+
+# Secondary codes
+
+async def load_secondary(firmware, entry, length, chips):
+    for word in range(4):
+        await firmware.write("SEC_CHIPS", (chips >> (32 * word)) & 0xFFFF_FFFF, entry, word)
+    await firmware.write("SEC_LENGTH", length, entry)
+    firmware.secs[entry] = (length, chips)
+
+
+# Accumulated carrier phase from the increments seen at the correlator's ports
+
+def sext(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def phase_from_ports(log, firmware, slot, epoch_index):
+    """Carrier phase of a single or master right after epoch_index, summed from the frequency words that the
+    correlator's ports show: restarts (commits with START) and loop updates, each from its apply sample.
+
+    The slot left OFF at its first restart, so the phase starts at zero there. A loop update counts only if
+    its generation is the slot's current one when it falls due; every restart written bumps the generation.
+    The first dump's generation anchors the count.
+    """
+    restarts = []
+    for taken, written in zip(log.commits, firmware.commits):
+        if written.slot == slot and written.start:
+            restarts.append((taken["cycle"] + 1, written.apply_index, written.first.carr_freq))
+    for restart in log.restarts:
+        if restart["slot"] == slot:
+            restarts.append((restart["cycle"] + 1, restart["apply_index"], restart["carr_freq"]))
+    restarts.sort()
+    if not restarts:
+        return None
+    dumps = [dump for dump in log.dumps if dump["slot"] == slot]
+    if not dumps:
+        return None
+    first_generation = dumps[0]["generation"]
+
+    def generation_at(cycle):
+        written = sum(1 for written_cycle, _, _ in restarts if written_cycle < cycle)
+        return (first_generation + written - 1) & 0xF
+
+    changes = [(apply_index, 0, freq) for _, apply_index, freq in restarts]
+    for update in log.updates:
+        if update["slot"] != slot:
+            continue
+        due_cycle = log.frame_cycle(update["apply_index"], FRAME_CYCLES)
+        if update["generation"] == generation_at(due_cycle):
+            changes.append((update["apply_index"], 1, update["carr_freq"]))
+    changes.sort()
+    start = changes[0][0]
+    phase = 0
+    for number, (index, _, freq) in enumerate(changes):
+        if index > epoch_index:
+            break
+        following = [item[0] for item in changes[number + 1:] if item[0] > index]
+        end = min(following[0] if following else epoch_index + 1, epoch_index + 1)
+        phase += sext(freq, 32) * (end - index)
+    return phase & ((1 << 64) - 1) if start <= epoch_index else None
+
+
+def carrier_phase_invariants(log, firmware, decoded):
+    """Every single and master record against the port sum, and every slave record against its master's
+    phase plus its own relative phase."""
+    errors = []
+    by_epoch = {}
+    for record in decoded:
+        by_epoch.setdefault(record.index, {})[record.slot] = record
+    checked = 0
+    for index, group in sorted(by_epoch.items()):
+        for slot, record in group.items():
+            if record.role in (lane.ROLE_SINGLE, lane.ROLE_MASTER):
+                expected = phase_from_ports(log, firmware, slot, index)
+                if expected is not None and record.carr_phase != expected:
+                    errors.append(f"epoch {index} slot {slot}: carrier phase {record.carr_phase:#x}, the sum of "
+                                  f"applied increments {expected:#x}")
+                checked += expected is not None
+            elif record.role == lane.ROLE_SLAVE and slot - 1 in group:
+                master = group[slot - 1]
+                expected = (master.carr_phase + sext(record.rel_phase, 48)) & ((1 << 64) - 1)
+                if record.carr_phase != expected:
+                    errors.append(f"epoch {index} slave {slot}: carrier phase {record.carr_phase:#x}, master's plus "
+                                  f"relative {expected:#x}")
+                checked += 1
+    return errors, checked

@@ -1,17 +1,23 @@
 """Top-level tests of events, interrupts, commits at a dump, parity errors and resets."""
 
+import random
+from dataclasses import replace
+
 import cocotb
-from cocotb.triggers import RisingEdge
+import numpy as np
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from bk_model import integ, lane, records
-from chain_env import config_words, reg, report
-from events_env import (CODE_PERIOD, GOLD_ENTRY, SLOTS, SLOTS_PER_LANE, build_parity_model, check_frames,
-                        gold_config, model_errors, run_frames, start_bench)
+from bk_model import ingress, integ, lane, records
+from bk_model.signal import GOLD_PAIRS
+from chain_env import (REPO, Firmware, LoopPlan, Scenario, coefficient_words, compare_records, config_words, hz_word,
+                       model_frames, record_invariants, reg, report, short_code_thresholds)
+from events_env import (CN0, CODE_PERIOD, EPOCH_PERIOD, GOLD_ENTRY, MEAS_BASE, MEMORY_CODE, PAIR_MASTER, PAIR_SLAVE,
+                        SLOTS, SLOTS_PER_LANE, build_parity_model, carrier_phase_invariants, check_event_prefixes,
+                        check_frames, code_ram, event_key, gap_frames, gold_config, irq_check, load_secondary,
+                        model_errors, model_events, ring_contents, run_frames, scenario_for, start_bench,
+                        start_scenario_pair, start_traffic, table_ram, wait_valid)
 
-MEAS_BASE = 0x10_0000
-NAV_BASE = 0x20_0000
 ACQ_BASE = 0x30_0000
-EPOCH_PERIOD = 1024
 
 # Commit offsets from the read cycle of the dump visit: from two cycles before it to past S6
 COMMIT_OFFSETS = list(range(-3, 10))
@@ -121,51 +127,6 @@ async def commit_at_dump_pair(dut):
 
 
 # Interrupts
-
-async def irq_check(tb, bit, name, errors, clear_through=None):
-    """A raised status bit: masked it keeps irq low, enabled it drives irq, and its own clear drops it.
-
-    clear_through is (register, value, *args) for a level bit that is cleared at its source.
-    """
-    dut = tb.dut
-    firmware = tb.firmware
-    status = await firmware.read("IRQ_STATUS")
-    pending = await firmware.read("IRQ_PENDING")
-    if not status & bit:
-        errors.append(f"{name}: IRQ_STATUS 0x{status:05x} lacks the bit after its source fired")
-        return
-    if pending & bit or dut.irq.value != 0:
-        errors.append(f"{name}: masked, yet IRQ_PENDING 0x{pending:05x}, irq {dut.irq.value}")
-
-    _, offered = await tb.write_at(reg("IRQ_ENABLE"), bit)
-    await RisingEdge(dut.clk)
-    await RisingEdge(dut.clk)
-    pending = await firmware.read("IRQ_PENDING")
-    if dut.irq.value != 1 or not pending & bit:
-        errors.append(f"{name}: enabled, yet irq {dut.irq.value}, IRQ_PENDING 0x{pending:05x}")
-
-    if clear_through is None:
-        await tb.write_at(reg("IRQ_STATUS"), bit)
-    else:
-        # A level bit ignores a write of 1 to IRQ_STATUS
-        await tb.write_at(reg("IRQ_STATUS"), bit)
-        await RisingEdge(dut.clk)
-        await RisingEdge(dut.clk)
-        if dut.irq.value != 1:
-            errors.append(f"{name}: a write of 1 to IRQ_STATUS cleared a level bit")
-        register, value, *args = clear_through
-        await tb.write_at(reg(register, *args), value)
-    await RisingEdge(dut.clk)
-    await RisingEdge(dut.clk)
-    status = await firmware.read("IRQ_STATUS")
-    if dut.irq.value != 0 or status & bit:
-        errors.append(f"{name}: after the clear irq {dut.irq.value}, IRQ_STATUS 0x{status:05x}")
-    await tb.write_at(reg("IRQ_ENABLE"), 0)
-
-
-async def clear_all_irq(tb):
-    await tb.write_at(reg("IRQ_STATUS"), reg("IRQ_STICKY_MASK"))
-
 
 def stage_job(firmware):
     """A short Gold-code search: 16 hypotheses, 2 bins, one 254-sample coherent interval, no target."""
@@ -373,3 +334,589 @@ async def irq_epochs_and_rings(dut):
     elif not epoch(1) <= ring_drops[0]["index"] <= epoch(1) + 700:
         errors.append(f"first RING_DROP event at sample {ring_drops[0]['index']}, the drops began after {epoch(1)}")
     assert not errors, report(errors)
+
+
+# Parity errors at the top level
+
+async def flip_cycle(tb, frames_ahead=8):
+    """(frame, cycle) of an idle cycle a little ahead: after the last write-back of the frame's visits (S9 of
+    offset 3 is cycle 12) and before the next frame's first read."""
+    log = await tb.read_log()
+    frame = int(tb.dut.frame_index.value) + frames_ahead
+    return frame, log.frame_cycle(frame, tb.frame_cycles) + 14
+
+
+def scenario_frames(tb, run, log):
+    first, last = min(log.frames), max(log.frames)
+    return list(model_frames(run.scenario.words, run.lag, run.live, first, last)), first, last
+
+
+@cocotb.test()
+async def parity_code_ram(dut):
+    """A chip bit of the tracked master's memory code flipped in the RAM model for three code periods, then
+    restored: CODE_PARITY events until the queue is full, degraded dumps, records and counts against the
+    model, SLVERR on a host read of the word, EVENT_DROP raised, masked and cleared."""
+    samples = 46_000
+    tb = await start_bench(dut, samples, "parity_code_ram")
+    firmware = tb.firmware
+    scenario = scenario_for("parity_code_ram", "0.0025")
+    run = await start_scenario_pair(tb, scenario, MEAS_BASE, 256, EPOCH_PERIOD)
+    errors = []
+    valid_at = await wait_valid(tb, PAIR_SLAVE, 30_000)
+    assert valid_at is not None, "the slave never read VALID, so the pair cannot show the error"
+    before = await firmware.pop_events(limit=70)
+
+    # Flip chip 71 of the code (word 2 of code 3, bit 7), read the word, restore it three periods later
+    word = MEMORY_CODE * 128 + 2
+    bit = 7
+    stored = firmware.code_words[(0, word)]
+    flipped_frame, cycle = await flip_cycle(tb)
+    await tb.wait_cycle(cycle)
+    code_ram(dut, 0).flip(word, bit)
+    response = await firmware.axil.read(reg("CODE_WORD", 0, word), 4)
+    data = int.from_bytes(response.data, "little")
+    if int(response.resp) != 2 or data != stored ^ (1 << bit):
+        errors.append(f"host read of the flipped word: response {int(response.resp)}, data 0x{data:08x}; "
+                      f"expected SLVERR with 0x{stored ^ (1 << bit):08x}")
+    await tb.wait_samples(3 * 635)
+    restored_frame, cycle = await flip_cycle(tb)
+    await tb.wait_cycle(cycle)
+    code_ram(dut, 0).flip(word, bit)
+    response = await firmware.axil.read(reg("CODE_WORD", 0, word), 4)
+    if int(response.resp) != 0 or int.from_bytes(response.data, "little") != stored:
+        errors.append(f"host read of the restored word: response {int(response.resp)}")
+
+    # Recovery, then the full queue and the counters
+    back_at = await wait_valid(tb, PAIR_SLAVE, 20_000)
+    if back_at is None:
+        errors.append("the slave did not read VALID within 20,000 samples of the restore")
+    await tb.wait_samples(2 * EPOCH_PERIOD)
+    await irq_check(tb, reg("IRQ_EVENT_DROP"), "EVENT_DROP", errors)
+    after = await firmware.pop_events(limit=70)
+    drops = await firmware.read("EVENT_DROP_COUNT")
+    code_errors = await firmware.read("CODE_PARITY_COUNT")
+    found = await ring_contents(tb, records.RING_MEAS, MEAS_BASE)
+
+    log = await tb.read_log()
+    frames, first, last = scenario_frames(tb, run, log)
+    mismatch = check_frames(log, frames)
+    assert mismatch is None, f"u_corr took frames that are not the stream file's: {mismatch}"
+    model = build_parity_model(tb, log, firmware)
+
+    def watch(model_now, index):
+        if index in (flipped_frame, restored_frame):
+            model_now.corr.code_ram[0].flip_bit(word, bit)
+
+    run_frames(tb, model, log, frames, watch)
+    errors += model_errors(log, model, last)
+    errors += compare_records(found, model.records, last)
+    errors += record_invariants([records.MeasRecord.from_words(words) for words in found], 2, EPOCH_PERIOD)[0]
+    if model.corr.unspecified:
+        errors.append(f"the run reached cases the specification leaves open: {model.corr.unspecified[:4]}")
+
+    expected = model_events(model)
+    seen = [event_key(item) for item in before + after]
+    errors += check_event_prefixes(seen, expected, sorted({key[0] for key in expected + seen}))
+    if len(after) != 64:
+        errors.append(f"{len(after)} events queued after the flip, expected a full queue of 64")
+    if len(seen) + drops != len(expected):
+        errors.append(f"{len(seen)} events read and {drops} dropped, the model made {len(expected)}")
+    if code_errors != model.corr.counts["code_parity"]:
+        errors.append(f"CODE_PARITY_COUNT {code_errors}, the model counts {model.corr.counts['code_parity']}")
+    parity = [key for key in expected if key[0] == lane.EV_CODE_PARITY]
+    if not parity or {(key[1], key[2]) for key in parity} != {(PAIR_MASTER, word)}:
+        errors.append(f"model CODE_PARITY events {parity[:4]}: expected slot {PAIR_MASTER}, lane 0, word {word}")
+    degraded = [dump["index"] for dump in log.dumps if dump["slot"] == PAIR_MASTER and dump["degraded"]]
+    tb.write_result("parity_code_ram.txt",
+                    f"flip from frame {flipped_frame} to {restored_frame}, degraded dumps {degraded}\n"
+                    f"code parity errors {code_errors}, events read {len(seen)}, dropped {drops}\n"
+                    f"slave valid at {valid_at}, again at {back_at}\n")
+    if not degraded or not all(flipped_frame < index <= restored_frame + 635 for index in degraded):
+        errors.append(f"degraded dumps of the master at {degraded}, the word was bad from {flipped_frame} "
+                      f"to {restored_frame}")
+    assert not errors, report(errors)
+
+
+@cocotb.test()
+async def parity_state_reload(dut):
+    """The tracked slave's active config word flipped: STATE_PARITY event, reload from the shadow, re-seed
+    and VALID again. A running single with both its shadow and active config flipped is turned OFF with
+    detail bit 0 set. Dumps, records and events against the model."""
+    samples = 46_000
+    tb = await start_bench(dut, samples, "parity_state_reload")
+    firmware = tb.firmware
+    scenario = scenario_for("parity_state_reload", "0.0025")
+    taps1, taps2 = GOLD_PAIRS[7]
+    await firmware.load_tap(GOLD_ENTRY, 7, taps1, taps2, 0)
+    run = await start_scenario_pair(tb, scenario, MEAS_BASE, 256, EPOCH_PERIOD)
+    errors = []
+    single = SLOTS_PER_LANE
+    await firmware.commit(single, gold_config(), None, True, int(dut.frame_index.value) + 600)
+    valid_at = await wait_valid(tb, PAIR_SLAVE, 30_000)
+    assert valid_at is not None, "the slave never read VALID, so the pair cannot show the error"
+    before = await firmware.pop_events(limit=70)
+
+    flipped_frame, cycle = await flip_cycle(tb)
+    await tb.wait_cycle(cycle)
+    flips = []
+    for slot, table in ((PAIR_SLAVE, lane.TABLE_CONFIG), (single, lane.TABLE_SHADOW), (single, lane.TABLE_CONFIG)):
+        array, index = table_ram(dut, table, slot)
+        array.flip(index, 0)
+        flips.append((cycle, slot, table))
+
+    lost_at = await wait_valid(tb, PAIR_SLAVE, 4000, step=128, valid=False)
+    back_at = await wait_valid(tb, PAIR_SLAVE, 20_000)
+    if lost_at is None or back_at is None:
+        errors.append(f"after the flip the slave read VALID 0 at {lost_at} and 1 again at {back_at}")
+    await tb.wait_samples(2 * EPOCH_PERIOD)
+    after = await firmware.pop_events(limit=70)
+    state_errors = await firmware.read("STATE_PARITY_COUNT")
+    await firmware.write("SLOT_STATUS_INDEX", single)
+    single_state = await firmware.read("SLOT_STATUS_STATE")
+    found = await ring_contents(tb, records.RING_MEAS, MEAS_BASE)
+
+    log = await tb.read_log()
+    frames, first, last = scenario_frames(tb, run, log)
+    mismatch = check_frames(log, frames)
+    assert mismatch is None, f"u_corr took frames that are not the stream file's: {mismatch}"
+    model = build_parity_model(tb, log, firmware, flips)
+    run_frames(tb, model, log, frames)
+    errors += model_errors(log, model, last)
+    errors += compare_records(found, model.records, last)
+    decoded = [records.MeasRecord.from_words(words) for words in found]
+    errors += record_invariants([record for record in decoded if record.slot != single], 2, EPOCH_PERIOD)[0]
+    if model.corr.unspecified:
+        errors.append(f"the run reached cases the specification leaves open: {model.corr.unspecified[:4]}")
+
+    expected = model_events(model)
+    seen = [event_key(item) for item in before + after]
+    errors += check_event_prefixes(seen, expected, sorted({key[0] for key in expected + seen}))
+    if len(seen) != len(expected):
+        errors.append(f"{len(seen)} events read, the model made {len(expected)}")
+    parity = [(key[1], key[2]) for key in seen if key[0] == lane.EV_STATE_PARITY]
+    if sorted(parity) != [(PAIR_SLAVE, 0), (single, 1)] or state_errors != 2:
+        errors.append(f"STATE_PARITY events (slot, detail) {parity} and count {state_errors}; expected "
+                      f"({PAIR_SLAVE}, 0), ({single}, 1) and 2")
+    if single_state & reg("SLOT_ROLE_MASK"):
+        errors.append(f"slot {single} reads SLOT_STATUS_STATE 0x{single_state:x}, not OFF")
+
+    # The slave's records: invalid from the first epoch after the flip, a slip flagged by the re-seed, then
+    # valid again
+    slave_records = [record for record in decoded if record.slot == PAIR_SLAVE and record.index > flipped_frame]
+    recovered = [record for record in slave_records if record.valid]
+    marked = [record for record in slave_records if record.slip
+              and (not recovered or record.index <= recovered[0].index)]
+    if not slave_records or slave_records[0].valid or not marked or not recovered:
+        errors.append("slave records after the flip (epoch, valid, slip): "
+                      f"{[(record.index, record.valid, record.slip) for record in slave_records[:8]]}")
+    late_single = [record.index for record in decoded if record.slot == single and record.index > flipped_frame + 64]
+    if late_single:
+        errors.append(f"records of slot {single} after it was turned OFF, at epochs {late_single[:4]}")
+    tb.write_result("parity_state_reload.txt",
+                    f"flip at frame {flipped_frame}; slave valid at {valid_at}, invalid at {lost_at}, valid again "
+                    f"at {back_at}\n"
+                    f"slave records after the flip (epoch, valid, slip): "
+                    f"{[(record.index, record.valid, record.slip) for record in slave_records]}\n")
+    assert not errors, report(errors)
+
+
+# Resets of one domain in mid-traffic
+
+async def quiet_outputs(tb, cycles, errors, what):
+    names = ("m_axi_awvalid", "m_axi_wvalid", "s_axil_awready", "s_axil_wready", "s_axil_arready",
+             "s_axil_bvalid", "s_axil_rvalid", "irq")
+    for _ in range(cycles):
+        await RisingEdge(tb.dut.clk)
+        await ReadOnly()
+        held = {name: int(getattr(tb.dut, name).value) for name in names}
+        if any(held.values()):
+            errors.append(f"{what}: {held}")
+            return
+
+
+@cocotb.test()
+async def reset_core_alone(dut):
+    """Core reset with records, a register write and a write response in flight and the fe side running;
+    a register write and a late write response in the first cycle after it; then traffic again from reset
+    values, checked against the model."""
+    samples = 30_000
+    tb = await start_bench(dut, samples + 4000, "reset_core_alone")
+    firmware = tb.firmware
+    errors = []
+    await tb.start_noise_run(samples, cocotb.RANDOM_SEED)
+    first_epoch = await start_traffic(tb)
+    await firmware.write("IRQ_ENABLE", reg("IRQ_ALL_MASK"))
+    await tb.wait_until(first_epoch + EPOCH_PERIOD + 200)
+
+    # Write responses withheld, a write address without its data, then reset at the next burst
+    tb.ram.b_channel.pause = True
+    bursts = len(tb.ram.bursts)
+    while len(tb.ram.bursts) == bursts and dut.m_axi_awvalid.value != 1:
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.s_axil_awaddr.value = reg("SCRATCH")
+    dut.s_axil_awprot.value = 0
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wvalid.value = 0
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    reset_line = (await tb.read_log()).line_count
+    await FallingEdge(dut.clk)
+    dut.s_axil_awvalid.value = 0
+    tb.ram.b_channel.pause = False
+    await quiet_outputs(tb, 12, errors, "during core reset")
+
+    # Release, with a register write and an error write response both offered in the first cycle after it
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    dut.s_axil_awaddr.value = reg("SCRATCH")
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wdata.value = 0x5A5A_0001
+    dut.s_axil_wstrb.value = 0xF
+    dut.s_axil_wvalid.value = 1
+    dut.s_axil_bready.value = 1
+    dut.m_axi_bid.value = records.RING_MEAS
+    dut.m_axi_bresp.value = 2
+    dut.m_axi_bvalid.value = 1
+    taken = {}
+    response = None
+    for edge in range(1, 16):
+        await RisingEdge(dut.clk)
+        for name in ("s_axil_awready", "s_axil_wready"):
+            if name not in taken and getattr(dut, name).value == 1:
+                taken[name] = edge
+        if dut.s_axil_bvalid.value == 1:
+            response = (edge, int(dut.s_axil_bresp.value))
+        await FallingEdge(dut.clk)
+        if edge == 1:
+            dut.m_axi_bvalid.value = 0
+        if "s_axil_awready" in taken:
+            dut.s_axil_awvalid.value = 0
+        if "s_axil_wready" in taken:
+            dut.s_axil_wvalid.value = 0
+        if response is not None:
+            break
+    dut.s_axil_bready.value = 0
+    dut.m_axi_bresp.value = 0
+    tb.axil.write_if.b_channel.clear()
+    if taken != {"s_axil_awready": 4, "s_axil_wready": 4} or response is None or response[1] != 0:
+        errors.append(f"first-cycle write: taken at edges {taken} (expected 4), response {response}")
+
+    # Reset values, the written scratch word, and the late error response ignored
+    values = {name: await firmware.read(name) for name in
+              ("SCRATCH", "CONTROL", "IRQ_STATUS", "IRQ_ENABLE", "EPOCH_PERIOD", "EPOCH_CTRL", "COMMIT_COUNT",
+               "EPOCH_COUNT", "RECORD_COUNT", "UNDERFLOW_COUNT", "EVENT_WORD0")}
+    ring = {name: await firmware.read(name, records.RING_MEAS) for name in
+            ("RING_WRITE_INDEX", "RING_CTRL", "RING_STATUS", "RING_DROP_COUNT", "RING_SIZE")}
+    expected = dict.fromkeys(values, 0)
+    expected.update(SCRATCH=0x5A5A_0001, EPOCH_PERIOD=20460)
+    if values != expected:
+        errors.append(f"registers after core reset {values}, expected {expected}")
+    if ring != {"RING_WRITE_INDEX": 0, "RING_CTRL": 0, "RING_STATUS": reg("RING_STATUS_FULL"),
+                "RING_DROP_COUNT": 0, "RING_SIZE": 0}:
+        errors.append(f"ring 0 after core reset and a late error response {ring}")
+    index = await firmware.sample_index()
+    if index > 64:
+        errors.append(f"sample index {index} shortly after core reset")
+
+    # Traffic again from scratch, checked against the model from the reset on
+    tb.firmware = firmware = Firmware(tb.axil)
+    tb.ram.bursts.clear()
+    await tb.load_tables()
+    lag, live = await tb.find_lag(tb.words, skip_lines=reset_line)
+    first_epoch = await start_traffic(tb, MEAS_BASE + 0x8000)
+    await tb.wait_until(first_epoch + 3 * EPOCH_PERIOD + 600)
+    found = await ring_contents(tb, records.RING_MEAS, MEAS_BASE + 0x8000)
+    underflows = await firmware.read("UNDERFLOW_COUNT")
+    log = await tb.read_log(reset_line)
+    frames, first, last = tb.frames(log, lag, live)
+    if first != 0:
+        errors.append(f"the first frame after core reset has sample index {first}")
+    mismatch = check_frames(log, frames)
+    assert mismatch is None, f"u_corr took frames that are not the stream file's: {mismatch}"
+    model = build_parity_model(tb, log, firmware)
+    run_frames(tb, model, log, frames)
+    errors += model_errors(log, model, last)
+    errors += compare_records(found, model.records, last)
+    errors += record_invariants([records.MeasRecord.from_words(words) for words in found], 5, EPOCH_PERIOD)[0]
+    if len(found) != 4 * 5:
+        errors.append(f"{len(found)} records after the reset, expected 4 epochs of 5")
+    if underflows:
+        errors.append(f"UNDERFLOW_COUNT {underflows}: frames before the first priming count nothing")
+    for number, burst in enumerate(tb.ram.bursts):
+        if burst["awaddr"] != MEAS_BASE + 0x8000 + 64 * number:
+            errors.append(f"burst {number} after reset at 0x{burst['awaddr']:x}")
+    assert not errors, report(errors)
+
+
+@cocotb.test()
+async def reset_fe_alone(dut):
+    """fe reset for 24 sample periods while slots run: one underflow and its event and interrupt, blank
+    frames on which every NCO keeps moving, the first sample after release taken at fe edge 5, and every
+    dump and record against the model; the core answers registers throughout."""
+    samples = 16_000
+    tb = await start_bench(dut, samples + 4000, "reset_fe_alone")
+    firmware = tb.firmware
+    errors = []
+    lag, live = await tb.start_noise_run(samples, cocotb.RANDOM_SEED)
+    first_epoch = await start_traffic(tb)
+    await tb.wait_until(first_epoch + 300)
+
+    await FallingEdge(dut.fe_clk)
+    dut.fe_rst_n.value = 0
+    reset_frame = int(dut.frame_index.value)
+    during = [await firmware.sample_index() for _ in range(2)]
+    if not during[0] < during[1]:
+        errors.append(f"sample index {during} during the fe reset")
+    for _ in range(24):
+        await FallingEdge(dut.fe_clk)
+    dut.fe_rst_n.value = 1
+    seen = []
+    for edge in range(1, 6):
+        await RisingEdge(dut.fe_clk)
+        seen.append((edge, int(dut.player_lines.value) - 1, int(dut.fe_valid.value), int(dut.fe_data.value)))
+    release_frame = int(dut.frame_index.value)
+    _, line5, valid5, word5 = seen[-1]
+    await tb.wait_until(first_epoch + 5 * EPOCH_PERIOD + 600)
+    found = await ring_contents(tb, records.RING_MEAS, MEAS_BASE)
+    counts = {name: await firmware.read(name) for name in ("UNDERFLOW_COUNT", "OVERFLOW_COUNT", "GAP_COUNT")}
+    events = await firmware.pop_events()
+    status = await firmware.read("IRQ_STATUS")
+
+    # Frames around the hole: one mapping before, blanks, a new mapping from the edge-5 sample on
+    log = await tb.read_log()
+    blanks = sorted(index for index, (blank, _) in log.frames.items() if blank and index >= reset_frame)
+    underflow_frame = blanks[0] if blanks else None
+    refill = min((index for index, (blank, _) in log.frames.items() if not blank and index > reset_frame
+                  and (underflow_frame is None or index > underflow_frame)), default=None)
+    if underflow_frame is None or not reset_frame <= underflow_frame <= reset_frame + 2:
+        errors.append(f"first blank frame {underflow_frame}, the fe reset began in frame {reset_frame}")
+    if refill is None or not valid5 or log.frames[refill][1] != word5:
+        errors.append(f"first frame after the fe reset {refill}: word "
+                      f"{log.frames[refill][1] if refill is not None else None:08x}, the sample at fe edge 5 "
+                      f"was line {line5} word {word5:08x}")
+        assert not errors, report(errors)
+    if not release_frame + 7 <= refill <= release_frame + 12:
+        errors.append(f"first frame after the fe reset at {refill}, the fifth fe edge was in frame "
+                      f"{release_frame}; priming at 8 entries puts it 8 to 11 frames later")
+    new_lag = refill - line5
+    first, last = min(log.frames), max(log.frames)
+    frames = []
+    for index, blank, word in model_frames(tb.words, lag, live, first, last):
+        if index >= refill:
+            line = index - new_lag
+            blank = not 0 <= line < len(tb.words)
+            word = 0 if blank else int(tb.words[line])
+        elif index >= underflow_frame:
+            blank, word = True, 0
+        frames.append((index, blank, word))
+    mismatch = check_frames(log, frames)
+    if mismatch is not None:
+        errors.append(f"u_corr took frames that are not the stream file's: {mismatch}")
+    model = build_parity_model(tb, log, firmware)
+    run_frames(tb, model, log, frames)
+    errors += model_errors(log, model, last)
+    errors += compare_records(found, model.records, last)
+    errors += record_invariants([records.MeasRecord.from_words(words) for words in found], 5, EPOCH_PERIOD)[0]
+    if counts != {"UNDERFLOW_COUNT": 1, "OVERFLOW_COUNT": 0, "GAP_COUNT": 0}:
+        errors.append(f"ingress counts {counts}, expected one underflow")
+    fe_events = [(item["kind"], item["slot"], item["detail"], item["index"]) for item in events
+                 if item["kind"] in (ingress.EV_FE_UNDERFLOW, ingress.EV_FE_OVERFLOW, ingress.EV_FE_GAP)]
+    if fe_events != [(integ.EV_FE_UNDERFLOW, 0, 0, underflow_frame)]:
+        errors.append(f"ingress events {fe_events}, expected one FE_UNDERFLOW at {underflow_frame}")
+    if not status & reg("IRQ_FE_UNDERFLOW"):
+        errors.append(f"IRQ_STATUS 0x{status:x} lacks FE_UNDERFLOW")
+    else:
+        await irq_check(tb, reg("IRQ_FE_UNDERFLOW"), "FE_UNDERFLOW", errors)
+    tb.write_result("reset_fe_alone.txt",
+                    f"fe reset from frame {reset_frame}, underflow at {underflow_frame}, fifth fe edge in frame "
+                    f"{release_frame}, first live frame {refill} (line {line5})\n")
+    assert not errors, report(errors)
+
+
+# Every slot active in mixed run-time modes
+
+SEC_SHORT = (10, 0b0101001110)
+SEC_LONG_SEED = 128
+
+
+def mixed_configs(scenario, first_start, lag):
+    """Sixteen slots: singles and pairs on both bands and antennas, memory and Gold codes, BOC(1,1), two
+    secondary codes, integrations of 1 to 20 periods, four coefficient pairs and two spacings.
+
+    Each slot starts at a code epoch of its band's signal with the truth's Doppler plus a small error, so
+    most of them pull in; dumps and records are compared with the model whether they lock or not.
+    """
+    slots = {}
+
+    def start_for(antenna, band, offset):
+        line, rate = scenario.code_epoch_after(first_start - lag + offset, antenna, band)
+        doppler = scenario.truth_at("carrier_freq", line, 0, antenna, band)
+        return line + lag, rate, doppler
+
+    def single(slot, band, antenna=0, memory=None, gold_entry=1, boc=0, sec=None, periods=1, sets=(0, 1),
+               spacing=16, offset=0, error_hz=3.0):
+        apply_index, rate, doppler = start_for(antenna, band, offset)
+        spec = scenario.code(band)
+        length = spec["length"] if memory is None or memory[1] is None else memory[1]
+        config = lane.SlotConfig(
+            role=lane.ROLE_SINGLE, antenna=antenna, band=band,
+            code_src=lane.CODE_SRC_MEMORY if memory is not None else lane.CODE_SRC_GOLD,
+            code_index=memory[0] if memory is not None else gold_entry, code_length=length,
+            lfsr1_init=spec.get("init1", 0), lfsr2_init=spec.get("init2", 0), boc=boc,
+            sec_enable=int(sec is not None), sec_index=sec or 0, periods=periods, spacing=spacing,
+            pull_in_set=sets[0], track_set=sets[1], carr_freq=hz_word(doppler + error_hz),
+            code_rate=int(round(rate * 2 ** 32)))
+        return config, apply_index
+
+    def pair(slot, band, slave_antenna=1, **options):
+        config, apply_index = single(slot, band, **options)
+        return (replace(config, role=lane.ROLE_MASTER),
+                lane.SlotConfig(role=lane.ROLE_SLAVE, antenna=slave_antenna, band=band,
+                                rel_freq=hz_word(0.5)), apply_index)
+
+    # Lane 0: Gold single, BOC memory single over two periods, memory pair
+    slots[0] = single(0, 0)
+    slots[1] = single(1, 1, memory=(MEMORY_CODE, None), boc=1, periods=2, sets=(2, 3), offset=40)
+    slots[2] = pair(2, 1, memory=(MEMORY_CODE, None), sets=(0, 1), offset=80)
+    # Lane 1: Gold pair, BOC Gold single on antenna 1 over four periods, memory single with a 10-chip code
+    slots[4] = pair(4, 0, sets=(2, 3), spacing=8, offset=120)
+    slots[6] = single(6, 0, antenna=1, boc=1, periods=4, sets=(4, 5), offset=160)
+    slots[7] = single(7, 1, antenna=1, memory=(MEMORY_CODE, None), sec=0, periods=10, offset=200)
+    # Lane 2: memory pair with a 128-chip code over 20 periods, Gold pair with spacing 4 on the other slave antenna
+    slots[8] = pair(8, 1, memory=(MEMORY_CODE, None), sec=1, periods=20, sets=(4, 5), offset=240)
+    slots[10] = pair(10, 0, slave_antenna=1, spacing=4, sets=(6, 7), offset=280)
+    # Lane 3: band 0 code from memory, second Gold entry on band 1, BOC Gold pair
+    slots[12] = single(12, 0, memory=(0, 127), sets=(6, 7), offset=320)
+    slots[13] = single(13, 1, antenna=1, gold_entry=2, periods=5, offset=360, error_hz=-4.0)
+    slots[14] = pair(14, 0, boc=1, sets=(0, 1), offset=400)
+    return slots
+
+
+async def mixed_modes_run(dut, name, gap=None):
+    samples = 26_000
+    tb = await start_bench(dut, samples + 2000, name)
+    firmware = tb.firmware
+    errors = []
+    options = {"gaps": f"{gap[0]}:{gap[1]}"} if gap is not None else {}
+    scenario = Scenario.make(REPO / "build" / "top_events" / "scenarios" / f"{name}_{cocotb.RANDOM_SEED}",
+                             short=True, cn0=CN0, seconds="0.0013", seed=cocotb.RANDOM_SEED, **options)
+    tb.words, tb.valid = scenario.words, scenario.valid
+
+    # Tables: codes in every lane, two tap entries, two secondary codes, eight coefficient sets
+    tb.link_stream(scenario.folder / "fe.hex")
+    band0 = scenario.code(0)
+    await firmware.load_tap(1, band0["degree"], band0["taps1"], band0["taps2"], 0)
+    taps1, taps2 = GOLD_PAIRS[7]
+    await firmware.load_tap(2, 7, taps1, taps2, 0)
+    for lane_number in range(4):
+        await firmware.load_memory_code(lane_number, MEMORY_CODE, scenario.chips(1))
+    await firmware.load_memory_code(3, 0, scenario.chips(0))
+    await load_secondary(firmware, 0, *SEC_SHORT)
+    long_code = random.Random(SEC_LONG_SEED).getrandbits(128)
+    await load_secondary(firmware, 1, 128, long_code)
+    bands = scenario.meta["bands"]
+    for number in range(4):
+        band = number % 2
+        chip_rate = bands[band]["code_rate"]
+        plan = LoopPlan(integration=635 / 20.46e6, pll=40.0 + 15 * number, fll=20.0 + 8 * number, dll=4.0 + number,
+                        rel=30.0 + 5 * number, spacing=1.0, chip_rate=chip_rate, carrier=bands[band]["carrier_hz"])
+        await firmware.load_coefficients(2 * number, coefficient_words(plan, True))
+        await firmware.load_coefficients(2 * number + 1, coefficient_words(plan, False))
+    await firmware.load_thresholds(short_code_thresholds(10 ** (CN0 / 10) * 635 / 20.46e6).words())
+    await firmware.write("INGRESS_CTRL", 0)
+    await firmware.write("CONTROL", reg("CONTROL_ENABLE"))
+    await firmware.setup_ring(records.RING_MEAS, MEAS_BASE, 512)
+    rng = random.Random(cocotb.RANDOM_SEED)
+
+    def pauses():
+        while True:
+            yield rng.random() < 0.3
+
+    for channel in (tb.ram.aw_channel, tb.ram.w_channel, tb.ram.b_channel):
+        channel.set_pause_generator(pauses())
+    await tb.play()
+    lag, live = await tb.find_lag(scenario.words)
+
+    # Every slot started, then a config change and a restart in mid-run
+    now = int(dut.frame_index.value)
+    slots = mixed_configs(scenario, now + 1200, lag)
+    for slot, entry in sorted(slots.items()):
+        if len(entry) == 3:
+            await firmware.commit(slot, entry[0], entry[1], True, entry[2])
+        else:
+            await firmware.commit(slot, entry[0], None, True, entry[1])
+    first_epoch = int(dut.frame_index.value) + 1500
+    await firmware.start_epochs(first_epoch, EPOCH_PERIOD)
+    # Ingress count and queue emptied before the gap, so that the start-up gap and events stay out
+    quiet_from = gap[0] + lag - 400 if gap is not None else first_epoch + 3 * EPOCH_PERIOD
+    await tb.wait_until(quiet_from)
+    gaps_before = await firmware.read("GAP_COUNT")
+    await firmware.pop_events(limit=70)
+    await tb.wait_until(first_epoch + 5 * EPOCH_PERIOD)
+    await firmware.commit(12, replace(slots[12][0], spacing=6, track_set=5), None, False, 0)
+    restart_at = int(dut.frame_index.value) + 900
+    await firmware.commit(0, replace(slots[0][0], carr_freq=slots[0][0].carr_freq + 20_000), None, True, restart_at)
+    await tb.wait_until(first_epoch + 14 * EPOCH_PERIOD + 600)
+
+    found = await ring_contents(tb, records.RING_MEAS, MEAS_BASE)
+    counts = {name: await firmware.read(name) for name in
+              ("LATE_UPDATE_COUNT", "DUMP_OVERRUN_COUNT", "EPOCH_SKIP_COUNT", "UNDERFLOW_COUNT", "OVERFLOW_COUNT",
+               "GAP_COUNT")}
+    events = await firmware.pop_events(limit=70)
+    log = await tb.read_log()
+    first, last = min(log.frames), max(log.frames)
+    frames = list(gap_frames(scenario.words, scenario.valid, lag, live, first, last))
+    mismatch = check_frames(log, frames)
+    assert mismatch is None, f"u_corr took frames that are not the stream file's: {mismatch}"
+    model = build_parity_model(tb, log, firmware)
+    run_frames(tb, model, log, frames)
+    errors += model_errors(log, model, last)
+    errors += compare_records(found, model.records, last)
+    decoded = [records.MeasRecord.from_words(words) for words in found]
+    invariant_errors, groups = record_invariants(decoded, SLOTS, EPOCH_PERIOD)
+    errors += invariant_errors
+    phase_errors, phases_checked = carrier_phase_invariants(log, firmware, decoded)
+    errors += phase_errors
+
+    gap_lines = int(np.count_nonzero(~scenario.valid[max(0, quiet_from - lag):max(0, last - lag)]))
+    counts["GAP_COUNT"] -= gaps_before
+    expected_counts = dict.fromkeys(counts, 0)
+    expected_counts["GAP_COUNT"] = gap_lines
+    if counts != expected_counts:
+        errors.append(f"counters {counts}, expected {expected_counts}")
+    gap_events = [item for item in events if item["kind"] == ingress.EV_FE_GAP]
+    if gap is not None:
+        gap_start = gap[0] + lag
+        if [(item["slot"], item["detail"], item["index"]) for item in gap_events] != [(0, 0, gap_start)]:
+            errors.append(f"FE_GAP events {gap_events}, expected one at sample {gap_start}")
+        # Every active slot has a dump whose integration spans the gap, and each matched the model above
+        spanning = {dump["slot"] for dump in log.dumps
+                    if dump["index"] - dump["samples"] < gap_start and dump["index"] > gap_start + gap[1]}
+        active = {slot for slot, entry in slots.items()}
+        if not active <= spanning:
+            errors.append(f"slots {sorted(active - spanning)} have no dump across the gap")
+    elif gap_events:
+        errors.append(f"FE_GAP events without a gap: {gap_events}")
+    running = {record.slot for record in decoded if record.index == groups[-1][0].index} if groups else set()
+    if len(running) != SLOTS:
+        errors.append(f"the last epoch has records of {len(running)} slots, expected all {SLOTS}")
+    states = {slot: model.state_changes(slot)[-1][2] if model.state_changes(slot) else None for slot in range(SLOTS)}
+    tb.write_result(f"{name}.txt",
+                    f"records {len(found)} over {len(groups)} epochs, carrier phases checked {phases_checked}\n"
+                    f"dumps {len(log.dumps)}, updates {len(log.updates)}, gap lines {gap_lines}\n"
+                    f"last state of each slot in the model: {states}\n")
+    assert not errors, report(errors)
+
+
+@cocotb.test()
+async def mixed_modes(dut):
+    """All 16 slots in mixed modes against the model, with the three invariants on every record and random
+    pauses on the record writes."""
+    await mixed_modes_run(dut, "mixed_modes")
+
+
+@cocotb.test()
+async def fifo_gap_all_slots(dut):
+    """The mixed-mode run with 300 samples of fe_valid low: every slot skips the gap identically."""
+    await mixed_modes_run(dut, "fifo_gap_all_slots", gap=(9000, 300))
