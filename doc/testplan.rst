@@ -52,6 +52,11 @@ AXI4-Lite pins directly.
        with a disabled ring, an epoch skipped behind a stalled write address channel and a record that
        gets ``SLVERR``, and the epoch, record, skip and drop counts and events they give.
      - ``top_events``
+   * - ``irq_nav_ring``
+     - ``NAV_RECORD`` and ``NAV_RING_ERR`` the same way. A single and a pair master on one signal reach
+       TRACK with one-period symbols, a restart of each closes its open packet, the first packet is
+       written with its slot, number, symbol count and sync bit, and the second gets ``SLVERR``.
+     - ``top_events``
    * - ``parity_code_ram``
      - A chip bit of the tracked master's memory code flipped in the code RAM model for three code
        periods and then restored. Every lane read of the word gives a ``CODE_PARITY`` event until the
@@ -79,7 +84,9 @@ AXI4-Lite pins directly.
    * - ``mixed_modes``
      - All 16 slots active: singles and pairs on both bands and antennas, memory and Gold codes,
        BOC(1,1), secondary codes of 10 and 128 chips, integrations of 1 to 20 periods, eight
-       coefficient sets and three spacings, with a config change and a restart in mid-run. Dumps,
+       coefficient sets and three spacings, with a config change and a restart in mid-run and random
+       pauses on the record writes. Slots 7 and 8 must reach their 5- and 2-period integrations after
+       secondary-code sync. Dumps,
        updates and records against the model, and the three invariants on every record: one sample
        index per epoch, a slave's code phase equal to its master's, and carrier phase equal to the sum
        of the frequency words applied since the slot left OFF (a slave's equal to its master's plus its

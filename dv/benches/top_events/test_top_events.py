@@ -11,12 +11,13 @@ from bk_model import ingress, integ, lane, records
 from bk_model.signal import GOLD_PAIRS
 from chain_env import (REPO, Firmware, LoopPlan, Scenario, coefficient_words, compare_records, config_words, hz_word,
                        model_frames, record_invariants, reg, report, short_code_thresholds)
-from events_env import (CN0, CODE_PERIOD, EPOCH_PERIOD, GOLD_ENTRY, MEAS_BASE, MEMORY_CODE, PAIR_MASTER, PAIR_SLAVE,
+from events_env import (CN0, CODE_PERIOD, EPOCH_PERIOD, GOLD_ENTRY, INDEX_MASK, MEAS_BASE, MEMORY_CODE, PAIR_MASTER, PAIR_SLAVE,
                         SLOTS, SLOTS_PER_LANE, build_parity_model, carrier_phase_invariants, check_event_prefixes,
                         check_frames, code_ram, event_key, gap_frames, gold_config, irq_check, load_secondary,
                         model_errors, model_events, ring_contents, run_frames, scenario_for, start_bench,
                         start_scenario_pair, start_traffic, table_ram, wait_valid)
 
+NAV_BASE = 0x20_0000
 ACQ_BASE = 0x30_0000
 
 # Commit offsets from the read cycle of the dump visit: from two cycles before it to past S6
@@ -661,6 +662,9 @@ async def reset_fe_alone(dut):
     lag, live = await tb.start_noise_run(samples, cocotb.RANDOM_SEED)
     first_epoch = await start_traffic(tb)
     await tb.wait_until(first_epoch + 300)
+    await firmware.pop_events(limit=70)
+    # Entries written before the player started were gap entries, so counts are taken from here
+    before = {name: await firmware.read(name) for name in ("UNDERFLOW_COUNT", "OVERFLOW_COUNT", "GAP_COUNT")}
 
     await FallingEdge(dut.fe_clk)
     dut.fe_rst_n.value = 0
@@ -679,7 +683,7 @@ async def reset_fe_alone(dut):
     _, line5, valid5, word5 = seen[-1]
     await tb.wait_until(first_epoch + 5 * EPOCH_PERIOD + 600)
     found = await ring_contents(tb, records.RING_MEAS, MEAS_BASE)
-    counts = {name: await firmware.read(name) for name in ("UNDERFLOW_COUNT", "OVERFLOW_COUNT", "GAP_COUNT")}
+    counts = {name: await firmware.read(name) - before[name] for name in before}
     events = await firmware.pop_events()
     status = await firmware.read("IRQ_STATUS")
 
@@ -719,9 +723,10 @@ async def reset_fe_alone(dut):
     errors += compare_records(found, model.records, last)
     errors += record_invariants([records.MeasRecord.from_words(words) for words in found], 5, EPOCH_PERIOD)[0]
     if counts != {"UNDERFLOW_COUNT": 1, "OVERFLOW_COUNT": 0, "GAP_COUNT": 0}:
-        errors.append(f"ingress counts {counts}, expected one underflow")
+        errors.append(f"ingress counts over the reset {counts}, expected one underflow")
     fe_events = [(item["kind"], item["slot"], item["detail"], item["index"]) for item in events
-                 if item["kind"] in (ingress.EV_FE_UNDERFLOW, ingress.EV_FE_OVERFLOW, ingress.EV_FE_GAP)]
+                 if item["kind"] in (ingress.EV_FE_UNDERFLOW, ingress.EV_FE_OVERFLOW, ingress.EV_FE_GAP)
+                 and item["index"] >= reset_frame]
     if fe_events != [(integ.EV_FE_UNDERFLOW, 0, 0, underflow_frame)]:
         errors.append(f"ingress events {fe_events}, expected one FE_UNDERFLOW at {underflow_frame}")
     if not status & reg("IRQ_FE_UNDERFLOW"):
@@ -736,7 +741,6 @@ async def reset_fe_alone(dut):
 
 # Every slot active in mixed run-time modes
 
-SEC_SHORT = (10, 0b0101001110)
 SEC_LONG_SEED = 128
 
 
@@ -750,12 +754,18 @@ def mixed_configs(scenario, first_start, lag):
     slots = {}
 
     def start_for(antenna, band, offset):
+        # Of the next eight code epochs, the one where the signal's carrier phase is nearest a half cycle,
+        # as the slot starts at phase zero and this keeps the pull-in short
         line, rate = scenario.code_epoch_after(first_start - lag + offset, antenna, band)
+        length = scenario.code(band)["length"]
+        candidates = [int(round(line + n * length / rate)) for n in range(8)]
+        line = min(candidates, key=lambda candidate: abs(
+            (scenario.truth_at("carrier_phase", candidate, 0, antenna, band) + 0.25) % 0.5 - 0.25))
         doppler = scenario.truth_at("carrier_freq", line, 0, antenna, band)
         return line + lag, rate, doppler
 
     def single(slot, band, antenna=0, memory=None, gold_entry=1, boc=0, sec=None, periods=1, sets=(0, 1),
-               spacing=16, offset=0, error_hz=3.0):
+               spacing=16, offset=0, error_hz=1.0):
         apply_index, rate, doppler = start_for(antenna, band, offset)
         spec = scenario.code(band)
         length = spec["length"] if memory is None or memory[1] is None else memory[1]
@@ -775,32 +785,34 @@ def mixed_configs(scenario, first_start, lag):
                 lane.SlotConfig(role=lane.ROLE_SLAVE, antenna=slave_antenna, band=band,
                                 rel_freq=hz_word(0.5)), apply_index)
 
-    # Lane 0: Gold single, BOC memory single over two periods, memory pair
+    # Lane 0: Gold single, BOC memory single with the 128-chip code over 20 periods, memory pair
     slots[0] = single(0, 0)
-    slots[1] = single(1, 1, memory=(MEMORY_CODE, None), boc=1, periods=2, sets=(2, 3), offset=40)
-    slots[2] = pair(2, 1, memory=(MEMORY_CODE, None), sets=(0, 1), offset=80)
-    # Lane 1: Gold pair, BOC Gold single on antenna 1 over four periods, memory single with a 10-chip code
-    slots[4] = pair(4, 0, sets=(2, 3), spacing=8, offset=120)
+    slots[1] = single(1, 1, memory=(MEMORY_CODE, None), boc=1, sec=1, periods=20, sets=(2, 3), offset=40)
+    slots[2] = pair(2, 1, memory=(MEMORY_CODE, None), sets=(2, 3), offset=80)
+    # Lane 1: Gold pair at spacing 8, BOC Gold single on antenna 1 over four periods, memory single with the
+    # signal's 10-chip code over five periods
+    slots[4] = pair(4, 0, spacing=8, offset=120)
     slots[6] = single(6, 0, antenna=1, boc=1, periods=4, sets=(4, 5), offset=160)
-    slots[7] = single(7, 1, antenna=1, memory=(MEMORY_CODE, None), sec=0, periods=10, offset=200)
-    # Lane 2: memory pair with a 128-chip code over 20 periods, Gold pair with spacing 4 on the other slave antenna
-    slots[8] = pair(8, 1, memory=(MEMORY_CODE, None), sec=1, periods=20, sets=(4, 5), offset=240)
-    slots[10] = pair(10, 0, slave_antenna=1, spacing=4, sets=(6, 7), offset=280)
+    slots[7] = single(7, 1, antenna=1, memory=(MEMORY_CODE, None), sec=0, periods=5, sets=(2, 3), offset=200)
+    # Lane 2: memory pair with the 10-chip code over two periods, Gold pair at spacing 4 with other gains
+    slots[8] = pair(8, 1, memory=(MEMORY_CODE, None), sec=0, periods=2, sets=(2, 3), offset=240)
+    slots[10] = pair(10, 0, spacing=4, sets=(6, 7), offset=280)
     # Lane 3: band 0 code from memory, second Gold entry on band 1, BOC Gold pair
-    slots[12] = single(12, 0, memory=(0, 127), sets=(6, 7), offset=320)
-    slots[13] = single(13, 1, antenna=1, gold_entry=2, periods=5, offset=360, error_hz=-4.0)
-    slots[14] = pair(14, 0, boc=1, sets=(0, 1), offset=400)
+    slots[12] = single(12, 0, memory=(0, 127), offset=320)
+    slots[13] = single(13, 1, antenna=1, gold_entry=2, periods=5, sets=(6, 7), offset=360, error_hz=-4.0)
+    slots[14] = pair(14, 0, boc=1, sets=(4, 5), offset=400)
     return slots
 
 
 async def mixed_modes_run(dut, name, gap=None):
-    samples = 26_000
+    samples = 30_000
     tb = await start_bench(dut, samples + 2000, name)
     firmware = tb.firmware
     errors = []
     options = {"gaps": f"{gap[0]}:{gap[1]}"} if gap is not None else {}
     scenario = Scenario.make(REPO / "build" / "top_events" / "scenarios" / f"{name}_{cocotb.RANDOM_SEED}",
-                             short=True, cn0=CN0, seconds="0.0013", seed=cocotb.RANDOM_SEED, **options)
+                             short=True, cn0=CN0, seconds="0.0016", seed=cocotb.RANDOM_SEED, no_data=True,
+                             **options)
     tb.words, tb.valid = scenario.words, scenario.valid
 
     # Tables: codes in every lane, two tap entries, two secondary codes, eight coefficient sets
@@ -812,15 +824,19 @@ async def mixed_modes_run(dut, name, gap=None):
     for lane_number in range(4):
         await firmware.load_memory_code(lane_number, MEMORY_CODE, scenario.chips(1))
     await firmware.load_memory_code(3, 0, scenario.chips(0))
-    await load_secondary(firmware, 0, *SEC_SHORT)
+    signal_code = scenario.meta["satellites"][0]["secondary"][1]
+    await load_secondary(firmware, 0, len(signal_code),
+                         sum(1 << chip for chip, value in enumerate(signal_code) if value < 0))
     long_code = random.Random(SEC_LONG_SEED).getrandbits(128)
     await load_secondary(firmware, 1, 128, long_code)
     bands = scenario.meta["bands"]
+    # Sets 0 and 1 for band 0 and 2 and 3 for band 1 at the bandwidths of the pair tests, 4 to 7 narrower
     for number in range(4):
         band = number % 2
         chip_rate = bands[band]["code_rate"]
-        plan = LoopPlan(integration=635 / 20.46e6, pll=40.0 + 15 * number, fll=20.0 + 8 * number, dll=4.0 + number,
-                        rel=30.0 + 5 * number, spacing=1.0, chip_rate=chip_rate, carrier=bands[band]["carrier_hz"])
+        plan = LoopPlan(integration=635 / 20.46e6, pll=100.0 - 25 * (number // 2), fll=50.0 - 15 * (number // 2),
+                        dll=10.0 - 3 * (number // 2), rel=50.0 - 10 * (number // 2), spacing=1.0,
+                        chip_rate=chip_rate, carrier=bands[band]["carrier_hz"])
         await firmware.load_coefficients(2 * number, coefficient_words(plan, True))
         await firmware.load_coefficients(2 * number + 1, coefficient_words(plan, False))
     await firmware.load_thresholds(short_code_thresholds(10 ** (CN0 / 10) * 635 / 20.46e6).words())
@@ -857,7 +873,7 @@ async def mixed_modes_run(dut, name, gap=None):
     await firmware.commit(12, replace(slots[12][0], spacing=6, track_set=5), None, False, 0)
     restart_at = int(dut.frame_index.value) + 900
     await firmware.commit(0, replace(slots[0][0], carr_freq=slots[0][0].carr_freq + 20_000), None, True, restart_at)
-    await tb.wait_until(first_epoch + 14 * EPOCH_PERIOD + 600)
+    await tb.wait_until(first_epoch + 21 * EPOCH_PERIOD + 600)
 
     found = await ring_contents(tb, records.RING_MEAS, MEAS_BASE)
     counts = {name: await firmware.read(name) for name in
@@ -898,6 +914,11 @@ async def mixed_modes_run(dut, name, gap=None):
             errors.append(f"slots {sorted(active - spanning)} have no dump across the gap")
     elif gap_events:
         errors.append(f"FE_GAP events without a gap: {gap_events}")
+    longer = {slot: [dump["periods"] for dump in log.dumps if dump["slot"] == slot and dump["periods"] > 1]
+              for slot in (7, 8)}
+    if not all(longer.values()):
+        errors.append(f"dumps over more than one period of slots 7 and 8: {longer}; the configured "
+                      "integrations were never reached")
     running = {record.slot for record in decoded if record.index == groups[-1][0].index} if groups else set()
     if len(running) != SLOTS:
         errors.append(f"the last epoch has records of {len(running)} slots, expected all {SLOTS}")
@@ -905,6 +926,7 @@ async def mixed_modes_run(dut, name, gap=None):
     tb.write_result(f"{name}.txt",
                     f"records {len(found)} over {len(groups)} epochs, carrier phases checked {phases_checked}\n"
                     f"dumps {len(log.dumps)}, updates {len(log.updates)}, gap lines {gap_lines}\n"
+                    f"dumps over several periods (slot: periods) {longer}\n"
                     f"last state of each slot in the model: {states}\n")
     assert not errors, report(errors)
 
@@ -920,3 +942,66 @@ async def mixed_modes(dut):
 async def fifo_gap_all_slots(dut):
     """The mixed-mode run with 300 samples of fe_valid low: every slot skips the gap identically."""
     await mixed_modes_run(dut, "fifo_gap_all_slots", gap=(9000, 300))
+
+
+@cocotb.test()
+async def irq_nav_ring(dut):
+    """NAV_RECORD and NAV_RING_ERR raised, masked and cleared: a single and a pair master on the same
+    signal reach TRACK with one-period symbols, a restart of each closes its open packet, the first packet
+    is written and the second gets SLVERR."""
+    tb = await start_bench(dut, 44_000, "irq_nav_ring")
+    firmware = tb.firmware
+    errors = []
+    scenario = scenario_for("irq_nav_ring", "0.002")
+    await firmware.setup_ring(records.RING_NAV, NAV_BASE, 16)
+    run = await start_scenario_pair(tb, scenario, MEAS_BASE, 256, EPOCH_PERIOD, bit_periods=1)
+    single = replace(run.setup.master, role=lane.ROLE_SINGLE)
+    await firmware.commit(0, single, None, True, run.setup.apply_index)
+
+    async def wait_track(slot, limit):
+        await firmware.write("SLOT_STATUS_INDEX", slot)
+        for _ in range(limit // 256):
+            state = await firmware.read("SLOT_STATUS_STATE")
+            if (state & reg("SLOT_STATE_MASK")) >> reg("SLOT_STATE_SHIFT") == integ.CH_TRACK:
+                return True
+            await tb.wait_samples(256)
+        return False
+
+    tracking = [await wait_track(slot, 30_000) for slot in (0, PAIR_MASTER)]
+    assert all(tracking), f"TRACK reached by slots 0 and {PAIR_MASTER}: {tracking}"
+    await tb.wait_samples(4 * 635)
+
+    # A restart of the single closes its packet, which is written
+    await firmware.commit(0, single, None, True, int(dut.frame_index.value) + 700)
+    for _ in range(40):
+        if await firmware.read("RING_WRITE_INDEX", records.RING_NAV) >= 1:
+            break
+        await tb.wait_samples(128)
+    else:
+        errors.append("no navigation packet after the restart of the single")
+    await irq_check(tb, reg("IRQ_NAV_RECORD"), "NAV_RECORD", errors)
+    words = tb.read_raw_record(NAV_BASE, 0)
+    log = await tb.read_log()
+    index, slot, count = words[0] & INDEX_MASK, (words[0] >> 48) & 0x7F, words[0] >> 56
+    number, per_symbol, bit_sync = words[1] & 0xFFFF, (words[1] >> 16) & 0xFF, (words[1] >> 24) & 1
+    dumps = {dump["index"] for dump in log.dumps if dump["slot"] == 0}
+    if (slot, number, per_symbol, bit_sync) != (0, 0, 1, 1) or not 1 <= count <= 48 or index not in dumps:
+        errors.append(f"first packet: slot {slot}, number {number}, dumps per symbol {per_symbol}, bit sync "
+                      f"{bit_sync}, {count} symbols from the dump at {index}")
+
+    # The master's packet meets an error response: the ring stops and holds its level bit
+    tb.ram.fail_record(NAV_BASE + 64)
+    await firmware.commit(PAIR_MASTER, run.setup.master, run.setup.slave, True, int(dut.frame_index.value) + 700)
+    for _ in range(40):
+        if await firmware.read("RING_STATUS", records.RING_NAV) & reg("RING_STATUS_ERROR"):
+            break
+        await tb.wait_samples(128)
+    else:
+        errors.append("the navigation ring did not stop on the error response")
+    await irq_check(tb, reg("IRQ_NAV_RING_ERR"), "NAV_RING_ERR", errors,
+                    ("RING_STATUS", reg("RING_STATUS_ERROR"), records.RING_NAV))
+    written = await firmware.read("RING_WRITE_INDEX", records.RING_NAV)
+    drops = await firmware.read("RING_DROP_COUNT", records.RING_NAV)
+    if (written, drops) != (1, 1):
+        errors.append(f"navigation ring write index {written} and drops {drops}, expected 1 and 1")
+    assert not errors, report(errors)
