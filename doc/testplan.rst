@@ -57,6 +57,10 @@ AXI4-Lite pins directly.
        TRACK with one-period symbols, a restart of each closes its open packet, the first packet is
        written with its slot, number, symbol count and sync bit, and the second gets ``SLVERR``.
      - ``top_events``
+   * - ``irq_fe_overflow``
+     - ``FE_OVERFLOW`` the same way, with ``fe_clk`` run 1% fast so that the full FIFO drops a write
+       about every 100 samples. One ``FE_OVERFLOW`` event per dropped write and no underflow.
+     - ``top_events``
    * - ``parity_code_ram``
      - A chip bit of the tracked master's memory code flipped in the code RAM model for three code
        periods and then restored. Every lane read of the word gives a ``CODE_PARITY`` event until the
@@ -94,7 +98,8 @@ AXI4-Lite pins directly.
      - ``top_events``
    * - ``fifo_gap_all_slots``
      - The same run with ``fe_valid`` low for 300 samples. Every slot has a dump across the gap and all
-       of them match the model, ``GAP_COUNT`` grows by 300 and one ``FE_GAP`` event marks the start.
+       of them match the model, ``GAP_COUNT`` grows by 300, one ``FE_GAP`` event marks the start and
+       ``FE_GAP`` is raised, masked and cleared.
      - ``top_events``
 
 Top level: ingress

@@ -471,7 +471,8 @@ class ChainBench:
         self.scenario = None
         self.lag = None
 
-    async def start(self):
+    async def start(self, fe_period_ps=None):
+        """fe_period_ps other than the nominal FRAME_CYCLES core periods lets a test run the sample clock off."""
         dut = self.dut
         dut.player_start.value = 0
         dut.log_flush.value = 0
@@ -481,7 +482,7 @@ class ChainBench:
         await start_from_random_state(dut, ["clk", "fe_clk"], ["rst_n", "fe_rst_n"])
         Clock(dut.clk, CORE_PS, unit="ps").start(start_high=False)
         await Timer(CORE_PS // 4, unit="ps")
-        Clock(dut.fe_clk, CORE_PS * self.frame_cycles, unit="ps").start(start_high=False)
+        Clock(dut.fe_clk, fe_period_ps or CORE_PS * self.frame_cycles, unit="ps").start(start_high=False)
 
         # The AXI4-Lite master has no reset of its own, so it never drives a request of its own
         # accord after a reset; tests keep it idle across resets.

@@ -9,13 +9,15 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from bk_model import ingress, integ, lane, records
 from bk_model.signal import GOLD_PAIRS
-from chain_env import (REPO, Firmware, LoopPlan, Scenario, coefficient_words, compare_records, config_words, hz_word,
-                       model_frames, record_invariants, reg, report, short_code_thresholds)
-from events_env import (CN0, CODE_PERIOD, EPOCH_PERIOD, GOLD_ENTRY, INDEX_MASK, MEAS_BASE, MEMORY_CODE, PAIR_MASTER, PAIR_SLAVE,
-                        SLOTS, SLOTS_PER_LANE, build_parity_model, carrier_phase_invariants, check_event_prefixes,
-                        check_frames, code_ram, event_key, gap_frames, gold_config, irq_check, load_secondary,
-                        model_errors, model_events, ring_contents, run_frames, scenario_for, start_bench,
-                        start_scenario_pair, start_traffic, table_ram, wait_valid)
+from chain_env import (CORE_PS, REPO, Firmware, LoopPlan, Scenario, coefficient_words, compare_records,
+                       config_words, cycle_watchdog, hz_word, model_frames, record_invariants, reg, report,
+                       short_code_thresholds)
+from events_env import (CN0, CODE_PERIOD, EPOCH_PERIOD, FRAME_CYCLES, GOLD_ENTRY, INDEX_MASK, MEAS_BASE,
+                        MEMORY_CODE, PAIR_MASTER, PAIR_SLAVE, SLOTS, SLOTS_PER_LANE, EventsBench,
+                        build_parity_model, carrier_phase_invariants, check_event_prefixes, check_frames, code_ram,
+                        event_key, gap_frames, gold_config, irq_check, load_secondary, model_errors, model_events,
+                        ring_contents, run_frames, scenario_for, start_bench, start_scenario_pair, start_traffic,
+                        table_ram, wait_valid)
 
 NAV_BASE = 0x20_0000
 ACQ_BASE = 0x30_0000
@@ -869,6 +871,7 @@ async def mixed_modes_run(dut, name, gap=None):
     await tb.wait_until(quiet_from)
     gaps_before = await firmware.read("GAP_COUNT")
     await firmware.pop_events(limit=70)
+    await tb.write_at(reg("IRQ_STATUS"), reg("IRQ_FE_GAP"))
     await tb.wait_until(first_epoch + 5 * EPOCH_PERIOD)
     await firmware.commit(12, replace(slots[12][0], spacing=6, track_set=5), None, False, 0)
     restart_at = int(dut.frame_index.value) + 900
@@ -880,6 +883,12 @@ async def mixed_modes_run(dut, name, gap=None):
               ("LATE_UPDATE_COUNT", "DUMP_OVERRUN_COUNT", "EPOCH_SKIP_COUNT", "UNDERFLOW_COUNT", "OVERFLOW_COUNT",
                "GAP_COUNT")}
     events = await firmware.pop_events(limit=70)
+    gap_status = await firmware.read("IRQ_STATUS") & reg("IRQ_FE_GAP")
+    if gap is not None and gap_status:
+        await irq_check(tb, reg("IRQ_FE_GAP"), "FE_GAP", errors)
+    elif gap is not None or gap_status:
+        errors.append(f"IRQ_STATUS.FE_GAP is {int(bool(gap_status))} after a run {'with' if gap else 'without'} "
+                      "a gap")
     log = await tb.read_log()
     first, last = min(log.frames), max(log.frames)
     frames = list(gap_frames(scenario.words, scenario.valid, lag, live, first, last))
@@ -1004,4 +1013,35 @@ async def irq_nav_ring(dut):
     drops = await firmware.read("RING_DROP_COUNT", records.RING_NAV)
     if (written, drops) != (1, 1):
         errors.append(f"navigation ring write index {written} and drops {drops}, expected 1 and 1")
+    assert not errors, report(errors)
+
+
+@cocotb.test()
+async def irq_fe_overflow(dut):
+    """fe_clk 1% fast: once the FIFO is full every extra write is dropped, counted and reported by one
+    FE_OVERFLOW event, and FE_OVERFLOW is raised, masked and cleared."""
+    cocotb.start_soon(cycle_watchdog(8000 * FRAME_CYCLES, "irq_fe_overflow"))
+    tb = EventsBench(dut)
+    await tb.start(fe_period_ps=CORE_PS * FRAME_CYCLES * 99 // 100)
+    firmware = tb.firmware
+    errors = []
+    tb.noise_stream(8000, cocotb.RANDOM_SEED)
+    await tb.load_tables()
+    await tb.play()
+    await tb.wait_samples(3000)
+    await firmware.pop_events(limit=70)
+    first = await firmware.read("OVERFLOW_COUNT")
+    await tb.wait_samples(1000)
+    counted = await firmware.read("OVERFLOW_COUNT") - first
+    await irq_check(tb, reg("IRQ_FE_OVERFLOW"), "FE_OVERFLOW", errors)
+    events = await firmware.pop_events(limit=70)
+    last = await firmware.read("OVERFLOW_COUNT") - first
+    underflows = await firmware.read("UNDERFLOW_COUNT")
+    overflow_events = [item for item in events if item["kind"] == ingress.EV_FE_OVERFLOW]
+    if not 5 <= counted:
+        errors.append(f"{counted} overflows in 1,000 samples with the sample clock 1% fast, expected about 10")
+    if not counted <= len(overflow_events) <= last or any(item["slot"] or item["detail"] for item in overflow_events):
+        errors.append(f"{len(overflow_events)} FE_OVERFLOW events for {counted} to {last} dropped writes")
+    if underflows:
+        errors.append(f"UNDERFLOW_COUNT {underflows} with the sample clock fast")
     assert not errors, report(errors)
