@@ -27,6 +27,12 @@ def scenario_command(args):
         data=not args.no_data,
         secondary=not args.no_secondary,
         if_hz=(args.if0, args.if1),
+        bit_periods=args.bit_periods,
+        secondary_length=args.secondary_length,
+        data_offset=args.data_offset,
+        blockage_bands=tuple(int(b) for b in args.blockage_bands.split(",")),
+        slips=scenario.parse_slips(args.slip),
+        relative_offset=args.relative_offset,
     )
     out = scenario.write(model, code_specs, args.out, scenario.parse_duration(args.seconds),
                          truth_step=args.truth_step, short=args.short)
@@ -61,6 +67,17 @@ def main(argv=None):
     cmd.add_argument("--no-secondary", action="store_true")
     cmd.add_argument("--if0", type=float, default=1.25e6, help="band 0 IF in Hz")
     cmd.add_argument("--if1", type=float, default=-2.5e6, help="band 1 IF in Hz")
+    cmd.add_argument("--bit-periods", type=int, default=scenario.BITS_PER_PERIODS,
+                     help="band 0 code periods per data bit")
+    cmd.add_argument("--secondary-length", type=int, default=scenario.SECONDARY_LENGTH,
+                     help="chips of the band 1 secondary code")
+    cmd.add_argument("--data-offset", type=float, default=0.0,
+                     help="data bit edges moved by this many band 0 code periods")
+    cmd.add_argument("--blockage-bands", default="0,1", help="bands that the blockage removes")
+    cmd.add_argument("--slip", action="append", default=[],
+                     help="secondary-antenna phase ramp START:LENGTH:CYCLES[:BAND], repeatable")
+    cmd.add_argument("--relative-offset", type=float, default=0.0,
+                     help="cycles added to the secondary antenna's carrier on every band")
     cmd.set_defaults(handler=scenario_command)
 
     args = parser.parse_args(argv)

@@ -9,7 +9,7 @@ import numpy as np
 
 from .ingress import pack_streams
 from .signal import (GOLD_PAIRS, NUM_BANDS, SAMPLE_RATE, Band, Baseline, CodeSpec,
-                     Impairments, Satellite, SignalModel, memory_code)
+                     Impairments, Satellite, SignalModel, Slip, memory_code)
 
 CHUNK_SAMPLES = 1 << 18
 
@@ -71,6 +71,18 @@ def parse_duration(text):
     return float(match.group(1)) * scale
 
 
+def parse_slips(items):
+    """Slips from 'START:LENGTH:CYCLES' or 'START:LENGTH:CYCLES:BAND', durations as for --blockage."""
+    slips = []
+    for item in items or ():
+        fields = item.split(":")
+        if len(fields) not in (3, 4):
+            raise ValueError(f"cannot read slip {item!r}")
+        bands = (int(fields[3]),) if len(fields) == 4 else (0, 1)
+        slips.append(Slip(parse_duration(fields[0]), parse_duration(fields[1]), float(fields[2]), bands))
+    return tuple(slips)
+
+
 def parse_gaps(text):
     gaps = []
     if text:
@@ -85,13 +97,16 @@ def parse_gaps(text):
 def build(baseline=2.0, yaw_rate=30.0, cn0=45.0, blockage=0.0, blockage_start=0.1,
           seconds=0.25, seed=1, satellites=1, short=False, noise_sigma=2.0, dc=(0.0, 0.0),
           pulse_rate=0.0, pulse_samples=20, pulse_amplitude=40.0, pulse_bands=(1,),
-          gaps=(), data=True, secondary=True, if_hz=(1.25e6, -2.5e6)):
+          gaps=(), data=True, secondary=True, if_hz=(1.25e6, -2.5e6), bit_periods=BITS_PER_PERIODS,
+          secondary_length=SECONDARY_LENGTH, data_offset=0.0, blockage_bands=(0, 1), slips=(),
+          relative_offset=0.0):
+    """A scenario model; data_offset moves the data bit edges by that many band 0 code periods."""
     rng = np.random.default_rng([seed, 11])
     codes_table = SHORT_CODES if short else FULL_CODES
     bands = tuple(Band(name=f"band{b}", if_hz=if_hz[b], carrier_hz=BAND_CARRIERS[b],
                        code_rate=codes_table[b]["rate"]) for b in range(NUM_BANDS))
     period0 = codes_table[0]["length"] / codes_table[0]["rate"]
-    data_rate = 1.0 / (BITS_PER_PERIODS * period0)
+    data_rate = 1.0 / (bit_periods * period0)
 
     code_specs = []
     sats = []
@@ -114,7 +129,7 @@ def build(baseline=2.0, yaw_rate=30.0, cn0=45.0, blockage=0.0, blockage_start=0.
         data_bits = (1 - 2 * rng.integers(0, 2, size=bit_count)).astype(np.int8) if data else None
         second = None
         if secondary:
-            second = memory_code(SECONDARY_LENGTH, int(rng.integers(0, 1 << 31)))
+            second = memory_code(secondary_length, int(rng.integers(0, 1 << 31)))
         sats.append(Satellite(
             azimuth_deg=float(rng.uniform(0.0, 360.0)),
             elevation_deg=float(rng.uniform(15.0, 75.0)),
@@ -127,6 +142,7 @@ def build(baseline=2.0, yaw_rate=30.0, cn0=45.0, blockage=0.0, blockage_start=0.
             data_bits=data_bits,
             data_rate=data_rate,
             secondary=(None, second),
+            data_offset=data_offset * period0,
         ))
 
     impairments = Impairments(
@@ -139,6 +155,9 @@ def build(baseline=2.0, yaw_rate=30.0, cn0=45.0, blockage=0.0, blockage_start=0.
         pulse_amplitude=pulse_amplitude,
         pulse_bands=tuple(pulse_bands),
         gaps=tuple(gaps),
+        blockage_bands=tuple(blockage_bands),
+        slips=tuple(slips),
+        relative_offset=relative_offset,
     )
     model = SignalModel(bands=bands, satellites=sats,
                         baseline=Baseline(length=baseline, yaw_rate_dps=yaw_rate,
@@ -168,6 +187,7 @@ def describe(model, code_specs, total, truth_step, short):
             "carrier_phase0": list(satellite.carrier_phase0),
             "cn0": satellite.cn0,
             "data_rate": satellite.data_rate,
+            "data_offset": satellite.data_offset,
             "data_bits": None if satellite.data_bits is None else [int(b) for b in satellite.data_bits],
             "codes": [asdict(spec) for spec in specs],
             "secondary": secondary,

@@ -161,6 +161,7 @@ class Satellite:
     data_bits: np.ndarray = None
     data_rate: float = 50.0
     secondary: tuple = (None, None)
+    data_offset: float = 0.0
 
     def line_of_sight(self):
         azimuth = np.radians(self.azimuth_deg)
@@ -204,10 +205,40 @@ class Impairments:
     pulse_amplitude: float = 40.0
     pulse_bands: tuple = (1,)
     gaps: tuple = ()
+    blockage_bands: tuple = (0, 1)
+    slips: tuple = ()
+    relative_offset: float = 0.0
 
     def blocked(self, seconds):
         end = self.blockage_start + self.blockage_length
         return (self.blockage_length > 0) & (seconds >= self.blockage_start) & (seconds < end)
+
+    def secondary_phase(self, seconds, band):
+        """Carrier phase added to the secondary antenna on one band, in cycles.
+
+        Each slip is a ramp of `cycles` over `length` seconds from `start`, so a length of 0 is a
+        step. The relative offset is a constant on every band.
+        """
+        extra = np.full(np.shape(seconds), float(self.relative_offset))
+        for slip in self.slips:
+            if band not in slip.bands:
+                continue
+            if slip.length > 0:
+                fraction = np.clip((seconds - slip.start) / slip.length, 0.0, 1.0)
+            else:
+                fraction = (seconds >= slip.start).astype(float)
+            extra = extra + slip.cycles * fraction
+        return extra
+
+
+@dataclass
+class Slip:
+    """A carrier phase ramp on the secondary antenna, the signal side of a cycle slip."""
+
+    start: float
+    length: float
+    cycles: float
+    bands: tuple = (0, 1)
 
 
 @dataclass
@@ -258,10 +289,13 @@ class SignalModel:
                                                        + band.if_hz * seconds
                                                        - ranges[antenna] / band.wavelength)
                     carrier_freq[:, s, antenna, b] = band.if_hz - range_rates[antenna] / band.wavelength
+                    if antenna == 1:
+                        carrier_phase[:, s, antenna, b] += self.impairments.secondary_phase(seconds, b)
                 if antenna == 0:
                     data_bit[:, s] = self._data(satellite, transmit)
             for b, band in enumerate(self.bands):
-                relative_phase[:, s, b] = projection / band.wavelength
+                relative_phase[:, s, b] = (projection / band.wavelength
+                                           + self.impairments.secondary_phase(seconds, b))
         return {
             "sample": samples,
             "code_phase": code_phase,
@@ -276,7 +310,7 @@ class SignalModel:
     def _data(self, satellite, transmit):
         if satellite.data_bits is None:
             return np.ones(len(transmit), dtype=np.int8)
-        index = np.floor(transmit * satellite.data_rate).astype(np.int64)
+        index = np.floor((transmit - satellite.data_offset) * satellite.data_rate).astype(np.int64)
         return satellite.data_bits[np.mod(index, len(satellite.data_bits))]
 
     def _pulse_starts(self, total):
@@ -313,7 +347,6 @@ class SignalModel:
             amplitude = self.amplitude(satellite)
             ranges, _, _ = self._geometry(satellite, seconds)
             for antenna in range(NUM_ANTENNAS):
-                gain = amplitude * np.where(blocked, 0.0, 1.0) if antenna == 1 else amplitude
                 transmit = satellite.transmit_offset + seconds - ranges[antenna] / SPEED_OF_LIGHT
                 data = self._data(satellite, transmit)
                 for b, band in enumerate(self.bands):
@@ -326,6 +359,11 @@ class SignalModel:
                         replica = replica * secondary[np.mod(period, len(secondary))]
                     phase = (satellite.carrier_phase0[b] + band.if_hz * seconds
                              - ranges[antenna] / band.wavelength)
+                    gain = amplitude
+                    if antenna == 1:
+                        phase = phase + self.impairments.secondary_phase(seconds, b)
+                        if b in self.impairments.blockage_bands:
+                            gain = amplitude * np.where(blocked, 0.0, 1.0)
                     field_[stream_index(antenna, b)] += (gain * replica
                                                          * np.exp(2j * np.pi * np.mod(phase, 1.0)))
 
