@@ -61,7 +61,12 @@ rtl/bk_acqq_requests.sv
 rtl/bk_acqq_build.sv
 rtl/bk_acqq_handoff.sv
 rtl/bk_acqq.sv
+rtl/bk_host_regs_pkg.sv
 rtl/bk_host_tables.sv
 rtl/bk_host_slot.sv
+rtl/bk_host_regs_bus.sv
+rtl/bk_host_regs_global.sv
+rtl/bk_host_regs_dma.sv
+rtl/bk_host_regs_acq.sv
 rtl/bk_host_regs.sv
 rtl/bk_top.sv
