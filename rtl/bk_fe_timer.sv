@@ -20,6 +20,7 @@ module bk_fe_timer
   localparam int unsigned HALF_W = SAMPLE_INDEX_W / 2;
 
   logic [HALF_W:0] low_next;
+  logic start_q;
   logic [SAMPLE_INDEX_W-1:0] index_next;
 
   // Cycle counter
@@ -34,17 +35,20 @@ module bk_fe_timer
   end
 
   // Decoded strobes
-  // Each strobe is decoded one cycle early so that it comes straight from a flop. frame_start
-  // resets high because the first frame begins in the first cycle out of reset.
+  // Each strobe is decoded one cycle early so that it comes straight from a flop. The start flop
+  // resets high because the first frame begins in the first cycle out of reset, so frame_start is
+  // gated with the reset to keep it low while the reset is held.
+  assign frame_start = start_q && rst_n;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_start <= 1'b1;
-      frame_last  <= 1'b0;
-      pop         <= 1'b0;
+      start_q    <= 1'b1;
+      frame_last <= 1'b0;
+      pop        <= 1'b0;
     end else begin
-      frame_start <= frame_cycle == LAST_CYCLE;
-      frame_last  <= frame_cycle == LAST_CYCLE - 1'b1;
-      pop         <= frame_cycle == POP_CYCLE - 1'b1;
+      start_q    <= frame_cycle == LAST_CYCLE;
+      frame_last <= frame_cycle == LAST_CYCLE - 1'b1;
+      pop        <= frame_cycle == POP_CYCLE - 1'b1;
     end
   end
 
