@@ -1,34 +1,62 @@
 // Sample ingress
 //
 // The sample side writes one FIFO entry per fe_clk edge, blank when fe_valid is low. The core side runs
-// a free frame timer and, once the FIFO has primed, takes one entry per frame, removes the DC per
-// component and holds the result in the frame register for the whole frame. Either reset clears both
-// FIFO pointers, each side through its own reset synchronizer.
+// a free frame timer and, once the FIFO has primed, takes one entry per frame, blanks the streams hit
+// by a pulse, removes the DC per component and holds the result in the frame register for the whole
+// frame. Beside it the window unit counts histograms and watches for stuck bits. Either reset clears
+// both FIFO pointers, each side through its own reset synchronizer.
 module bk_fe
   import bk_pkg::*;
 #(
     parameter bk_cfg_t CFG = BK_CFG_PRODUCT,
     parameter type frame_t = bk_frame_t,
+    parameter type event_t = bk_event_t,
     localparam int unsigned FE_DATA_W = NUM_STREAMS * $bits(bk_iq_t),
     localparam int unsigned DC_SHIFT_W = 4,
-    localparam int unsigned FE_COUNT_W = 32
+    localparam int unsigned FE_COUNT_W = 32,
+    localparam int unsigned BLANK_W = 8,
+    localparam int unsigned WINDOW_W = 24,
+    localparam int unsigned HIST_ADDR_W = 7,
+    localparam int unsigned HIST_COUNT_W = 24,
+    localparam int unsigned SEQUENCE_W = 16
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       fe_clk,
-    input  logic                       fe_rst_n,
-    input  logic                       fe_valid,
-    input  logic   [    FE_DATA_W-1:0] fe_data,
-    input  logic   [   DC_SHIFT_W-1:0] dc_shift,
-    output logic                       frame_start,
-    output logic   [FRAME_CYCLE_W-1:0] frame_cycle,
-    output frame_t                     frame,
-    output logic                       underflow_pulse,
-    output logic                       overflow_pulse,
-    output logic   [   FE_COUNT_W-1:0] underflow_count,
-    output logic   [   FE_COUNT_W-1:0] overflow_count,
-    output logic   [   FE_COUNT_W-1:0] gap_count,
-    output logic                       primed
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        fe_clk,
+    input  logic                                        fe_rst_n,
+    input  logic                                        fe_valid,
+    input  logic   [     FE_DATA_W-1:0]                 fe_data,
+    input  logic   [    DC_SHIFT_W-1:0]                 dc_shift,
+    input  logic   [   NUM_STREAMS-1:0][   BLANK_W-1:0] blank_threshold,
+    input  logic   [   NUM_STREAMS-1:0][   BLANK_W-1:0] blank_hold,
+    input  logic   [      WINDOW_W-1:0]                 window_length,
+    input  logic                                        window_restart,
+    input  logic                                        gap_event_off,
+    input  logic                                        blank_event_off,
+    input  logic   [   HIST_ADDR_W-1:0]                 hist_read_bin,
+    output logic   [  HIST_COUNT_W-1:0]                 hist_read_data,
+    output logic                                        frame_start,
+    output logic   [ FRAME_CYCLE_W-1:0]                 frame_cycle,
+    output frame_t                                      frame,
+    output logic                                        underflow_pulse,
+    output logic                                        overflow_pulse,
+    output logic                                        gap_pulse,
+    output logic                                        blank_pulse,
+    output logic                                        stuck_pulse,
+    output logic                                        window_pulse,
+    output logic   [    FE_COUNT_W-1:0]                 underflow_count,
+    output logic   [    FE_COUNT_W-1:0]                 overflow_count,
+    output logic   [    FE_COUNT_W-1:0]                 gap_count,
+    output logic   [   NUM_STREAMS-1:0][FE_COUNT_W-1:0] blank_count,
+    output logic   [    SEQUENCE_W-1:0]                 window_sequence,
+    output logic                                        window_valid,
+    output logic   [SAMPLE_INDEX_W-1:0]                 window_end,
+    output logic   [     FE_DATA_W-1:0]                 stuck_status,
+    output logic   [     FE_DATA_W-1:0]                 stuck_level,
+    output logic                                        event_valid,
+    input  logic                                        event_ready,
+    output event_t                                      fe_event,
+    output logic                                        primed
 );
 
   localparam int unsigned FIFO_DEPTH_LOG2 = 4;
@@ -68,7 +96,13 @@ module bk_fe
   logic entry_blank;
   bk_iq_t [NUM_STREAMS-1:0] entry_stream;
   logic frame_blank;
+  logic frame_blanked;
   bk_iq_t [NUM_STREAMS-1:0] frame_stream;
+  logic gap_start;
+  logic [NUM_STREAMS-1:0] blanked;
+  logic [NUM_STREAMS-1:0] blank_start;
+  logic window_event_valid;
+  event_t window_event;
 
   // Resets seen across domains
   // The overflow toggle and its synchronizer are cleared by either reset, asserted at once in both
@@ -157,9 +191,27 @@ module bk_fe
       .primed         (primed),
       .underflow_pulse(underflow_pulse),
       .overflow_pulse (overflow_pulse),
+      .gap_pulse      (gap_pulse),
+      .gap_start      (gap_start),
       .underflow_count(underflow_count),
       .overflow_count (overflow_count),
       .gap_count      (gap_count)
+  );
+
+  // Pulse blanking, decided in the last cycle of the frame
+  bk_fe_blank u_blank (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (entry_load),
+      .entry_blank  (entry_blank),
+      .entry_stream (entry_stream),
+      .threshold    (blank_threshold),
+      .hold         (blank_hold),
+      .blanked      (blanked),
+      .frame_blanked(frame_blanked),
+      .run_start    (blank_start),
+      .blank_count  (blank_count),
+      .blank_pulse  (blank_pulse)
   );
 
   // DC removal into the frame register
@@ -170,7 +222,7 @@ module bk_fe
         .clk      (clk),
         .rst_n    (rst_n),
         .load     (entry_load),
-        .blank    (entry_blank),
+        .blank    (entry_blank || blanked[s]),
         .sample   (entry_stream[s].i),
         .shift    (dc_shift),
         .corrected(frame_stream[s].i)
@@ -182,7 +234,7 @@ module bk_fe
         .clk      (clk),
         .rst_n    (rst_n),
         .load     (entry_load),
-        .blank    (entry_blank),
+        .blank    (entry_blank || blanked[s]),
         .sample   (entry_stream[s].q),
         .shift    (dc_shift),
         .corrected(frame_stream[s].q)
@@ -202,9 +254,53 @@ module bk_fe
     frame         = '0;
     frame.index   = index;
     frame.blank   = frame_blank;
-    frame.blanked = 1'b0;
+    frame.blanked = frame_blanked;
     frame.stream  = frame_stream;
   end
+
+  // Histograms and stuck bits
+  bk_fe_window #(
+      .event_t(event_t)
+  ) u_window (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .load           (entry_load),
+      .entry_blank    (entry_blank),
+      .entry_stream   (entry_stream),
+      .blanked        (blanked),
+      .index          (index),
+      .window_length  (window_length),
+      .window_restart (window_restart),
+      .read_bin       (hist_read_bin),
+      .read_count     (hist_read_data),
+      .window_sequence(window_sequence),
+      .valid          (window_valid),
+      .end_index      (window_end),
+      .stuck_status   (stuck_status),
+      .stuck_level    (stuck_level),
+      .window_pulse   (window_pulse),
+      .stuck_pulse    (stuck_pulse),
+      .event_valid    (window_event_valid),
+      .window_event   (window_event)
+  );
+
+  // Events towards the queue
+  bk_fe_events #(
+      .event_t(event_t)
+  ) u_events (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .index          (index),
+      .gap_event_off  (gap_event_off),
+      .blank_event_off(blank_event_off),
+      .window_valid   (window_event_valid),
+      .window_event   (window_event),
+      .gap_start      (gap_start),
+      .blank_start    (blank_start),
+      .event_valid    (event_valid),
+      .event_ready    (event_ready),
+      .event_out      (fe_event)
+  );
 
 `ifndef SYNTHESIS
   property p_frame_stable;
@@ -220,10 +316,16 @@ module bk_fe
   assert property (p_frame_stable);
 
   property p_blank_frame_is_zero;
-    @(posedge clk) disable iff (!rst_n) frame.blank |-> frame.stream == '0;
+    @(posedge clk) disable iff (!rst_n) frame.blank || frame.blanked |-> frame.stream == '0;
   endproperty
   a_blank_frame_is_zero :
   assert property (p_blank_frame_is_zero);
+
+  property p_blanked_not_blank;
+    @(posedge clk) disable iff (!rst_n) !(frame.blank && frame.blanked);
+  endproperty
+  a_blanked_not_blank :
+  assert property (p_blanked_not_blank);
 
   property p_no_write_when_full;
     @(posedge fe_clk) disable iff (!fe_either_rst_n)

@@ -27,6 +27,8 @@ module bk_fe_read
     output logic                     primed,
     output logic                     underflow_pulse,
     output logic                     overflow_pulse,
+    output logic                     gap_pulse,
+    output logic                     gap_start,
     output logic   [    COUNT_W-1:0] underflow_count,
     output logic   [    COUNT_W-1:0] overflow_count,
     output logic   [    COUNT_W-1:0] gap_count
@@ -36,6 +38,8 @@ module bk_fe_read
   logic gap;
   logic underflow_q;
   logic gap_q;
+  logic gap_start_q;
+  logic previous_gap;
   logic overflow_q;
   logic overflow_toggle_sync;
   logic overflow_toggle_seen;
@@ -72,6 +76,17 @@ module bk_fe_read
     end
   end
 
+  // Gap runs
+  // A run starts at a popped gap entry whose previous popped entry was not one. Frames that pop
+  // nothing neither start nor end a run.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_gap <= 1'b0;
+    end else if (rd_en) begin
+      previous_gap <= rd_blank;
+    end
+  end
+
   // Overflow crossing
   // The synchronizer is cleared by either reset, as the sample side's toggle is, so that a reset of
   // one domain alone never shows up as an overflow.
@@ -102,18 +117,24 @@ module bk_fe_read
     if (!rst_n) begin
       underflow_q     <= 1'b0;
       gap_q           <= 1'b0;
+      gap_start_q     <= 1'b0;
       overflow_q      <= 1'b0;
       underflow_pulse <= 1'b0;
       overflow_pulse  <= 1'b0;
+      gap_pulse       <= 1'b0;
+      gap_start       <= 1'b0;
       underflow_count <= '0;
       overflow_count  <= '0;
       gap_count       <= '0;
     end else begin
       underflow_q     <= underflow;
       gap_q           <= gap;
+      gap_start_q     <= gap && !previous_gap;
       overflow_q      <= overflow;
       underflow_pulse <= underflow_q;
       overflow_pulse  <= overflow_q;
+      gap_pulse       <= gap_q;
+      gap_start       <= gap_start_q;
       if (underflow_q) begin
         underflow_count <= underflow_count + 1'b1;
       end
@@ -190,6 +211,20 @@ module bk_fe_read
   endproperty
   a_overflow_count_holds :
   assert property (p_overflow_count_holds);
+
+  property p_gap_counted;
+    @(posedge clk) disable iff (!rst_n) gap_pulse |-> gap_count == $past(
+        gap_count
+    ) + 1'b1;
+  endproperty
+  a_gap_counted :
+  assert property (p_gap_counted);
+
+  property p_gap_start_is_gap;
+    @(posedge clk) disable iff (!rst_n) gap_start |-> gap_pulse;
+  endproperty
+  a_gap_start_is_gap :
+  assert property (p_gap_start_is_gap);
 
   property p_underflow_count_holds;
     @(posedge clk) disable iff (!rst_n) !underflow_pulse |-> $stable(

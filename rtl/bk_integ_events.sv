@@ -1,4 +1,4 @@
-// Event queue: seven sources, fixed priority by type, 64 entries in a RAM with two output registers
+// Event queue: eight sources, fixed priority by type, 64 entries in a RAM with two output registers
 //
 // Each cycle the held event with the lowest type number is taken, ties going to the lower source.
 // A taken event is queued unless the queue was full at the start of the cycle, in which case it is
@@ -13,9 +13,12 @@ module bk_integ_events
     input logic clk,
     input logic rst_n,
 
-    input logic [SAMPLE_INDEX_W-1:0] sample_index,
-    input logic                      fe_underflow,
-    input logic                      fe_overflow,
+    input  logic   [SAMPLE_INDEX_W-1:0] sample_index,
+    input  logic                        fe_underflow,
+    input  logic                        fe_overflow,
+    input  logic                        fe_valid,
+    output logic                        fe_ready,
+    input  event_t                      fe_event,
 
     input  logic   corr_valid,
     output logic   corr_ready,
@@ -48,7 +51,7 @@ module bk_integ_events
   localparam int unsigned DEPTH = CFG.event_depth;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned LEVEL_W = PTR_W + 1;
-  localparam int unsigned SOURCES = 7;
+  localparam int unsigned SOURCES = 8;
   localparam int unsigned SOURCE_W = 3;
 
   // Front-end pulses wait in holding registers
@@ -66,10 +69,24 @@ module bk_integ_events
   event_t taken;
 
   assign held = {
-    dma_valid, meas_valid, acq_valid, chain_valid, corr_valid, overflow_held, underflow_held
+    fe_valid,
+    dma_valid,
+    meas_valid,
+    acq_valid,
+    chain_valid,
+    corr_valid,
+    overflow_held,
+    underflow_held
   };
   assign source_event = {
-    dma_event, meas_event, acq_event, chain_event, corr_event, overflow_event, underflow_event
+    fe_event,
+    dma_event,
+    meas_event,
+    acq_event,
+    chain_event,
+    corr_event,
+    overflow_event,
+    underflow_event
   };
 
   // Lowest type wins, then the lower source
@@ -94,6 +111,7 @@ module bk_integ_events
   assign acq_ready = grant[4];
   assign meas_ready = grant[5];
   assign dma_ready = grant[6];
+  assign fe_ready = grant[7];
 
   assign underflow_lost = fe_underflow && underflow_held && !grant[0];
   assign overflow_lost = fe_overflow && overflow_held && !grant[1];

@@ -13,6 +13,9 @@ rtl/bk_fe_write.sv
 rtl/bk_fe_read.sv
 rtl/bk_fe_timer.sv
 rtl/bk_fe_dc.sv
+rtl/bk_fe_blank.sv
+rtl/bk_fe_window.sv
+rtl/bk_fe_events.sv
 rtl/bk_fe.sv
 rtl/bk_corr_pkg.sv
 rtl/bk_code_lane.sv

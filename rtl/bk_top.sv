@@ -96,8 +96,6 @@ module bk_top
   logic primed;
   logic [3:0] dc_shift;
   logic core_enable;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Taken by the ingress once blanking and windows are built
   logic gap_event_off;
   logic blank_event_off;
   logic [NUM_STREAMS-1:0][7:0] blank_threshold;
@@ -105,7 +103,13 @@ module bk_top
   logic [23:0] window_length;
   logic window_restart;
   logic [6:0] hist_read_bin;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic gap_pulse;
+  logic blank_pulse;
+  logic stuck_pulse;
+  logic window_pulse;
+  logic fe_event_valid;
+  logic fe_event_ready;
+  bk_event_t fe_event;
   logic [NUM_STREAMS-1:0][31:0] blank_count;
   logic [15:0] window_sequence;
   logic window_valid;
@@ -117,7 +121,8 @@ module bk_top
 
   bk_fe #(
       .CFG    (CFG),
-      .frame_t(bk_frame_t)
+      .frame_t(bk_frame_t),
+      .event_t(bk_event_t)
   ) u_fe (
       .clk            (clk),
       .rst_n          (core_rst_n),
@@ -126,26 +131,42 @@ module bk_top
       .fe_valid       (fe_valid),
       .fe_data        (fe_data),
       .dc_shift       (dc_shift),
+      .blank_threshold(blank_threshold),
+      .blank_hold     (blank_hold),
+      .window_length  (window_length),
+      .window_restart (window_restart),
+      .gap_event_off  (gap_event_off),
+      .blank_event_off(blank_event_off),
+      .hist_read_bin  (hist_read_bin),
+      .hist_read_data (hist_read_data),
       .frame_start    (frame_start),
       .frame_cycle    (frame_cycle),
       .frame          (frame),
       .underflow_pulse(underflow_pulse),
       .overflow_pulse (overflow_pulse),
+      .gap_pulse      (gap_pulse),
+      .blank_pulse    (blank_pulse),
+      .stuck_pulse    (stuck_pulse),
+      .window_pulse   (window_pulse),
       .underflow_count(underflow_count),
       .overflow_count (overflow_count),
       .gap_count      (gap_count),
+      .blank_count    (blank_count),
+      .window_sequence(window_sequence),
+      .window_valid   (window_valid),
+      .window_end     (window_end),
+      .stuck_status   (stuck_status),
+      .stuck_level    (stuck_level),
+      .event_valid    (fe_event_valid),
+      .event_ready    (fe_event_ready),
+      .fe_event       (fe_event),
       .primed         (primed)
   );
 
-  // Blanking, windows and their status are not built yet and read as zero
-  assign blank_count     = '0;
-  assign window_sequence = '0;
-  assign window_valid    = 1'b0;
-  assign window_end      = '0;
-  assign stuck_status    = '0;
-  assign stuck_level     = '0;
-  assign hist_read_data  = '0;
-  assign fe_irq          = {4'b0, overflow_pulse, underflow_pulse};
+  // Ingress interrupt sources, in the order of their IRQ_STATUS bits
+  assign fe_irq = {
+    window_pulse, blank_pulse, stuck_pulse, gap_pulse, overflow_pulse, underflow_pulse
+  };
 
   // Soft enable, taken at frame boundaries
   // The enable is sampled in the last cycle of a frame so the frame seen downstream never changes
@@ -654,6 +675,9 @@ module bk_top
       .host_status_rsp            (host_status_rsp),
       .fe_underflow               (underflow_pulse),
       .fe_overflow                (overflow_pulse),
+      .fe_event_valid             (fe_event_valid),
+      .fe_event_ready             (fe_event_ready),
+      .fe_event                   (fe_event),
       .corr_event_valid           (corr_event_valid),
       .corr_event_ready           (corr_event_ready),
       .corr_event                 (corr_event),

@@ -40,6 +40,8 @@ class EventBench:
         dut = self.dut
         dut.fe_underflow.value = 0
         dut.fe_overflow.value = 0
+        dut.fe_valid.value = 0
+        dut.fe_event.value = 0
         dut.event_pop.value = 0
         dut.sample_index.value = 0
         for name, _ in SOURCES:
