@@ -6,5 +6,8 @@ rtl/bk_fe_write.sv
 rtl/bk_fe_read.sv
 rtl/bk_fe_timer.sv
 rtl/bk_fe_dc.sv
+rtl/bk_fe_blank.sv
+rtl/bk_fe_window.sv
+rtl/bk_fe_events.sv
 rtl/bk_fe.sv
 dv/benches/fe/bk_fe_tb.sv

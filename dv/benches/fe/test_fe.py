@@ -9,6 +9,9 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Time
 from cocotb.utils import get_sim_time
 from tbutil import start_from_random_state, watchdog
 
+from bk_model import ingress, scenario
+from feature_env import FeatureBench, random_plan
+
 NUM_STREAMS = 4
 FIFO_DEPTH = 16
 PRIME_LEVEL = 8
@@ -24,6 +27,23 @@ SETTLE_EDGES = 3
 # fe_clk edges after fe_rst_n rises whose samples are ignored, because the FIFO's write side leaves
 # reset through its own two-stage synchronizer
 FE_RESET_IGNORED_EDGES = 2
+
+
+# Control outputs that must stay low while the core reset is held
+CONTROL_OUTPUTS = ("frame_start", "underflow_pulse", "overflow_pulse", "gap_pulse", "blank_pulse",
+                   "stuck_pulse", "window_pulse", "event_valid", "primed")
+
+
+def quiet_feature_inputs(dut):
+    """Blanking off, no window, events taken at once."""
+    dut.blank_threshold.value = 0
+    dut.blank_hold.value = 0
+    dut.window_length.value = 0
+    dut.window_restart.value = 0
+    dut.gap_event_off.value = 0
+    dut.blank_event_off.value = 0
+    dut.hist_read_bin.value = 0
+    dut.event_ready.value = 1
 
 
 # Ingress arithmetic, written from the formulas
@@ -126,6 +146,7 @@ class Ingress:
         dut.fe_valid.value = 0
         dut.fe_data.value = 0
         dut.dc_shift.value = self.initial_shift
+        quiet_feature_inputs(dut)
         await start_from_random_state(dut, ["clk", "fe_clk"], ["rst_n", "fe_rst_n"])
         await Timer(100, unit="ps")
         Clock(dut.clk, CORE_PERIOD_PS, unit="ps").start(start_high=False)
@@ -259,6 +280,9 @@ class Ingress:
                 if not in_reset:
                     reset_time = self.now()
                 in_reset = True
+                active = [name for name in CONTROL_OUTPUTS if int(getattr(dut, name).value)]
+                if active:
+                    self.fail(f"{self.now()}: {', '.join(active)} high during core reset")
                 continue
             sample = {
                 "cycle": int(dut.frame_cycle.value),
@@ -666,3 +690,214 @@ async def fe_reset_first_entry(dut):
         f"first entry after the fe reset is from edge {after.index(first) + 1}, "
         f"want edge {FE_RESET_IGNORED_EDGES + 1}"
     )
+
+
+# Blanking, ingress window and events, against the model package
+
+
+def feature_model(thresholds=(0,) * NUM_STREAMS, holds=(0,) * NUM_STREAMS):
+    return ingress.IngressCore(dc_shift=0, thresholds=thresholds, holds=holds, window=0)
+
+
+async def finish_features(bench, model):
+    await bench.drain_events()
+    bench.replay(model)
+    bench.check_model(model)
+    for message in bench.errors[:20]:
+        bench.dut._log.error(message)
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+def periodic_gaps(plan, period, length, phase=0):
+    for number in range(phase, len(plan), period):
+        for offset in range(length):
+            if number + offset < len(plan):
+                plan[number + offset] = (0, 0)
+    return plan
+
+
+def force_bits(plan, ones=0, zeros=0):
+    return [(valid, (word | ones) & ~zeros & 0xFFFFFFFF) if valid else (valid, word)
+            for valid, word in plan]
+
+
+async def run_frames(dut, frames):
+    await ClockCycles(dut.clk, frames * frame_cycles(dut))
+
+
+@cocotb.test()
+async def hist_windows(dut):
+    """Histograms over several windows with gap bursts, one window ending inside a gap, and the
+    event port held back at random."""
+    window = 100
+    plan = periodic_gaps(random_plan(1700), period=130, length=40, phase=60)
+    bench = FeatureBench(dut, plan, 60_000)
+    bench.event_ready_chance = 0.4
+    await bench.start()
+    await run_frames(dut, 30)
+    await bench.restart_window(window)
+    await run_frames(dut, 12 * window + 20)
+    model = feature_model()
+    await finish_features(bench, model)
+
+    frames = {f.index: f for segment in bench.segments for f in segment.frames}
+    ends_in_gap = [w.end_index for w in model.windows if frames[w.end_index].gap]
+    assert len(model.windows) >= 10, f"only {len(model.windows)} windows"
+    assert ends_in_gap, "no window ended inside a gap"
+    dut._log.info(f"{len(model.windows)} windows, ending in a gap at frames {ends_in_gap}")
+
+
+@cocotb.test()
+@cocotb.parametrize(shape=[(1, 0), (5, 3), (20, 8)])
+async def blank_pulse_train(dut, shape):
+    """Pulses of the signal generator at several widths and rates through blanking with holds,
+    one pulse across a gap, with windows running so that blanked samples stay out of them."""
+    width, hold = shape
+    total = 2600
+    rate = 12 / total * scenario.SAMPLE_RATE
+    model_signal, _ = scenario.build(seconds=total / scenario.SAMPLE_RATE, short=True,
+                                     pulse_rate=rate, pulse_samples=width, pulse_bands=(1,),
+                                     seed=random.getrandbits(16))
+    iq, valid = scenario.generate(model_signal, total)
+    words = ingress.pack_streams(iq)
+    plan = [(int(v), int(w)) for v, w in zip(valid, words)]
+    windows = model_signal.pulse_windows(total)
+    assert len(windows) >= 3, f"the generator made only {len(windows)} pulses"
+    crossing = next((start for start, _ in windows if 100 < start < total - 200), None)
+    assert crossing is not None, "no pulse to put a gap across"
+    for number in range(crossing + max(width // 2, 1), crossing + max(width // 2, 1) + 4):
+        plan[number] = (0, 0)
+    thresholds = (50, 80, 0, 80)
+    holds = (hold, hold, hold, hold)
+
+    bench = FeatureBench(dut, plan, 80_000)
+    bench.event_ready_chance = 0.7
+    await bench.start(thresholds, holds)
+    await run_frames(dut, 25)
+    await bench.restart_window(128)
+    await run_frames(dut, total - 100)
+    model = feature_model(thresholds, holds)
+    await finish_features(bench, model)
+    assert sum(model.blank_counts[1::2]) >= len(windows), (
+        f"blank counts {model.blank_counts} for {len(windows)} pulses")
+    dut._log.info(f"{len(windows)} pulses of {width} samples, hold {hold}: blank counts "
+                  f"{model.blank_counts}, {bench.blanked_frames} frames blanked")
+
+
+@cocotb.test()
+async def blank_at_start(dut):
+    """A pulse on streams 0 and 2 in the very first samples after reset."""
+    plan = random_plan(900)
+    pulse = ingress.pack_word([[7, -8], [0, 0], [-8, 7], [0, 0]])
+    for number in range(12):
+        plan[number] = (1, (plan[number][1] & 0xFF00FF00) | pulse)
+    thresholds = (64, 64, 64, 64)
+    holds = (5, 5, 5, 5)
+    bench = FeatureBench(dut, plan, 30_000)
+    await bench.start(thresholds, holds)
+    await run_frames(dut, 200)
+    model = feature_model(thresholds, holds)
+    await finish_features(bench, model)
+    assert model.blank_counts[0] >= 10 and model.blank_counts[2] >= 10, (
+        f"blank counts {model.blank_counts}")
+
+
+@cocotb.test()
+async def stuck_bits(dut):
+    """Stuck bits on I and on Q of several streams, a bit that changes once per window, and two
+    single-sample flips at the last frame of one window and the first frame of the next."""
+    window = 100
+    stuck_one = 1 << ingress.fe_bit(0, 0, 1)
+    stuck_zero = (1 << ingress.fe_bit(2, 1, 3)) | (1 << ingress.fe_bit(3, 0, 0))
+    edge_low = 1 << ingress.fe_bit(3, 1, 0)
+    edge_high = 1 << ingress.fe_bit(2, 0, 2)
+    slow_bit = 1 << ingress.fe_bit(1, 1, 2)
+    plan = force_bits(random_plan(1500), ones=stuck_one | edge_high, zeros=stuck_zero | edge_low)
+    plan = [(v, (w & ~slow_bit) | (slow_bit if (n // window) & 1 else 0)) for n, (v, w) in
+            enumerate(plan)]
+    bench = FeatureBench(dut, plan, 60_000)
+    await bench.start()
+    await run_frames(dut, 30)
+    first = await bench.restart_window(window)
+    offset = bench.frame_offset()
+    assert offset is not None, "no frame to align the flips with"
+    last_of_third = first + 3 * window
+    for frame, bit, high in ((last_of_third, edge_low, True), (last_of_third + 1, edge_high, False)):
+        number = frame + offset
+        valid, word = bench.sample(number)
+        bench.overrides[number] = (1, (word | bit) if high else (word & ~bit))
+    await run_frames(dut, 6 * window + 20)
+    model = feature_model()
+    await finish_features(bench, model)
+
+    by_end = {w.end_index: w for w in model.windows}
+    third, fourth = by_end[last_of_third], by_end[last_of_third + window]
+    assert not third.stuck & edge_low and third.stuck & edge_high, "flip at the last frame missed"
+    assert fourth.stuck & edge_low and not fourth.stuck & edge_high, "flip at the first frame missed"
+    assert fourth.newly_stuck & edge_low, "re-stuck bit not reported as new"
+    assert all(w.stuck & (stuck_one | stuck_zero) == stuck_one | stuck_zero for w in model.windows)
+    assert not all(w.stuck & slow_bit for w in model.windows), "the slow bit never toggled"
+
+
+@cocotb.test()
+async def window_restart_at_end(dut):
+    """A restart in the first cycles of a window's last frame abandons that window unpublished."""
+    window = 50
+    bench = FeatureBench(dut, random_plan(900), 40_000)
+    await bench.start()
+    await run_frames(dut, 30)
+    first = await bench.restart_window(window)
+    collide = await bench.restart_window(window, cycle=0, at_index=first + 3 * window)
+    assert collide == first + 3 * window, f"restart landed in frame {collide}"
+    await run_frames(dut, 3 * window + 10)
+    model = feature_model()
+    await finish_features(bench, model)
+    ends = [w.end_index for w in bench.windows]
+    assert collide not in ends, "the abandoned window was published"
+    assert collide + window in ends, f"the next window did not end {window} frames later: {ends}"
+
+
+@cocotb.test()
+async def fe_reset_mid_window(dut):
+    """An fe reset in the middle of a window: the window runs on over the blank frames and the
+    ingress state is kept."""
+    window = 200
+    thresholds = (60, 60, 60, 60)
+    holds = (6, 6, 6, 6)
+    bench = FeatureBench(dut, random_plan(1400, gap_chance=0.01), 70_000)
+    await bench.start(thresholds, holds)
+    await run_frames(dut, 30)
+    await bench.restart_window(window)
+    await run_frames(dut, window + window // 2)
+    await bench.fe_reset(5)
+    await run_frames(dut, 3 * window)
+    model = feature_model(thresholds, holds)
+    await finish_features(bench, model)
+    assert len(bench.segments) >= 2, "the fe reset made no underflow"
+
+
+@cocotb.test()
+async def core_reset_mid_window(dut):
+    """A core reset in the middle of a window clears every ingress status, and windows start
+    again only after a new restart."""
+    window = 150
+    thresholds = (60, 60, 60, 60)
+    holds = (4, 4, 4, 4)
+    bench = FeatureBench(dut, random_plan(1200, gap_chance=0.01), 60_000)
+    await bench.start(thresholds, holds)
+    await run_frames(dut, 30)
+    await bench.restart_window(window)
+    await run_frames(dut, window + window // 2)
+    dut.window_length.value = 0
+    await bench.core_reset(5)
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    cleared = {name: int(getattr(dut, name).value) for name in
+               ("window_sequence", "window_valid", "window_end", "stuck_status", "stuck_level",
+                "blank_count", "gap_count", "hist_read_data")}
+    await run_frames(dut, 20)
+    await bench.restart_window(window)
+    await run_frames(dut, 2 * window + 10)
+    model = feature_model(thresholds, holds)
+    await finish_features(bench, model)
+    assert all(value == 0 for value in cleared.values()), f"after core reset: {cleared}"
