@@ -7,9 +7,12 @@ every frame. On the sample side every ``fe_clk`` edge writes one entry into a
 16-entry asynchronous FIFO, and a gap at the port (``fe_valid`` low) writes a
 blank entry, so every sample period still takes one entry. On the core side a
 free-running frame timer pops one entry per frame once the FIFO has primed,
-removes the DC from each component and holds the result in the frame register
-for the whole frame. The port-level rules (priming, underflow, the DC formula,
-the counters) are in the interface specification.
+blanks the streams that a pulse has hit, removes the DC from each component
+and holds the result in the frame register for the whole frame. Beside that
+path the ingress counts amplitude histograms and watches for stuck bits over
+a software-set window, and it sends its own events to the event queue. The
+port-level rules (priming, underflow, the DC formula, blanking, the window,
+the counters and events) are in the interface specification.
 
 Structure
 ---------
@@ -43,6 +46,18 @@ Structure
      - clk
      - Eight copies, one per stream and component. The output register of
        each copy is that component's sample in the frame register.
+   * - ``bk_fe_blank``
+     - clk
+     - The power compare, hold counters, blanked decisions, run starts and
+       the four blank counters.
+   * - ``bk_fe_window``
+     - clk
+     - Window position, the counting and published histogram banks, the
+       bits seen at 0 and 1, the stuck registers and the window-end event.
+   * - ``bk_fe_events``
+     - clk
+     - Holding registers of the window, gap and blank events and the output
+       register towards the event queue.
 
 A frame, cycle by cycle
 -----------------------
@@ -64,9 +79,11 @@ decided at cycle 14, and in the product at cycle 26.
        empty is an underflow and clears primed, not primed gives a blank
        frame. The popped entry (or a blank one) is registered.
    * - ``FRAME_CYCLES - 1``
-     - The DC stage reads ``dc_shift`` and the accumulators and writes the
-       corrected samples into the frame register. The blank flag and the
-       incremented index load at the same edge.
+     - The blanking decision is made from the registered entry, and the DC
+       stage reads ``dc_shift`` and the accumulators and writes the corrected
+       (or, where blanked, zero) samples into the frame register. The blank
+       and blanked flags, the incremented index, the hold counters and the
+       histogram bin of each component load at the same edge.
    * - 0
      - ``frame_start``. ``frame`` holds the new index, blank flag and samples
        and keeps them until the next boundary. An underflow or gap of this
@@ -74,7 +91,13 @@ decided at cycle 14, and in the product at cycle 26.
    * - 1 and 2
      - The accumulator update runs in three registered steps (difference,
        shift, add) and the new value is in place from cycle 2, well before the
-       next sample arrives at ``FRAME_CYCLES - 1``.
+       next sample arrives at ``FRAME_CYCLES - 1``. The histogram bin read in
+       cycle 0 is written back incremented in cycle 1, and a blank count
+       changes in cycle 1.
+   * - 1 to 3, last frame of a window
+     - Cycle 1 settles the stuck bits, cycle 2 copies the counting bank into
+       the published bank and clears it, and from cycle 3 the window status,
+       the stuck registers and the window event are out.
 
 Because ``dc_shift`` is read in the last cycle of a frame, a new shift is used
 from the next frame boundary after it reaches the port. With a shift of 0 the
@@ -82,9 +105,43 @@ output bypasses the correction, but the accumulator still follows the
 samples, so switching from 0 to another shift starts from the last sample
 rather than from the old mean.
 
-In reset ``frame_cycle`` is 0 and ``frame_start`` is high. The first cycle out
-of core reset is cycle 0 of the frame with index 0, and that frame is always
-blank because nothing can have primed yet.
+In reset ``frame_cycle`` is 0 and ``frame_start`` is low. The first cycle out
+of core reset is cycle 0 of the frame with index 0, where ``frame_start`` is
+high, and that frame is always blank because nothing can have primed yet.
+The timer's strobe flop resets high for that first cycle, so we gate it with
+the core reset to keep it low while the reset is held.
+
+Blanking and the window
+-----------------------
+
+The blanking decision needs only the registered entry and four hold
+counters, so it fits into the last cycle of the frame beside the DC stage.
+The power is two 4-bit squares and an add, and the compare against the 8-bit
+threshold follows. A blanked stream drives the ``blank`` input of its two DC
+copies, which gives the zero output and keeps the accumulators still in one
+move. The blank counters are incremented a cycle later from a registered
+copy of the decision, to keep the 32-bit increments off the compare path.
+
+The histograms have eight banks of 16 counters of 24 bits, for the counting
+window and again for the published one, 6,144 flops in all. That is below
+the size at which arrays go into RAM macros, and flops let the whole bank be
+copied and cleared in one cycle at the window end, which is what makes a
+published window consistent without any handshake with software. Only one
+bin per component changes per frame, so a bank has one read mux and one
+incrementer, and the read and the write-back sit in two cycles of their own.
+The host reads the published bank through a 128-way mux in the register
+block's decode cycle.
+
+For the stuck-bit check we keep, per ``fe_data`` bit, whether it was seen at
+1 and whether it was seen at 0 in the window, and a count of non-blank entries
+that saturates at 64. A bit is stuck where one of the two flags is still
+clear. The lowest newly stuck bit for the event is found with a 32-bit
+priority encoder in the settle cycle, which is off every frame path.
+
+A write of ``INGRESS_WINDOW`` reaches the ingress as the new length and a
+restart pulse in the same cycle. The window acts on the restart one cycle
+later, because the compare that ends a window uses a registered copy of the
+length minus one and must not meet a stale copy at a frame boundary.
 
 Latency
 -------
