@@ -309,7 +309,49 @@ frame, so the cycle in which ``dc_shift`` is read is checked too.
    * - ``fe_reset_first_entry``
      - The first entry after an fe reset is the sample of the third edge.
 
-All eight pass with ``make test BENCH=fe`` at ``FRAME_CYCLES`` = 16 for seeds
-1 to 6. The bench declares only the test size. The product frame of 28 was run
-with the same tests by overriding the ``FRAME_CYCLES`` parameter outside the
-make flow, for seeds 1 to 3.
+Those tests also check that no control output (``frame_start``, the pulses,
+``event_valid``, ``primed``) is high while the core reset is held.
+
+The blanking and window tests feed the model package (``IngressCore``) with
+the frames that the ingress made. The FIFO keeps its entries in order, so the
+popped frames of a stretch without underflow are consecutive port samples.
+The bench finds where the stretch starts by trying each start against the
+model's first 48 frames, and from there compares every frame (samples and
+blanked flag), every published window (sequence, end index, stuck bits and
+levels, and all 128 histogram words read through the read port while the next
+window counts), every event taken from the event port with its ready held
+back at random, the blank and gap counts, and the interrupt pulses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Case
+   * - ``hist_windows``
+     - Windows of 100 frames with gap bursts of 40 samples every 130, so
+       several windows end inside a gap.
+   * - ``blank_pulse_train``
+     - Pulses from the signal generator, 1, 5 and 20 samples wide at about 12
+       per 2,600 samples with holds of 0, 3 and 8, on band 1, a noise
+       threshold on stream 0, one pulse cut by a gap, and windows running.
+   * - ``blank_at_start``
+     - A pulse on streams 0 and 2 in the first samples after reset.
+   * - ``stuck_bits``
+     - Bits stuck at 1 and at 0 on I and Q of three streams, a bit that
+       changes once per window, and single-sample flips of two bits at the
+       last frame of a window and the first frame of the next.
+   * - ``window_restart_at_end``
+     - A restart sampled in cycle 1 of a window's last frame abandons that
+       window, and the next ends one window length later.
+   * - ``fe_reset_mid_window``
+     - An fe reset in mid-window. The window runs on over the blank frames.
+   * - ``core_reset_mid_window``
+     - A core reset in mid-window clears every ingress status output in the
+       first cycle out of reset, and windows start again after a restart.
+
+All pass with ``make test BENCH=fe`` at ``FRAME_CYCLES`` = 16 for seed 1. The
+first eight also passed for seeds 1 to 6 before blanking and the window were
+added. The product frame of 28 was run with the first eight by overriding the
+``FRAME_CYCLES`` parameter outside the make flow, for seeds 1 to 3, also
+before blanking and the window were added.

@@ -382,8 +382,10 @@ stream.
 Also at each window end ``WINDOW_STATUS.SEQUENCE`` increments,
 ``WINDOW_STATUS.VALID`` is set, ``WINDOW_END`` is set to the sample index of
 the window's last frame, an ``FE_WINDOW`` event is queued and
-``IRQ_STATUS.FE_WINDOW`` is set. All of this happens in one cycle, 4 core
-cycles after the ``frame_start`` of the window's last frame. The bit number of
+``IRQ_STATUS.FE_WINDOW`` is set. The window registers all change at one
+clock edge and read their new values from cycle 3 of the window's last frame
+(counting the ``frame_start`` cycle as 0), and the interrupt bit is set one
+cycle later. The bit number of
 ``fe_data`` is 8s + 4 + b for bit b of I and 8s + b for bit b of Q on stream
 s, as in the port layout.
 
