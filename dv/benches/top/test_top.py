@@ -867,9 +867,14 @@ async def random_init(dut):
     check_frame_timing(tb.monitor.frames, errors)
 
     named = {r.name: r for r in register_map()}
-    for name in ("ID", "VERSION", "BUILD_CONFIG", "CONTROL", "INGRESS_CTRL", "IRQ_STATUS", "IRQ_ENABLE",
+    for name in ("ID", "VERSION", "BUILD_CONFIG", "CONTROL", "INGRESS_CTRL", "IRQ_ENABLE",
                  "UNDERFLOW_COUNT", "OVERFLOW_COUNT", "EPOCH_PERIOD", "DMA_CTRL", "COMMIT_STATUS"):
         await expect_value(tb, named[name].address, named[name].reset, errors, name)
+    # Gap entries popped after the stream set FE_GAP and queue an FE_GAP event, which sets EVENT
+    gaps, _ = await tb.read(HEADER.value("BK_GAP_COUNT"))
+    gap_bits = HEADER.value("BK_IRQ_FE_GAP") | HEADER.value("BK_IRQ_EVENT") if gaps else 0
+    await expect_value(tb, named["IRQ_STATUS"].address, named["IRQ_STATUS"].reset | gap_bits, errors,
+                       "IRQ_STATUS")
     if int(dut.irq.value) != 0:
         errors.append("irq high after reset")
     finish(tb, errors)
