@@ -41,6 +41,12 @@ AXI4-Lite pins directly.
        apply together at the dump the rule gives, seen in the master's spacing and the slave's
        antenna.
      - ``top_events``
+   * - ``restart_at_visit``
+     - Restarts of a running single (commits with ``START``) due at a chosen sample, taken from 3 cycles
+       before that sample's read cycle to 9 after it. Those written before the read cycle apply at that
+       sample and the others at the next one, seen in the model, in every dump and in the first dump
+       after each restart.
+     - ``top_events``
    * - ``irq_host_and_acquisition``
      - ``COMMIT_ERROR``, ``PUSH_ERROR``, ``ACQ_DONE``, ``ACQ_RECORD``, ``EVENT`` and
        ``ACQ_RING_ERR`` each raised, held off ``irq`` while masked, driving ``irq`` once enabled and

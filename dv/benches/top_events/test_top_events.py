@@ -129,6 +129,63 @@ async def commit_at_dump_pair(dut):
     assert not errors, report(errors)
 
 
+@cocotb.test()
+async def restart_at_visit(dut):
+    """Restarts of a running single due at a chosen sample, taken from 3 cycles before that sample's visit
+    to 9 after it: written before the read cycle they apply at that sample, otherwise at the next one."""
+    samples = 24_000
+    slot = 0
+    tb = await start_bench(dut, samples + 4000, "restart_at_visit")
+    lag, live = await tb.start_noise_run(samples, cocotb.RANDOM_SEED)
+    errors = []
+    latency = await commit_latency(tb, 7)
+    start = int(dut.frame_index.value) + 600
+    versions = [gold_config(carrier_hz=1.25e6), gold_config(carrier_hz=1.26e6)]
+    await tb.firmware.commit(slot, versions[0], None, True, start)
+    log = await tb.read_log()
+    planned = []
+    due = start
+    for number, k in enumerate(COMMIT_OFFSETS):
+        due = max(due + 1500, int(dut.frame_index.value) + 200)
+        read_cycle = log.frame_cycle(due, tb.frame_cycles) + slot % SLOTS_PER_LANE
+        offered = await tb.commit_at(slot, versions[(number + 1) % 2], None, True, due, read_cycle + k - latency)
+        planned.append((k, due, offered + latency))
+    await tb.wait_until(due + 2 * CODE_PERIOD)
+
+    log = await tb.read_log()
+    taken = [commit for commit in log.commits if commit["slot"] == slot][1:]
+    for (k, due, wanted), commit in zip(planned, taken):
+        if commit["cycle"] != wanted:
+            errors.append(f"restart due at {due} taken in cycle {commit['cycle']}, planned {wanted} (offset {k})")
+    frames, first, last = tb.frames(log, lag, live)
+    mismatch = check_frames(log, frames)
+    assert mismatch is None, f"u_corr took frames that are not the stream file's: {mismatch}"
+    model = build_parity_model(tb, log, tb.firmware)
+    applied = []
+
+    def watch(model_now, index):
+        generation = model_now.corr.slots[slot].state.generation
+        if not applied or applied[-1][1] != generation:
+            applied.append((index, generation))
+
+    run_frames(tb, model, log, frames, watch)
+    errors += model_errors(log, model, last)
+    lines = []
+    for k, due, _ in planned:
+        expected = due if k + 1 < 0 else due + 1
+        model_at = next((index for index, _ in applied if index >= due - 1), None)
+        lines.append(f"offset {k:+d}: due at {due}, applies at {expected}, model applies at {model_at}")
+        if model_at != expected:
+            errors.append(f"restart at offset {k} from the read cycle of sample {due}: the model applies it at "
+                          f"{model_at}, the specification at {expected}")
+        after = [dump for dump in log.dumps if dump["slot"] == slot and dump["index"] > due][:1]
+        if not after or after[0]["index"] - expected != CODE_PERIOD - 1:
+            errors.append(f"restart applying at {expected}: first dump after it {after}, expected at "
+                          f"{expected + CODE_PERIOD - 1}")
+    tb.write_result("restart_at_visit.txt", f"commit latency {latency} cycles\n" + "\n".join(lines) + "\n")
+    assert not errors, report(errors)
+
+
 # Interrupts
 
 def stage_job(firmware):

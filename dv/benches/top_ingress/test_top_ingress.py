@@ -98,9 +98,10 @@ def compare_windows(read, core, errors):
 
 
 def window_start_from(end, length, written, errors):
-    """The first window's start from its end; the write must lie within a frame of it."""
+    """The first window's start from its end. `written` is the sample index read just after the write's
+    response, which can already be the frame after the one the write landed in."""
     start = end - length + 1
-    if not written < start <= written + 2:
+    if not written - 1 <= start <= written + 2:
         errors.append(f"first window from sample {start}, INGRESS_WINDOW was written at sample {written}")
     return start
 
@@ -232,6 +233,7 @@ async def ingress_stuck_bit(dut):
     events = await firmware.pop_events(limit=70)
     status = await firmware.read("IRQ_STATUS")
 
+    assert window & reg("WINDOW_VALID"), f"no window published by sample {end}: WINDOW_STATUS 0x{window:x}"
     log = await tb.read_log()
     frames = port_frames(tb, log, lag, live)
     core = ingress.IngressCore()
