@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Runs the cocotb benches on Poppy, which simulates in four states, and judges them by their results files.
 
-Poppy exits 0 even when a cocotb test fails, so every verdict comes from results.xml. The selection
-follows BENCH and TESTCASE as make test does; Verilator's own build options of a bench are not used.
+Poppy exits 0 even when a cocotb test fails, so every verdict comes from results.xml. It also reports a
+failed concurrent assertion only as an error line in its log, so a log with such a line fails the test.
+The selection follows BENCH and TESTCASE as make test does; Verilator's own build options of a bench
+are not used.
 """
 
 import argparse
@@ -19,6 +21,7 @@ sys.path.insert(0, str(ROOT / "dv"))
 import benchlib  # noqa: E402
 
 POPPY = os.environ.get("POPPY", "poppy")
+ASSERTION_FAILED = "[ProcAssertFail]"
 
 
 def gpi_environment():
@@ -73,6 +76,10 @@ def run(bench, test, seed, work, vpi_library, base_env):
         except subprocess.TimeoutExpired:
             return benchlib.Outcome(bench.name, test, "timeout", f"over {bench.timeout} s", log)
     status, detail = benchlib.read_results(run_dir / "results.xml", test)
+    failed_assertions = [line for line in log.read_text(errors="replace").splitlines() if ASSERTION_FAILED in line]
+    if failed_assertions and status == "passed":
+        status = "failed"
+        detail = f"{len(failed_assertions)} assertion failures, first: {failed_assertions[0].strip()}"
     return benchlib.Outcome(bench.name, test, status, detail, log)
 
 
