@@ -9,6 +9,7 @@ import hashlib
 import importlib.util
 import json
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -31,6 +32,7 @@ TIMEOUT_EXIT_CODES = {124, 137}
 # Every bench starts from random register and memory contents, so nothing can lean on initial values
 RANDOM_STATE_ARGS = ["--x-assign", "unique", "--x-initial", "unique"]
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVER_POINTS = ROOT / "dv" / "cover"
 HIDDEN_FROM_SIMULATOR = ("PYTEST_CURRENT_TEST", "COVERAGE")
 
 
@@ -168,6 +170,21 @@ def build_weight(bench: Bench) -> int:
         return 0
 
 
+def cover_point_sources(sources: list[Path]) -> list[Path]:
+    """The test plan's cover point files whose bind target is a module of the bench."""
+    defined = set()
+    for source in sources:
+        defined.update(re.findall(r"^\s*module\s+(\w+)", source.read_text(errors="replace"), re.M))
+    chosen = []
+    for cover in sorted(COVER_POINTS.glob("*.sv")):
+        targets = re.findall(r"^bind\s+(\w+)", cover.read_text(), re.M)
+        if not targets:
+            raise BenchError(f"{cover} binds into no module")
+        if all(target in defined for target in targets):
+            chosen.append(cover)
+    return chosen
+
+
 def build_dir_for(bench: Bench, build_root: Path | None = None, coverage: bool = False) -> Path:
     root = build_root or ROOT / "build"
     return root / "cov" / bench.name if coverage else root / bench.name
@@ -240,6 +257,7 @@ def build(
     build_args = ["--assert", "-Wno-fatal", *RANDOM_STATE_ARGS, *bench.build_args]
     if coverage:
         build_args += COVERAGE_ARGS
+        sources += cover_point_sources(sources)
     stamp = _stamp(bench, sources, build_args, waves)
     stamp_file = build_dir / "build.stamp"
     failed_file = build_dir / "build.failed"

@@ -1,10 +1,15 @@
 #!/usr/bin/env python3
-"""Merges the coverage of every bench run and reports line and branch coverage of the RTL in rtl/.
+"""Merges the coverage of every bench run and reports line and branch coverage of rtl/ and the cover points.
 
 Code under `ifndef SYNTHESIS (assertions and backdoors) is left out, because its points are the
 failure actions of assertions, which must never be hit. Other waived points are listed in
 dv/coverage_waivers.txt as "file line reason"; a waiver without a reason, or one that matches no
 point, fails the report.
+
+A figure under the least percentage, or a cover point that no run reached, fails the report unless
+dv/known_issues.txt lists it under the bench name "coverage" (test "lines", "branches" or the cover
+point's name), in which case it is printed as MISSED and the report passes. Missing or unreadable
+coverage data fails the report in every case.
 """
 
 import argparse
@@ -14,8 +19,17 @@ from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(ROOT / "dv"))
+
+import benchlib  # noqa: E402
+
 COVERAGE_DIR = ROOT / "build" / "cov"
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
+LCOV_KEYS = ("TN:", "SF:", "DA:", "BRDA:", "BRF:", "BRH:", "LF:", "LH:", "FN:", "FNDA:", "FNF:", "FNH:")
+
+
+class ReportError(Exception):
+    """Coverage data that is missing or cannot be read."""
 
 
 def read_waivers():
@@ -28,7 +42,7 @@ def read_waivers():
             continue
         words = line.split(None, 2)
         if len(words) < 3 or not words[1].isdigit():
-            raise SystemExit(f"{WAIVERS}:{number}: want 'file line reason', got {line!r}")
+            raise ReportError(f"{WAIVERS}:{number}: want 'file line reason', got {line!r}")
         waivers[(str((ROOT / words[0]).resolve()), int(words[1]))] = words[2]
     return waivers
 
@@ -56,21 +70,50 @@ def simulation_only_lines(source):
 
 
 def parse_info(path):
-    """Line and branch hit counts per source file from an lcov file."""
+    """Line and branch hit counts per source file from an lcov file; an unknown line is an error."""
     lines = defaultdict(dict)
     branches = defaultdict(dict)
     source = None
-    for entry in path.read_text().splitlines():
-        if entry.startswith("SF:"):
-            source = str(Path(entry[3:]).resolve())
-        elif entry.startswith("DA:"):
-            number, count = entry[3:].split(",")[:2]
-            lines[source][int(number)] = max(lines[source].get(int(number), 0), int(count))
-        elif entry.startswith("BRDA:"):
-            number, block, branch, count = entry[5:].split(",")
-            key = (int(number), block, branch, len(branches[source]))
-            branches[source][key] = 0 if count == "-" else int(count)
+    for number, entry in enumerate(path.read_text().splitlines(), 1):
+        try:
+            if entry.startswith("SF:"):
+                source = str(Path(entry[3:]).resolve())
+            elif entry.startswith("DA:"):
+                line, count = entry[3:].split(",")[:2]
+                lines[source][int(line)] = max(lines[source].get(int(line), 0), int(count))
+            elif entry.startswith("BRDA:"):
+                line, block, branch, count = entry[5:].split(",")
+                key = (int(line), block, branch, len(branches[source]))
+                branches[source][key] = 0 if count == "-" else int(count)
+            elif entry == "end_of_record" or entry.startswith(LCOV_KEYS) or not entry.strip():
+                continue
+            else:
+                raise ValueError("unknown record")
+        except ValueError as error:
+            raise ReportError(f"{path}:{number}: cannot read {entry!r} ({error})") from None
     return lines, branches
+
+
+def parse_cover_points(path):
+    """Hit counts of the SVA cover statements in a Verilator coverage file, by (file, name)."""
+    points = defaultdict(int)
+    for number, entry in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if entry.startswith("#") or not entry.strip():
+            continue
+        if not entry.startswith("C '") or "' " not in entry:
+            raise ReportError(f"{path}:{number}: cannot read {entry[:80]!r}")
+        body, count = entry[3:].rsplit("' ", 1)
+        fields = {}
+        for pair in body.split("\x01"):
+            if "\x02" in pair:
+                key, value = pair.split("\x02", 1)
+                fields[key] = value
+        if fields.get("t") != "user":
+            continue
+        if "f" not in fields or "o" not in fields or not count.strip().isdigit():
+            raise ReportError(f"{path}:{number}: a cover point without file, name or count")
+        points[(Path(fields["f"]).name, fields["o"])] += int(count)
+    return points
 
 
 def main():
@@ -80,7 +123,7 @@ def main():
 
     data = sorted(COVERAGE_DIR.glob("*/runs/*/coverage.dat"))
     if not data:
-        raise SystemExit(f"no coverage data under {COVERAGE_DIR}; run the benches with COVERAGE=1")
+        raise ReportError(f"no coverage data under {COVERAGE_DIR}; run the benches with COVERAGE=1")
     merged = COVERAGE_DIR / "merged.dat"
     info = COVERAGE_DIR / "merged.info"
     subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data)], check=True)
@@ -92,7 +135,9 @@ def main():
     )
 
     lines, branches = parse_info(info)
+    points = parse_cover_points(merged)
     waivers = read_waivers()
+    issues = {test: reason for (bench, test), reason in benchlib.known_issues().items() if bench == "coverage"}
     used_waivers = set()
     rtl = str((ROOT / "rtl").resolve())
     totals = {"lines": [0, 0], "branches": [0, 0]}
@@ -102,9 +147,9 @@ def main():
             continue
         excluded = simulation_only_lines(source)
         counts = {}
-        for kind, points in (("lines", lines[source]), ("branches", branches[source])):
+        for kind, entries in (("lines", lines[source]), ("branches", branches[source])):
             hit = total = 0
-            for key, count in points.items():
+            for key, count in entries.items():
                 number = key if kind == "lines" else key[0]
                 if number in excluded:
                     continue
@@ -122,21 +167,47 @@ def main():
         )
 
     failed = False
+    print()
     for kind, (hit, total) in totals.items():
         if total == 0:
             print(f"FAIL: no {kind} of rtl/ were instrumented")
             failed = True
             continue
         percent = 100.0 * hit / total
-        verdict = "ok" if percent >= arguments.min else "FAIL"
-        failed |= verdict == "FAIL"
-        print(f"{verdict}: {kind} {hit}/{total} = {percent:.1f}% (least {arguments.min:.0f}%)")
+        if percent >= arguments.min:
+            verdict = "met" + (" (known issue no longer seen)" if kind in issues else "")
+        elif kind in issues:
+            verdict = "MISSED (known issue)"
+        else:
+            verdict = "MISSED"
+            failed = True
+        print(f"{kind:9} {hit}/{total} = {percent:.1f}% against {arguments.min:.0f}%: {verdict}")
     for unused in sorted(set(waivers) - used_waivers):
         print(f"FAIL: waiver {unused[0]}:{unused[1]} matches no coverage point")
         failed = True
+
+    print()
+    if not points:
+        print("FAIL: the runs hold no cover points")
+        failed = True
+    reached = sum(1 for count in points.values() if count > 0)
+    print(f"cover points: {reached} of {len(points)} reached")
+    for (source, name), count in sorted(points.items()):
+        if count > 0:
+            verdict = "reached" + (" (known issue no longer seen)" if name in issues else "")
+        elif name in issues:
+            verdict = "NOT REACHED (known issue)"
+        else:
+            verdict = "NOT REACHED"
+            failed = True
+        print(f"  {source:32} {name:34} {count:10}  {verdict}")
     print(f"annotated sources: {COVERAGE_DIR / 'annotated'}")
     return 1 if failed else 0
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    try:
+        sys.exit(main())
+    except (ReportError, benchlib.BenchError, subprocess.CalledProcessError) as error:
+        print(f"FAIL: {error}")
+        sys.exit(1)
