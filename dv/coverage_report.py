@@ -25,7 +25,6 @@ import benchlib  # noqa: E402
 
 COVERAGE_DIR = ROOT / "build" / "cov"
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
-LCOV_KEYS = ("TN:", "SF:", "DA:", "BRDA:", "BRF:", "BRH:", "LF:", "LH:", "FN:", "FNDA:", "FNF:", "FNH:")
 
 
 class ReportError(Exception):
@@ -69,34 +68,14 @@ def simulation_only_lines(source):
     return inside
 
 
-def parse_info(path):
-    """Line and branch hit counts per source file from an lcov file; an unknown line is an error."""
-    lines = defaultdict(dict)
-    branches = defaultdict(dict)
-    source = None
-    for number, entry in enumerate(path.read_text().splitlines(), 1):
-        try:
-            if entry.startswith("SF:"):
-                source = str(Path(entry[3:]).resolve())
-            elif entry.startswith("DA:"):
-                line, count = entry[3:].split(",")[:2]
-                lines[source][int(line)] = max(lines[source].get(int(line), 0), int(count))
-            elif entry.startswith("BRDA:"):
-                line, block, branch, count = entry[5:].split(",")
-                key = (int(line), block, branch, len(branches[source]))
-                branches[source][key] = 0 if count == "-" else int(count)
-            elif entry == "end_of_record" or entry.startswith(LCOV_KEYS) or not entry.strip():
-                continue
-            else:
-                raise ValueError("unknown record")
-        except ValueError as error:
-            raise ReportError(f"{path}:{number}: cannot read {entry!r} ({error})") from None
-    return lines, branches
+def parse_points(path):
+    """Hit counts of the line, branch and user points of a Verilator coverage file.
 
-
-def parse_cover_points(path):
-    """Hit counts of the SVA cover statements in a Verilator coverage file, by (file, name)."""
-    points = defaultdict(int)
+    A module built into several benches or instances has its points once per hierarchy, so points
+    are merged by file, line, column, type and name, and a point counts as hit when any instance hit
+    it. A line of the file that cannot be read, or a point of an unknown type, is an error.
+    """
+    points = {"line": defaultdict(int), "branch": defaultdict(int), "user": defaultdict(int)}
     for number, entry in enumerate(path.read_text(errors="replace").splitlines(), 1):
         if entry.startswith("#") or not entry.strip():
             continue
@@ -108,12 +87,26 @@ def parse_cover_points(path):
             if "\x02" in pair:
                 key, value = pair.split("\x02", 1)
                 fields[key] = value
-        if fields.get("t") != "user":
-            continue
-        if "f" not in fields or "o" not in fields or not count.strip().isdigit():
-            raise ReportError(f"{path}:{number}: a cover point without file, name or count")
-        points[(Path(fields["f"]).name, fields["o"])] += int(count)
+        kind = fields.get("t")
+        if kind not in points or not all(key in fields for key in "flno") or not count.strip().isdigit():
+            raise ReportError(f"{path}:{number}: a point without file, line, column, name or count, or of type {kind!r}")
+        source = str(Path(fields["f"]).resolve())
+        key = (source, int(fields["l"]), fields["n"], fields["o"], spanned_lines(fields, path, number))
+        points[kind][key] += int(count)
     return points
+
+
+def spanned_lines(fields, path, number):
+    """The source lines of a point, from its span (for example "148-150") or its own line."""
+    span = fields.get("S", fields["l"])
+    lines = []
+    try:
+        for part in span.split(","):
+            first, _, last = part.partition("-")
+            lines.extend(range(int(first), int(last or first) + 1))
+    except ValueError:
+        raise ReportError(f"{path}:{number}: cannot read the span {span!r}") from None
+    return tuple(lines)
 
 
 def main():
@@ -125,17 +118,29 @@ def main():
     if not data:
         raise ReportError(f"no coverage data under {COVERAGE_DIR}; run the benches with COVERAGE=1")
     merged = COVERAGE_DIR / "merged.dat"
-    info = COVERAGE_DIR / "merged.info"
     subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data)], check=True)
-    subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True)
     subprocess.run(
         ["verilator_coverage", "--annotate", str(COVERAGE_DIR / "annotated"), "--annotate-min", "1", str(merged)],
         check=True,
         stdout=subprocess.DEVNULL,
     )
 
-    lines, branches = parse_info(info)
-    points = parse_cover_points(merged)
+    parsed = parse_points(merged)
+    lines = defaultdict(lambda: defaultdict(int))
+    branches = defaultdict(dict)
+    # A line counts as run when any line or branch point whose span holds it was hit
+    for (source, _, _, _, spanned), count in [*parsed["line"].items(), *parsed["branch"].items()]:
+        for line in spanned:
+            lines[source][line] += count
+    # Branches are the arms of every if and conditional operator, and every case item
+    for (source, line, column, name, _), count in parsed["branch"].items():
+        branches[source][(line, column, name)] = count
+    for (source, line, column, name, _), count in parsed["line"].items():
+        if name == "case":
+            branches[source][(line, column, name)] = count
+    points = defaultdict(int)
+    for (source, _, _, name, _), count in parsed["user"].items():
+        points[(Path(source).name, name)] += count
     waivers = read_waivers()
     issues = {test: reason for (bench, test), reason in benchlib.known_issues().items() if bench == "coverage"}
     used_waivers = set()
