@@ -8,12 +8,19 @@ FORMAL_BUILD := build/formal
 FORMAL_RUNS := async_fifo.prove async_fifo.cover \
 	integ_events.prove integ_events.cover \
 	host_dma.prove host_dma.cover \
-	corr_dump.prove corr_dump.cover
+	corr_dump.prove corr_dump.cover \
+	acq_queue.prove acq_queue.bounded acq_queue.cover
 FORMAL_KNOWN :=
 
 FORMAL_TARGETS := $(addprefix formal-run-,$(FORMAL_RUNS) $(FORMAL_KNOWN))
 
-.PHONY: formal formal-tools $(FORMAL_TARGETS)
+# Benches that bind the proofs' checkers into their units. The four-state simulator runs every test
+# of them except the lane entry tests, whose product-size correlator it takes most of an hour to run
+# (a known issue).
+FORMAL_BENCHES := formal_async_fifo,formal_integ_events,formal_host_dma,formal_corr_dump,formal_acqq,formal_corr_entries
+FORMAL_4STATE_BENCHES := formal_async_fifo,formal_integ_events,formal_host_dma,formal_corr_dump,formal_acqq
+
+.PHONY: formal formal-tools formal-proofs formal-sim formal-sim-2state formal-sim-4state $(FORMAL_TARGETS)
 
 formal-tools:
 	@for tool in $(FORMAL_TOOLS); do \
@@ -31,7 +38,17 @@ $(FORMAL_TARGETS): formal-run-%: formal-tools
 	echo "$${status:-ERROR} $$(( $$(date +%s) - started ))" > $$run.result; \
 	echo "formal: $$proof $$task $${status:-ERROR} (see $(FORMAL_BUILD)/$$run.log)"
 
-formal: $(FORMAL_TARGETS)
+formal: formal-proofs formal-sim
+
+formal-sim: formal-sim-2state formal-sim-4state
+
+formal-sim-2state:
+	$(MAKE) --no-print-directory test BENCH=$(FORMAL_BENCHES)
+
+formal-sim-4state:
+	$(MAKE) --no-print-directory test-4state BENCH=$(FORMAL_4STATE_BENCHES)
+
+formal-proofs: $(FORMAL_TARGETS)
 	@cd $(FORMAL_BUILD) && failed=0; \
 	printf '%-14s %-11s %-7s %s\n' proof task result seconds; \
 	for run in $(FORMAL_RUNS) $(FORMAL_KNOWN); do \
