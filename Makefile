@@ -82,7 +82,9 @@ test:
 test-long:
 	LONG=1 $(PYTEST) $(PYTEST_WORKERS) dv/test_benches.py
 
+# Runs of earlier coverage builds are cleared first, so that no stale run is merged
 coverage:
+	rm -rf $(BUILD)/cov/*/runs
 	COVERAGE=1 $(PYTEST) $(PYTEST_WORKERS) dv/test_benches.py
 	$(PYTHON) dv/coverage_report.py --min $(or $(COVERAGE_MIN),90)
 
