@@ -316,7 +316,6 @@ module bk_acqq_formal
   // The running job, from its start to its record
   logic running;
   logic running_known;
-  logic running_reacq;
   logic running_target_valid;
   logic [SLOT_W-1:0] running_target;
   logic running_touched;
@@ -329,7 +328,6 @@ module bk_acqq_formal
     if (!rst_n) begin
       running <= 1'b0;
       running_known <= 1'b0;
-      running_reacq <= 1'b0;
       running_target_valid <= 1'b0;
       running_target <= '0;
       running_touched <= 1'b0;
@@ -337,7 +335,6 @@ module bk_acqq_formal
     end else begin
       if (any_start) begin
         running <= 1'b1;
-        running_reacq <= reacq_start;
         last_reacq <= reacq_start;
         if (reacq_start) begin
           running_known <= 1'b1;

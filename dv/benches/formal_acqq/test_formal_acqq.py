@@ -7,12 +7,18 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from acqq_env import ROLE_MASTER, AcqqBench, slot_config, small_job, to_int
 from bk_model import acq
-from tbutil import watchdog
+from tbutil import start_from_random_state, watchdog
 
 SLOTS = 16
 
 
 async def start_bench(dut, cycles):
+    # Reset with idle inputs before the bench starts its clock, so that no edge meets unknown state
+    # on the four-state simulator
+    for name in ("job_valid", "job", "reacq_valid", "reacq", "lost_map", "reacq_settings", "commit_taken",
+                 "commit", "sample_seed", "blank_enable", "code_table", "copy_cycles", "stall"):
+        getattr(dut, name).value = 0
+    await start_from_random_state(dut, ["clk"], ["rst_n"])
     cocotb.start_soon(watchdog(dut.clk, cycles))
     bench = AcqqBench(dut, cocotb.RANDOM_SEED)
     await bench.start()
