@@ -20,8 +20,8 @@ module bk_cover_integ_events
   c_fe_overflow :
   cover property (@(posedge clk) disable iff (!rst_n) leaves(EV_FE_OVERFLOW));
 
-  c_fe_stuck :
-  cover property (@(posedge clk) disable iff (!rst_n) leaves(EV_FE_STUCK));
+  c_fe_window :
+  cover property (@(posedge clk) disable iff (!rst_n) leaves(EV_FE_WINDOW));
 
   c_dump_overrun :
   cover property (@(posedge clk) disable iff (!rst_n) leaves(EV_DUMP_OVERRUN));
@@ -55,6 +55,12 @@ module bk_cover_integ_events
 
   c_ring_drop :
   cover property (@(posedge clk) disable iff (!rst_n) leaves(EV_RING_DROP));
+
+  c_fe_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) leaves(EV_FE_GAP));
+
+  c_fe_blank :
+  cover property (@(posedge clk) disable iff (!rst_n) leaves(EV_FE_BLANK));
 
   c_event_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) event_dropped);
