@@ -1,17 +1,22 @@
-# OpenROAD-flow-scripts settings for bk_top on ASAP7
+# OpenROAD-flow-scripts settings for bk_top and its units on ASAP7
 
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_DIR := $(abspath $(SYN_DIR)/..)
 
-export DESIGN_NAME = bk_top
-export DESIGN_NICKNAME = bk_top
+# Top of the run: bk_top, or one unit laid out alone at the product size
+UNIT ?= bk_top
+
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
 export PLATFORM = asap7
 
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell sed -e 's#//.*##' $(REPO_DIR)/rtl/bk_top.f))
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
 
-# Layout runs at the test size (4 slots per lane, 16 PEs); the full size is synthesized and timed only
+# bk_top is laid out at the test size (4 slots per lane, 16 PEs). Units take their product defaults.
+ifeq ($(UNIT),bk_top)
 export VERILOG_TOP_PARAMS = SLOTS_PER_LANE 4
+endif
 
 # Corners
 export CORNER = WC
@@ -32,3 +37,6 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Worst setup and hold slack of each corner, for the layout check
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_slack.tcl
