@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
-"""Layout checks on a finished flow run: timing at both corners, router DRC, antennas and open nets."""
+"""Layout checks on a finished flow run: timing at both corners, router DRC, antennas and open nets.
+
+Usage: pnr_check.py WORK_DIR UNIT
+"""
 
 import json
 import os
@@ -7,9 +10,6 @@ import re
 import subprocess
 import sys
 from pathlib import Path
-
-DESIGN = Path("asap7") / "bk_top" / "base"
-
 
 def metric(metrics, name, failures):
     if name not in metrics:
@@ -20,9 +20,10 @@ def metric(metrics, name, failures):
 
 def main():
     work = Path(sys.argv[1]).resolve()
-    logs = work / "logs" / DESIGN
-    reports = work / "reports" / DESIGN
-    results = work / "results" / DESIGN
+    design = Path("asap7") / sys.argv[2] / "base"
+    logs = work / "logs" / design
+    reports = work / "reports" / design
+    results = work / "results" / design
     failures = []
     rows = []
 
@@ -50,14 +51,35 @@ def main():
         if not passes(value):
             failures.append(f"{name} = {value}")
 
-    # Slack above is the worst over all scenes; both corners must have been timed
-    finish_report = reports / "6_finish.rpt"
-    text = finish_report.read_text() if finish_report.exists() else ""
+    # Slack of each corner, written by the flow's final report hook
+    corner_report = reports / "corner_slack.rpt"
+    corners = {}
+    if corner_report.exists():
+        for line in corner_report.read_text().splitlines():
+            found = re.fullmatch(r"corner (\S+) setup (\S+) hold (\S+)", line.strip())
+            if not found:
+                failures.append(f"unparsed line in {corner_report}: {line!r}")
+                continue
+            corners[found.group(1)] = (float(found.group(2)), float(found.group(3)))
+    else:
+        failures.append(f"{corner_report} is missing")
     for corner in ("WC", "BC"):
-        timed = f"Corner: {corner}" in text
-        rows.append((f"corner {corner} in 6_finish.rpt", timed, "ok" if timed else "FAIL"))
-        if not timed:
+        if corner not in corners:
             failures.append(f"corner {corner} was not timed")
+            continue
+        for kind, value in zip(("setup", "hold"), corners[corner]):
+            verdict = "ok" if value >= 0 else "FAIL"
+            rows.append((f"{corner} worst {kind} slack (ps)", f"{value:.1f}", verdict))
+            if value < 0:
+                failures.append(f"{corner} {kind} slack {value:.1f} ps")
+
+    # Size
+    for name in ("finish__design__instance__count__stdcell", "finish__design__instance__area__stdcell",
+                 "finish__design__instance__count__class:sequential_cell",
+                 "finish__design__instance__count__macros", "finish__design__instance__area__macros"):
+        value = metric(finish, name, failures)
+        if value is not None:
+            rows.append((name, value, "info"))
 
     # Open nets, counted on the final layout by the layout tool
     layout = results / "6_final.odb"
@@ -78,8 +100,11 @@ def main():
         if unrouted:
             failures.append(f"{unrouted} signal nets are not routed")
 
-    for name, value, verdict in rows:
-        print(f"{verdict:5} {name:45} {value}")
+    lines = [f"{verdict:5} {name:55} {value}" for name, value, verdict in rows]
+    lines += [f"FAIL: {failure}" for failure in failures]
+    (work / "layout_check.txt").write_text("\n".join(lines) + "\n")
+    for line in lines[: len(rows)]:
+        print(line)
     for failure in failures:
         print(f"FAIL: {failure}")
     print("layout checks passed" if not failures else "layout checks failed")

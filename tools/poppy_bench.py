@@ -4,7 +4,9 @@
 Poppy exits 0 even when a cocotb test fails, so every verdict comes from results.xml. It also reports a
 failed concurrent assertion only as an error line in its log, so a log with such a line fails the test.
 The selection follows BENCH and TESTCASE as make test does; Verilator's own build options of a bench
-are not used.
+are not used. With GATE_NETLIST_LIST set to a file list (packages, cell models, macro models and a
+netlist of the bench's top), the design's RTL is replaced by that list, the top's parameters are
+dropped because the netlist has none, and timing checks are off.
 """
 
 import argparse
@@ -42,11 +44,19 @@ def run(bench, test, seed, work, vpi_library, base_env):
     run_dir = work / bench.name / test
     shutil.rmtree(run_dir, ignore_errors=True)
     run_dir.mkdir(parents=True)
-    sources = benchlib.bench_sources(bench)
+    netlist_list = os.environ.get("GATE_NETLIST_LIST")
+    if netlist_list:
+        sources = [Path(line) for line in Path(netlist_list).read_text().split()]
+        sources += [bench.folder / extra for extra in bench.extra_sources]
+    else:
+        sources = benchlib.bench_sources(bench)
     (run_dir / "sources.f").write_text("".join(f"{source}\n" for source in sources))
 
     command = [POPPY, "sim", "-f", str(run_dir / "sources.f"), "--top", bench.toplevel]
-    command += [f"-G{name}={value}" for name, value in bench.parameters.items()]
+    if netlist_list:
+        command += ["-nospecify"]
+    else:
+        command += [f"-G{name}={value}" for name, value in bench.parameters.items()]
     command += [f"-D{name}={value}" for name, value in bench.defines.items()]
     command += ["--timescale", "/".join(bench.timescale), "-vpi", vpi_library, "--seed", str(seed)]
 
@@ -86,6 +96,7 @@ def run(bench, test, seed, work, vpi_library, base_env):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--work", type=Path, default=ROOT / "build" / "4state")
     arguments = parser.parse_args()
 
     if shutil.which(POPPY) is None:
@@ -98,7 +109,7 @@ def main():
         raise SystemExit("no test was selected")
     issues = benchlib.known_issues()
     base_env, vpi_library = gpi_environment()
-    work = ROOT / "build" / "4state"
+    work = arguments.work
 
     with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         outcomes = list(

@@ -2,7 +2,7 @@
 #
 # Words: top, file list, output folder. The environment gives SYNTH_LIBS (standard cells first,
 # macros last, since the first library sets the units), SYNTH_DONT_USE, SYNTH_SDC, SYNTH_PARAMS
-# (NAME=VALUE words) and SYNTH_THREADS.
+# (NAME=VALUE words), SYNTH_UNITS (modules kept with their ports) and SYNTH_THREADS.
 
 lassign $argv top file_list out_dir
 
@@ -29,23 +29,27 @@ foreach param $::env(SYNTH_PARAMS) {
   lappend rtl_options -parameter $param
 }
 read_rtl {*}$rtl_options {*}[read_file_list $file_list]
+if {$::env(SYNTH_UNITS) ne ""} {
+  set_keep_hierarchy -ports {*}$::env(SYNTH_UNITS)
+}
 
 # Registers keep their polarity so that the netlist can be proved against the RTL
 set_design_rules -same_polarity
 read_sdc $::env(SYNTH_SDC)
-synthesize
+file mkdir $out_dir
+synthesize -stages $out_dir/stages
 
 # Reports
 report_cell_usage
 report_results
 report_memories
+report_estimate -path_count 2
 report_checks -path_delay max -group_path_count 5
 report_checks -path_delay min -group_path_count 3
 report_wns -max
 report_tns -max
 report_wns -min
 
-file mkdir $out_dir
 write_netlist $out_dir/$top.v
 
 # These slacks take ideal clocks and unbuffered wide nets, so synth.sh judges by FLOW-040 instead

@@ -5,7 +5,11 @@ POPPY ?= poppy
 THREADS ?= $(shell nproc)
 export POPPY THREADS
 
-.PHONY: tool-check elab synth pnr test-4state
+.PHONY: tool-check elab synth pnr equiv gate test-4state
+
+# Units laid out alone at the product size, smallest first
+PNR_UNITS ?= bk_fe bk_host_regs bk_host_dma bk_snap bk_acqq bk_meas bk_loop bk_lock bk_integ bk_code \
+  bk_corr bk_acq
 
 tool-check:
 	@command -v $(GATESYN) >/dev/null || { echo "$(GATESYN) is not on PATH" >&2; exit 1; }
@@ -20,13 +24,21 @@ elab: check-sources tool-check
 	$(ELAB) -f $(TOP_LIST) 2>&1 | tee $(BUILD)/elab/product.log
 	$(ELAB) -G $(TEST_SIZE) -f $(TOP_LIST) 2>&1 | tee $(BUILD)/elab/test.log
 
-# Full-size synthesis timed at the slow corner
+# Full-size synthesis timed at the slow corner, with a report per unit
 synth: check-sources
-	tools/synth.sh $(BUILD)/synth full
+	tools/synth.sh $(BUILD)/synth bk_top product
 
-# Synthesis, then place and route at the size that config.mk gives
+# Synthesis, then place and route of each unit (PNR_UNITS) at the product size
 pnr: check-sources
-	tools/pnr.sh $(BUILD)/pnr
+	tools/pnr.sh $(BUILD)/pnr $(PNR_UNITS)
+
+# Each routed netlist of make pnr proved equal to its RTL
+equiv:
+	tools/equiv.sh $(BUILD)/pnr $(PNR_UNITS)
+
+# The test-size netlist of bk_top: reset from unknown state and the top-level pair test
+gate: check-sources
+	tools/gate.sh $(BUILD)/gate
 
 # The benches on the four-state simulator, which counts no coverage
 test-4state:
