@@ -13,9 +13,14 @@ export PLATFORM = asap7
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell sed -e 's#//.*##' $(REPO_DIR)/rtl/bk_top.f))
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
 
-# bk_top is laid out at the test size (4 slots per lane, 16 PEs). Units take their product defaults.
+# Units are laid out at the product size but for bk_acq, whose chain is laid out as a segment of
+# 128 of its 512 PEs with the head and result file of the full unit. bk_top is laid out at the test
+# size (4 slots per lane, 16 PEs).
 ifeq ($(UNIT),bk_top)
 export VERILOG_TOP_PARAMS = SLOTS_PER_LANE 4
+endif
+ifeq ($(UNIT),bk_acq)
+export VERILOG_TOP_PARAMS = NUM_PE 128
 endif
 
 # Corners
@@ -37,6 +42,15 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Pins on two layers each way, because some units have several thousand port bits
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+
+# The register block has 9,420 port bits, so its die is sized by its pins rather than its cells
+ifeq ($(UNIT),bk_host_regs)
+export CORE_UTILIZATION = 25
+endif
 
 # Worst setup and hold slack of each corner, for the layout check
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_slack.tcl
