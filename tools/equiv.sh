@@ -10,8 +10,9 @@ shift
 repo=$(cd "$(dirname "$0")/.." && pwd -P)
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD-flow-scripts flow folder}"
 
+units=("$@")
 failed=()
-for unit in "$@"; do
+for unit in "${units[@]}"; do
   unit_work=$work/$unit
   routed=$unit_work/results/asap7/$unit/base/6_final.v
   stages=$unit_work/synth/stages
@@ -25,6 +26,12 @@ for unit in "$@"; do
       UNIT="$unit" WORK_HOME="$unit_work" "print-$1" | sed -n "s/^$1: //p"
   }
   all_libs=$(orfs_var LIB_FILES)
+  param_args=()
+  set -- $(orfs_var VERILOG_TOP_PARAMS)
+  while [ $# -ge 2 ]; do
+    param_args+=(-G "$1=$2")
+    shift 2
+  done
   cell_libs=$(orfs_var WC_NLDM_LIB_FILES)
 
   # eqcheck refuses inputs in its working folder and paths through links, so the inputs are copied
@@ -43,7 +50,7 @@ for unit in "$@"; do
     lib_list+="'$lib', "
   done
 
-  (cd "$repo" && gatesyn ref --top "$unit" "${lib_args[@]}" --ignore-assertions \
+  (cd "$repo" && gatesyn ref --top "$unit" "${lib_args[@]}" "${param_args[@]}" --ignore-assertions \
     -o "$check/in/ref.v" --findings "$check/in/ref.found" \
     $(sed -e 's#//.*##' rtl/bk_top.f)) > "$check/ref.log" 2>&1
   if [ ! -s "$check/in/ref.v" ]; then
@@ -98,4 +105,4 @@ if [ ${#failed[@]} -gt 0 ]; then
   echo "FAIL: equivalence failed or undecided for: ${failed[*]}" >&2
   exit 1
 fi
-echo "equivalence passed for: $*"
+echo "equivalence passed for: ${units[*]}"

@@ -3,7 +3,7 @@
 # for each unit named
 #
 # Usage: tools/pnr.sh WORK_DIR UNIT...
-# Each unit is laid out alone as its own top at the product size, in WORK_DIR/UNIT.
+# Each unit is laid out alone as its own top, at the size that config.mk gives, in WORK_DIR/UNIT.
 set -uo pipefail
 
 work=$(mkdir -p "$1" && cd "$1" && pwd)
@@ -22,7 +22,7 @@ for unit in "$@"; do
   }
 
   # Netlist of the unit alone; the layout runs even if the synthesis estimate misses the clock
-  "$repo/tools/synth.sh" "$unit_work/synth" "$unit" product > "$unit_work/synth_run.log" 2>&1
+  "$repo/tools/synth.sh" "$unit_work/synth" "$unit" layout > "$unit_work/synth_run.log" 2>&1
   tail -3 "$unit_work/synth_run.log"
   if [ ! -s "$unit_work/synth/$unit.v" ]; then
     echo "FAIL: $unit: synthesis wrote no netlist ($unit_work/synth_run.log)" >&2

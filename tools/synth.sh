@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # Runs gatesyn on bk_top or one unit with the libraries and settings of syn/config.mk
 #
-# Usage: tools/synth.sh OUT_DIR TOP product|test
-# product builds the shipped size (units take their defaults); test builds bk_top at 4 slots per lane.
+# Usage: tools/synth.sh OUT_DIR TOP product|test|layout
+# product builds the shipped size (units take their defaults), test builds bk_top at 4 slots per
+# lane, and layout takes the top's parameters from VERILOG_TOP_PARAMS in config.mk.
 # bk_top keeps each unit as a module with its own ports, which gives the per-unit report and leaves
 # the ports that the top-level benches watch.
 set -euo pipefail
@@ -21,8 +22,16 @@ orfs_var() {
 case $size in
   product) params="" ;;
   test) params="SLOTS_PER_LANE=4" ;;
+  layout)
+    params=""
+    set -- $(orfs_var VERILOG_TOP_PARAMS)
+    while [ $# -ge 2 ]; do
+      params="$params $1=$2"
+      shift 2
+    done
+    ;;
   *)
-    echo "size must be product or test, not $size" >&2
+    echo "size must be product, test or layout, not $size" >&2
     exit 2
     ;;
 esac

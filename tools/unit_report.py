@@ -8,7 +8,7 @@ import re
 import sys
 from pathlib import Path
 
-SECTION = re.compile(r"^=== (\S+) ===$")
+SECTION = re.compile(r"^=== (.+) ===$")
 CELL_LINE = re.compile(r"^\s+(\d+)\s+([0-9.]+)\s+(\S+)$")
 TOTAL_LINE = re.compile(r"^\s+(\d+)\s+([0-9.]+) cells$")
 REGISTER = re.compile(r"^(ASYNC_DFF|DFF|DHL|DLL|SDF)")
@@ -45,13 +45,12 @@ def main():
         print(f"FAIL: no cell usage report of bk_top in {log}", file=sys.stderr)
         return 1
 
-    # The top's own cells list the kept units as cells; their sections hold standard cells only
-    top = sections["bk_top"]
-    units = [name for name in top["cells"] if name in sections]
+    # Each kept unit has a section of its own cells; bk_code sits inside bk_corr, and the section of
+    # bk_top holds the glue between the units
+    units = [name for name in sections if name not in ("bk_top", "design hierarchy")]
     rows = []
     for name in units + ["bk_top"]:
-        cells = sections[name]["cells"]
-        leaf = {cell: value for cell, value in cells.items() if cell not in sections}
+        leaf = sections[name]["cells"]
         count = sum(value[0] for cell, value in leaf.items() if not MACRO.match(cell))
         area = sum(value[1] for value in leaf.values())
         registers = sum(value[0] for cell, value in leaf.items() if REGISTER.match(cell))
