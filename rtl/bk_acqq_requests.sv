@@ -120,19 +120,22 @@ module bk_acqq_requests
   end
 
   // Next slot to serve, first pending after the last served
+  // The slots after the last one served are kept as a mask, so the search compares no slot numbers
   logic [SLOTS-1:0] waiting;
-  logic [SLOT_W-1:0] last_slot;
+  logic [SLOTS-1:0] after_last;
   logic found;
   logic [SLOT_W-1:0] found_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      waiting   <= '0;
-      last_slot <= SLOT_W'(SLOTS - 1);
+      waiting    <= '0;
+      after_last <= '0;
     end else begin
       waiting <= requested & lost_map & ~leaving;
       if (take_ok) begin
-        last_slot <= pending_slot;
+        for (int s = 0; s < SLOTS; s++) begin
+          after_last[s] <= 32'(s) > 32'(pending_slot);
+        end
       end
     end
   end
@@ -150,7 +153,7 @@ module bk_acqq_requests
       if (waiting[s]) begin
         found_any = 1'b1;
         slot_any  = SLOT_W'(s);
-        if (32'(s) > 32'(last_slot)) begin
+        if (after_last[s]) begin
           found_after = 1'b1;
           slot_after  = SLOT_W'(s);
         end
