@@ -75,6 +75,7 @@ module bk_lock_nav
   logic [PACKET_WORDS-1:0][63:0] symbols;
   logic ram_re;
   logic [ADDR_W-1:0] ram_raddr;
+  logic [ADDR_W-1:0] read_address;
   logic [63:0] ram_rdata;
   logic write_pending;
   logic [ADDR_W-1:0] write_address;
@@ -197,13 +198,16 @@ module bk_lock_nav
   // Builder
   assign queue_pop = build_state == BUILD_IDLE && queue_level != '0;
   assign ram_re = rst_n && build_state == BUILD_READ && read_word < 3'(PACKET_WORDS);
-  assign ram_raddr = word_address(building.slot, building.bank, read_word);
+  // The read address is a register that counts up from the bank's first word, because the address
+  // sum would otherwise reach every macro in the cycle it is formed
+  assign ram_raddr = read_address;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       build_state  <= BUILD_IDLE;
       building     <= '0;
       read_word    <= '0;
+      read_address <= '0;
       read_pending <= 1'b0;
       pending_word <= '0;
       symbols      <= '0;
@@ -218,14 +222,16 @@ module bk_lock_nav
       case (build_state)
         BUILD_IDLE: begin
           if (queue_pop) begin
-            building    <= queue[queue_head];
-            read_word   <= '0;
-            build_state <= BUILD_READ;
+            building     <= queue[queue_head];
+            read_word    <= '0;
+            read_address <= word_address(queue[queue_head].slot, queue[queue_head].bank, 3'd0);
+            build_state  <= BUILD_READ;
           end
         end
         BUILD_READ: begin
           if (read_word < 3'(PACKET_WORDS)) begin
-            read_word <= read_word + 3'd1;
+            read_word    <= read_word + 3'd1;
+            read_address <= read_address + ADDR_W'(1);
           end else if (!read_pending) begin
             build_state <= BUILD_OFFER;
           end

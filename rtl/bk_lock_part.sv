@@ -106,6 +106,8 @@ module bk_lock_part
     logic [LOG_W-1:0] log_a;
     logic signed [16:0] pli_diff;
     logic signed [32:0] mag_diff;
+    logic signed [16:0] pli_step;
+    logic signed [32:0] mag_step;
     logic first_means;
     logic power_drop;
     logic power_ok;
@@ -276,6 +278,10 @@ module bk_lock_part
         w.power_drop;
     magnitude = w.mag_diff < 0 ? unsigned'(-w.mag_diff) : unsigned'(w.mag_diff);
     w.abs_diff = magnitude[32] ? '1 : magnitude[31:0];
+
+    // The mean steps are shifted here so that the next stage only adds
+    w.pli_step = w.pli_diff >>> limits.pli_shift;
+    w.mag_step = w.mag_diff >>> limits.mag_shift;
     next[4] = w;
   end
 
@@ -293,7 +299,7 @@ module bk_lock_part
         w.row.pli_avg = w.pli;
         w.row.pli_started = 1'b1;
       end else begin
-        w.row.pli_avg = 16'(17'(w.row.pli_avg) + (w.pli_diff >>> limits.pli_shift));
+        w.row.pli_avg = 16'(17'(w.row.pli_avg) + w.pli_step);
       end
     end
 
@@ -304,7 +310,7 @@ module bk_lock_part
         w.row.count = 8'd1;
         w.row.avg_periods = w.in.periods;
       end else begin
-        w.row.mag   = 32'($signed({1'b0, w.row.mag}) + (w.mag_diff >>> limits.mag_shift));
+        w.row.mag   = 32'($signed({1'b0, w.row.mag}) + w.mag_step);
         w.dev_step  = $signed({1'b0, w.abs_diff}) - $signed({1'b0, w.row.dev});
         w.row.count = w.row.count == 8'hFF ? w.row.count : w.row.count + 8'd1;
       end
