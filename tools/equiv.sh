@@ -32,7 +32,6 @@ for unit in "${units[@]}"; do
     param_args+=(-G "$1=$2")
     shift 2
   done
-  cell_libs=$(orfs_var WC_NLDM_LIB_FILES)
 
   # eqcheck refuses inputs in its working folder and paths through links, so the inputs are copied
   # one folder below
@@ -46,7 +45,7 @@ for unit in "${units[@]}"; do
     lib_args+=(--lib "$lib")
   done
   lib_list=""
-  for lib in $cell_libs; do
+  for lib in $all_libs; do
     lib_list+="'$lib', "
   done
 
