@@ -14,13 +14,13 @@ export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell sed -e 's#//.*##' $(REPO
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
 
 # Units are laid out at the product size but for bk_acq, whose chain is laid out as a segment of
-# 128 of its 512 PEs with the head and result file of the full unit. bk_top is laid out at the test
+# 64 of its 512 PEs with the head and result file of the full unit. bk_top is laid out at the test
 # size (4 slots per lane, 16 PEs).
 ifeq ($(UNIT),bk_top)
 export VERILOG_TOP_PARAMS = SLOTS_PER_LANE 4
 endif
 ifeq ($(UNIT),bk_acq)
-export VERILOG_TOP_PARAMS = NUM_PE 128
+export VERILOG_TOP_PARAMS = NUM_PE 64
 endif
 
 # Corners
@@ -51,6 +51,9 @@ export IO_PLACER_V = M5 M7
 ifeq ($(UNIT),bk_host_regs)
 export CORE_UTILIZATION = 25
 endif
+
+# Hold repair with a higher buffer limit after the clock tree
+export POST_CTS_TCL = $(SYN_DIR)/hold_repair.tcl
 
 # Worst setup and hold slack of each corner, for the layout check
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_slack.tcl
