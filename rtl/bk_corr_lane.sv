@@ -75,7 +75,6 @@ module bk_corr_lane
   typedef struct packed {
     logic [CHIP_W-1:0] chip;
     logic [CHIP_FRAC_W-1:0] chip_frac;
-    logic [CARR_PHASE_W-1:0] carr_phase;
     logic signed [CARR_FREQ_W-1:0] carr_freq;
     logic [CODE_RATE_W-1:0] code_rate;
   } master_view_t;
@@ -592,8 +591,12 @@ module bk_corr_lane
   visit_t r8;
   visit_t visit7;
   logic [32:0] snap_low7;
+  logic [31:0] snap_high7;
 
+  // Both halves of the snapshot sum are formed here, and S8 only adds the low carry, because the
+  // three-input high sum in S8 missed the clock
   assign snap_low7 = {1'b0, r8.st.carr_phase[31:0]} + {1'b0, r7.st.rel_phase[31:0]};
+  assign snap_high7 = r8.st.carr_phase[63:32] + {{16{r7.st.rel_phase[47]}}, r7.st.rel_phase[47:32]};
 
   always_comb begin
     visit7 = r7;
@@ -621,6 +624,7 @@ module bk_corr_lane
   logic r8_prompt;
   logic r8_late;
   logic [32:0] r8_snap_low;
+  logic [31:0] r8_snap_high;
   master_view_t r8_master;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -642,9 +646,9 @@ module bk_corr_lane
     r8_prompt <= r7.run_slave ? r7_master_prompt : code_prompt;
     r8_late <= code_late;
     r8_snap_low <= snap_low7;
+    r8_snap_high <= snap_high7;
     r8_master.chip <= r8.st.chip;
     r8_master.chip_frac <= r8.st.chip_frac;
-    r8_master.carr_phase <= r8.st.carr_phase;
     r8_master.carr_freq <= r8.st.carr_freq;
     r8_master.code_rate <= r8.st.code_rate;
   end
@@ -678,8 +682,7 @@ module bk_corr_lane
     end
   end
 
-  assign snap_high8 = r8_master.carr_phase[63:32] + {{16{r8.st.rel_phase[47]}}, r8.st.rel_phase[47:32]} +
-      32'(r8_snap_low[32]);
+  assign snap_high8 = r8_snap_high + 32'(r8_snap_low[32]);
 
   dump_info_t r9_dump;
   end_info_t r9_end;
