@@ -4,6 +4,7 @@ module bk_acq
   import bk_acq_pkg::*;
 #(
     parameter bk_cfg_t CFG = BK_CFG_PRODUCT,
+    parameter int unsigned NUM_PE = CFG.num_pe,
     parameter type acq_job_t = bk_acq_job_t,
     parameter type acq_bin_t = bk_acq_bin_t,
     parameter type iq_t = bk_iq_t,
@@ -55,7 +56,15 @@ module bk_acq
     output acq_bin_t                    result_rsp
 );
 
-  localparam int unsigned NUM_PE = CFG.num_pe;
+  // A chain shorter than the build's is laid out alone as a segment of the full one
+  localparam bk_cfg_t CHAIN_CFG = '{
+      lanes: CFG.lanes,
+      slots_per_lane: CFG.slots_per_lane,
+      frame_cycles: CFG.frame_cycles,
+      num_pe: NUM_PE,
+      event_depth: CFG.event_depth,
+      job_depth: CFG.job_depth
+  };
   localparam int unsigned GROUPS = NUM_PE / GROUP_PES;
 
   if (NUM_PE % GROUP_PES != 0 || NUM_PE < GROUP_PES) begin : g_bad_size
@@ -79,7 +88,7 @@ module bk_acq
   logic cyclic;
 
   bk_acq_head #(
-      .CFG      (CFG),
+      .CFG      (CHAIN_CFG),
       .acq_job_t(acq_job_t),
       .iq_t     (iq_t)
   ) u_head (
