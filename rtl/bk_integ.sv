@@ -216,7 +216,22 @@ module bk_integ
 
   assign lookup_next = lookup_slot + SLOT_W'(1);
   assign lookup_next_in_range = 32'(lookup_next) < SLOTS;
-  assign lookup_cfg = chain_cfg[lookup_slot[SLOT_INDEX_W-1:0]];
+
+  // Per-slot tables are read only at slots below SLOTS
+  logic [SLOT_INDEX_W-1:0] lookup_index;
+  logic [SLOT_INDEX_W-1:0] lookup_next_index;
+  logic lookup_master_parity;
+  logic lookup_slave_parity;
+  logic lookup_band_slip;
+
+  assign lookup_index = lookup_slot[SLOT_INDEX_W-1:0];
+  assign lookup_next_index = lookup_next[SLOT_INDEX_W-1:0];
+  assign lookup_cfg = 32'(lookup_index) < SLOTS ? chain_cfg[lookup_index] : '0;
+  assign lookup_master_parity = 32'(lookup_index) < SLOTS ? parity_pending[lookup_index] : 1'b0;
+  assign lookup_slave_parity = lookup_next_in_range &&
+      (32'(lookup_next_index) < SLOTS ? parity_pending[lookup_next_index] : 1'b0);
+  assign lookup_band_slip = lookup_next_in_range &&
+      (32'(lookup_next_index) < SLOTS ? band_pending[lookup_next_index] : 1'b0);
 
   always_comb begin
     parity_set = '0;
@@ -308,9 +323,9 @@ module bk_integ
       .dump                (dump),
       .lookup_slot         (lookup_slot),
       .lookup_cfg          (lookup_cfg),
-      .lookup_master_parity(parity_pending[lookup_slot[SLOT_INDEX_W-1:0]]),
-      .lookup_slave_parity (lookup_next_in_range && parity_pending[lookup_next[SLOT_INDEX_W-1:0]]),
-      .lookup_band_slip    (lookup_next_in_range && band_pending[lookup_next[SLOT_INDEX_W-1:0]]),
+      .lookup_master_parity(lookup_master_parity),
+      .lookup_slave_parity (lookup_slave_parity),
+      .lookup_band_slip    (lookup_band_slip),
       .flags_take          (flags_take),
       .read_req            (read_req[READER_HEAD]),
       .read_slot           (read_slot[READER_HEAD]),
@@ -488,17 +503,24 @@ module bk_integ
   logic [SLOT_W-1:0] late_slot;
   logic [SLOTS-1:0][31:0] late_counts;
 
+  logic [SLOT_INDEX_W-1:0] late_index;
+
+  assign late_index = late_slot[SLOT_INDEX_W-1:0];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_counts <= '0;
     end else if (late_valid && 32'(late_slot) < SLOTS) begin
-      late_counts[late_slot[SLOT_INDEX_W-1:0]] <= late_counts[late_slot[SLOT_INDEX_W-1:0]] + 32'd1;
+      late_counts[late_index] <= (32'(late_index) < SLOTS ? late_counts[late_index] : '0) + 32'd1;
     end
   end
 
   // Host status readback: the live entry and the correlator's words for the slot
   logic host_busy;
   logic [SLOT_W-1:0] host_slot;
+  logic [SLOT_INDEX_W-1:0] host_index;
+
+  assign host_index = host_slot[SLOT_INDEX_W-1:0];
   logic host_entry_asked;
   logic host_entry_done;
   logic host_corr_asked;
@@ -585,7 +607,7 @@ module bk_integ
     host_status_rsp.freq_lock = shown && host_entry.freq_lock;
     host_status_rsp.cn0 = usable ? host_entry.cn0 : '0;
     host_status_rsp.slip_count = usable ? host_entry.slip_count : '0;
-    host_status_rsp.late_count = late_counts[host_slot[SLOT_INDEX_W-1:0]];
+    host_status_rsp.late_count = 32'(host_index) < SLOTS ? late_counts[host_index] : '0;
   end
 
   // Event queue

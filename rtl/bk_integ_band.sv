@@ -133,9 +133,12 @@ module bk_integ_band
       .wdata(band_phase)
   );
 
-  // Entry decode
-  assign partner = partner_pair[entry];
-  assign entry_checked = partner_enable[entry] && 32'(partner) < PAIRS && entry < partner;
+  // Entry decode. The partner table is 56 entries at every size, so the walk guards its reads.
+  logic entry_enabled;
+
+  assign partner = 32'(entry) < NUM_PARTNERS ? partner_pair[entry] : '0;
+  assign entry_enabled = 32'(entry) < NUM_PARTNERS ? partner_enable[entry] : 1'b0;
+  assign entry_checked = entry_enabled && 32'(partner) < PAIRS && entry < partner;
 
   // Slaves of the entry, as full slot numbers and as indices into per-slot vectors
   logic [SLOT_W-1:0] first_slave;
@@ -143,12 +146,38 @@ module bk_integ_band
   logic [SLOT_INDEX_W-1:0] first_slot;
   logic [SLOT_INDEX_W-1:0] second_slot;
 
-  assign first_slave = {entry, 1'b1};
+  assign first_slave  = {entry, 1'b1};
   assign second_slave = {partner, 1'b1};
-  assign first_slot = first_slave[SLOT_INDEX_W-1:0];
-  assign second_slot = second_slave[SLOT_INDEX_W-1:0];
+  assign first_slot   = first_slave[SLOT_INDEX_W-1:0];
+  assign second_slot  = second_slave[SLOT_INDEX_W-1:0];
 
-  assign read_req = state == BAND_STATUS_FIRST || state == BAND_STATUS_SECOND;
+  // History of both pairs, read only for a checked entry, whose pairs are below PAIRS
+  logic first_history;
+  logic second_history;
+  logic first_band;
+  logic second_band;
+
+  always_comb begin
+    first_history  = 1'b0;
+    second_history = 1'b0;
+    first_band     = 1'b0;
+    second_band    = 1'b0;
+    if (32'(entry_index) < PAIRS) begin
+      first_history = ok_previous[entry_index] && seen[0][entry_index] && seen[1][entry_index];
+    end
+    if (32'(partner_index) < PAIRS) begin
+      second_history = ok_previous[partner_index] && seen[0][partner_index] &&
+          seen[1][partner_index];
+    end
+    if (32'(first_slot) < SLOTS) begin
+      first_band = slot_band[first_slot];
+    end
+    if (32'(second_slot) < SLOTS) begin
+      second_band = slot_band[second_slot];
+    end
+  end
+
+  assign read_req  = state == BAND_STATUS_FIRST || state == BAND_STATUS_SECOND;
   assign read_slot = state == BAND_STATUS_SECOND ? second_slave : first_slave;
 
   // Changes, product and comparison
@@ -262,15 +291,14 @@ module bk_integ_band
           second_change <= second_now - second_before;
           ok_current[entry_index] <= first_ok;
           ok_current[partner_index] <= second_ok;
-          compare <= first_ok && second_ok && ok_previous[entry_index] &&
-              ok_previous[partner_index] && seen[bank][entry_index] && seen[bank][partner_index] &&
-              seen[!bank][entry_index] && seen[!bank][partner_index] &&
-              slot_band[first_slot] != slot_band[second_slot] && band_ratio != '0;
+          compare <= first_ok && second_ok && first_history && second_history &&
+              first_band != second_band &&
+              band_ratio != '0;
           state <= BAND_SELECT;
         end
         BAND_SELECT: begin
           logic signed [31:0] band_zero;
-          if (slot_band[first_slot]) begin
+          if (first_band) begin
             band_zero = second_change[REL_PHASE_W-1:16];
             band_one <= first_change[REL_PHASE_W-1:16];
           end else begin
@@ -370,6 +398,13 @@ module bk_integ_band
   endproperty
   a_status_pair :
   assert property (p_status_pair);
+
+  property p_checked_pairs_in_range;
+    @(posedge clk) disable iff (!rst_n) state == BAND_DIFF |-> 32'(entry) < PAIRS &&
+        32'(partner) < PAIRS;
+  endproperty
+  a_checked_pairs_in_range :
+  assert property (p_checked_pairs_in_range);
 `endif
 
 endmodule

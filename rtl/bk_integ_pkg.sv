@@ -214,12 +214,7 @@ package bk_integ_pkg;
 
   // Six bits below the leading one
   function automatic logic [5:0] mantissa(input logic [31:0] x, input logic [4:0] p);
-    logic [5:0] m;
-    m = '0;
-    for (int k = 0; k < 6; k++) begin
-      if (int'(p) - 1 - k >= 0) m[5-k] = x[int'(p)-1-k];
-    end
-    return m;
+    return 6'({x, 6'b0} >> p);
   endfunction
 
   // round(256 * log2(1 + (i + 0.5) / 64))

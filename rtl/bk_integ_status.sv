@@ -48,6 +48,7 @@ module bk_integ_status
 
   logic [SLOTS-1:0] copy_known;
   logic [SLOT_W-1:0] granted_slot;
+  logic [SLOT_INDEX_W-1:0] granted_index;
   logic read_any;
   stored_t live_word;
   stored_t copy_word;
@@ -75,6 +76,7 @@ module bk_integ_status
   // Slot numbers are wider than the test build needs
   logic unused_slot_bits;
   assign unused_slot_bits = ^granted_slot;
+  assign granted_index = granted_slot[SLOT_INDEX_W-1:0];
 
   always_comb begin
     live_write.entry  = write_entry;
@@ -138,8 +140,8 @@ module bk_integ_status
         end
       end
       if (read_any) begin
-        live_known_q <= known[granted_slot[SLOT_INDEX_W-1:0]];
-        copy_known_q <= copy_known[granted_slot[SLOT_INDEX_W-1:0]];
+        live_known_q <= 32'(granted_index) < SLOTS ? known[granted_index] : 1'b0;
+        copy_known_q <= 32'(granted_index) < SLOTS ? copy_known[granted_index] : 1'b0;
       end
     end
   end

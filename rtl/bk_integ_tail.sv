@@ -605,7 +605,7 @@ module bk_integ_tail
   end
 
   assign event_valid = events_pending != '0;
-  assign event_out   = events_held[first_pending];
+  assign event_out   = 32'(first_pending) < EVENTS_PER_JOB ? events_held[first_pending] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

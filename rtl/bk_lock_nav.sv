@@ -104,12 +104,21 @@ module bk_lock_nav
     end
   end
 
+  // Bank and packet number of the slots in hand
+  logic word_bank;
+  logic close_bank;
+  logic [15:0] close_number;
+
+  assign word_bank = 32'(word_slot) < SLOTS ? bank[word_slot[SLOT_INDEX_W-1:0]] : 1'b0;
+  assign close_bank = 32'(close_slot) < SLOTS ? bank[close_slot[SLOT_INDEX_W-1:0]] : 1'b0;
+  assign close_number = 32'(close_slot) < SLOTS ? number[close_slot[SLOT_INDEX_W-1:0]] : '0;
+
   always_ff @(posedge clk) begin
     if (word_valid) begin
-      write_address <= word_address(word_slot, bank[word_slot[SLOT_INDEX_W-1:0]], word_index);
+      write_address <= word_address(word_slot, word_bank, word_index);
       write_data    <= word_data;
       write_slot    <= word_slot;
-      write_bank    <= bank[word_slot[SLOT_INDEX_W-1:0]];
+      write_bank    <= word_bank;
       write_word    <= word_index;
     end
   end
@@ -139,8 +148,8 @@ module bk_lock_nav
       number     <= '0;
       drop_count <= '0;
     end else if (close_valid) begin
-      bank[close_slot[SLOT_INDEX_W-1:0]]   <= !bank[close_slot[SLOT_INDEX_W-1:0]];
-      number[close_slot[SLOT_INDEX_W-1:0]] <= number[close_slot[SLOT_INDEX_W-1:0]] + 16'd1;
+      bank[close_slot[SLOT_INDEX_W-1:0]]   <= !close_bank;
+      number[close_slot[SLOT_INDEX_W-1:0]] <= close_number + 16'd1;
       if (!queue_push) begin
         drop_count <= drop_count + 32'd1;
       end
@@ -167,10 +176,10 @@ module bk_lock_nav
     if (queue_push) begin
       queue[queue_tail] <= '{
           slot: close_slot,
-          bank: bank[close_slot[SLOT_INDEX_W-1:0]],
+          bank: close_bank,
           count: close_count,
           index: close_index,
-          number: number[close_slot[SLOT_INDEX_W-1:0]],
+          number: close_number,
           dumps: close_dumps,
           bit_sync: close_bit_sync,
           sec_sync: close_sec_sync
