@@ -235,27 +235,28 @@ Threshold words
 
 The sixteen ``THRESHOLD`` words are read as they stand by every job, and one
 set serves every slot. Words 9 to 15 are reserved and read by nothing. The
-column "Start" gives a starting point for 1 ms integration at 35 to 50 dB-Hz.
-It is not a tuned figure.
+column "Default" gives the set for 1 ms integration at 35 to 50 dB-Hz. The
+slip, false-flag and blockage runs of the integ bench load exactly these
+words, and the figures under `Limits`_ hold for them.
 
 ====  =================  =======  ==================  ========================================  ==========
-Word  Name               Bits     Field               Meaning                                   Start
+Word  Name               Bits     Field               Meaning                                   Default
 ====  =================  =======  ==================  ========================================  ==========
 0     ``LOCK_PLI``       [15:0]   ``PLI_LOCK``        signed Q2.14, phase lock at or above      13107
-\                        [31:16]  ``PLI_DROP``        signed Q2.14, lock drop below             6554
+\                        [31:16]  ``PLI_DROP``        signed Q2.14, lock drop below             4096
 1     ``LOCK_SMOOTH``    [3:0]    ``PLI_SHIFT``       smoothing shift of the PLI                4
 \                        [7:4]    ``MAG_SHIFT``       smoothing shift of the magnitude mean     5
 \                        [11:8]   ``DEV_SHIFT``       smoothing shift of the deviation mean     5
 \                        [23:16]  ``CN0_DUMPS``       dumps before C/N0 is reported             100
-2     ``LOCK_POWER``     [15:0]   ``POWER_DROP``      drop when log2 ratio exceeds, 2^-8        512
-\                        [31:16]  ``POWER_OK``        good when log2 ratio at most, 2^-8        256
-3     ``LOCK_FREQ``      [15:0]   ``FREQ_LOCK``       abs(e_f) at most this, 2^-16 cycle        1311
-\                        [23:16]  ``FREQ_DUMPS``      dumps in a row for frequency lock         20
+2     ``LOCK_POWER``     [15:0]   ``POWER_DROP``      drop when log2 depth exceeds, 2^-8        620
+\                        [31:16]  ``POWER_OK``        good when log2 depth at most, 2^-8        400
+3     ``LOCK_FREQ``      [15:0]   ``FREQ_LOCK``       abs(e_f) at most this, 2^-16 cycle        8192
+\                        [23:16]  ``FREQ_DUMPS``      dumps in a row for frequency lock         10
 4     ``LOCK_SYNC``      [4:0]    ``BIT_PERIODS``     code periods per data bit                 20
 \                        [13:8]   ``BIT_EDGES``       edges in the best bin for bit sync        8
 \                        [23:16]  ``SEC_ERRORS``      sign errors allowed by secondary sync     1
 5     ``INTEG_REL``      [15:0]   ``INNOV``           innovation when abs(e_r) exceeds          16384
-\                        [31:16]  ``RELOCK``          lock test passes when abs(e_r) at most    3277
+\                        [31:16]  ``RELOCK``          lock test passes when abs(e_r) at most    8192
 6     ``INTEG_COUNT``    [7:0]    ``RECOVER_DUMPS``   good dumps before recovery                5
 \                        [15:8]   ``LOSS_DUMPS``      bad dumps in a row before LOST            100
 \                        [23:16]  ``LOCK_DUMPS``      lock test dumps of a re-seed              5
@@ -263,7 +264,9 @@ Word  Name               Bits     Field               Meaning                   
 8     ``BAND_TOL``       [31:0]   ``BAND_TOL``        between-band tolerance, 2^-16 cycle       16384
 ====  =================  =======  ==================  ========================================  ==========
 
-Fields are unsigned unless marked signed. Every field works as written, so a
+Fields are unsigned unless marked signed. The depth of the power tests is the
+dump's distance below the mean magnitude over the mean deviation (see
+`Magnitude, power tests and C/N0`_). Every field works as written, so a
 zero is a legal value: for example ``RECOVER_DUMPS`` 0 recovers at the first
 good dump. After reset all words are 0, and software should load them before
 it starts a slot.
@@ -370,10 +373,13 @@ Magnitude, power tests and C/N0
 
 The row keeps the mean magnitude ``A`` (32 bits), the mean absolute deviation
 ``N`` (32 bits), a dump count ``count`` (8 bits, saturating at 255) and the
-``periods`` value the means belong to. With ``A`` and ``N`` the values before
-this job:
+``periods`` value the means belong to. The power tests ask how far the dump
+lies below the mean, measured in mean deviations. With ``A``, ``N`` and
+``count`` the values before this job:
 
-* ``ratio = LOG2(A) - LOG2(m)`` (signed). When ``count`` is 0 the ratio is 0.
+* ``below = A - m`` when ``m < A``, and 0 otherwise;
+* ``ratio = LOG2(below) - LOG2(N)`` (signed) when ``count >= 2**DEV_SHIFT``,
+  and 0 otherwise;
 * ``power_drop`` is ``ratio > POWER_DROP`` and ``power_ok`` is ``ratio <=
   POWER_OK``.
 
@@ -381,25 +387,84 @@ Then, unless frozen:
 
 * ``count`` is 0, or ``dump.periods`` differs from the stored value: ``A = m``,
   ``N = 0``, ``count = 1`` and the stored periods become ``dump.periods``;
-* otherwise ``d = abs(m - A)`` (33 bits, clamped to 2^32 - 1), ``A = A + ((m -
-  A) >> MAG_SHIFT)``, ``N = N + ((d - N) >> DEV_SHIFT)`` and ``count =
-  min(count + 1, 255)``.
+* otherwise, with ``s = floor(log2(count + 1))``, ``d = abs(m - A)`` (33 bits,
+  clamped to 2^32 - 1), ``A = A + ((m - A) >> min(MAG_SHIFT, s))``, ``N = N +
+  ((d - N) >> min(DEV_SHIFT, s))`` and ``count = min(count + 1, 255)``.
+
+The short shifts of the first dumps make both means plain running averages
+until they reach their smoothing length, so ``N`` is already a fair estimate
+of the noise when the power tests start at ``count = 2**DEV_SHIFT``. Because
+``N`` follows the slot's own noise, a threshold in mean deviations stands for
+the same number of noise deviations below the mean at every C/N0, and so does
+the rate at which clean dumps cross it. A ratio tied to the mean magnitude
+instead would pass far more noise dumps as drops at 40 dB-Hz than at 45 dB-Hz.
+
+For Gaussian noise of deviation sigma the mean absolute deviation is sigma
+times sqrt(2/pi), so a threshold word ``w`` sits ``2**(w/256) * 0.798``
+deviations below the mean. The default ``POWER_DROP`` 620 is a drop at more
+than 5.35 ``N`` (4.3 sigma) below the mean, and ``POWER_OK`` 400 calls a dump
+good within 2.95 ``N`` (2.35 sigma). As an example, a slave at 45 dB-Hz and
+1 ms sits about 7 sigma above zero in the integ bench, so the first dump of a
+blockage, which holds noise alone, is a drop unless its magnitude exceeds
+about 2.9 sigma. Noise alone does that in about one dump in a hundred, and
+half of those also fail the innovation test.
 
 With ``A``, ``N`` and ``count`` after the update::
 
-    D    = 2 * (LOG2(A) - LOG2(N)) - LOG2(dump.samples)
+    L    = LOG2(A) - LOG2(N)
+    L2   = L + CT[clamp((L - 320) >> 2, 0, 255)]
+    D    = 2 * L2 - LOG2(dump.samples)
     cn0  = clamp(((D * 771 + 128) >> 8) + 17443, 0, 65535)    if count >= CN0_DUMPS
     cn0  = 0                                                  otherwise
 
 ``cn0`` is the C/N0 in dB-Hz, unsigned 8.8. We estimate it from the first two
-magnitude moments. At a useful SNR the magnitude is the signal amplitude plus
-a Gaussian error of deviation sigma, and the mean absolute deviation of that
-error is sigma times sqrt(2/pi). So the coherent SNR is ``A**2 / (pi * N**2)``,
-and with the integration time ``T = samples / 20.46e6`` we get
-``10 log10(A**2 / (pi N**2 T))``. 771 is 10 log10(2) times 256, rounded, and
-17443 is 10 log10(20.46e6 / pi) times 256. The CORDIC gain is in both ``A``
-and ``N`` and cancels. The estimate reads high at low C/N0, where the
-magnitude is far from Gaussian, and is meant for status and records.
+magnitude moments. At a high SNR the magnitude is the signal amplitude plus a
+Gaussian error of deviation sigma, whose mean absolute deviation is sigma times
+sqrt(2/pi). So the coherent SNR is ``A**2 / (pi * N**2)``, and with the
+integration time ``T = samples / 20.46e6`` we get ``10 log10(A**2 / (pi N**2
+T))``. 771 is 10 log10(2) times 256, rounded, and 17443 is 10 log10(20.46e6 /
+pi) times 256. The CORDIC gain is in both ``A`` and ``N`` and cancels.
+
+At a low SNR the magnitude follows the Rice distribution. Its mean lies above
+the amplitude and its deviation below sigma times sqrt(2/pi), so the plain
+ratio reads high, by 3.5 dB at a coherent SNR of 0 dB (30 dB-Hz at 1 ms). The
+correction table ``CT`` maps the measured ratio back. For the bin centre ``c =
+320 + 4 i + 2``, let ``x`` be the amplitude, in noise deviations, whose Rice
+magnitude has a mean over mean absolute deviation of ``2**(c / 256)``. Then
+``CT[i] = round(256 * log2(x * sqrt(pi / 2))) - c``, limited to -512 .. 0,
+and -512 where no amplitude gives the ratio. A ratio of 320 (2.38) is what
+noise alone gives, and the reading there is meaningless. The table is
+generated by ``python -m bk_model cn0-table`` into ``rtl/bk_lock_cn0_pkg.sv``,
+and the model computes the same table.
+
+The estimate is meant for status and records. Its error against the truth,
+measured with singles fed noisy prompts at a known C/N0 (``make test
+BENCH=integ TESTCASE=integ_cn0_accuracy``), is:
+
+=======  ===========  ===============  ==============
+Periods  Truth dB-Hz  Mean error dB    RMS error dB
+=======  ===========  ===============  ==============
+1        30           -0.84            3.64
+1        35           +0.41            1.18
+1        40           -0.09            0.65
+1        45           +0.17            0.85
+1        50           -0.04            0.71
+20       30           +0.03            0.89
+20       35           -0.04            0.77
+20       40           -0.31            0.83
+20       45           +0.17            0.93
+20       50           +0.07            0.73
+=======  ===========  ===============  ==============
+
+Each point averages 104 readings, 26 from each of four singles, taken every 10 dumps from the
+160th dump on, with seed 1. The specification of the estimator is a mean error
+within 1 dB from 30 to 50 dB-Hz at 1 and 20 periods, and the test checks it at
+every point. A single reading scatters by about 1 dB RMS, and by 3.6 dB at
+30 dB-Hz and 1 ms, where the coherent SNR is 0 dB. That spread comes from the
+32-dump smoothing of ``A`` and ``N``. Below about 30 dB-Hz at 1 ms the ratio
+approaches that of noise alone and the reading means little. Without the
+correction table the same test reads 3.55 dB high at 30 dB-Hz and 1.44 dB high
+at 35 dB-Hz, both at 1 ms.
 
 Frequency lock
 ~~~~~~~~~~~~~~
@@ -646,6 +711,17 @@ shows as a ``STATE`` event. A report that a job takes while ``Sm'`` is not
 TRACK is overtaken by the WAIT_MASTER rule and then dropped, which loses
 nothing, because the slave seeds anyway once its master is back in TRACK.
 
+A degraded dump is judged on the master first. A master in TRACK goes
+DEGRADED with reason 7, so ``Sm'`` is not TRACK and the slave goes to
+WAIT_MASTER with reason 6 in the same job, with no slip. The master's own
+``STATE`` event, queued just before, carries the cause. This is what we want,
+because the slave's relative phase means nothing while its master is not
+tracking, and the slave seeds again from its master once the master has
+recovered. The slave's own ``degraded`` rows in SEED and TRACK therefore act
+only in a job in which the master enters TRACK from PULL_IN, which happens
+after a restart of the master alone (the ``integ_parity_reason`` test). The
+``integ_slave_degraded_master_track`` test runs the usual case.
+
 Validity
 ~~~~~~~~
 
@@ -875,6 +951,12 @@ event for the slot with detail 0. Status entries and loop results count in the
 ``parity_count`` of bk_integ, and lock rows in that of bk_lock. A code RAM
 parity error reaches the chain as ``degraded`` in the dump.
 
+An entry that failed is found again by every later read until a job rewrites
+it. The head and the tail read it as never written and the job counts it
+once, each bk_meas read returns zeros and counts it, and a host read returns
+zeros without counting it. An epoch copy that failed reads as zeros to bk_meas and is counted there.
+The ``integ_table_parity`` test flips a stored bit in each kind of word.
+
 Reacquisition
 ~~~~~~~~~~~~~
 
@@ -1000,19 +1082,40 @@ the bank is refilled before it is read.
 
 The power test and the innovation test see a dump alone. A blockage that still
 leaves most of the power, or a fade at a low C/N0, can pass a first degraded
-dump.
+dump. A dump of noise alone passes both tests when its magnitude stays within
+``POWER_DROP`` of the mean and its relative phase within ``INNOV``, which at
+45 dB-Hz and the default words happens about once in two hundred blocked
+slaves.
 
-One set of threshold words serves every slot, and ``POWER_DROP`` is a fixed
-ratio to the slot's mean magnitude. A ratio tight enough to see a blockage at
-its first dump also passes more noise dumps as drops at a low C/N0, so the
-bk_integ bench measures the two targets with different words. The slip and
-false-flag run at 40 dB-Hz loads ``POWER_DROP`` 1024 and ``POWER_OK`` 512. The
-blockage run at 45 dB-Hz, the C/N0 of the accuracy target, loads
-``POWER_DROP`` 256 and ``POWER_OK`` 128. Both load ``PLI_DROP`` 4096,
-``FREQ_LOCK`` 8192, ``FREQ_DUMPS`` 10 and ``RELOCK`` 8192 and keep the start
-values of the other fields. Their results (``make test BENCH=integ`` with
-``TESTCASE=integ_slip_rate`` and ``TESTCASE=integ_blockage``) hold for those
-words only. No single set has been shown to meet both targets, and the design
-has no per-slot thresholds, so software loads one set for all slots.
+The power tests wait for ``2**DEV_SHIFT`` dumps after a row is reset or its
+``periods`` changes (32 dumps with the default words), because the mean
+deviation is not yet settled. In that time only the innovation and lock tests
+can take a slave out of TRACK. ``CN0_DUMPS`` counts from the same reset.
+
+One set of threshold words serves every slot. Under the default words the
+integ bench, 28 satellites on L5 and L1 with a 2 m baseline turning at 30
+degrees per second, 1 ms dumps and seed 1, measures:
+
+===============================================  ==============================  ===================================
+Run                                              Result                          Command
+===============================================  ==============================  ===================================
+Slips of one cycle or more flagged within two    149 of 149 (100%)               ``make test BENCH=integ
+epochs, 40 dB-Hz                                                                 TESTCASE=integ_slip_rate``
+False flags on clean dumps, 40 dB-Hz             0 in 10,527                     the same
+Slaves invalid at their first blocked dump,      55 of 56 (slot 47 is late)      ``make test BENCH=integ
+50 ms blockage, 45 dB-Hz                                                         TESTCASE=integ_blockage``
+Dumps from the end of that blockage to valid     12 to 16                        the same
+False flags on clean dumps, 45 dB-Hz             0 in 10,861                     ``make test BENCH=integ
+(information)                                                                    TESTCASE=integ_false_flags_45``
+Slaves invalid at their first blocked dump,      33 of 56 (2 were not valid      ``make test BENCH=integ
+40 dB-Hz (information)                           before it), re-locked after 4   TESTCASE=integ_blockage_40``
+                                                 to 58 dumps
+===============================================  ==============================  ===================================
+
+The blockage target is missed by one slave of 56, which is listed as a known
+issue. At 40 dB-Hz a blocked dump is often no deeper below the mean than a
+clean one can be, so the power test cannot see most blockages there at its
+first dump without false flags, and one slave needed more than 30 dumps to
+re-lock.
 
 .. end of integrity specification

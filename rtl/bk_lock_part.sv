@@ -7,6 +7,7 @@
 module bk_lock_part
   import bk_pkg::*;
   import bk_integ_pkg::*;
+  import bk_lock_cn0_pkg::*;
 #(
     parameter bk_cfg_t CFG = BK_CFG_PRODUCT,
     parameter type sec_entry_t = bk_sec_entry_t,
@@ -48,6 +49,7 @@ module bk_lock_part
 );
 
   localparam int unsigned STAGES = 13;
+  localparam int unsigned LEVEL_W = LOG_W + 4;
   localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
   localparam logic signed [15:0] SOFT_MAX = 16'sd127;
   localparam int unsigned CN0_OFFSET = 17443;
@@ -100,15 +102,18 @@ module bk_lock_part
     logic signed [15:0] pli;
     logic freq_ok;
     logic sign;
-    logic [4:0] lead_m;
-    logic [LOG_W-1:0] log_m;
-    logic [4:0] lead_a;
-    logic [LOG_W-1:0] log_a;
     logic signed [16:0] pli_diff;
     logic signed [32:0] mag_diff;
     logic signed [16:0] pli_step;
     logic signed [32:0] mag_step;
     logic first_means;
+    logic [31:0] below;
+    logic [4:0] lead_below;
+    logic [4:0] lead_old_n;
+    logic [LEVEL_W-1:0] drop_level;
+    logic [LEVEL_W-1:0] ok_level;
+    logic power_test;
+    logic [3:0] start_shift;
     logic power_drop;
     logic power_ok;
     logic frozen;
@@ -123,6 +128,7 @@ module bk_lock_part
     logic [LOG_W-1:0] log_n;
     logic [LOG_W-1:0] log_s;
     logic signed [14:0] log_ratio;
+    logic [7:0] cn0_bin;
     logic signed [16:0] cn0_log;
     logic signed [27:0] prod_hi;
     logic signed [27:0] prod_lo;
@@ -204,6 +210,20 @@ module bk_lock_part
     end
   end
 
+  function automatic logic [3:0] floor_log2_9(input logic [8:0] x);
+    logic [3:0] p;
+    p = '0;
+    for (int i = 0; i < 9; i++) begin
+      if (x[i]) p = 4'(i);
+    end
+    return p;
+  endfunction
+
+  // Means start as plain averages and settle to their smoothing shift
+  function automatic logic [3:0] shift_limit(input logic [3:0] shift, input logic [3:0] start);
+    return shift < start ? shift : start;
+  endfunction
+
   function automatic logic [2:0] floor_log2(input logic [7:0] x);
     logic [2:0] p;
     p = '0;
@@ -227,7 +247,6 @@ module bk_lock_part
     next[1].pli = pli_table(scaled > 17'd63 ? 6'd63 : scaled[5:0]);
     next[1].freq_ok = abs_freq <= {1'b0, limits.freq_lock};
     next[1].sign = issue.prompt_i[ACC_W-1];
-    next[1].lead_m = lead_one(issue.mag);
   end
 
   // Row parity, reset and the flush of an open packet
@@ -235,7 +254,7 @@ module bk_lock_part
     work_t w;
     logic  slot_known;
     w = stage[1];
-    slot_known = known[stage[1].in.slot[SLOT_INDEX_W-1:0]];
+    slot_known = 32'(stage[1].in.slot) < SLOTS ? known[stage[1].in.slot[SLOT_INDEX_W-1:0]] : 1'b0;
     w.row_bad = slot_known && (^read_row) != 1'b0;
     w.reset = w.in.restart || !slot_known || w.row_bad;
     w.flush = !w.in.slave && slot_known && !w.row_bad && read_row.row.packet_count != '0 &&
@@ -249,31 +268,38 @@ module bk_lock_part
       w.row.packet_index = read_row.row.packet_index;
       w.row.packet_dumps = read_row.row.packet_dumps;
     end
-    w.lead_a = lead_one(w.row.mag);
-    w.log_m  = log2_finish(w.in.mag, w.lead_m);
-    next[2]  = w;
+    w.lead_old_n = lead_one(w.row.dev);
+
+    // Taken from the row as read, beside the parity tree. A reset row has count 0, so its power
+    // test is off whatever this holds.
+    w.below = read_row.row.mag > w.in.mag ? read_row.row.mag - w.in.mag : '0;
+    next[2] = w;
   end
 
-  // Old mean in the log domain and the differences
+  // Differences and power test levels
   always_comb begin
     work_t w;
     w = stage[2];
-    w.log_a = log2_finish(w.row.mag, w.lead_a);
     w.pli_diff = 17'(w.pli) - 17'(w.row.pli_avg);
     w.mag_diff = $signed({1'b0, w.in.mag}) - $signed({1'b0, w.row.mag});
     w.first_means = w.row.count == '0 || w.in.periods != w.row.avg_periods;
+    w.lead_below = lead_one(w.below);
+    w.drop_level = LEVEL_W'(log2_finish(w.row.dev, w.lead_old_n)) + LEVEL_W'(limits.power_drop);
+    w.ok_level = LEVEL_W'(log2_finish(w.row.dev, w.lead_old_n)) + LEVEL_W'(limits.power_ok);
+    w.power_test = ({1'b0, w.row.count} >> limits.dev_shift) != '0;
+    w.start_shift = floor_log2_9({1'b0, w.row.count} + 9'd1);
     next[3] = w;
   end
 
   // Power tests
   always_comb begin
     work_t w;
-    logic signed [16:0] ratio;
+    logic [LEVEL_W-1:0] log_below;
     logic [32:0] magnitude;
     w = stage[3];
-    ratio = w.row.count == '0 ? '0 : $signed({4'b0, w.log_a}) - $signed({4'b0, w.log_m});
-    w.power_drop = ratio > $signed({1'b0, limits.power_drop});
-    w.power_ok = ratio <= $signed({1'b0, limits.power_ok});
+    log_below = LEVEL_W'(log2_finish(w.below, w.lead_below));
+    w.power_drop = w.power_test && log_below > w.drop_level;
+    w.power_ok = !w.power_test || log_below <= w.ok_level;
     w.frozen = w.in.degraded || w.in.head_state == CH_DEGRADED || w.in.head_state == CH_LOST ||
         w.power_drop;
     magnitude = w.mag_diff < 0 ? unsigned'(-w.mag_diff) : unsigned'(w.mag_diff);
@@ -281,7 +307,7 @@ module bk_lock_part
 
     // The mean steps are shifted here so that the next stage only adds
     w.pli_step = w.pli_diff >>> limits.pli_shift;
-    w.mag_step = w.mag_diff >>> limits.mag_shift;
+    w.mag_step = w.mag_diff >>> shift_limit(limits.mag_shift, w.start_shift);
     next[4] = w;
   end
 
@@ -330,13 +356,16 @@ module bk_lock_part
     work_t w;
     logic [4:0] bin;
     logic [5:0] count_now;
+    logic [HIST_BINS-1:0][HIST_BIN_W-1:0] histogram;
     logic [SYNC_BITS-1:0] window;
     w = stage[5];
     bin = '0;
     count_now = '0;
+    histogram = '0;
     window = '0;
     if (!w.frozen && !w.first_means) begin
-      w.row.dev = 32'($signed({1'b0, w.row.dev}) + (w.dev_step >>> limits.dev_shift));
+      w.row.dev = 32'($signed({1'b0, w.row.dev}) +
+                      (w.dev_step >>> shift_limit(limits.dev_shift, w.start_shift)));
     end
     w.phase_lock = w.row.pli_started && w.row.pli_avg >= limits.pli_lock;
     w.pli_drop = w.row.pli_started && w.row.pli_avg < limits.pli_drop;
@@ -360,7 +389,8 @@ module bk_lock_part
           end
         end else begin
           bin = w.row.hist_phase;
-          count_now = w.row.sync_bits[HIST_BIN_W*bin+:HIST_BIN_W];
+          histogram = w.row.sync_bits[HIST_BINS*HIST_BIN_W-1:0];
+          count_now = 32'(bin) < HIST_BINS ? histogram[bin] : '0;
           w.edge_event = w.phase_lock && w.row.prev_ok && w.in.periods == 5'd1 &&
               w.sign != w.row.prev_sign;
           w.edge_bin = bin;
@@ -456,9 +486,18 @@ module bk_lock_part
   always_comb begin
     work_t w;
     logic signed [6:0] phase_diff;
+    logic signed [15:0] above_floor;
     w = stage[8];
     phase_diff = '0;
     w.log_ratio = $signed({2'b0, w.log_new_a}) - $signed({2'b0, w.log_n});
+    above_floor = 16'(w.log_ratio) - 16'(CN0_FLOOR);
+    if (above_floor < 0) begin
+      w.cn0_bin = '0;
+    end else if (above_floor >= 16'(4 * CN0_ENTRIES)) begin
+      w.cn0_bin = 8'(CN0_ENTRIES - 1);
+    end else begin
+      w.cn0_bin = above_floor[9:2];
+    end
     if (!w.in.slave && !w.in.sec_enable && !w.row.bit_sync && w.bit_len > 5'd1) begin
       w.row.hist_phase = w.phase_rem[4:0];
       if (w.row.hist_max >= limits.bit_edges &&
@@ -484,7 +523,8 @@ module bk_lock_part
     logic  sec_hit;
     w = stage[9];
     sec_hit = 1'b0;
-    w.cn0_log = 17'(w.log_ratio) * 17'sd2 - $signed({4'b0, w.log_s});
+    w.cn0_log = (17'(w.log_ratio) + 17'(cn0_correction(w.cn0_bin))) * 17'sd2 -
+        $signed({4'b0, w.log_s});
     if (w.take_window && w.sec_len != '0 && w.row.window_count >= w.sec_len) begin
       sec_hit = {8'b0, w.miss} <= {8'b0, limits.sec_errors} ||
           {8'b0, w.miss} + {8'b0, limits.sec_errors} >= {8'b0, w.sec_len};

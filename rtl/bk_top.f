@@ -1,6 +1,7 @@
 // Product sources in compile order
 rtl/bk_pkg.sv
 rtl/bk_integ_pkg.sv
+rtl/bk_lock_cn0_pkg.sv
 rtl/bk_acq_pkg.sv
 rtl/bk_sync.sv
 rtl/bk_reset_sync.sv

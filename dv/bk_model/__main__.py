@@ -3,7 +3,7 @@
 import argparse
 import sys
 
-from . import scenario
+from . import cn0, scenario
 
 
 def scenario_command(args):
@@ -37,6 +37,13 @@ def scenario_command(args):
     out = scenario.write(model, code_specs, args.out, scenario.parse_duration(args.seconds),
                          truth_step=args.truth_step, short=args.short)
     print(f"wrote {out}")
+    return 0
+
+
+def cn0_table_command(args):
+    with open(args.out, "w", encoding="utf-8") as out:
+        out.write(cn0.package_text())
+    print(f"wrote {args.out}")
     return 0
 
 
@@ -79,6 +86,10 @@ def main(argv=None):
     cmd.add_argument("--relative-offset", type=float, default=0.0,
                      help="cycles added to the secondary antenna's carrier on every band")
     cmd.set_defaults(handler=scenario_command)
+
+    cmd = commands.add_parser("cn0-table", help="write the C/N0 correction package")
+    cmd.add_argument("--out", default="rtl/bk_lock_cn0_pkg.sv")
+    cmd.set_defaults(handler=cn0_table_command)
 
     args = parser.parse_args(argv)
     return args.handler(args)

@@ -3,6 +3,7 @@
 import math
 from dataclasses import dataclass, field, replace
 
+from . import cn0
 from .loop import LOOP_COAST, LOOP_PULL_IN, LOOP_SEED, LOOP_TRACK
 
 INDEX_BITS = 48
@@ -98,6 +99,10 @@ def log2_fixed(x):
     return 256 * p + LT[f]
 
 
+def floor_log2(x):
+    return x.bit_length() - 1
+
+
 # Threshold words
 
 @dataclass
@@ -154,10 +159,10 @@ class Thresholds:
         return w
 
 
-START_THRESHOLDS = Thresholds(
-    pli_lock=13107, pli_drop=6554, pli_shift=4, mag_shift=5, dev_shift=5, cn0_dumps=100,
-    power_drop=512, power_ok=256, freq_lock=1311, freq_dumps=20, bit_periods=20, bit_edges=8,
-    sec_errors=1, innov=16384, relock=3277, recover_dumps=5, loss_dumps=100, lock_dumps=5,
+DEFAULT_THRESHOLDS = Thresholds(
+    pli_lock=13107, pli_drop=4096, pli_shift=4, mag_shift=5, dev_shift=5, cn0_dumps=100,
+    power_drop=620, power_ok=400, freq_lock=8192, freq_dumps=10, bit_periods=20, bit_edges=8,
+    sec_errors=1, innov=16384, relock=8192, recover_dumps=5, loss_dumps=100, lock_dumps=5,
     pull_in_dumps=0, band_tol=16384)
 
 
@@ -270,6 +275,8 @@ class Head:
     parity_master: bool
     parity_slave: bool
     band_slip: bool
+    master_entry_bad: bool
+    slave_entry_bad: bool
     state_master: int
     state_slave: int
     seed_due: int
@@ -317,6 +324,10 @@ class IntegModel:
         self.status = [None] * n
         self.copy = [None] * n
         self.rows = [None] * n
+        # Entries, copies and rows whose stored parity no longer matches
+        self.status_bad = [False] * n
+        self.copy_bad = [False] * n
+        self.row_bad = [False] * n
         self.config = [ConfigCopy() for _ in range(n)]
         self.parity_pending = [False] * n
         self.slip_pending = [False] * n
@@ -334,6 +345,22 @@ class IntegModel:
         self.lock_parity_total = 0
         self.discard_total = 0
         self.nav_drop_total = 0
+
+    # Parity errors in the chain's own tables. A failed entry reads as never written.
+
+    def corrupt_status(self, slot):
+        if self.status[slot] is not None:
+            self.status[slot] = None
+            self.status_bad[slot] = True
+
+    def corrupt_copy(self, slot):
+        if self.copy[slot] is not None:
+            self.copy[slot] = None
+            self.copy_bad[slot] = True
+
+    def corrupt_row(self, slot):
+        if self.rows[slot] is not None:
+            self.row_bad[slot] = True
 
     # Settings
 
@@ -384,17 +411,19 @@ class IntegModel:
         config = replace(self.config[slot])
 
         master = self.status[slot]
+        master_entry_bad = self.status_bad[slot]
         restart_master = (master is None or master.role == ROLE_SLAVE
                           or master.generation != dump["generation"])
         parity_master = self.parity_pending[slot]
         self.parity_pending[slot] = False
         state_master = master.state if master is not None else CH_OFF
 
-        restart_slave = parity_slave = band_slip = False
+        restart_slave = parity_slave = band_slip = slave_entry_bad = False
         state_slave = SL_WAIT_MASTER
         seed_due = seed_skip = 0
         if pair:
             slave = self.status[slot + 1]
+            slave_entry_bad = self.status_bad[slot + 1]
             restart_slave = (restart_master or slave is None or slave.role != ROLE_SLAVE
                              or slave.generation != dump["generation"])
             parity_slave = self.parity_pending[slot + 1]
@@ -426,6 +455,7 @@ class IntegModel:
                     pull_in_set=config.pull_in_set, track_set=config.track_set, config=config,
                     restart_master=restart_master, restart_slave=restart_slave,
                     parity_master=parity_master, parity_slave=parity_slave, band_slip=band_slip,
+                    master_entry_bad=master_entry_bad, slave_entry_bad=slave_entry_bad,
                     state_master=state_master, state_slave=state_slave,
                     seed_due=seed_due, seed_skip=seed_skip)
 
@@ -452,12 +482,20 @@ class IntegModel:
 
         row = self.rows[slot]
         result = PartResult()
+        if row is not None and self.row_bad[slot]:
+            # A failed row is reset and loses its open packet
+            result.row_parity = 1
+            self.lock_parity_total += 1
+            self.row_bad[slot] = False
+            row = None
         if row is None or reset:
             if row is not None and not slave and row.symbols:
                 self._send_packet(slot, row, nav, row.bit_sync, row.sec_sync)
             row = LockRow()
 
-        ratio = 0 if row.count == 0 else log2_fixed(row.mag) - log2_fixed(m)
+        # Depth of the dump below the mean, against the mean deviation
+        below = row.mag - m if row.mag > m else 0
+        ratio = log2_fixed(below) - log2_fixed(row.dev) if row.count >= 1 << t.dev_shift else 0
         result.power_drop = int(ratio > t.power_drop)
         result.power_ok = int(ratio <= t.power_ok)
         frozen = bool(dump["degraded"]) or coasting or bool(result.power_drop)
@@ -478,11 +516,13 @@ class IntegModel:
                 row.mag, row.dev, row.count, row.periods = m, 0, 1, dump["periods"]
             else:
                 d = min(abs(m - row.mag), MASK32)
-                row.mag = row.mag + ((m - row.mag) >> t.mag_shift)
-                row.dev = row.dev + ((d - row.dev) >> t.dev_shift)
+                start = floor_log2(row.count + 1)
+                row.mag = row.mag + ((m - row.mag) >> min(t.mag_shift, start))
+                row.dev = row.dev + ((d - row.dev) >> min(t.dev_shift, start))
                 row.count = min(row.count + 1, 255)
         if row.count >= t.cn0_dumps:
-            d_log = 2 * (log2_fixed(row.mag) - log2_fixed(row.dev)) - log2_fixed(dump["samples"])
+            ratio = log2_fixed(row.mag) - log2_fixed(row.dev)
+            d_log = 2 * (ratio + cn0.delta(ratio)) - log2_fixed(dump["samples"])
             result.cn0 = max(0, min(65535, ((d_log * 771 + 128) >> 8) + 17443))
 
         if not slave:
@@ -610,9 +650,12 @@ class IntegModel:
         lock_s = self._lock_part(head, loop_out, True, nav) if head.pair else None
 
         events = []
-        if loop_out["state_error"]:
+        if head.master_entry_bad or lock_m.row_parity or loop_out["state_error"]:
             events.append(event(EV_STATE_PARITY, slot, 0, index))
-            self.parity_total += 1
+        if head.pair and (head.slave_entry_bad or lock_s.row_parity):
+            events.append(event(EV_STATE_PARITY, slot + 1, 0, index))
+        self.parity_total += int(head.master_entry_bad) + int(head.pair and head.slave_entry_bad) \
+            + int(bool(loop_out["state_error"]))
 
         # Master or single. A restart keeps every field that its state change does not name
         # (slip count, lock start, interval flags) and clears the reacquisition index, and its
@@ -825,7 +868,9 @@ class IntegModel:
         if self._first_after_epoch(slot, old, index):
             # A never-written entry gives a never-written copy
             self.copy[slot] = replace(old) if self.status[slot] is not None else None
+            self.copy_bad[slot] = False
         self.status[slot] = replace(new)
+        self.status_bad[slot] = False
 
     # Update writer
 
@@ -887,6 +932,11 @@ class IntegModel:
     # Readback
 
     def meas_status(self, slot):
+        live = self.entry(slot)
+        if self.epoch is None or at_or_before(live.stamp, self.epoch):
+            self.parity_total += int(self.status_bad[slot])
+        else:
+            self.parity_total += int(self.copy_bad[slot])
         s = self.as_of_epoch(slot)
         return {"state": s.state, "generation": s.generation, "valid": s.valid,
                 "phase_lock": s.phase_lock, "bit_sync": s.bit_sync, "sec_sync": s.sec_sync,

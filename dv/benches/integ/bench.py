@@ -8,4 +8,5 @@ BENCH = {
     "defines": {},
     "python_paths": ["../loop"],
     "timeout": 900,
+    "long_tests": ["integ_blockage_40", "integ_false_flags_45"],
 }

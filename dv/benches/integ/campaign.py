@@ -1,7 +1,7 @@
 """Statistical runs for the slip and blockage targets."""
 
 import random
-from dataclasses import dataclass, field, replace
+from dataclasses import dataclass, field
 
 from bk_model import integ as im
 from bk_model import loop as lm
@@ -26,13 +26,8 @@ def coefficient_sets():
     return sets
 
 
-# Threshold words loaded by software for these runs. The start values of the threshold table do
-# not let a 40 dB-Hz master reach frequency lock, and its 5-dump lock test at 0.05 cycle rarely
-# passes there, so both are widened. Power and innovation tests are set per C/N0.
-CLEAN_40 = replace(im.START_THRESHOLDS, freq_lock=8192, freq_dumps=10, relock=8192,
-                   power_drop=1024, power_ok=512, innov=16384, pli_drop=4096)
-BLOCKAGE_45 = replace(im.START_THRESHOLDS, freq_lock=8192, freq_dumps=10, relock=8192,
-                      power_drop=256, power_ok=128, innov=16384, pli_drop=4096)
+# Every run loads the documented default threshold words
+THRESHOLDS = im.DEFAULT_THRESHOLDS
 
 
 def config(role, band, pull_in_set=0, track_set=0, periods=1):
@@ -215,7 +210,7 @@ async def clean_run(backend, satellites, rounds, seed, cn0=40.0, settle=30):
     NCO against the truth is the same before the flag and after the slave is valid again.
     A change of that offset between two valid rounds with no flag in between is a missed slip.
     """
-    run = Run(backend, satellites, cn0, seed, CLEAN_40)
+    run = Run(backend, satellites, cn0, seed, THRESHOLDS)
     await run.setup()
     history = {pair.slave: [] for pair in run.pairs}
     for _ in range(rounds):
@@ -269,7 +264,7 @@ async def slip_run(backend, satellites, rounds, seed, cn0=40.0, spacing=60, sett
     cycle or more away from where it stood against the truth. A fault is closed once both slaves
     have been valid again for 5 rounds, and its slip is the change of the rounded offset.
     """
-    run = Run(backend, satellites, cn0, seed, CLEAN_40)
+    run = Run(backend, satellites, cn0, seed, THRESHOLDS)
     await run.setup()
     rng = run.rng
     faults = []
@@ -343,7 +338,7 @@ def slip_figures(result):
 async def blockage_run(backend, satellites, rounds, seed, cn0=45.0, block_ms=50, first=50,
                        stagger=2):
     """A blockage of the secondary antenna on every satellite, staggered in time."""
-    run = Run(backend, satellites, cn0, seed, BLOCKAGE_45)
+    run = Run(backend, satellites, cn0, seed, THRESHOLDS)
     await run.setup()
     trials = []
     for number, pair0 in enumerate([p for p in run.pairs if p.band == 0]):

@@ -362,6 +362,17 @@ class IntegBench:
         if commit["pair"]:
             self.corr_role[commit["slot"] + 1] = commit["second"]["role"]
 
+    def flip(self, table, slot, bit=3):
+        """Flips one stored bit of a status entry, epoch copy or lock row, between jobs, and
+        tells the model that the word now fails its parity check."""
+        rams = {"status": (self.dut.u_integ.u_status.u_live_ram, self.model.corrupt_status),
+                "copy": (self.dut.u_integ.u_status.u_copy_ram, self.model.corrupt_copy),
+                "row": (self.dut.u_lock.u_part.u_row_ram, self.model.corrupt_row)}
+        ram, corrupt = rams[table]
+        word = ram.g_flops.mem[slot]
+        word.value = int(word.value) ^ (1 << bit)
+        corrupt(slot)
+
     def state_error(self, slot):
         self.pulses.append(("state_error", slot))
 
@@ -558,7 +569,7 @@ class IntegBench:
         seen = self.counters()
         want = {"slip_count": self.model.slip_total, "parity_count": self.model.parity_total,
                 "discard_count": self.model.discard_total, "nav_drop_count": 0,
-                "lock_parity_count": 0}
+                "lock_parity_count": self.model.lock_parity_total}
         self.compare("counters", seen, want)
         return seen
 

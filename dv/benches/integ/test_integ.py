@@ -1,5 +1,6 @@
 """Tests of the lock detector and integrity manager."""
 
+import math
 import random
 from collections import deque
 from dataclasses import replace
@@ -22,8 +23,9 @@ SLIP_ROUNDS = 400
 BLOCKAGE_ROUNDS = 190
 
 # Thresholds for directed tests: quick locks and short counts
-DIRECTED = replace(im.START_THRESHOLDS, pli_shift=2, mag_shift=3, dev_shift=3, cn0_dumps=4,
-                   freq_dumps=3, recover_dumps=3, loss_dumps=6, lock_dumps=3)
+DIRECTED = replace(im.DEFAULT_THRESHOLDS, pli_drop=6554, pli_shift=2, mag_shift=3, dev_shift=3,
+                   cn0_dumps=4, freq_lock=1311, freq_dumps=3, relock=3277, recover_dumps=3,
+                   loss_dumps=6, lock_dumps=3)
 
 
 async def setup(dut, cycles=200_000, thresholds=DIRECTED):
@@ -629,7 +631,9 @@ async def integ_slip(dut):
 @cocotb.test()
 async def integ_reseed(dut):
     """The re-seed: a refused step is tried again, a skipped dump, innovation and parity."""
-    bench = await setup(dut)
+    # DEV_SHIFT 1 lets the power test run from the slave's second dump, so the weak seed-step
+    # dump below is a drop
+    bench = await setup(dut, thresholds=replace(DIRECTED, dev_shift=1))
     pair = Channel(bench, 18)
     pair.start()
     await bench.drain()
@@ -826,7 +830,7 @@ async def integ_bitexact(dut):
     navigation packets and verdicts against the model, job by job."""
     from traffic import NH10, Lane
 
-    thresholds = replace(campaign.CLEAN_40, bit_periods=2, bit_edges=6, loss_dumps=20,
+    thresholds = replace(campaign.THRESHOLDS, bit_periods=2, bit_edges=6, loss_dumps=20,
                          pull_in_dumps=80, cn0_dumps=20, recover_dumps=4)
     bench = await setup(dut, cycles=3_000_000, thresholds=thresholds)
     rng = random.Random(cocotb.RANDOM_SEED)
@@ -1086,9 +1090,10 @@ def threshold_lines(thresholds):
 @cocotb.test()
 async def integ_slip_rate(dut):
     """Injected slips flagged within two epochs, and false flags on clean dumps at 40 dB-Hz."""
-    bench = await setup(dut, cycles=2_000_000, thresholds=campaign.CLEAN_40)
+    bench = await setup(dut, cycles=2_000_000, thresholds=campaign.THRESHOLDS)
     backend = BenchBackend(bench)
-    clean = await campaign.clean_run(backend, SATELLITES, CLEAN_ROUNDS, seed=cocotb.RANDOM_SEED)
+    clean = await campaign.clean_run(backend, SATELLITES, CLEAN_ROUNDS, seed=cocotb.RANDOM_SEED,
+                                     cn0=40.0)
     bench.check("clean run")
 
     bench.request_reset()
@@ -1126,7 +1131,7 @@ async def integ_slip_rate(dut):
             lines.append(f"    slave {fault.pair.slave} {fault.kind} {fault.cycles:+d} cycles at epoch "
                          f"{fault.round}, slip at {fault.slip_round}, first flag "
                          f"{fault.flagged_round}")
-    lines += ["threshold words:"] + threshold_lines(campaign.CLEAN_40)
+    lines += ["threshold words:"] + threshold_lines(campaign.THRESHOLDS)
     dut._log.info(write_results("slip_rate", lines))
 
     assert dumps >= MIN_CLEAN_DUMPS, f"only {dumps} clean dumps, at least {MIN_CLEAN_DUMPS} needed"
@@ -1135,13 +1140,11 @@ async def integ_slip_rate(dut):
     assert rate >= SLIP_TARGET, f"{len(detected)} of {len(counted)} slips flagged in two epochs"
 
 
-@cocotb.test()
-async def integ_blockage(dut):
-    """A 50 ms blockage of the secondary antenna: invalid at once, re-locked within 30 dumps."""
-    bench = await setup(dut, cycles=1_500_000, thresholds=campaign.BLOCKAGE_45)
+async def blockage_figures(dut, cn0, name):
+    bench = await setup(dut, cycles=1_500_000, thresholds=campaign.THRESHOLDS)
     backend = BenchBackend(bench)
     result = await campaign.blockage_run(backend, SATELLITES, BLOCKAGE_ROUNDS,
-                                         seed=cocotb.RANDOM_SEED + 2)
+                                         seed=cocotb.RANDOM_SEED + 2, cn0=cn0)
     bench.check("blockage run")
     trials = result["trials"]
     late = [s for s, t in trials.items() if t["invalid_at"] != t["begin"]]
@@ -1150,9 +1153,9 @@ async def integ_blockage(dut):
     not_valid = [s for s, t in trials.items() if not t["valid_before"]]
     relock = [t["relock_at"] - t["end"] + 1 for t in trials.values() if t["relock_at"] is not None]
     lines = [
-        "Secondary-antenna blockage, measured by make test BENCH=integ TESTCASE=integ_blockage",
+        f"Secondary-antenna blockage, measured by make test BENCH=integ TESTCASE={name}",
         "",
-        f"{len(trials)} slaves ({SATELLITES} satellites on L5 and L1), 45 dB-Hz, 2 m baseline "
+        f"{len(trials)} slaves ({SATELLITES} satellites on L5 and L1), {cn0:g} dB-Hz, 2 m baseline "
         "turning at 30 deg/s, 1 ms dumps, a 50 ms blockage starting at a dump boundary",
         f"  valid before the blockage: {len(trials) - len(not_valid)} of {len(trials)}",
         f"  invalid at the first degraded dump: {len(trials) - len(late)} of {len(trials)}",
@@ -1161,12 +1164,51 @@ async def integ_blockage(dut):
         f"  late to go invalid: {late}",
         f"  not re-locked within {RELOCK_DUMPS} dumps: {slow}",
         "threshold words:",
-    ] + threshold_lines(campaign.BLOCKAGE_45)
-    dut._log.info(write_results("blockage", lines))
+    ] + threshold_lines(campaign.THRESHOLDS)
+    dut._log.info(write_results(name, lines))
+    assert len(trials) == 2 * SATELLITES, f"{len(trials)} blockages, {2 * SATELLITES} planned"
+    return late, slow, not_valid
+
+
+@cocotb.test()
+async def integ_blockage(dut):
+    """A 50 ms blockage of the secondary antenna: invalid at once, re-locked within 30 dumps."""
+    late, slow, not_valid = await blockage_figures(dut, 45.0, "integ_blockage")
     assert not not_valid, f"slaves {not_valid} were not valid when the blockage began"
     assert not late, f"slaves {late} stayed valid at their first degraded dump"
     assert not slow, f"slaves {slow} did not re-lock within {RELOCK_DUMPS} dumps"
 
+
+@cocotb.test()
+async def integ_blockage_40(dut):
+    """The blockage run at 40 dB-Hz under the same words, for information. The specification
+    sets no target there, so only the chain against the model and the run itself are checked."""
+    await blockage_figures(dut, 40.0, "integ_blockage_40")
+
+
+@cocotb.test()
+async def integ_false_flags_45(dut):
+    """False flags on clean dumps at 45 dB-Hz under the same words, for information."""
+    bench = await setup(dut, cycles=1_500_000, thresholds=campaign.THRESHOLDS)
+    backend = BenchBackend(bench)
+    clean = await campaign.clean_run(backend, SATELLITES, CLEAN_ROUNDS, seed=cocotb.RANDOM_SEED,
+                                     cn0=45.0)
+    bench.check("clean run")
+    dumps = clean["clean_dumps"]
+    false_flags = len(clean["false_flags"])
+    lines = [
+        "False flags at 45 dB-Hz, measured by make test BENCH=integ TESTCASE=integ_false_flags_45",
+        "",
+        f"clean run: {SATELLITES} satellites on L5 and L1, 45 dB-Hz, 2 m baseline turning at "
+        f"30 deg/s, 1 ms dumps, {CLEAN_ROUNDS} epochs",
+        f"  clean dumps counted: {dumps}",
+        f"  false flags: {false_flags} ({false_flags / max(dumps, 1) * 10_000:.2f} per 10,000)",
+        f"  true slips flagged in clean dumps: {len(clean['true_flags'])}",
+        f"  slips without a flag in clean dumps: {len(clean['missed'])}",
+        "threshold words:",
+    ] + threshold_lines(campaign.THRESHOLDS)
+    dut._log.info(write_results("false_flags_45", lines))
+    assert dumps >= MIN_CLEAN_DUMPS, f"only {dumps} clean dumps, at least {MIN_CLEAN_DUMPS} needed"
 
 
 @cocotb.test()
@@ -1240,3 +1282,192 @@ async def integ_parity_reason(dut):
            f"slave status {status}")
     bench.check_counters()
     bench.check("integ_parity_reason")
+
+
+CN0_POINTS = (30, 35, 40, 45, 50)
+CN0_PERIODS = (1, 20)
+CN0_SLOTS_PER_POINT = 4
+CN0_ROUNDS = 420
+CN0_FIRST_READ = 160
+CN0_READ_EVERY = 10
+CN0_BIAS_LIMIT = 1.0
+
+
+@cocotb.test()
+async def integ_cn0_accuracy(dut):
+    """C/N0 readings of singles fed with noisy prompts at a known C/N0, 30 to 50 dB-Hz at 1 and
+    20 periods. The mean error of every point must stay within 1 dB."""
+    bench = await setup(dut, cycles=4_000_000, thresholds=im.DEFAULT_THRESHOLDS)
+    rng = random.Random(cocotb.RANDOM_SEED)
+
+    # Four singles per point, each with its own noise; sigma grows with the integration
+    cases = []
+    slot = 0
+    for periods in CN0_PERIODS:
+        for cn0 in CN0_POINTS:
+            for _ in range(CN0_SLOTS_PER_POINT):
+                channel = Channel(bench, slot, pair=False)
+                channel.start(periods=periods)
+                samples = PERIOD * periods
+                sigma = 1000.0 * math.sqrt(periods)
+                amplitude = sigma * math.sqrt(2 * 10 ** (cn0 / 10) * samples / 20.46e6)
+                cases.append({"channel": channel, "periods": periods, "cn0": cn0,
+                              "samples": samples, "sigma": sigma, "amplitude": amplitude,
+                              "readings": []})
+                slot += 2
+    await bench.drain()
+
+    for number in range(CN0_ROUNDS):
+        for case in cases:
+            channel = case["channel"]
+            channel.index = (channel.index + case["samples"] - PERIOD) & ((1 << 48) - 1)
+            i = int(round(case["amplitude"] + rng.gauss(0.0, case["sigma"])))
+            q = int(round(rng.gauss(0.0, case["sigma"])))
+            bench.submit(channel.make(prompt_i=i, prompt_q=q, early_i=i // 2, early_q=q // 2,
+                                      late_i=i // 2, late_q=q // 2, periods=case["periods"],
+                                      samples=case["samples"]))
+        await bench.drain(extra=8)
+        if number >= CN0_FIRST_READ and number % CN0_READ_EVERY == 0:
+            for case in cases:
+                status = await case["channel"].status()
+                case["readings"].append(status["cn0"] / 256)
+
+    lines = ["C/N0 estimator against truth, measured by make test BENCH=integ "
+             "TESTCASE=integ_cn0_accuracy", "",
+             f"{CN0_SLOTS_PER_POINT} singles a point, readings every {CN0_READ_EVERY} dumps from "
+             f"dump {CN0_FIRST_READ} to {CN0_ROUNDS}, default threshold words",
+             "periods  truth dB-Hz  mean error dB  RMS error dB  lowest  highest"]
+    failures = []
+    for periods in CN0_PERIODS:
+        for cn0 in CN0_POINTS:
+            readings = [r for case in cases if case["periods"] == periods and case["cn0"] == cn0
+                        for r in case["readings"]]
+            errors = [r - cn0 for r in readings]
+            mean = sum(errors) / len(errors)
+            rms = math.sqrt(sum(e * e for e in errors) / len(errors))
+            lines.append(f"{periods:7d}  {cn0:11d}  {mean:+13.2f}  {rms:12.2f}  {min(readings):6.2f}"
+                         f"  {max(readings):7.2f}")
+            if abs(mean) > CN0_BIAS_LIMIT:
+                failures.append(f"{periods} periods at {cn0} dB-Hz: mean error {mean:+.2f} dB")
+    dut._log.info(write_results("cn0", lines))
+    bench.check("integ_cn0_accuracy")
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
+async def integ_table_parity(dut):
+    """A bit flipped in a status entry, an epoch copy or a lock row: the word reads as never
+    written, the part restarts or its row resets, a STATE_PARITY event is queued and the
+    failure is counted."""
+    bench = await setup(dut)
+    pair = Channel(bench, 40)
+    pair.start()
+    await bench.drain()
+    await to_track(pair, phase=0.01)
+
+    def parity_events(start):
+        return [ev for ev in events_of(bench, start) if ev[0] == im.EV_STATE_PARITY]
+
+    def counts():
+        seen = bench.counters()
+        return seen["parity_count"], seen["lock_parity_count"]
+
+    # The master's entry restarts the pair; the old state in its STATE event reads 0
+    start = len(bench.popped)
+    bench.flip("status", 40)
+    job = await pair.dump(phase=0.01)
+    expect(bench, parity_events(start) == [(im.EV_STATE_PARITY, 40, 0)],
+           f"master entry: parity events {parity_events(start)}")
+    expect(bench, job.outcome.master.state == im.CH_PULL_IN, "master entry: no restart")
+    states = [ev for ev in events_of(bench, start, (im.EV_STATE,)) if ev[1] == 40]
+    expect(bench, states == [(im.EV_STATE, 40, 0x201)], f"master entry: state events {states}")
+    expect(bench, counts() == (1, 0), f"master entry: counts {counts()}")
+    await to_track(pair, phase=0.01)
+
+    # The slave's entry restarts the slave alone
+    start = len(bench.popped)
+    bench.flip("status", 41, bit=20)
+    job = await pair.dump(phase=0.01)
+    expect(bench, parity_events(start) == [(im.EV_STATE_PARITY, 41, 0)],
+           f"slave entry: parity events {parity_events(start)}")
+    expect(bench, job.outcome.master.state == im.CH_TRACK
+           and job.outcome.slave.state == im.SL_WAIT_MASTER, "slave entry: wrong restart")
+    expect(bench, counts() == (2, 0), f"slave entry: counts {counts()}")
+    await to_track(pair, phase=0.01)
+
+    # Lock rows reset and the parts go on in their states
+    for slot, bit in ((40, 7), (41, 9)):
+        start = len(bench.popped)
+        before = counts()
+        bench.flip("row", slot, bit=bit)
+        job = await pair.dump(phase=0.01)
+        expect(bench, parity_events(start) == [(im.EV_STATE_PARITY, slot, 0)],
+               f"row {slot}: parity events {parity_events(start)}")
+        expect(bench, counts() == (before[0], before[1] + 1), f"row {slot}: counts {counts()}")
+        expect(bench, job.outcome.master.state == im.CH_TRACK, f"row {slot}: master left TRACK")
+    await to_track(pair, phase=0.01)
+
+    # An epoch, then a job after it, so the slave's status as of the epoch is its copy
+    bench.epoch(pair.index + 100)
+    await bench.drain()
+    await pair.dump(phase=0.01)
+    before = counts()
+    bench.flip("copy", 41, bit=11)
+    bench.meas_request(41)
+    await bench.drain()
+    seen = bench.meas_results[-1][1]
+    expect(bench, seen["state"] == 0 and seen["valid"] == 0 and seen["slip_count"] == 0,
+           f"failed copy reads {seen}")
+    expect(bench, counts() == (before[0] + 1, before[1]), f"copy read: counts {counts()}")
+
+    # A failed live entry reads as zeros to the host and is not counted there
+    before = counts()
+    bench.flip("status", 40, bit=30)
+    status = await pair.status()
+    expect(bench, status["state"] == 0 and status["cn0"] == 0, f"host reads {status}")
+    expect(bench, counts() == before, f"host read: counts {counts()}")
+    job = await pair.dump(phase=0.01)
+    expect(bench, job.outcome.master.state == im.CH_PULL_IN, "live entry: no restart")
+    bench.check_counters()
+    bench.check("integ_table_parity")
+
+
+@cocotb.test()
+async def integ_slave_degraded_master_track(dut):
+    """A degraded dump while master and slave track: the master goes DEGRADED with reason 7 and
+    the slave follows it to WAIT_MASTER with reason 6 in the same job, invalid and with no slip.
+    When the master recovers, the slave seeds and tracks again."""
+    bench = await setup(dut, 80_000, replace(DIRECTED, freq_dumps=1))
+    pair = Channel(bench, 34)
+    pair.start()
+    await bench.drain()
+    for _ in range(20):
+        job = await chosen_dump(pair, loop_result())
+        if job.outcome.master.valid and job.outcome.slave.valid:
+            break
+    expect(bench, job.outcome.slave.state == im.SL_TRACK, "the slave did not reach TRACK")
+
+    start = len(bench.popped)
+    job = await chosen_dump(pair, loop_result(), degraded=1)
+    found = events_of(bench, start, {im.EV_STATE, im.EV_SLIP})
+    want = [(im.EV_STATE, 34, 0x700 | im.CH_TRACK << 4 | im.CH_DEGRADED),
+            (im.EV_STATE, 35, 0x600 | im.SL_TRACK << 4 | im.SL_WAIT_MASTER)]
+    expect(bench, found == want, f"events {[(ev[1], hex(ev[2])) for ev in found]}, expected "
+           f"{[(ev[1], hex(ev[2])) for ev in want]}")
+    status = await pair.status(slave=True)
+    expect(bench, status["state"] == im.SL_WAIT_MASTER and not status["valid"],
+           f"slave status {status}")
+
+    # RECOVER_DUMPS 3 brings the master back, then the slave seeds and passes its lock test
+    start = len(bench.popped)
+    for _ in range(12):
+        job = await chosen_dump(pair, loop_result())
+    states = [(ev[1], ev[2] & 0x7) for ev in events_of(bench, start, {im.EV_STATE})]
+    want = [(34, im.CH_TRACK), (35, im.SL_SEED), (35, im.SL_TRACK)]
+    expect(bench, states == want, f"recovery states {states}, expected {want}")
+    slips_seen = [ev for ev in events_of(bench, start) if ev[0] == im.EV_SLIP]
+    expect(bench, slips_seen == [(im.EV_SLIP, 35, im.CAUSE_RESEED)],
+           f"slips {slips_seen}, expected the seed step's only")
+    expect(bench, job.outcome.slave.valid, "the slave is not valid again")
+    bench.check_counters()
+    bench.check("integ_slave_degraded_master_track")

@@ -141,12 +141,12 @@ def short_code_thresholds(dump_snr):
     """Thresholds for one-period dumps of a short code at a coherent SNR per dump of dump_snr.
 
     The frequency test differences two prompt angles, so its noise is sqrt(2) times the phase
-    noise of one prompt; we allow four of those deviations. The power test drops at a third of
-    the mean magnitude and calls a dump good from 70% of it.
+    noise of one prompt; we allow four of those deviations. The power tests take the default
+    words, a drop at 5.35 mean deviations below the mean magnitude and good within 2.95.
     """
     phase_sigma = 1.0 / (2 * math.pi * math.sqrt(2 * dump_snr))
     freq_lock = min(int(4 * math.sqrt(2) * phase_sigma * 2 ** 16), 0xFFFF)
-    return ThresholdPlan(power_drop=400, power_ok=128, freq_lock=freq_lock)
+    return ThresholdPlan(power_drop=620, power_ok=400, freq_lock=freq_lock)
 
 
 # Slot configs as staging words
