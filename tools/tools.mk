@@ -20,10 +20,15 @@ tool-check:
 # nets, also in logic that no output reads (--portable)
 ELAB := $(GATESYN) lint --top $(TOP) --rules chip --no-latches --portable --ours syn/asap7_macros.v --empty-blackboxes
 
+# A read that can pass the end of an array (SV-276) fails the target unless tools/elab_waivers.txt
+# names its file and array with a reason. A waiver that matches no warning fails it too.
+ELAB_WAIVERS := tools/elab_waivers.txt
+
 elab: check-sources tool-check
 	mkdir -p $(BUILD)/elab
 	$(ELAB) -f $(TOP_LIST) 2>&1 | tee $(BUILD)/elab/product.log
 	$(ELAB) -G $(TEST_SIZE) -f $(TOP_LIST) 2>&1 | tee $(BUILD)/elab/test.log
+	$(PYTHON) tools/elab_check.py $(ELAB_WAIVERS) $(BUILD)/elab/product.log $(BUILD)/elab/test.log
 
 # Full-size synthesis timed at the slow corner, with a report per unit
 synth: check-sources
