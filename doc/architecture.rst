@@ -268,8 +268,10 @@ in the signal itself is invisible to any correlator, so tests inject slips as
 fast phase excursions or receiver-side faults. Only the between-band check
 sees a clean integer jump.
 
-A slave goes invalid at the first dump whose prompt power falls below a
-fraction of its running average or whose innovation exceeds the threshold. It
+A slave goes invalid at the first dump whose prompt magnitude falls further
+below its running average than a set number of its own mean deviations, or
+whose innovation exceeds the threshold. Scaling the power test by the slot's
+own noise keeps its false-alarm rate the same at every C/N0. It
 coasts on its last relative rate, and once the prompt has recovered for a set
 number of dumps it re-seeds. The relative phase is stepped by the differenced
 discriminator, the slip flag is set because the integer is no longer trusted,
