@@ -1094,23 +1094,25 @@ can take a slave out of TRACK. ``CN0_DUMPS`` counts from the same reset.
 
 One set of threshold words serves every slot. Under the default words the
 integ bench, 28 satellites on L5 and L1 with a 2 m baseline turning at 30
-degrees per second, 1 ms dumps and seed 1, measures:
+degrees per second, 1 ms dumps and seed 1, measures the figures below. Each
+comes from ``make test BENCH=integ TESTCASE=<test>`` with the test named in
+the last column.
 
-===============================================  ==============================  ===================================
-Run                                              Result                          Command
-===============================================  ==============================  ===================================
-Slips of one cycle or more flagged within two    149 of 149 (100%)               ``make test BENCH=integ
-epochs, 40 dB-Hz                                                                 TESTCASE=integ_slip_rate``
-False flags on clean dumps, 40 dB-Hz             0 in 10,527                     the same
-Slaves invalid at their first blocked dump,      55 of 56 (slot 47 is late)      ``make test BENCH=integ
-50 ms blockage, 45 dB-Hz                                                         TESTCASE=integ_blockage``
-Dumps from the end of that blockage to valid     12 to 16                        the same
-False flags on clean dumps, 45 dB-Hz             0 in 10,861                     ``make test BENCH=integ
-(information)                                                                    TESTCASE=integ_false_flags_45``
-Slaves invalid at their first blocked dump,      33 of 56 (2 were not valid      ``make test BENCH=integ
-40 dB-Hz (information)                           before it), re-locked after 4   TESTCASE=integ_blockage_40``
+===============================================  ==============================  ===========================
+Run                                              Result                          Test
+===============================================  ==============================  ===========================
+Slips of one cycle or more flagged within two    149 of 149 (100%)               ``integ_slip_rate``
+epochs, 40 dB-Hz
+False flags on clean dumps, 40 dB-Hz             0 in 10,527                     ``integ_slip_rate``
+Slaves invalid at their first blocked dump,      55 of 56 (slot 47 is late)      ``integ_blockage``
+50 ms blockage, 45 dB-Hz
+Dumps from the end of that blockage to valid     12 to 16                        ``integ_blockage``
+False flags on clean dumps, 45 dB-Hz             0 in 10,861                     ``integ_false_flags_45``
+(information)
+Slaves invalid at their first blocked dump,      33 of 56 (2 were not valid      ``integ_blockage_40``
+40 dB-Hz (information)                           before it), re-locked after 4
                                                  to 58 dumps
-===============================================  ==============================  ===================================
+===============================================  ==============================  ===========================
 
 The blockage target is missed by one slave of 56, which is listed as a known
 issue. At 40 dB-Hz a blocked dump is often no deeper below the mean than a
