@@ -9,14 +9,14 @@ FORMAL_RUNS := async_fifo.prove async_fifo.cover \
 	integ_events.prove integ_events.cover \
 	host_dma.prove host_dma.cover \
 	corr_dump.prove corr_dump.cover \
-	acq_queue.prove acq_queue.bounded acq_queue.cover
+	acq_queue.prove acq_queue.bounded acq_queue.cover \
+	corr_entries.entries corr_entries.configs corr_entries.cover
 FORMAL_KNOWN :=
 
 FORMAL_TARGETS := $(addprefix formal-run-,$(FORMAL_RUNS) $(FORMAL_KNOWN))
 
-# Benches that bind the proofs' checkers into their units. The four-state simulator runs every test
-# of them except the lane entry tests, whose product-size correlator it takes most of an hour to run
-# (a known issue).
+# Benches that bind the proofs' checkers into their units. The four-state simulator leaves out the
+# lane entry tests, whose product-size correlator it did not finish in 15 minutes (a known issue).
 FORMAL_BENCHES := formal_async_fifo,formal_integ_events,formal_host_dma,formal_corr_dump,formal_acqq,formal_corr_entries
 FORMAL_4STATE_BENCHES := formal_async_fifo,formal_integ_events,formal_host_dma,formal_corr_dump,formal_acqq
 
