@@ -5,7 +5,7 @@ cover
 
 [options]
 entries: mode bmc
-entries: depth 36
+entries: depth 40
 configs: mode bmc
 configs: depth 24
 cover: mode cover
