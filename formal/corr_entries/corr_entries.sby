@@ -20,7 +20,7 @@ read_slang --top bk_corr_entries_formal bk_pkg.sv bk_corr_pkg.sv bk_ram_1r1w.sv 
 prep -top bk_corr_entries_formal
 cutpoint w:lane.code_* w:lane.r5_samples_now
 cutpoint w:lane.carr_low4 w:lane.rel_inc4 w:lane.slave_phase4 w:lane.carr_high5 w:lane.rel_low5
-cutpoint w:lane.r8_wipe_i w:lane.r8_wipe_q w:lane.acc8 w:lane.snap_low7 w:lane.snap_high8
+cutpoint w:lane.r8_wipe_i w:lane.r8_wipe_q w:lane.acc8 w:lane.snap_low7 w:lane.snap_high7 w:lane.snap_high8
 memory_map
 entries: chformal -assert -remove c:*a_change_has_commit c:*a_pair_together c:*a_pending_from_commit
 configs: chformal -assert -remove c:*a_restart_* c:*a_update_*
