@@ -47,6 +47,13 @@ AXI4-Lite pins directly.
        sample and the others at the next one, seen in the model, in every dump and in the first dump
        after each restart.
      - ``top_events``
+   * - ``slave_slot_start_at_dump``
+     - A channel start committed to the slave's slot of a running pair, due one sample before, at and
+       one sample after the pair's dump. The slave leaves at once and starts as a single. At the dump
+       sample itself the master's part goes out as a lone master dump (role SINGLE, slave sums and
+       relative frequency zero), one sample earlier the master dumps alone, one later the pair dump is
+       whole.
+     - ``top_events``
    * - ``irq_host_and_acquisition``
      - ``COMMIT_ERROR``, ``PUSH_ERROR``, ``ACQ_DONE``, ``ACQ_RECORD``, ``EVENT`` and
        ``ACQ_RING_ERR`` each raised, held off ``irq`` while masked, driving ``irq`` once enabled and

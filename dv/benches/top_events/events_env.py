@@ -88,8 +88,8 @@ def build_parity_model(bench, log, firmware, flips=()):
 class EventsBench(ChainBench):
     """The chain bench with register writes placed on a chosen cycle and noise streams."""
 
-    def __init__(self, dut):
-        super().__init__(dut, BENCH, SLOTS_PER_LANE, FRAME_CYCLES)
+    def __init__(self, dut, bench=BENCH):
+        super().__init__(dut, bench, SLOTS_PER_LANE, FRAME_CYCLES)
         self.words = None
         self.valid = None
 
@@ -225,9 +225,9 @@ def model_errors(log, model, last):
     return compare_dumps(log, model, last - 2) + compare_updates(log, model, last - 64 + 256)
 
 
-async def start_bench(dut, samples, what):
+async def start_bench(dut, samples, what, bench=BENCH):
     cocotb.start_soon(cycle_watchdog(samples * FRAME_CYCLES, what))
-    tb = EventsBench(dut)
+    tb = EventsBench(dut, bench)
     await tb.start()
     return tb
 
@@ -407,6 +407,11 @@ def event_key(item):
     if isinstance(item, dict):
         return (item["kind"], item["slot"], item["detail"], item["index"])
     return (item.kind, item.slot, item.detail, item.index)
+
+
+def startup_gap(item, live):
+    """The FE_GAP event of the gap entries written before the player started, which no model here makes."""
+    return item["kind"] == ingress.EV_FE_GAP and item["index"] < live
 
 
 def check_event_prefixes(seen, expected, kinds):

@@ -17,7 +17,7 @@ from events_env import (CN0, CODE_PERIOD, EPOCH_PERIOD, FRAME_CYCLES, GOLD_ENTRY
                         build_parity_model, carrier_phase_invariants, check_event_prefixes, check_frames, code_ram,
                         event_key, gap_frames, gold_config, irq_check, load_secondary, model_errors, model_events,
                         ring_contents, run_frames, scenario_for, start_bench, start_scenario_pair, start_traffic,
-                        table_ram, wait_valid)
+                        startup_gap, table_ram, wait_valid)
 
 NAV_BASE = 0x20_0000
 ACQ_BASE = 0x30_0000
@@ -186,6 +186,56 @@ async def restart_at_visit(dut):
     assert not errors, report(errors)
 
 
+@cocotb.test()
+async def slave_slot_start_at_dump(dut):
+    """A channel start committed to the slave's slot of a running pair, due one sample before, at and one
+    sample after the pair's dump: the slave leaves at once, and at the dump sample itself the master's part
+    goes out as a lone master dump (role SINGLE, slave sums and relative frequency zero)."""
+    samples = 22_000
+    tb = await start_bench(dut, samples + 4000, "slave_slot_start_at_dump")
+    lag, live = await tb.start_noise_run(samples, cocotb.RANDOM_SEED)
+    firmware = tb.firmware
+    errors = []
+    master = gold_config(role=lane.ROLE_MASTER)
+    slave = lane.SlotConfig(role=lane.ROLE_SLAVE, antenna=1, band=0, rel_freq=hz_word(2.0))
+    cases = []
+    for delta in (-1, 0, 1):
+        start = int(dut.frame_index.value) + 600
+        await firmware.commit(PAIR_MASTER, master, slave, True, start)
+        due = start + 3 * CODE_PERIOD - 1
+        await tb.wait_until(due - 300)
+        await firmware.commit(PAIR_SLAVE, gold_config(antenna=1, carrier_hz=-1.25e6), None, True, due + delta)
+        cases.append((delta, due))
+        await tb.wait_until(due + CODE_PERIOD + 100)
+
+    log = await tb.read_log()
+    frames, first, last = tb.frames(log, lag, live)
+    mismatch = check_frames(log, frames)
+    assert mismatch is None, f"u_corr took frames that are not the stream file's: {mismatch}"
+    model = build_parity_model(tb, log, firmware)
+    run_frames(tb, model, log, frames)
+    errors += model_errors(log, model, last)
+    if model.corr.unspecified:
+        errors.append(f"the run reached cases the specification leaves open: {model.corr.unspecified[:4]}")
+    for delta, due in cases:
+        at_due = [dump for dump in log.dumps if dump["slot"] == PAIR_MASTER and dump["index"] == due]
+        if not at_due:
+            errors.append(f"start due at {due + delta}: no dump of the master at {due}")
+            continue
+        dump = at_due[0]
+        role = lane.ROLE_MASTER if delta > 0 else lane.ROLE_SINGLE
+        if dump["role"] != role or (role == lane.ROLE_SINGLE and
+                                    (dump["slave_i"], dump["slave_q"], dump["rel_freq"]) != (0, 0, 0)):
+            errors.append(f"start due at {due + delta}: the master's dump at {due} has role {dump['role']}, "
+                          f"slave sums {dump['slave_i']}, {dump['slave_q']} and relative frequency "
+                          f"{dump['rel_freq']}; expected role {role}")
+        own = [item["index"] for item in log.dumps if item["slot"] == PAIR_SLAVE and item["index"] > due - 2]
+        if not own or own[0] != due + delta + CODE_PERIOD - 1:
+            errors.append(f"start of slot {PAIR_SLAVE} due at {due + delta}: its first dump at "
+                          f"{own[:1]}, expected {due + delta + CODE_PERIOD - 1}")
+    assert not errors, report(errors)
+
+
 # Interrupts
 
 def stage_job(firmware):
@@ -208,13 +258,21 @@ async def irq_host_and_acquisition(dut):
     await tb.start_noise_run(samples, cocotb.RANDOM_SEED)
     await firmware.setup_ring(records.RING_ACQ, ACQ_BASE, 16)
 
-    # Quiet start: nothing pending, empty queue reads 0 and a pop of it is harmless
+    # Start: the entries written before the player started were gap entries, which leave one FE_GAP event
+    # and the FE_GAP and EVENT bits; once those are taken, the queue reads 0 and a pop of it is harmless
+    status = await firmware.read("IRQ_STATUS")
+    startup = await firmware.pop_events(limit=4)
+    if status != reg("IRQ_FE_GAP") | reg("IRQ_EVENT") or \
+            [(item["kind"], item["slot"], item["detail"]) for item in startup] != [(ingress.EV_FE_GAP, 0, 0)]:
+        errors.append(f"after the start-up gap: IRQ_STATUS 0x{status:x}, events {startup}; expected FE_GAP and "
+                      "EVENT with one FE_GAP event")
+    await tb.write_at(reg("IRQ_STATUS"), reg("IRQ_STICKY_MASK"))
     words = [await firmware.read(name) for name in ("IRQ_STATUS", "IRQ_ENABLE", "IRQ_PENDING", "EVENT_WORD0",
                                                     "EVENT_WORD1", "EVENT_WORD2", "EVENT_WORD3")]
     status = await firmware.read("STATUS")
     response, _ = await tb.write_at(reg("EVENT_POP"), 0)
     if any(words) or status & reg("STATUS_EVENT_PENDING") or response != 0 or dut.irq.value != 0:
-        errors.append(f"after reset: IRQ and event words {[hex(word) for word in words]}, STATUS 0x{status:x}, "
+        errors.append(f"empty queue: IRQ and event words {[hex(word) for word in words]}, STATUS 0x{status:x}, "
                       f"pop response {response}, irq {dut.irq.value}")
 
     # Refused commit: slot 16 is past the test build's 16 slots
@@ -475,7 +533,7 @@ async def parity_code_ram(dut):
         errors.append(f"the run reached cases the specification leaves open: {model.corr.unspecified[:4]}")
 
     expected = model_events(model)
-    seen = [event_key(item) for item in before + after]
+    seen = [event_key(item) for item in before + after if not startup_gap(item, run.live)]
     errors += check_event_prefixes(seen, expected, sorted({key[0] for key in expected + seen}))
     if len(after) != 64:
         errors.append(f"{len(after)} events queued after the flip, expected a full queue of 64")
@@ -549,7 +607,7 @@ async def parity_state_reload(dut):
         errors.append(f"the run reached cases the specification leaves open: {model.corr.unspecified[:4]}")
 
     expected = model_events(model)
-    seen = [event_key(item) for item in before + after]
+    seen = [event_key(item) for item in before + after if not startup_gap(item, run.live)]
     errors += check_event_prefixes(seen, expected, sorted({key[0] for key in expected + seen}))
     if len(seen) != len(expected):
         errors.append(f"{len(seen)} events read, the model made {len(expected)}")

@@ -11,6 +11,7 @@ from events_env import (EPOCH_PERIOD, MEAS_BASE, PAIR_SLAVE, build_parity_model,
                         model_errors, ring_contents, scenario_for, start_bench, start_scenario_pair, start_traffic,
                         wait_valid)
 
+BENCH = "top_ingress"
 BLANK_THRESHOLD = 80
 BLANK_HOLD = 3
 WINDOW = 1024
@@ -110,7 +111,7 @@ def window_start_from(end, length, written, errors):
 async def ingress_pulse_pair(dut):
     """A tracked pair on band 1 through a pulse train blanked at threshold 80 with a hold of 3: frames,
     dumps, updates and records against the model, blank counts, FE_BLANK events and the interrupt."""
-    tb = await start_bench(dut, 46_000, "ingress_pulse_pair")
+    tb = await start_bench(dut, 46_000, "ingress_pulse_pair", BENCH)
     firmware = tb.firmware
     errors = []
     scenario = scenario_for("ingress_pulse_pair", "0.0022", pulse_rate=4000, pulse_samples=20,
@@ -166,7 +167,7 @@ async def ingress_histograms(dut):
     """Windows of 1,024 samples with slots running and a gap of 200 samples: five histograms read over
     AXI4-Lite during traffic, against the model, with FE_WINDOW events and the interrupt."""
     samples = 14_000
-    tb = await start_bench(dut, samples + 2000, "ingress_histograms")
+    tb = await start_bench(dut, samples + 2000, "ingress_histograms", BENCH)
     firmware = tb.firmware
     errors = []
     lag, live = await tb.start_noise_run(samples, cocotb.RANDOM_SEED, gaps=((6000, 200),))
@@ -213,7 +214,7 @@ async def ingress_stuck_bit(dut):
     samples = 12_000
     stuck_line = 6000
     bit = ingress.fe_bit(2, 1, 2)
-    tb = await start_bench(dut, samples + 2000, "ingress_stuck_bit")
+    tb = await start_bench(dut, samples + 2000, "ingress_stuck_bit", BENCH)
     firmware = tb.firmware
     errors = []
     tb.noise_stream(samples, cocotb.RANDOM_SEED)
@@ -267,7 +268,7 @@ async def ingress_reset_fe_mid_window(dut):
     """An fe reset of 24 sample periods in the middle of a window: the window goes on, counts nothing for the
     blank frames and ends on time, and its histogram matches the model."""
     samples = 12_000
-    tb = await start_bench(dut, samples + 2000, "ingress_reset_fe_mid_window")
+    tb = await start_bench(dut, samples + 2000, "ingress_reset_fe_mid_window", BENCH)
     firmware = tb.firmware
     errors = []
     lag, live = await tb.start_noise_run(samples, cocotb.RANDOM_SEED)
@@ -327,7 +328,7 @@ async def ingress_reset_core_mid_window(dut):
     """A core reset in the middle of a window with blanking on: every ingress register reads its reset value
     after it, no window runs until INGRESS_WINDOW is written again, and the next windows match the model."""
     samples = 12_000
-    tb = await start_bench(dut, samples + 2000, "ingress_reset_core_mid_window")
+    tb = await start_bench(dut, samples + 2000, "ingress_reset_core_mid_window", BENCH)
     firmware = tb.firmware
     errors = []
     await tb.start_noise_run(samples, cocotb.RANDOM_SEED)
