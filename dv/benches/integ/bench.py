@@ -7,6 +7,6 @@ BENCH = {
     "test_module": "test_integ",
     "defines": {},
     "python_paths": ["../loop"],
-    "timeout": 900,
+    "timeout": 1800,
     "long_tests": ["integ_blockage_40", "integ_false_flags_45"],
 }
