@@ -1087,6 +1087,14 @@ dump. A dump of noise alone passes both tests when its magnitude stays within
 45 dB-Hz and the default words happens about once in two hundred blocked
 slaves.
 
+A blockage that starts inside a dump leaves that dump partly blocked. If it
+is not quite a drop, it is not frozen, and its large deviation raises ``N`` by
+ten percent or more, which can hide the fully blocked dump after it from the
+power test. The first dump that starts inside the blockage then goes invalid
+only if the innovation test fires. Holding the means on every dump that is not
+``power_ok`` closes this, but in model runs at 40 dB-Hz it biased ``N`` low
+enough to turn clean dumps into false flags, so the design does not do it.
+
 The power tests wait for ``2**DEV_SHIFT`` dumps after a row is reset or its
 ``periods`` changes (32 dumps with the default words), because the mean
 deviation is not yet settled. In that time only the innovation and lock tests
