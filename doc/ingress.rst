@@ -253,6 +253,14 @@ Known weaknesses
 * The upper half of the index increment first matters after 2^24 frames
   (about 0.8 s), which no simulation reaches. The step-by-one rule is
   asserted but is only exercised on the lower half.
+* A gap or blank run that starts while the previous event of its source still
+  waits for the queue is merged into that event and is counted nowhere, not
+  in ``EVENT_DROP_COUNT`` either. The counters and interrupt bits still see it.
+* The event queue's formal proof ties the ingress event source off, so that
+  source is checked in simulation only.
+* The window restart fans out to all 3,072 counting flops, and it is the
+  latest path of a synthesis of ``bk_fe`` on its own. That run met the clock,
+  but the full design has not been synthesized with the window yet.
 
 Assertions
 ----------
@@ -350,8 +358,8 @@ back at random, the blank and gap counts, and the interrupt pulses.
      - A core reset in mid-window clears every ingress status output in the
        first cycle out of reset, and windows start again after a restart.
 
-All pass with ``make test BENCH=fe`` at ``FRAME_CYCLES`` = 16 for seed 1. The
-first eight also passed for seeds 1 to 6 before blanking and the window were
+All pass with ``make test BENCH=fe`` at ``FRAME_CYCLES`` = 16 for seeds 1, 2
+and 3. The first eight also passed for seeds 1 to 6 before blanking and the window were
 added. The product frame of 28 was run with the first eight by overriding the
 ``FRAME_CYCLES`` parameter outside the make flow, for seeds 1 to 3, also
 before blanking and the window were added.
