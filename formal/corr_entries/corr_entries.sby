@@ -7,7 +7,7 @@ cover
 entries: mode bmc
 entries: depth 40
 configs: mode bmc
-configs: depth 24
+configs: depth 25
 cover: mode cover
 cover: depth 40
 timeout 3000
