@@ -664,7 +664,8 @@ first config goes to ``SLOT`` (the master) and the second to ``SLOT + 1`` (the
 slave), and both are applied in the same frame at the master's dump, so a
 master never sits beside a slave of an older config. With ``START`` = 1 the
 commit also writes a restart at the apply index, with the carrier frequency
-and code rate of the first config, and bumps the slot's generation. For a
+and code rate of the first config, which can step the slot's generation (see
+Loop updates and channel states). For a
 pair the restart is kept with the master and covers both slots. An apply index
 that has already passed applies at the slot's next visit.
 
@@ -832,8 +833,14 @@ Loop updates and channel states
 These rules are seen by software only through records, status and events, but
 the model must follow them exactly.
 
-Every restart bumps the slot's generation when it is written. A loop update
-carries the generation of the dump it came from. An update whose generation
+A restart steps the slot's generation by one when it is written, unless a
+restart written earlier is still pending for the slot. In that case the new
+restart replaces the pending one and takes its generation, so any number of
+restarts written before one applies move the generation by one. Software must
+not apply 16 or more restarts to one slot within 256 samples, because the
+4-bit generation would then come round while a loop update from before them is
+still on its way. A loop update carries the generation of the dump it came
+from. An update whose generation
 differs from the slot's current generation is discarded by the update writer,
 and a stored update whose generation differs from the slot's current
 generation when it falls due is discarded by the lane. Its sequence bit is
@@ -1136,7 +1143,8 @@ Hardware set and W1C clear of one status bit in a cycle    set wins, the bit sta
 Commit and the dump of that slot in one cycle              the commit applies at the following dump
 Pair commit and the slave's dump                           both slots apply at the master's dump
 Second commit to a slot before the first applies           the later commit replaces the earlier
-Commit with START while an earlier restart waits           the later restart replaces the earlier
+Commit with START while an earlier restart waits           the later restart replaces the earlier and takes its
+                                                           generation
 Commit restart and handoff restart to one slot in a cycle  handoff first, then the commit, and the commit's restart
                                                            stands
 Restart and a loop update of one slot                      the update carries the old generation and is discarded,

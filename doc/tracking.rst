@@ -445,7 +445,7 @@ carries a generation, an apply sample and new values. bk_corr makes the entry's
 sequence bit itself, so the ``seq`` field of the input is not used.
 
 An update taken in cycle T is checked in cycle T + 1 against the slot's current
-generation as it stands in that cycle, which counts every restart taken up to
+generation as it stands in that cycle, which includes every restart taken up to
 cycle T - 1. If they differ it is discarded, ``discard_count`` increments and
 nothing is stored. Otherwise it is written into the entry, replacing any update
 that had not yet applied, and becomes visible to visits whose read cycle is
@@ -502,10 +502,32 @@ Restarts
 Each slot has one restart entry. A restart comes from a commit with ``start``
 set (the carrier and code words of the first config, at the commit's apply
 index) or from a handoff on the restart port. A restart taken in cycle T is
-written in cycle T + 1, replacing any restart that has not applied, and bumps
-the slot's current generation. It is visible to visits whose read cycle is
-T + 2 or later. The generation of the input is not used, and the entry stores
-the bumped value.
+written in cycle T + 1, replacing any restart that has not applied. It is
+visible to visits whose read cycle is T + 2 or later. The generation of the
+input is not used. If no restart was pending for the slot, the write bumps the
+slot's current generation and the entry stores the bumped value. If one was
+pending, the new restart replaces it and keeps its generation. For example,
+sixteen restarts written to slot 5 at generation 3 before the first of them
+applies all store generation 4, and the last one written is the one that
+applies. A 4-bit generation that stepped on every write would be back at 3
+after those sixteen writes, and a loop update from a generation 3 dump would
+then pass as current.
+
+To make the pending test exact, ``commit_ready`` (for a commit with ``start``)
+and ``restart_ready`` stay low while the transfer's slot offset is within a
+visit whose write would fall between the visit's read cycle and S6, that is in
+the cycle before the visit's read cycle and the five after it. Lanes visit in
+step, so the hold depends on the offset alone and lasts at most seven cycles.
+Without it, a restart written while the visit that applies the pending one is
+in flight would see the flag still set and keep a generation that the lane has
+just made current.
+
+The generation now steps at most once per restart that a lane has applied, and
+a slot applies at most one restart per frame. It therefore comes round only
+after 16 restarts of one slot have applied, and an update from a dump before
+them would look current again. Handoffs are far slower than that, and software
+must not apply 16 restarts to one slot within 256 samples (the life of a loop
+update from its dump to its apply sample).
 
 A visit that sees a pending restart with k at or after its apply sample applies
 it. If the slot has a commit pending, the commit applies first (see below).

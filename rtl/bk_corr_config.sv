@@ -14,6 +14,7 @@ module bk_corr_config
     parameter type update_t = bk_update_t,
     localparam int unsigned LANES = CFG.lanes,
     localparam int unsigned SLOTS_PER_LANE = CFG.slots_per_lane,
+    localparam int unsigned FRAME_CYCLES = CFG.frame_cycles,
     localparam int unsigned SLOTS = LANES * SLOTS_PER_LANE
 ) (
     input  logic                             clk,
@@ -53,9 +54,14 @@ module bk_corr_config
     end
   end
 
-  // A handoff offered in the same cycle goes first
-  assign commit_ready  = alive && !restart_valid;
-  assign restart_ready = alive;
+  // A handoff offered in the same cycle goes first. A restart write waits while its slot's visit
+  // is between the read cycle and S6, so that the restart flag it meets is settled and tells
+  // exactly whether an earlier restart is still pending.
+  logic commit_held;
+  logic restart_held;
+
+  assign commit_ready  = alive && !restart_valid && !commit_held;
+  assign restart_ready = alive && !restart_held;
   assign update_ready  = alive;
 
   // Taken transfers, written one cycle later
@@ -148,11 +154,13 @@ module bk_corr_config
   // Table reads select by equality, so no index can pass the end of a table of SLOTS entries
   logic [GEN_W-1:0] update_slot_generation;
   logic [GEN_W-1:0] restart_slot_generation;
+  logic restart_slot_pending;
   logic update_slot_record;
 
   always_comb begin
     update_slot_generation = '0;
     restart_slot_generation = '0;
+    restart_slot_pending = 1'b0;
     update_slot_record = 1'b0;
     for (int unsigned i = 0; i < SLOTS; i++) begin
       if (update_index == SLOT_INDEX_W'(i)) begin
@@ -161,6 +169,7 @@ module bk_corr_config
       end
       if (restart_index == SLOT_INDEX_W'(i)) begin
         restart_slot_generation = generation[i];
+        restart_slot_pending = restart_pending[i];
       end
     end
   end
@@ -169,10 +178,12 @@ module bk_corr_config
       update_q.generation == update_slot_generation;
   assign update_discard = update_write && !update_accepted;
 
-  // Entry writes
+  // A restart that replaces a pending one keeps its generation, so the generation moves only once
+  // per restart the lane has applied, however many are written in between
   logic [GEN_W-1:0] restart_generation;
 
-  assign restart_generation = restart_slot_generation + 1'b1;
+  assign restart_generation = restart_slot_pending ? restart_slot_generation :
+      restart_slot_generation + 1'b1;
 
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
@@ -233,6 +244,33 @@ module bk_corr_config
     end else begin
       visit_valid[STALE_STAGES-1:1]  <= visit_valid[STALE_STAGES-2:0];
       visit_offset[STALE_STAGES-1:1] <= visit_offset[STALE_STAGES-2:0];
+    end
+  end
+
+  // Restart holds: a transfer taken now is written next cycle, which must not fall on a visit of
+  // its slot from its read cycle to S6. Lanes visit in step, so the offset alone decides.
+  logic [FRAME_CYCLE_W-1:0] next_frame_cycle;
+  logic [SLOT_W-1:0] commit_in_offset;
+  logic [SLOT_W-1:0] handoff_in_offset;
+
+  assign next_frame_cycle = 32'(frame_cycle) + 1 >= FRAME_CYCLES ? '0 : frame_cycle + 1'b1;
+  assign commit_in_offset = offset_of(commit.slot, SLOTS_PER_LANE);
+  assign handoff_in_offset = offset_of(restart.slot, SLOTS_PER_LANE);
+
+  always_comb begin
+    commit_held  = 1'b0;
+    restart_held = 1'b0;
+    if (32'(next_frame_cycle) < SLOTS_PER_LANE) begin
+      commit_held  = commit.start && commit_in_offset == SLOT_W'(next_frame_cycle);
+      restart_held = handoff_in_offset == SLOT_W'(next_frame_cycle);
+    end
+    for (int unsigned j = 0; j < LAST; j++) begin
+      if (visit_valid[j] && commit.start && commit_in_offset == visit_offset[j]) begin
+        commit_held = 1'b1;
+      end
+      if (visit_valid[j] && handoff_in_offset == visit_offset[j]) begin
+        restart_held = 1'b1;
+      end
     end
   end
 

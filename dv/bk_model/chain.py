@@ -206,7 +206,7 @@ class ChainModel:
 
     def generation(self, slot, cycle):
         """The slot's current generation as a read in `cycle` sees it."""
-        return self.corr.slots[slot].generation_at(cycle)
+        return self.corr.generation_at(slot, cycle)
 
     def dumps_of(self, slot):
         return [job.dump for job in self.jobs if job.dump["slot"] == slot]

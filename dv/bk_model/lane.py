@@ -161,6 +161,7 @@ class Restart:
     carr_freq: int
     code_rate: int
     generation: int = 0
+    written: int = 0
 
 
 @dataclass
@@ -327,7 +328,9 @@ class Slot:
     commit: Entry = field(default_factory=Entry)
     restart: Entry = field(default_factory=Entry)
     update: Entry = field(default_factory=Entry)
-    restart_writes: list = field(default_factory=list)
+    # (cycle, apply index) of every restart write, and the read cycles of the visits that took one
+    restart_log: list = field(default_factory=list)
+    restart_taken: list = field(default_factory=list)
     zeroed: bool = True
     # Cycles in which a test flipped a stored bit, per table
     flips: dict = field(default_factory=dict)
@@ -335,10 +338,6 @@ class Slot:
     uncertain: bool = False
     # Words the carrier has run on since the slot started, for the sum-of-increments check
     increments: list = field(default_factory=list)
-
-    def generation_at(self, cycle):
-        """Current generation as seen by a read in `cycle`: one bump per restart written before it."""
-        return sum(1 for written in self.restart_writes if written < cycle) & GEN_MASK
 
 
 @dataclass
@@ -388,6 +387,10 @@ class Correlator:
         # Cases a test ran into that the specification leaves open, so nothing after them is predicted
         self.unspecified = []
         self.ram_busy = [set() for _ in range(lanes)]
+        # (index, start cycle) of a frame, to place visits that have not run yet, and the cycle
+        # before which every visit has run
+        self.frame_reference = None
+        self.horizon = None
 
     # Inputs, each with the cycle in which bk_corr took it
 
@@ -406,15 +409,60 @@ class Correlator:
 
     def _write_restart(self, written, slot, apply_index, carr_freq, code_rate):
         target = self.slots[slot]
-        target.restart_writes.append(written)
-        generation = target.generation_at(written + 1)
+        target.restart_log.append((written, apply_index & INDEX_MASK))
         target.restart.write(written, Restart(slot, apply_index & INDEX_MASK, wrap32(carr_freq),
-                                              code_rate & MASK32, generation))
+                                              code_rate & MASK32, written=written))
+
+    # Generations
+
+    def generation_at(self, number, cycle):
+        """Generation of a slot as a read in `cycle` sees it.
+
+        A restart written while an earlier one is still pending replaces it and keeps its
+        generation, so only a restart written with none pending bumps the generation.
+        """
+        slot = self.slots[number]
+        count = 0
+        previous = None
+        for written, apply_index in slot.restart_log:
+            if written >= cycle:
+                break
+            if previous is None or self._taken_between(slot, previous, written):
+                count += 1
+            previous = (written, apply_index)
+        return count & GEN_MASK
+
+    def _taken_between(self, slot, previous, cycle):
+        """Whether a visit took the restart written as `previous` before `cycle`."""
+        written, apply_index = previous
+        if any(written < taken < cycle for taken in slot.restart_taken):
+            return True
+        if self.horizon is not None and cycle <= self.horizon:
+            return False
+        if self.frame_reference is None:
+            return False
+        after = written if self.horizon is None else max(written, self.horizon - 1)
+        return self._first_visit_after(slot.number, after, apply_index) < cycle
+
+    def _first_visit_after(self, number, cycle, apply_index):
+        """Read cycle of the slot's first visit after `cycle` in a frame at or after apply_index."""
+        index0, start0 = self.frame_reference
+        offset = number % self.slots_per_lane
+        frames = (cycle - start0 - offset) // self.frame_cycles + 1
+        index = (index0 + frames) & INDEX_MASK
+        if not is_due(index, apply_index):
+            frames += index_diff(apply_index, index)
+        return start0 + frames * self.frame_cycles + offset
+
+    def _take_restart(self, slot, read_cycle):
+        if slot.restart.seen(read_cycle) is not None:
+            slot.restart_taken.append(read_cycle)
+        slot.restart.consume(read_cycle)
 
     def update(self, cycle, update):
         """Loop update taken in `cycle`; returns False when the generation check drops it."""
         target = self.slots[update.slot]
-        if (update.generation & GEN_MASK) != target.generation_at(cycle + 1):
+        if (update.generation & GEN_MASK) != self.generation_at(update.slot, cycle + 1):
             self._count("discard", cycle + 1)
             return False
         target.update.write(cycle + 1, replace(update))
@@ -432,6 +480,7 @@ class Correlator:
 
     def frame(self, frame):
         self.frame_index = frame.index
+        self.frame_reference = (frame.index, frame.start_cycle)
         for lane in range(self.lanes):
             forward = None
             for offset in range(self.slots_per_lane):
@@ -453,6 +502,7 @@ class Correlator:
                     forward = self._visit(slot, lane, frame, read_cycle)
                 else:
                     self._odd_visit(slot, lane, frame, read_cycle, forward)
+        self.horizon = frame.start_cycle + self.frame_cycles
 
     def _odd_visit(self, slot, lane, frame, read_cycle, forward):
         """Odd slot: the pair's at-once config, then its own commit under its own conditions."""
@@ -574,7 +624,7 @@ class Correlator:
         if TABLE_UPDATE in failed:
             slot.update.consume(read_cycle)
         if TABLE_RESTART in failed:
-            slot.restart.consume(read_cycle)
+            self._take_restart(slot, read_cycle)
         if shadow_bad:
             self._turn_off(slot)
         else:
@@ -715,7 +765,7 @@ class Correlator:
 
         # Restart
         if due:
-            slot.restart.consume(read_cycle)
+            self._take_restart(slot, read_cycle)
             if config.role in (ROLE_SINGLE, ROLE_MASTER):
                 self._restart(slot, lane, restart, index)
                 forward.restarted = True
@@ -733,7 +783,7 @@ class Correlator:
                 self._discard(slot, read_cycle)
             elif not is_due(index, update.apply_index):
                 pass
-            elif (update.generation & GEN_MASK) != slot.generation_at(read_cycle):
+            elif (update.generation & GEN_MASK) != self.generation_at(slot.number, read_cycle):
                 self._discard(slot, read_cycle)
             else:
                 slot.update.consume(read_cycle)
@@ -907,7 +957,7 @@ class Correlator:
         state = slot.state
         slot.running = True
         slot.zeroed = False
-        state.generation = restart.generation
+        state.generation = self.generation_at(slot.number, restart.written + 1)
         state.periods_done = 0
         state.samples = 0
         state.sec_count = 0
@@ -932,7 +982,7 @@ class Correlator:
         # A restart or update in a slave slot is consumed and does nothing else
         restart = slot.restart.seen(read_cycle)
         if restart is not None and is_due(index, restart.apply_index):
-            slot.restart.consume(read_cycle)
+            self._take_restart(slot, read_cycle)
         if slot.update.seen(read_cycle) is not None:
             self._discard(slot, read_cycle)
 
@@ -1027,7 +1077,7 @@ class Correlator:
 
     def status(self, slot, cycle):
         target = self.slots[slot]
-        return dict(role=target.config.role, generation=target.generation_at(cycle),
+        return dict(role=target.config.role, generation=self.generation_at(slot, cycle),
                     config_pending=target.commit.pending(), restart_pending=target.restart.pending())
 
 

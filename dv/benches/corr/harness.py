@@ -397,6 +397,7 @@ class CorrBench:
                 self.in_reset = False
                 self.release_pending = False
                 self.frame_origin = cycle
+                self.model.frame_reference = (0, cycle)
                 self.current_index = 0
                 self.frames_done = 0
                 self.reset_cycles.append(cycle)

@@ -523,6 +523,48 @@ async def corr_update_after_restart(dut):
 
 
 @cocotb.test()
+async def corr_generation_alias(dut):
+    """Sixteen restarts written before the first applies share one generation, so an older update stays old."""
+    bench = await start_bench(dut, 200000)
+    rng = bench.rng
+    length, rate = 127, stimulus.rate_for(127, 600)
+    now = bench.index_now()
+    slot = 5
+    config = stimulus.random_single(rng, gold=True)
+    config = replace(config, code_src=lane.CODE_SRC_GOLD, code_index=0, code_length=length, code_rate=rate)
+    bench.commit(slot, config, start=True, apply_index=now + 100)
+    first = epoch_samples(now + 100, length, rate, 1)[0]
+    await bench.until_index(first + 20)
+
+    # The restarts park past the update's apply sample, and the update comes after all of them
+    dump = dumps_of(bench, slot)[-1]
+    park = dump["index"] + 1500
+    words = [lane.wrap32(rng.randrange(-2**27, 2**27)) for _ in range(16)]
+    for word in words:
+        bench.restart(slot, park, word, rate)
+    await bench.until_idle()
+    update = lane.Update(slot=slot, generation=dump["generation"], apply_index=dump["index"] + 256,
+                         carr_freq=lane.wrap32(dump["carr_freq"] + 777), code_rate=dump["code_rate"])
+    discards_before = bench.read_counters()["discard"]
+    bench.update(update)
+    await bench.until_idle()
+    await bench.until_index(park + 1400)
+    await bench.finish()
+
+    bench.expect(bench.read_counters()["discard"] - discards_before == 1,
+                 "the update of the old generation was not discarded")
+    dumps = dumps_of(bench, slot)
+    bench.expect(all(d["carr_freq"] != update.carr_freq for d in dumps),
+                 "the slot ran on an update older than sixteen restarts")
+    new = [d for d in dumps if lane.index_diff(d["index"], park) >= 0]
+    bench.expect(new and all(d["generation"] == (dump["generation"] + 1) & lane.GEN_MASK for d in new),
+                 f"dumps after the restart carry generations {sorted({d['generation'] for d in new})}, "
+                 f"not one step on from {dump['generation']}")
+    bench.expect(new and new[0]["carr_freq"] == words[-1], "the last restart written did not stand")
+    bench.report()
+
+
+@cocotb.test()
 async def corr_pair_commit_offsets(dut):
     """A pair commit taken at every cycle offset around the master's and the slave's dumps."""
     bench = await start_bench(dut, 250000)
