@@ -90,21 +90,6 @@ module bk_loop
   localparam int unsigned WORD_REL_K1 = 8;
   localparam int unsigned WORD_REL_K2 = 9;
 
-  // CORDIC operations
-  typedef enum logic [2:0] {
-    OP_PROMPT = 3'd0,
-    OP_SLAVE  = 3'd1,
-    OP_EARLY  = 3'd2,
-    OP_LATE   = 3'd3,
-    OP_RATIO  = 3'd4
-  } cordic_op_e;
-
-  typedef struct packed {
-    cordic_op_e op;
-    logic [CTX_W-1:0] ctx;
-    logic signed [4:0] shift;
-  } cordic_tag_t;
-
   // Loop state word, parity on top
   typedef struct packed {
     logic parity;
@@ -117,24 +102,6 @@ module bk_loop
   } state_t;
 
   localparam int unsigned STATE_W = $bits(state_t);
-
-  // Helpers
-  function automatic logic [31:0] denormalize(input logic [17:0] magnitude,
-                                              input logic signed [4:0] shift);
-    logic [33:0] wide;
-    logic [ 4:0] left;
-    if (!shift[4]) begin
-      return 32'(magnitude >> shift);
-    end
-    left = -shift;
-    wide = 34'(magnitude) << left;
-    return wide[33:32] != '0 ? '1 : wide[31:0];
-  endfunction
-
-  // Angle modulo half a cycle, as a quarter-cycle error
-  function automatic logic signed [15:0] fold(input logic [14:0] angle_low);
-    return {angle_low[14], angle_low};
-  endfunction
 
   // Grid and contexts
   logic               running;
@@ -310,140 +277,72 @@ module bk_loop
   assign fresh_slot = ctx_slot[state_ctx][SLOT_INDEX_W-1:0];
   assign fresh_value = !use_stored;
 
-  // CORDIC issue
-  logic                    cordic_in_valid;
-  logic                    cordic_in_linear;
-  logic signed [     19:0] cordic_in_x;
-  logic signed [     19:0] cordic_in_y;
-  cordic_tag_t             cordic_in_tag;
-  logic                    cordic_out_valid;
-  logic                    cordic_out_linear;
-  logic signed [     15:0] cordic_out_angle;
-  logic        [     17:0] cordic_out_mag;
-  logic                    cordic_out_x_zero;
-  cordic_tag_t             cordic_out_tag;
-  logic        [     17:0] early_mag;
-
-  logic                    issue_valid;
-  logic        [      1:0] issue_vector;
-  logic signed [     15:0] issue_norm_i;
-  logic signed [     15:0] issue_norm_q;
-  logic signed [      4:0] issue_shift;
-  logic        [CTX_W-1:0] issue_ctx;
-  logic                    issue_ratio;
-
-  bk_loop_norm u_norm (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .load        (accept),
-      .prompt_i    (job_dump.prompt_i),
-      .prompt_q    (job_dump.prompt_q),
-      .slave_i     (job_dump.slave_i),
-      .slave_q     (job_dump.slave_q),
-      .early_i     (job_dump.early_i),
-      .early_q     (job_dump.early_q),
-      .late_i      (job_dump.late_i),
-      .late_q      (job_dump.late_q),
-      .start       (pipe_valid[STEP_STATE]),
-      .prompt_step (pipe_valid[STEP_PROMPT_IN]),
-      .slave_step  (pipe_valid[STEP_SLAVE_IN]),
-      .early_step  (pipe_valid[STEP_EARLY_IN]),
-      .late_step   (pipe_valid[STEP_LATE_IN]),
-      .pair        (ctx_pair[pipe_ctx[STEP_SLAVE_IN]]),
-      .issue_valid (issue_valid),
-      .issue_vector(issue_vector),
-      .issue_i     (issue_norm_i),
-      .issue_q     (issue_norm_q),
-      .issue_shift (issue_shift)
-  );
-
-  // The four vectors of a job leave in consecutive steps, so the step gives the context
-  assign issue_ctx   = pipe_ctx[STEP_PROMPT_IN+32'(issue_vector)];
-  assign issue_ratio = cordic_out_valid && cordic_out_tag.op == OP_LATE;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cordic_in_valid <= 1'b0;
-    end else begin
-      cordic_in_valid <= issue_valid || issue_ratio;
-    end
-  end
-
-  // Two guard bits on circular inputs. The ratio takes the magnitudes as they are, and their sum
-  // stays below 2^18.
-  always_ff @(posedge clk) begin
-    if (issue_ratio) begin
-      cordic_in_linear <= 1'b1;
-      cordic_in_x      <= 20'(early_mag) + 20'(cordic_out_mag);
-      cordic_in_y      <= 20'(early_mag) - 20'(cordic_out_mag);
-      cordic_in_tag    <= '{op: OP_RATIO, ctx: cordic_out_tag.ctx, shift: '0};
-    end else begin
-      cordic_in_linear <= 1'b0;
-      cordic_in_x <= {{2{issue_norm_i[15]}}, issue_norm_i, 2'b00};
-      cordic_in_y <= {{2{issue_norm_q[15]}}, issue_norm_q, 2'b00};
-      cordic_in_tag <= '{
-          op: cordic_op_e'({1'b0, issue_vector}),
-          ctx: issue_ctx,
-          shift: issue_shift
-      };
-    end
-  end
-
-  bk_cordic #(
-      .TAG_W($bits(cordic_tag_t))
-  ) u_cordic (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (cordic_in_valid),
-      .in_linear (cordic_in_linear),
-      .in_x      (cordic_in_x),
-      .in_y      (cordic_in_y),
-      .in_tag    (cordic_in_tag),
-      .out_valid (cordic_out_valid),
-      .out_linear(cordic_out_linear),
-      .out_angle (cordic_out_angle),
-      .out_mag   (cordic_out_mag),
-      .out_x_zero(cordic_out_x_zero),
-      .out_tag   (cordic_out_tag)
-  );
-
   // Discriminators
-  logic        [CTX_W-1:0] result_ctx;
-  logic        [     15:0] prompt_angle;
-  logic        [     14:0] angle_step;
-  logic signed [     15:0] carr_error;
-  logic signed [     15:0] freq_error;
-  logic signed [     15:0] code_error;
-  logic signed [     15:0] rel_error;
-  logic        [     31:0] result_mag;
+  logic                               result_prompt;
+  logic                               result_slave;
+  logic                               result_early;
+  logic                               result_late;
+  logic                               result_ratio;
+  logic        [CTX_W-1:0]            result_ctx;
+  logic signed [     15:0]            result_angle;
+  logic        [     31:0]            result_mag;
+  logic signed [     15:0]            prompt_carr_disc;
+  logic signed [     15:0]            prompt_freq_disc;
+  logic signed [     15:0]            slave_rel_disc;
+  logic signed [     15:0]            ratio_code_disc;
+  logic signed [     15:0]            carr_error;
+  logic signed [     15:0]            freq_error;
+  logic signed [     15:0]            code_error;
+  logic signed [     15:0]            rel_error;
 
-  assign result_ctx = cordic_out_tag.ctx;
-  assign angle_step = 15'(cordic_out_angle - ctx_angle[result_ctx]);
-  assign result_mag = denormalize(cordic_out_mag, cordic_out_tag.shift);
+  // The four vectors of a job leave the normalizer in consecutive steps
+  logic        [      3:0][CTX_W-1:0] vector_ctx;
 
-  always_ff @(posedge clk) begin
-    if (cordic_out_valid) begin
-      case (cordic_out_tag.op)
-        OP_PROMPT: begin
-          prompt_angle <= cordic_out_angle;
-          carr_error   <= fold(cordic_out_angle[14:0]);
-          freq_error   <= ctx_chain_ok[result_ctx] ? fold(angle_step) : '0;
-          rel_error    <= '0;
-        end
-        OP_SLAVE: begin
-          rel_error <= cordic_out_angle - prompt_angle;
-        end
-        OP_EARLY: begin
-          early_mag <= cordic_out_mag;
-        end
-        OP_RATIO: begin
-          code_error <= cordic_out_x_zero ? '0 : cordic_out_angle;
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
+  assign vector_ctx = {
+    pipe_ctx[STEP_LATE_IN],
+    pipe_ctx[STEP_EARLY_IN],
+    pipe_ctx[STEP_SLAVE_IN],
+    pipe_ctx[STEP_PROMPT_IN]
+  };
+
+  bk_loop_disc u_disc (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .load            (accept),
+      .prompt_i        (job_dump.prompt_i),
+      .prompt_q        (job_dump.prompt_q),
+      .slave_i         (job_dump.slave_i),
+      .slave_q         (job_dump.slave_q),
+      .early_i         (job_dump.early_i),
+      .early_q         (job_dump.early_q),
+      .late_i          (job_dump.late_i),
+      .late_q          (job_dump.late_q),
+      .start           (pipe_valid[STEP_STATE]),
+      .prompt_step     (pipe_valid[STEP_PROMPT_IN]),
+      .slave_step      (pipe_valid[STEP_SLAVE_IN]),
+      .early_step      (pipe_valid[STEP_EARLY_IN]),
+      .late_step       (pipe_valid[STEP_LATE_IN]),
+      .pair            (ctx_pair[pipe_ctx[STEP_SLAVE_IN]]),
+      .vector_ctx      (vector_ctx),
+      .result_old_angle(ctx_angle[result_ctx]),
+      .result_chain_ok (ctx_chain_ok[result_ctx]),
+      .result_prompt   (result_prompt),
+      .result_slave    (result_slave),
+      .result_early    (result_early),
+      .result_late     (result_late),
+      .result_ratio    (result_ratio),
+      .result_ctx      (result_ctx),
+      .result_angle    (result_angle),
+      .result_mag      (result_mag),
+      .prompt_carr_disc(prompt_carr_disc),
+      .prompt_freq_disc(prompt_freq_disc),
+      .slave_rel_disc  (slave_rel_disc),
+      .ratio_code_disc (ratio_code_disc),
+      .carr_error      (carr_error),
+      .freq_error      (freq_error),
+      .code_error      (code_error),
+      .rel_error       (rel_error)
+  );
 
   // Gain issue, one word per step
   localparam int unsigned NUM_ISSUES = 10;
@@ -651,18 +550,18 @@ module bk_loop
     end
 
     // Discriminators and magnitudes
-    if (cordic_out_valid && cordic_out_tag.op == OP_PROMPT) begin
-      ctx_angle[result_ctx]      <= cordic_out_angle;
-      ctx_carr_disc[result_ctx]  <= fold(cordic_out_angle[14:0]);
-      ctx_freq_disc[result_ctx]  <= ctx_chain_ok[result_ctx] ? fold(angle_step) : '0;
+    if (result_prompt) begin
+      ctx_angle[result_ctx]      <= result_angle;
+      ctx_carr_disc[result_ctx]  <= prompt_carr_disc;
+      ctx_freq_disc[result_ctx]  <= prompt_freq_disc;
       ctx_prompt_mag[result_ctx] <= result_mag;
     end
-    if (cordic_out_valid && cordic_out_tag.op == OP_SLAVE) begin
-      ctx_rel_disc[result_ctx]  <= cordic_out_angle - prompt_angle;
+    if (result_slave) begin
+      ctx_rel_disc[result_ctx]  <= slave_rel_disc;
       ctx_slave_mag[result_ctx] <= result_mag;
     end
-    if (cordic_out_valid && cordic_out_tag.op == OP_RATIO) begin
-      ctx_code_disc[result_ctx] <= cordic_out_x_zero ? '0 : cordic_out_angle;
+    if (result_ratio) begin
+      ctx_code_disc[result_ctx] <= ratio_code_disc;
     end
 
     // Filter results, held in coast
@@ -817,7 +716,7 @@ module bk_loop
   // The fixed schedule puts every CORDIC and multiplier result in its step
   property p_prompt_step;
     @(posedge clk) disable iff (!rst_n)
-      cordic_out_valid && cordic_out_tag.op == OP_PROMPT |->
+      result_prompt |->
         pipe_valid[STEP_PROMPT_OUT] && pipe_ctx[STEP_PROMPT_OUT] == result_ctx;
   endproperty
   a_prompt_step :
@@ -825,7 +724,7 @@ module bk_loop
 
   property p_slave_step;
     @(posedge clk) disable iff (!rst_n)
-      cordic_out_valid && cordic_out_tag.op == OP_SLAVE |->
+      result_slave |->
         pipe_valid[STEP_SLAVE_OUT] && pipe_ctx[STEP_SLAVE_OUT] == result_ctx;
   endproperty
   a_slave_step :
@@ -833,7 +732,7 @@ module bk_loop
 
   property p_early_step;
     @(posedge clk) disable iff (!rst_n)
-      cordic_out_valid && cordic_out_tag.op == OP_EARLY |->
+      result_early |->
         pipe_valid[STEP_EARLY_OUT] && pipe_ctx[STEP_EARLY_OUT] == result_ctx;
   endproperty
   a_early_step :
@@ -841,7 +740,7 @@ module bk_loop
 
   property p_late_step;
     @(posedge clk) disable iff (!rst_n)
-      cordic_out_valid && cordic_out_tag.op == OP_LATE |->
+      result_late |->
         pipe_valid[STEP_LATE_OUT] && pipe_ctx[STEP_LATE_OUT] == result_ctx;
   endproperty
   a_late_step :
@@ -849,25 +748,17 @@ module bk_loop
 
   property p_ratio_step;
     @(posedge clk) disable iff (!rst_n)
-      cordic_out_valid && cordic_out_tag.op == OP_RATIO |->
+      result_ratio |->
         pipe_valid[STEP_RATIO_OUT] && pipe_ctx[STEP_RATIO_OUT] == result_ctx;
   endproperty
   a_ratio_step :
   assert property (p_ratio_step);
 
   property p_every_ratio_arrives;
-    @(posedge clk) disable iff (!rst_n)
-      pipe_valid[STEP_RATIO_OUT] |-> cordic_out_valid && cordic_out_tag.op == OP_RATIO;
+    @(posedge clk) disable iff (!rst_n) pipe_valid[STEP_RATIO_OUT] |-> result_ratio;
   endproperty
   a_every_ratio_arrives :
   assert property (p_every_ratio_arrives);
-
-  property p_ratio_is_linear;
-    @(posedge clk) disable iff (!rst_n)
-      cordic_out_valid |-> cordic_out_linear == (cordic_out_tag.op == OP_RATIO);
-  endproperty
-  a_ratio_is_linear :
-  assert property (p_ratio_is_linear);
 
   property p_sums_on_step;
     @(posedge clk) disable iff (!rst_n)

@@ -32,6 +32,7 @@ rtl/bk_corr_retire.sv
 rtl/bk_corr_lane.sv
 rtl/bk_corr.sv
 rtl/bk_loop_norm.sv
+rtl/bk_loop_disc.sv
 rtl/bk_loop_gains.sv
 rtl/bk_loop_mac.sv
 rtl/bk_loop_sum.sv
