@@ -64,7 +64,6 @@ module bk_corr_lane
 );
 
   localparam int unsigned ADDR_W = $clog2(SLOTS_PER_LANE);
-  localparam int unsigned PAIR_ADDR_W = SLOTS_PER_LANE > 2 ? $clog2(SLOTS_PER_LANE / 2) : 1;
   localparam int unsigned STATE_W = $bits(slot_state_t) + 1;
   localparam int unsigned CONFIG_W = $bits(bk_slot_cfg_t) + 1;
   localparam int unsigned UPDATE_W = $bits(update_entry_t) + 1;
@@ -86,13 +85,11 @@ module bk_corr_lane
   // S0: table reads, flags and the frame
   logic visit0;
   logic [SLOT_W-1:0] offset0;
-  logic [ADDR_W-1:0] addr0;
   slot_flags_t flags0;
   bk_role_e next_role0;
 
   assign visit0  = 32'(frame_cycle) < SLOTS_PER_LANE;
   assign offset0 = SLOT_W'(frame_cycle);
-  assign addr0   = ADDR_W'(frame_cycle);
 
   always_comb begin
     flags0 = '0;
@@ -120,83 +117,25 @@ module bk_corr_lane
   logic [ADDR_W-1:0] config_waddr;
   logic [CONFIG_W-1:0] config_wdata;
 
-  bk_ram_1r1w #(
-      .WIDTH(STATE_W),
-      .DEPTH(SLOTS_PER_LANE)
-  ) u_state (
-      .clk  (clk),
-      .re   (visit0),
-      .raddr(addr0),
-      .rdata(state_rdata),
-      .we   (state_we),
-      .waddr(state_waddr),
-      .wdata(state_wdata)
-  );
-
-  bk_ram_1r1w #(
-      .WIDTH(CONFIG_W),
-      .DEPTH(SLOTS_PER_LANE)
-  ) u_config (
-      .clk  (clk),
-      .re   (visit0),
-      .raddr(addr0),
-      .rdata(config_rdata),
-      .we   (config_we),
-      .waddr(config_waddr),
-      .wdata(config_wdata)
-  );
-
-  // Even cycles read both shadow banks, so a master sees its slave's shadow in its own read cycle
-  bk_ram_1r1w #(
-      .WIDTH(CONFIG_W),
-      .DEPTH(SLOTS_PER_LANE / 2)
-  ) u_shadow_even (
-      .clk  (clk),
-      .re   (visit0 && !offset0[0]),
-      .raddr(PAIR_ADDR_W'(offset0 >> 1)),
-      .rdata(shadow_even_rdata),
-      .we   (entry_write.shadow_even_we),
-      .waddr(PAIR_ADDR_W'(entry_write.shadow_pair)),
-      .wdata({^entry_write.shadow_even, entry_write.shadow_even})
-  );
-
-  bk_ram_1r1w #(
-      .WIDTH(CONFIG_W),
-      .DEPTH(SLOTS_PER_LANE / 2)
-  ) u_shadow_odd (
-      .clk  (clk),
-      .re   (visit0),
-      .raddr(PAIR_ADDR_W'(offset0 >> 1)),
-      .rdata(shadow_odd_rdata),
-      .we   (entry_write.shadow_odd_we),
-      .waddr(PAIR_ADDR_W'(entry_write.shadow_pair)),
-      .wdata({^entry_write.shadow_odd, entry_write.shadow_odd})
-  );
-
-  bk_ram_1r1w #(
-      .WIDTH(UPDATE_W),
-      .DEPTH(SLOTS_PER_LANE)
-  ) u_update (
-      .clk  (clk),
-      .re   (visit0),
-      .raddr(addr0),
-      .rdata(update_rdata),
-      .we   (entry_write.update_we),
-      .waddr(ADDR_W'(entry_write.update_offset)),
-      .wdata({^entry_write.update, entry_write.update})
-  );
-
-  bk_ram_1r1w #(
-      .WIDTH(RESTART_W),
-      .DEPTH(SLOTS_PER_LANE)
-  ) u_restart (
-      .clk  (clk),
-      .re   (visit0),
-      .raddr(addr0),
-      .rdata(restart_rdata),
-      .we   (entry_write.restart_we),
-      .waddr(ADDR_W'(entry_write.restart_offset)),
-      .wdata({^entry_write.restart, entry_write.restart})
+  bk_corr_tables #(
+      .CFG(CFG)
+  ) u_tables (
+      .clk              (clk),
+      .read             (visit0),
+      .read_offset      (offset0),
+      .entry_write      (entry_write),
+      .state_we         (state_we),
+      .state_waddr      (state_waddr),
+      .state_wdata      (state_wdata),
+      .config_we        (config_we),
+      .config_waddr     (config_waddr),
+      .config_wdata     (config_wdata),
+      .state_rdata      (state_rdata),
+      .config_rdata     (config_rdata),
+      .shadow_even_rdata(shadow_even_rdata),
+      .shadow_odd_rdata (shadow_odd_rdata),
+      .update_rdata     (update_rdata),
+      .restart_rdata    (restart_rdata)
   );
 
   // S1 register
@@ -464,95 +403,35 @@ module bk_corr_lane
   logic signed [PRODUCT_W-1:0] product_qs6;
   logic signed [PRODUCT_W-1:0] product_qc6;
   logic signed [PRODUCT_W-1:0] product_is6;
-  logic r6_from_master;
+  logic [REL_PHASE_W-1:0] rel_phase6;
   logic dump_here6;
-  logic own_apply6;
-  logic pair_apply6;
   logic end_shadow_bad6;
   end_info_t end6;
-  bk_slot_cfg_t end_cfg6;
-  bk_role_e end_role6;
-  logic end_run6;
 
-  assign rel_high6 = r6.st.rel_phase[47:32] + {16{r6_rel_inc_sign}} + 16'(r6_rel_low[32]);
+  assign rel_high6   = r6.st.rel_phase[47:32] + {16{r6_rel_inc_sign}} + 16'(r6_rel_low[32]);
   assign product_ic6 = PRODUCT_W'(r6.sample.i) * PRODUCT_W'(r6_cos);
   assign product_qs6 = PRODUCT_W'(r6.sample.q) * PRODUCT_W'(r6_sin);
   assign product_qc6 = PRODUCT_W'(r6.sample.q) * PRODUCT_W'(r6_cos);
   assign product_is6 = PRODUCT_W'(r6.sample.i) * PRODUCT_W'(r6_sin);
-  assign r6_from_master = r6.offset[0] && r7.valid && r7.offset == r6.offset - 1'b1;
-  assign dump_here6 = r6.run_slave ? r6_from_master && r7_dump.dump : r6_dump.dump;
+  assign rel_phase6  = {rel_high6, r6_rel_low[31:0]};
 
-  always_comb begin
-    visit6 = r6;
-    end6 = '0;
-    end_cfg6 = r6.cfg;
-    end_role6 = r6.role;
-    end_run6 = r6.run;
-    end_shadow_bad6 = 1'b0;
-    pair_apply6 = r6_from_master && r7.pair_end;
-    own_apply6 = r6.own_end && dump_here6;
-    visit6.pair_end = 1'b0;
-
-    if (r6.run_slave) begin
-      visit6.st.rel_phase = {rel_high6, r6_rel_low[31:0]};
-    end
-
-    // The pair's config first, then the slot's own
-    if (pair_apply6) begin
-      if (r6.pair_shadow_bad) begin
-        end_shadow_bad6 = 1'b1;
-        end_cfg6.role   = ROLE_OFF;
-      end else begin
-        end_cfg6 = r6.pair_shadow;
-      end
-    end
-    if (own_apply6) begin
-      if (r6.own_shadow_bad) begin
-        end_shadow_bad6 = 1'b1;
-        end_cfg6.role   = ROLE_OFF;
-      end else begin
-        end_cfg6 = r6.own_shadow;
-        visit6.pair_end = r6.pair_pending;
-      end
-    end
-
-    if (pair_apply6 || own_apply6) begin
-      end_role6 = end_cfg6.role;
-      end6.rel_freq = end_cfg6.rel_freq;
-      unique case (end_cfg6.role)
-        ROLE_OFF: begin
-          end_run6  = 1'b0;
-          end6.zero = 1'b1;
-        end
-        ROLE_SLAVE: begin
-          end_run6 = 1'b0;
-          end6.slave_init = r6.role != ROLE_SLAVE;
-        end
-        default: begin
-          if (r6.role == ROLE_OFF || r6.role == ROLE_SLAVE) begin
-            end_run6  = 1'b0;
-            end6.zero = 1'b1;
-          end
-        end
-      endcase
-    end
-    if (end_role6 == ROLE_OFF) begin
-      end_cfg6 = '0;
-    end
-  end
-
-  // Flags and active config leave in S6
-  assign flag_update.valid = r6.valid;
-  assign flag_update.offset = r6.offset;
-  assign flag_update.clear_pending = r6.clear_pending || own_apply6;
-  assign flag_update.clear_restart = r6.clear_restart;
-  assign flag_update.record_update = r6.record_update;
-  assign flag_update.role = end_role6;
-  assign flag_update.run = end_run6;
-
-  assign config_we = r6.valid;
-  assign config_waddr = ADDR_W'(r6.offset);
-  assign config_wdata = {^end_cfg6, end_cfg6};
+  bk_corr_end #(
+      .CFG(CFG)
+  ) u_end (
+      .r6             (r6),
+      .r6_dump        (r6_dump),
+      .rel_phase6     (rel_phase6),
+      .r7             (r7),
+      .r7_dump        (r7_dump),
+      .visit6         (visit6),
+      .end6           (end6),
+      .dump_here6     (dump_here6),
+      .end_shadow_bad6(end_shadow_bad6),
+      .flag_update    (flag_update),
+      .config_we      (config_we),
+      .config_waddr   (config_waddr),
+      .config_wdata   (config_wdata)
+  );
 
   assign commit_parity = r6.valid && end_shadow_bad6;
   assign commit_parity_slot = global_slot(r6.offset);

@@ -1,0 +1,116 @@
+// Per-slot tables of one lane: state, active config, the two shadow banks, update and restart entries
+module bk_corr_tables
+  import bk_pkg::*;
+  import bk_corr_pkg::*;
+#(
+    parameter  bk_cfg_t     CFG            = BK_CFG_PRODUCT,
+    localparam int unsigned SLOTS_PER_LANE = CFG.slots_per_lane,
+    localparam int unsigned ADDR_W         = $clog2(SLOTS_PER_LANE),
+    localparam int unsigned PAIR_ADDR_W    = SLOTS_PER_LANE > 2 ? $clog2(SLOTS_PER_LANE / 2) : 1,
+    localparam int unsigned STATE_W        = $bits(slot_state_t) + 1,
+    localparam int unsigned CONFIG_W       = $bits(bk_slot_cfg_t) + 1,
+    localparam int unsigned UPDATE_W       = $bits(update_entry_t) + 1,
+    localparam int unsigned RESTART_W      = $bits(restart_entry_t) + 1
+) (
+    input  logic                         clk,
+    input  logic                         read,
+    input  logic         [   SLOT_W-1:0] read_offset,
+    input  entry_write_t                 entry_write,
+    input  logic                         state_we,
+    input  logic         [   ADDR_W-1:0] state_waddr,
+    input  logic         [  STATE_W-1:0] state_wdata,
+    input  logic                         config_we,
+    input  logic         [   ADDR_W-1:0] config_waddr,
+    input  logic         [ CONFIG_W-1:0] config_wdata,
+    output logic         [  STATE_W-1:0] state_rdata,
+    output logic         [ CONFIG_W-1:0] config_rdata,
+    output logic         [ CONFIG_W-1:0] shadow_even_rdata,
+    output logic         [ CONFIG_W-1:0] shadow_odd_rdata,
+    output logic         [ UPDATE_W-1:0] update_rdata,
+    output logic         [RESTART_W-1:0] restart_rdata
+);
+
+  logic [ADDR_W-1:0] addr;
+
+  assign addr = ADDR_W'(read_offset);
+
+  bk_ram_1r1w #(
+      .WIDTH(STATE_W),
+      .DEPTH(SLOTS_PER_LANE)
+  ) u_state (
+      .clk  (clk),
+      .re   (read),
+      .raddr(addr),
+      .rdata(state_rdata),
+      .we   (state_we),
+      .waddr(state_waddr),
+      .wdata(state_wdata)
+  );
+
+  bk_ram_1r1w #(
+      .WIDTH(CONFIG_W),
+      .DEPTH(SLOTS_PER_LANE)
+  ) u_config (
+      .clk  (clk),
+      .re   (read),
+      .raddr(addr),
+      .rdata(config_rdata),
+      .we   (config_we),
+      .waddr(config_waddr),
+      .wdata(config_wdata)
+  );
+
+  // Even cycles read both shadow banks, so a master sees its slave's shadow in its own read cycle
+  bk_ram_1r1w #(
+      .WIDTH(CONFIG_W),
+      .DEPTH(SLOTS_PER_LANE / 2)
+  ) u_shadow_even (
+      .clk  (clk),
+      .re   (read && !read_offset[0]),
+      .raddr(PAIR_ADDR_W'(read_offset >> 1)),
+      .rdata(shadow_even_rdata),
+      .we   (entry_write.shadow_even_we),
+      .waddr(PAIR_ADDR_W'(entry_write.shadow_pair)),
+      .wdata({^entry_write.shadow_even, entry_write.shadow_even})
+  );
+
+  bk_ram_1r1w #(
+      .WIDTH(CONFIG_W),
+      .DEPTH(SLOTS_PER_LANE / 2)
+  ) u_shadow_odd (
+      .clk  (clk),
+      .re   (read),
+      .raddr(PAIR_ADDR_W'(read_offset >> 1)),
+      .rdata(shadow_odd_rdata),
+      .we   (entry_write.shadow_odd_we),
+      .waddr(PAIR_ADDR_W'(entry_write.shadow_pair)),
+      .wdata({^entry_write.shadow_odd, entry_write.shadow_odd})
+  );
+
+  bk_ram_1r1w #(
+      .WIDTH(UPDATE_W),
+      .DEPTH(SLOTS_PER_LANE)
+  ) u_update (
+      .clk  (clk),
+      .re   (read),
+      .raddr(addr),
+      .rdata(update_rdata),
+      .we   (entry_write.update_we),
+      .waddr(ADDR_W'(entry_write.update_offset)),
+      .wdata({^entry_write.update, entry_write.update})
+  );
+
+  bk_ram_1r1w #(
+      .WIDTH(RESTART_W),
+      .DEPTH(SLOTS_PER_LANE)
+  ) u_restart (
+      .clk  (clk),
+      .re   (read),
+      .raddr(addr),
+      .rdata(restart_rdata),
+      .we   (entry_write.restart_we),
+      .waddr(ADDR_W'(entry_write.restart_offset)),
+      .wdata({^entry_write.restart, entry_write.restart})
+  );
+
+endmodule
