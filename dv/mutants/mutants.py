@@ -7,6 +7,9 @@ the same seed. It only appends rows. run plants each row's fault in a copy of rt
 build/mutants/<id>/ and runs that row's bench test there. Only a failing test, which includes an
 assertion or the bench's cycle watchdog, kills a fault. A build error, a wall-clock time-out or a
 simulator that leaves no verdict does not. Rows whose test does not pass on the product are not run.
+A row whose line has moved is planted on the nearest line with its old text within 40 lines of the
+recorded one, or else on the only line of the unit's files that holds that text, which is where a
+split of the unit puts it. With no such line, or with more than one, the row's line is gone.
 """
 
 import argparse
@@ -310,29 +313,55 @@ def draw(arguments):
 
 
 # Running
-def plant(row, rtl_copy):
-    """Applies one row to a copy of rtl/; returns None or why it could not be planted."""
+def code_of(line):
+    return line.strip().split("//", 1)[0].strip()
+
+
+def exact_matches(path, text):
+    return [index + 1 for index, line in enumerate(path.read_text().splitlines()) if code_of(line) == text]
+
+
+def unit_copies(unit, rtl_copy):
+    """The unit's files in a copy of rtl/: the unit's name, alone or followed by an underscore."""
+    return sorted({*rtl_copy.glob(f"{unit}.sv"), *rtl_copy.glob(f"{unit}_*.sv")})
+
+
+def locate(row, rtl_copy):
+    """(file, line) where the row's old text now stands, or (None, why not)."""
     target = rtl_copy / Path(row["file"]).relative_to("rtl")
-    if not target.exists():
-        return "file gone"
-    lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
+    if target.exists():
+        lines = target.read_text().splitlines()
+        if number <= len(lines) and code_of(lines[number - 1]) == row["old"]:
+            return target, number
+        # The line moved a little: the nearest line with the same text, within a short distance
+        near = sorted((abs(match - number), match) for match in exact_matches(target, row["old"])
+                      if abs(match - number) <= 40)
+        if near and not (len(near) > 1 and near[0][0] == near[1][0]):
+            return target, near[0][1]
+        if len(near) > 1:
+            return None, "line gone"
 
-    def code_of(line):
-        return line.strip().split("//", 1)[0].strip()
+    # The line left for another part of the unit, after a split: exactly one line of the unit's
+    # files may hold the text, its own file included
+    found = [(path, match) for path in unit_copies(row["unit"], rtl_copy)
+             for match in exact_matches(path, row["old"])]
+    if len(found) == 1:
+        return found[0]
+    return None, "line gone"
 
-    if not (number <= len(lines) and code_of(lines[number - 1]) == row["old"]):
-        # The line moved: take the nearest line with the same text, within a short distance
-        matches = [index + 1 for index, line in enumerate(lines) if code_of(line) == row["old"]]
-        near = sorted((abs(match - number), match) for match in matches if abs(match - number) <= 40)
-        if not near or (len(near) > 1 and near[0][0] == near[1][0]):
-            return "line gone"
-        number = near[0][1]
+
+def plant(row, rtl_copy):
+    """Applies one row to a copy of rtl/; returns (None, where it was planted) or (why not, None)."""
+    target, number = locate(row, rtl_copy)
+    if target is None:
+        return number, None
+    lines = target.read_text().splitlines(keepends=True)
     original = lines[number - 1]
     indent = original[: len(original) - len(original.lstrip())]
     lines[number - 1] = f"{indent}{row['new']}\n"
     target.write_text("".join(lines))
-    return None
+    return None, f"rtl/{target.relative_to(rtl_copy)}:{number}"
 
 
 def run_row(row, benches, product_verdicts, seed):
@@ -382,16 +411,17 @@ def _run_row(row, benches, product_verdicts, seed):
     folder = WORK / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", folder / "rtl")
-    problem = plant(row, folder / "rtl")
+    problem, where = plant(row, folder / "rtl")
     if problem:
         return row, "not run", problem
+    moved = "" if where == f"{row['file']}:{row['line']}" else f"planted at {where}; "
     try:
         benchlib.build(bench, folder / "build", rtl_dir=folder / "rtl")
     except (benchlib.BuildError, benchlib.BenchError) as error:
-        return row, "build error", str(error).splitlines()[0]
+        return row, "build error", moved + str(error).splitlines()[0]
     outcome = benchlib.run_test(bench, row["test"], folder / "build", seed)
     verdict = {"failed": "killed", "passed": "survived"}.get(outcome.status, outcome.status)
-    return row, verdict, outcome.detail.splitlines()[0] if outcome.detail else ""
+    return row, verdict, moved + (outcome.detail.splitlines()[0] if outcome.detail else "")
 
 
 def run(arguments):
