@@ -784,11 +784,13 @@ def report(errors, limit=12):
 
 # Update latency with every slot dumping on one sample
 
-async def latency_test(dut, bench, slots_per_lane, frame_cycles, seed, periods=4):
+async def latency_test(dut, bench, slots_per_lane, frame_cycles, seed, periods=4, lead=None,
+                       result="update_latency.txt"):
     """All slots of the build dump on one sample; every loop update must reach bk_corr before its apply visit."""
     slots = 4 * slots_per_lane
     length, period = 127, SHORT_PERIOD
-    lead = 4000 if slots_per_lane > 4 else 2000
+    if lead is None:
+        lead = 4000 if slots_per_lane > 4 else 2000
     total = lead + (periods + 2) * period + 2000
     cocotb.start_soon(cycle_watchdog((total + 20_000) * frame_cycles, "update_latency"))
     tb = ChainBench(dut, bench, slots_per_lane, frame_cycles)
@@ -876,7 +878,7 @@ async def latency_test(dut, bench, slots_per_lane, frame_cycles, seed, periods=4
     assert latencies, "no update was measured"
     worst = max(latencies)
     budget = 256 * frame_cycles
-    tb.write_result("update_latency.txt",
+    tb.write_result(result,
                     f"build: {slots_per_lane} slots per lane, {slots} slots, frame of {frame_cycles} cycles\n"
                     f"dump samples with all slots dumping: {len(dump_samples)}\n"
                     f"updates measured: {len(latencies)}\n"
