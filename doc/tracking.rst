@@ -90,8 +90,9 @@ Port                            Dir  Width or type                  Meaning     
 While ``rst_n`` is low, and in the first cycle after it rises, every ready and
 every valid output is low. The counters wrap and are cleared only by reset.
 ``commit_ready`` is low in any cycle in which ``restart_valid`` is high, so a
-handoff and a commit offered together are taken handoff first.
-``restart_ready`` and ``update_ready`` have no other condition.
+handoff and a commit offered together are taken handoff first. A commit with
+``start`` and a handoff are also held while their slot's visit is in flight
+(see Restarts). ``update_ready`` has no other condition.
 ``code_req_ready`` is described under Code RAM access.
 
 The unit expects what the host interface guarantees: commits that pass the
@@ -515,14 +516,15 @@ then pass as current.
 
 To make the pending test exact, ``commit_ready`` (for a commit with ``start``)
 and ``restart_ready`` stay low while the transfer's slot offset is within a
-visit whose write would fall between the visit's read cycle and S6, that is in
-the cycle before the visit's read cycle and the five after it. Lanes visit in
-step, so the hold depends on the offset alone and lasts at most seven cycles.
+visit whose write would fall between the visit's read cycle and S6, that is
+from the cycle before the visit's read cycle to the fifth cycle after it. Lanes
+visit in step, so the hold depends on the offset alone and lasts at most seven
+cycles.
 Without it, a restart written while the visit that applies the pending one is
 in flight would see the flag still set and keep a generation that the lane has
 just made current.
 
-The generation now steps at most once per restart that a lane has applied, and
+The generation steps at most once per restart that a lane has applied, and
 a slot applies at most one restart per frame. It therefore comes round only
 after 16 restarts of one slot have applied, and an update from a dump before
 them would look current again. Handoffs are far slower than that, and software
