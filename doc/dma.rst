@@ -250,10 +250,13 @@ Test                         What it exercises
 ``disable_and_reenable``     disabled ring completing, re-enable with old bursts in flight
 ``random_traffic``           random records, pauses, reading, enables and error windows
 ``dma_reenable_in_flight``   re-enable with one to four old bursts held, index cleared
+``reenable_meets_response``  ``ENABLE`` rising in the cycle an old response acts, and one
+                             and two cycles later
 ===========================  ===========================================================
 
 The first thirteen tests pass with seeds 1 to 3, and the random, back-pressure,
 reordering, error and reset tests also with seeds 4 to 20. An error response
 landing exactly between the decision and the take is covered only by the take
 check and its assertion, not by a directed test. ``dma_reenable_in_flight``
-passes with seeds 1 to 5 and 11.
+passes with seeds 1 to 5 and 11, and ``reenable_meets_response`` with seeds 1
+to 3.
