@@ -253,25 +253,29 @@ module bk_corr_config
   logic [SLOT_W-1:0] commit_in_offset;
   logic [SLOT_W-1:0] handoff_in_offset;
 
-  assign next_frame_cycle = 32'(frame_cycle) + 1 >= FRAME_CYCLES ? '0 : frame_cycle + 1'b1;
-  assign commit_in_offset = offset_of(commit.slot, SLOTS_PER_LANE);
+  assign next_frame_cycle  = 32'(frame_cycle) + 1 >= FRAME_CYCLES ? '0 : frame_cycle + 1'b1;
+  assign commit_in_offset  = offset_of(commit.slot, SLOTS_PER_LANE);
   assign handoff_in_offset = offset_of(restart.slot, SLOTS_PER_LANE);
 
   always_comb begin
     commit_held  = 1'b0;
     restart_held = 1'b0;
     if (32'(next_frame_cycle) < SLOTS_PER_LANE) begin
-      commit_held  = commit.start && commit_in_offset == SLOT_W'(next_frame_cycle);
+      commit_held  = commit_in_offset == SLOT_W'(next_frame_cycle);
       restart_held = handoff_in_offset == SLOT_W'(next_frame_cycle);
     end
     for (int unsigned j = 0; j < LAST; j++) begin
-      if (visit_valid[j] && commit.start && commit_in_offset == visit_offset[j]) begin
+      if (visit_valid[j] && commit_in_offset == visit_offset[j]) begin
         commit_held = 1'b1;
       end
       if (visit_valid[j] && handoff_in_offset == visit_offset[j]) begin
         restart_held = 1'b1;
       end
     end
+
+    // Only an offered restart waits, so an idle port never reads its data
+    commit_held  = commit_held && commit_valid && commit.start;
+    restart_held = restart_held && restart_valid;
   end
 
   always_comb begin
