@@ -995,25 +995,25 @@ async def slot_status_pending(dut):
     await tb.frames(2)
     await status("idle slot with a restart waiting", expected_status(single, 1, restart_pending=True))
 
-    # A second START commit replaces the waiting restart and bumps the generation again
+    # A second START commit replaces the waiting restart and keeps its generation
     await tb.write_ok(header.value("BK_CFG_FIRST", header.value("BK_CFG_CARR_FREQ")), 0x0765_4321)
     now = await tb.read_ok(sample_lo)
     second_apply = now + 500
     await commit(second_apply, start=True)
     await tb.frames(2)
-    await status("after the replacing START commit", expected_status(single, 2, restart_pending=True))
+    await status("after the replacing START commit", expected_status(single, 1, restart_pending=True))
 
     between = after_apply = 0
     for _ in range(3000):
         before, value, after = await bracketed()
         if after < second_apply:
-            if value != expected_status(single, 2, restart_pending=True):
+            if value != expected_status(single, 1, restart_pending=True):
                 errors.append(f"samples {before}..{after}, restart due at {second_apply}: "
                               f"SLOT_STATUS_STATE 0x{value:08x}")
             if before > first_apply:
                 between += 1
         elif before > second_apply:
-            if value & shown != expected_status(single, 2):
+            if value & shown != expected_status(single, 1):
                 errors.append(f"samples {before}..{after}, restart due at {second_apply}: "
                               f"SLOT_STATUS_STATE 0x{value:08x}")
             after_apply += 1
@@ -1058,10 +1058,10 @@ async def slot_status_pending(dut):
         if len(waiting) < 3:
             errors.append(f"only {len(waiting)} status reads before the dump that applies the commit")
         for value in waiting:
-            if value & shown != expected_status(single, 2, config_pending=True):
+            if value & shown != expected_status(single, 1, config_pending=True):
                 errors.append(f"commit waiting for the dump at cycle {rises[0]}: SLOT_STATUS_STATE 0x{value:08x}")
         for value in done:
-            if value != expected_status(off, 2):
+            if value != expected_status(off, 1):
                 errors.append(f"after the dump at cycle {applied[0]}: SLOT_STATUS_STATE 0x{value:08x}")
 
         # Turned OFF at that dump, so it never dumps again
