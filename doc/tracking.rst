@@ -802,16 +802,16 @@ back. Every stored word carries parity, so any single flipped bit is seen at
 the next read of that word, whatever its layout. The arrays sit at these
 paths under ``bk_corr``:
 
-===========================  ==================================  ===============
-RAM                          Path                                Address
-===========================  ==================================  ===============
-code RAM of lane L           ``u_code.g_lane[L].u_ram``          word W
-slot state                   ``g_lane[L].u_lane.u_state``        slot offset
-active config                ``g_lane[L].u_lane.u_config``       slot offset
-shadow config of even slots  ``g_lane[L].u_lane.u_shadow_even``  slot offset / 2
-shadow config of odd slots   ``g_lane[L].u_lane.u_shadow_odd``   slot offset / 2
-loop update entry            ``g_lane[L].u_lane.u_update``       slot offset
-restart entry                ``g_lane[L].u_lane.u_restart``      slot offset
-===========================  ==================================  ===============
+===========================  ===========================================  ===============
+RAM                          Path                                         Address
+===========================  ===========================================  ===============
+code RAM of lane L           ``u_code.g_lane[L].u_ram``                   word W
+slot state                   ``g_lane[L].u_lane.u_tables.u_state``        slot offset
+active config                ``g_lane[L].u_lane.u_tables.u_config``       slot offset
+shadow config of even slots  ``g_lane[L].u_lane.u_tables.u_shadow_even``  slot offset / 2
+shadow config of odd slots   ``g_lane[L].u_lane.u_tables.u_shadow_odd``   slot offset / 2
+loop update entry            ``g_lane[L].u_lane.u_tables.u_update``       slot offset
+restart entry                ``g_lane[L].u_lane.u_tables.u_restart``      slot offset
+===========================  ===========================================  ===============
 
 .. end of tracking specification

@@ -796,7 +796,7 @@ class TableBackdoor:
 
     def locate(self, table, slot):
         lane_number, offset = divmod(slot, SLOTS_PER_LANE)
-        lane_block = self.dut.g_lane[lane_number].u_lane
+        lane_block = self.dut.g_lane[lane_number].u_lane.u_tables
         if table == lane.TABLE_SHADOW:
             wrapper = lane_block.u_shadow_odd if offset % 2 else lane_block.u_shadow_even
             return RamArray(wrapper), offset // 2
