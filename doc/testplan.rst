@@ -42,10 +42,11 @@ AXI4-Lite pins directly.
        antenna.
      - ``top_events``
    * - ``restart_at_visit``
-     - Restarts of a running single (commits with ``START``) due at a chosen sample, taken from 3 cycles
-       before that sample's read cycle to 9 after it. Those written before the read cycle apply at that
-       sample and the others at the next one, seen in the model, in every dump and in the first dump
-       after each restart.
+     - Restarts of a running single (commits with ``START``) due at a chosen sample, offered from 3
+       cycles before that sample's read cycle to 9 after it. Those offered from the cycle before the
+       read cycle to the fifth after it are held until the sixth. Those written before the read cycle
+       apply at that sample and the others at the next one, seen in the model, in every dump and in
+       the first dump after each restart.
      - ``top_events``
    * - ``slave_slot_start_at_dump``
      - A channel start committed to the slave's slot of a running pair, due one sample before, at and

@@ -76,7 +76,7 @@ bind bk_corr_lane bk_cover_corr_lane u_cover (
     .r4         (r4),
     .r6         (r6),
     .dump_here6 (dump_here6),
-    .own_apply6 (own_apply6),
-    .pair_apply6(pair_apply6),
+    .own_apply6 (u_end.own_apply6),
+    .pair_apply6(u_end.pair_apply6),
     .entry_write(entry_write)
 );

@@ -389,7 +389,7 @@ def code_ram(dut, lane_number):
 def table_ram(dut, table, slot):
     """(array, word) of a slot's word in a channel-state table, at the paths the tracking document gives."""
     lane_number, offset = divmod(slot, SLOTS_PER_LANE)
-    block = dut.dut.u_corr.g_lane[lane_number].u_lane
+    block = dut.dut.u_corr.g_lane[lane_number].u_lane.u_tables
     if table == lane.TABLE_SHADOW:
         return RamArray(block.u_shadow_odd if offset % 2 else block.u_shadow_even), offset // 2
     names = {lane.TABLE_STATE: "u_state", lane.TABLE_CONFIG: "u_config", lane.TABLE_UPDATE: "u_update",

@@ -149,7 +149,12 @@ async def restart_at_visit(dut):
         due = max(due + 1500, int(dut.frame_index.value) + 200)
         read_cycle = log.frame_cycle(due, tb.frame_cycles) + slot % SLOTS_PER_LANE
         offered = await tb.commit_at(slot, versions[(number + 1) % 2], None, True, due, read_cycle + k - latency)
-        planned.append((k, due, offered + latency))
+        # A restart that meets its slot's visit, from the cycle before the read cycle to the fifth after
+        # it, waits until the visit has passed
+        wanted = offered + latency
+        if -1 <= wanted - read_cycle <= 5:
+            wanted = read_cycle + 6
+        planned.append((k, due, wanted))
     await tb.wait_until(due + 2 * CODE_PERIOD)
 
     log = await tb.read_log()
