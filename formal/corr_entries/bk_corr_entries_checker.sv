@@ -51,9 +51,10 @@ module bk_corr_entries_checker
       stale <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
+        // A restart that replaces a pending one keeps its generation
         if (restart_write[s]) begin
           restart_age[s] <= AGE_W'(1);
-          generation[s]  <= generation[s] + 1'b1;
+          generation[s]  <= generation[s] + GEN_W'(!flags[s].restart_pending);
         end else if (restart_age[s] != '1) begin
           restart_age[s] <= restart_age[s] + 1'b1;
         end

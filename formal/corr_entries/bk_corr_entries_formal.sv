@@ -231,6 +231,8 @@ module bk_corr_entries_formal
   logic [SLOTS-1:0] restarted;
   logic [SLOTS-1:0][AGE_W-1:0] restart_age;
   logic [SLOTS-1:0][READ_TO_S6:0] restart_history;
+  logic [SLOTS-1:0] restart_written;
+  logic [SLOTS-1:0][GEN_W-1:0] generation_written;
   logic [SLOTS-1:0][GEN_W-1:0] generation_taken;
   logic [SLOTS-1:0][GEN_W-1:0] generation_seen;
   logic [SLOTS-1:0][3:0] restart_total;
@@ -242,20 +244,31 @@ module bk_corr_entries_formal
     end
   end
 
+  // A restart is written in the cycle after it is taken, and it steps the generation only if no
+  // restart is pending then, so the generation that the next cycle checks counts that write too
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      generation_taken[s] = generation_written[s] +
+          GEN_W'(restart_written[s] && !flags[s].restart_pending);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_age <= '1;
-      generation_taken <= '0;
+      restart_written <= '0;
+      generation_written <= '0;
       generation_seen <= '0;
       restart_total <= '0;
       restart_history <= '0;
     end else begin
       generation_seen <= generation_taken;
+      restart_written <= restarted;
+      generation_written <= generation_taken;
       for (int s = 0; s < SLOTS; s++) begin
         restart_history[s] <= {restart_history[s][READ_TO_S6-1:0], restarted[s]};
         if (restarted[s]) begin
           restart_age[s] <= AGE_W'(1);
-          generation_taken[s] <= generation_taken[s] + 1'b1;
           restart_total[s] <= restart_total[s] + 1'b1;
         end else if (restart_age[s] != '1) begin
           restart_age[s] <= restart_age[s] + 1'b1;
@@ -268,6 +281,16 @@ module bk_corr_entries_formal
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       assume (restart_total[s] != 4'hf);
+    end
+  end
+
+  // Dumps carry the generation of the last restart applied, and a restart written and not yet
+  // applied holds the current generation, so no loop update can carry it until the restart applies
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (update_valid && 32'(update.slot) == s && (flags[s].restart_pending || restart_written[s])) begin
+        assume (update.generation != generation_taken[s]);
+      end
     end
   end
 

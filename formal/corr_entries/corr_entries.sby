@@ -16,7 +16,7 @@ timeout 3000
 smtbmc yices
 
 [script]
-read_slang --top bk_corr_entries_formal bk_pkg.sv bk_corr_pkg.sv bk_ram_1r1w.sv bk_code_lane.sv bk_corr_config.sv bk_corr_check.sv bk_corr_apply.sv bk_corr_dump_fifo.sv bk_corr_retire.sv bk_corr_lane.sv bk_corr_entries_formal.sv
+read_slang --top bk_corr_entries_formal bk_pkg.sv bk_corr_pkg.sv bk_ram_1r1w.sv bk_code_lane.sv bk_corr_config.sv bk_corr_check.sv bk_corr_apply.sv bk_corr_dump_fifo.sv bk_corr_tables.sv bk_corr_end.sv bk_corr_retire.sv bk_corr_lane.sv bk_corr_entries_formal.sv
 prep -top bk_corr_entries_formal
 cutpoint w:lane.code_* w:lane.r5_samples_now
 cutpoint w:lane.carr_low4 w:lane.rel_inc4 w:lane.slave_phase4 w:lane.carr_high5 w:lane.rel_low5
@@ -34,6 +34,8 @@ configs: chformal -assert -remove c:*a_restart_* c:*a_update_*
 ../../rtl/bk_corr_check.sv
 ../../rtl/bk_corr_apply.sv
 ../../rtl/bk_corr_dump_fifo.sv
+../../rtl/bk_corr_tables.sv
+../../rtl/bk_corr_end.sv
 ../../rtl/bk_corr_retire.sv
 ../../rtl/bk_corr_lane.sv
 ../../formal/corr_entries/bk_corr_entries_formal.sv

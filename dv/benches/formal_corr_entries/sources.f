@@ -14,6 +14,8 @@ rtl/bk_corr_apply.sv
 rtl/bk_corr_dump_fifo.sv
 rtl/bk_corr_dump_arb.sv
 rtl/bk_corr_events.sv
+rtl/bk_corr_tables.sv
+rtl/bk_corr_end.sv
 rtl/bk_corr_retire.sv
 rtl/bk_corr_lane.sv
 rtl/bk_corr.sv
