@@ -46,7 +46,7 @@ else
 fi
 
 # Top-level pair test on the netlist
-if ! BENCH=top_pair TESTCASE=top_pair_dumps GATE_NETLIST_LIST=$work/netlist.f \
+if ! BENCH=top_pair TESTCASE=top_pair_dumps GATE_NETLIST_LIST=$work/netlist.f GATE_TIMEOUT=${GATE_TIMEOUT:-3600} \
   python3 "$repo/tools/poppy_bench.py" --jobs 1 --work "$work/bench"; then
   status=1
 fi

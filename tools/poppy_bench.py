@@ -76,15 +76,17 @@ def run(bench, test, seed, work, vpi_library, base_env):
         }
     )
 
+    # A netlist runs far slower than the RTL, so it gets its own wall-clock limit
+    timeout = int(os.environ.get("GATE_TIMEOUT", bench.timeout)) if netlist_list else bench.timeout
     log = run_dir / "sim.log"
     with open(log, "w") as handle:
         try:
             subprocess.run(
                 command, cwd=run_dir, env=env, stdout=handle, stderr=subprocess.STDOUT,
-                timeout=bench.timeout, check=False,
+                timeout=timeout, check=False,
             )
         except subprocess.TimeoutExpired:
-            return benchlib.Outcome(bench.name, test, "timeout", f"over {bench.timeout} s", log)
+            return benchlib.Outcome(bench.name, test, "timeout", f"over {timeout} s", log)
     status, detail = benchlib.read_results(run_dir / "results.xml", test)
     failed_assertions = [line for line in log.read_text(errors="replace").splitlines() if ASSERTION_FAILED in line]
     if failed_assertions and status == "passed":
@@ -109,7 +111,7 @@ def main():
         raise SystemExit("no test was selected")
     issues = benchlib.known_issues()
     base_env, vpi_library = gpi_environment()
-    work = arguments.work
+    work = arguments.work.resolve()
 
     with ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         outcomes = list(
