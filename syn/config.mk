@@ -52,6 +52,13 @@ ifeq ($(UNIT),bk_host_regs)
 export CORE_UTILIZATION = 25
 endif
 
+# The units with ten or more register-file macros left the router over a thousand violations on M4
+# at 40%, so they get more room and wider macro halos
+ifneq ($(filter $(UNIT),bk_loop bk_lock bk_integ bk_code),)
+export CORE_UTILIZATION = 25
+export MACRO_PLACE_HALO = 6 6
+endif
+
 # Hold repair with a higher buffer limit after the clock tree
 export POST_CTS_TCL = $(SYN_DIR)/hold_repair.tcl
 
