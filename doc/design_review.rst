@@ -39,8 +39,9 @@ review and the last five from the second. Each test named below runs in
        restart at the latest. A dropped handoff is an event, and a slot still
        LOST is requested again.
      - bk_acqq bench, ``acqq_handoff``: commit before the push keeps the
-       handoff, commit or restart after it cancels and reports it. No
-       top-level test yet.
+       handoff, commit or restart after it cancels and reports it. Top-level
+       ``acq_handoff_cancel`` (commit and restart after the push) and
+       ``acq_handoff_memory`` (commit before the push).
    * - The FLL used the four-quadrant atan2(cross, dot), which jumps by half a
        cycle (500 Hz at 1 ms) at every data-bit or secondary-code flip between
        two prompts. An L5 master with NH10 never pulls in, and an L1 master is
@@ -75,8 +76,9 @@ review and the last five from the second. Each test named below runs in
      - A capture records its stream and maker. A reuse job runs on it only if
        the last capture was a software one of the same stream, and otherwise
        captures again and says so in its result.
-     - bk_acqq bench, ``acqq_reuse``, at the unit level. No top-level test
-       yet.
+     - bk_acqq bench, ``acqq_reuse``, at the unit level, and top-level
+       ``acq_no_signal_reuse`` (reuse, and recapture after a capture of
+       another stream).
    * - A pair commit lands in the master's dump cycle. The master keeps its old
        config (set wins over clear), but the slave, visited one cycle later,
        takes the new one, so a MASTER sits beside a SINGLE for an integration
@@ -122,7 +124,9 @@ review and the last five from the second. Each test named below runs in
        samples. When both kinds of job wait, reacquisition and software jobs
        start alternately.
      - bk_integ bench, ``integ_reacq_retry`` (request set again after the
-       delay) and bk_acqq bench, ``acqq_order`` (alternation).
+       delay) and bk_acqq bench, ``acqq_order`` (alternation). Top-level
+       ``recovery_setting_satellite``: a set satellite's reacquisition is
+       retried after the delay while queued software jobs run in turn.
    * - A slot restarts with a 20-period integration. Its FLL range at 20 ms is
        plus or minus 12.5 Hz, so it cannot pull in the handoff error, and bit
        sync cannot be found across the long dumps, so it never reaches TRACK
@@ -131,9 +135,11 @@ review and the last five from the second. Each test named below runs in
      - From every restart until frequency lock and bit or secondary-code sync,
        the slot dumps every code period with its pull-in gains, and only then
        switches to its configured integration at an aligned epoch.
-     - No test yet. The slot dumps every period until frequency lock and sync
-       (the update's ``full_periods`` flag), but no bench runs a 20-period
-       slot through a restart.
+     - Top-level ``acq_handoff_long_integration``: a 20-period single
+       started by a handoff dumps every period until TRACK with secondary
+       sync, then 20 periods from a secondary-code epoch. The same after a
+       loss and reacquisition in ``recovery_long_integration``, a long test
+       (``make test-long``).
    * - The L5 slave coasts or re-seeds while the L1 slave tracks cleanly. The
        between-band check sees the L5 phase jump against L1 and flags a slip on
        both, including the healthy band.

@@ -12,6 +12,140 @@ Unit benches
 Top level: acquisition, handoff and recovery
 --------------------------------------------
 
+These tests run bk_top at 4 slots per lane in the chain harness, with streams that the test makes
+itself: one satellite per band on both antennas, a code of 32 chips at 1.023 Mcps (a 640-sample
+period, so a job covers the whole period in 64 hypotheses half a chip apart), noise of 2 LSB per
+component and 65 dB-Hz. Memory codes are random chips and Gold codes are the degree-7 pair of the
+model, cut to 32 chips by the reload at every code epoch. Software pushes every job through the
+job registers and reads results from the acquisition ring.
+
+Each result record is compared field by field with ``acq.outcome`` of the model, whose bins come
+from the exhaustive search over the capture that the model rebuilds from the stream file, starting
+at the record's ``S0``. ``S0`` and the finish index are the design's, so the tests bound ``S0``
+against the push and take the finish index as given. A handoff restart seen at the correlator must
+equal the model's restart, and the chain model, fed with the commits and those restarts, must
+match every dump, loop update and measurement record. Events are read through the event registers
+and compared with the model's, in order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - What it checks
+     - Bench
+   * - ``acq_handoff_memory``
+     - Pair configured without a start, memory-code job with a target pushed through the registers.
+       Record equal to the exhaustive model (winner, runner-up, bin, apply index), winner at the
+       signal, handoff restart equal to the model's, ``HANDOFF`` and ``ACQ_DONE`` events, master and
+       slave in TRACK and valid with no further write, dumps and records bit exact.
+     - ``top_acq``
+   * - ``acq_handoff_gold``
+     - The same with a Gold code from the tap table on band 0.
+     - ``top_acq``
+   * - ``acq_no_signal_reuse``
+     - A job on a stream with no signal fails its tests, writes its record and hands nothing off.
+       A reuse job after a software capture runs on it (``REUSED``, same ``S0``, its own shift not
+       used), and a reuse job after a capture of another stream captures again (``RECAPTURED``).
+       ``ACQ_STATUS`` capture fields and counters.
+     - ``top_acq``
+   * - ``acq_handoff_cancel``
+     - A commit without start and a commit with start, each written after the push of a job that
+       targets the slot, cancel the handoffs: ``CANCELLED`` records equal to the model,
+       ``HANDOFF_CANCEL`` events and count, no restart at the correlator.
+     - ``top_acq``
+   * - ``recovery_master_lost``
+     - Antenna 0 shaded while antenna 1 keeps the signal. The master goes DEGRADED and LOST, its
+       slave goes to WAIT_MASTER with reason master lost in the same job, the reacquisition job is
+       built from the slot and the reacquisition registers and hands off, and the pair returns to
+       TRACK with no register write. Records, restarts, events and their order against the models.
+     - ``top_acq``
+   * - ``recovery_setting_satellite``
+     - The tracked satellite sets. Its reacquisition fails and is asked again after
+       ``REACQ_DELAY``, six software jobs queued meanwhile run in turn with the reacquisition jobs
+       (checked against the choice rule at every job start), and the reuse jobs capture again after
+       each reacquisition capture. The slot stays LOST.
+     - ``top_acq``
+   * - ``acq_handoff_long_integration``
+     - A single set for 20 periods with a 20-chip secondary code, started by a handoff. It dumps
+       every period until it is in TRACK with secondary sync, then dumps 20 periods, the first
+       ending at a secondary-code epoch of the signal. Dumps and records bit exact.
+     - ``top_acq``
+   * - ``recovery_long_integration``
+     - A single set for 20 periods with a 20-chip secondary code is shaded to LOST and reacquired.
+       After the start and after the handoff it dumps every period until it is in TRACK, then dumps
+       20 periods from a secondary-code epoch. A long test (``make test-long``).
+     - ``top_acq``
+
+Measured on seed 1 (samples at 20.46 Msps):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Behaviour
+     - Figure
+     - Test
+   * - Handoff to TRACK, memory code
+     - master in TRACK 12,799 samples (20 dumps) after the restart applied, slave 17,279
+     - ``acq_handoff_memory``
+   * - Handoff to TRACK, Gold code
+     - master in TRACK 12,800 samples (20 dumps) after the restart applied, slave 17,280
+     - ``acq_handoff_gold``
+   * - Recovery of a shaded master
+     - DEGRADED at the first shaded dump, LOST 4,480 samples later, reacquisition capture 11
+       samples after that, restart applied 14,081 samples after LOST, master in TRACK 12,799 and
+       slave 17,279 samples after the restart
+     - ``recovery_master_lost``
+   * - Retry and alternation after a satellite sets
+     - LOST 5,396 samples after the satellite set, requests every 8,320 samples (``REACQ_DELAY``
+       of 8,000 rounded up to the next dump), jobs in the order S R S S R S S S R
+     - ``recovery_setting_satellite``
+
+Each runs with ``make test BENCH=top_acq TESTCASE=<test>``.
+
+The acquisition chain is also run at its product size, 512 PEs, in the bk_acq bench harness, with
+every bin compared with the exhaustive model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - What it checks
+     - Bench
+   * - ``acq_product_pass``
+     - The target's passes per bin (512, 512, 512 and 510 hypotheses) and single-pass bins of 512 at
+       1 ms. Every bin equal to the model, every bin-closing pass within 1,024 cycles of its last
+       replayed sample and exactly at the pipeline's figure.
+     - ``acq_product``
+   * - ``acq_target_search``
+     - The target search (2,046 hypotheses, 21 bins, 4 ms) timed from the search request to the last
+       bin, under 1.5 million cycles, every bin equal to the model. A long test.
+     - ``acq_product``
+
+Measured at 512 PEs, seed 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Target
+     - Figure
+     - Measured by
+   * - Each pass within 1,024 cycles beyond its replayed samples
+     - 590 cycles after a 510-hypothesis pass and 592 after a 512-hypothesis pass, the figures of
+       the cycle budget in ``doc/acquisition.rst``
+     - ``make test BENCH=acq_product TESTCASE=acq_product_pass``
+   * - 2,046 hypotheses, 21 bins, 4 ms under 1.5 million cycles
+     - 1,461,269 cycles from the search request to the last bin (84 passes, 1,460,676 replayed
+       samples), Gold code, so no code copy, and without bk_acqq's own handling
+     - ``make test BENCH=acq_product TESTCASE=acq_target_search``
+
+A pass that does not close its bin hands its token to the next pass inside the chain, so its end
+cannot be seen at the bench's ports. For those passes the bench sees only that the next segment
+follows with no idle cycle.
+
 Top level: tracking, slips and navigation symbols
 -------------------------------------------------
 

@@ -1,0 +1,577 @@
+"""Acquisition jobs pushed through the registers, their records, handoffs and the pull-in that follows."""
+
+import cocotb
+
+import acq_top
+from acq_top import (BIN_STEP_HZ, GOLD_ENTRY, IF_HZ, MEMORY_CODE, PERIOD, AcqTop, Satellite,
+                     acq_events, amplitude_for, compare_acq, gold_chips, make_streams, memory_chips,
+                     ordered, pair_configs, push_job, search_job, state_changes, tail_events, write_result)
+from bk_model import acq, integ, lane
+from bk_model.signal import GOLD_PAIRS
+from chain_env import report
+
+BENCH = "top_acq"
+MASTER = 2
+SLAVE = 3
+CN0 = 65.0
+THRESHOLD = 10_000
+# Jobs of 16 periods per coherent interval tell bins 1 kHz apart, so the handoff starts close in frequency
+LONG_THRESHOLD = 500_000
+SECONDARY_THRESHOLD = 100_000
+RATIO = 512
+TRACK_SAMPLES = 36_000
+
+
+def cyclic_distance(first, second, count):
+    distance = abs(first - second) % count
+    return min(distance, count - distance)
+
+
+def check_truth(top, sat, record, wanted_bin, errors, label):
+    """The stimulus must put the winner where the signal is, or the test shows nothing. A coherent
+    interval of one period is far shorter than the bin spacing's inverse, so there any bin can win."""
+    truth = sat.hypothesis_at(record.s0 - top.lag)
+    wrong_bin = wanted_bin is not None and record.winner_bin != wanted_bin
+    if cyclic_distance(record.winner_hyp, truth, acq_top.hypotheses()) > 1 or wrong_bin:
+        errors.append(f"{label}: winner hypothesis {record.winner_hyp} in bin {record.winner_bin}, the signal is "
+                      f"at hypothesis {truth} in bin {wanted_bin}")
+
+
+async def status_state(firmware, slot):
+    await firmware.write("SLOT_STATUS_INDEX", slot)
+    word = await firmware.read("SLOT_STATUS_STATE")
+    return (word >> 4) & 7, (word >> 17) & 1
+
+
+async def handoff_run(dut, code_src, band, name):
+    """Pair configured without a start, a job pushed at it, and the pair pulled in by the handoff alone."""
+    lines = 18_000 + TRACK_SAMPLES
+    top = AcqTop(dut, BENCH, lines + 10_000, name)
+    rng = top.rng
+    init1 = init2 = 0
+    if code_src == lane.CODE_SRC_MEMORY:
+        chips = memory_chips(rng)
+    else:
+        init1, init2 = (int(value) for value in rng.integers(1, 128, 2))
+        chips = gold_chips(init1, init2)
+    # One hertz from the centre bin, which a job of 16-period coherent intervals picks
+    sat = Satellite(chips, band, start=int(rng.integers(0, PERIOD)), doppler_hz=1.0,
+                    amplitude=amplitude_for(CN0))
+    words = make_streams(lines, [sat], rng)
+    await top.start(words)
+    firmware = top.tb.firmware
+    if code_src == lane.CODE_SRC_MEMORY:
+        await firmware.load_memory_code(MASTER // 4, MEMORY_CODE, 1 - 2 * chips)
+    else:
+        taps1, taps2 = GOLD_PAIRS[7]
+        await firmware.load_tap(GOLD_ENTRY, 7, taps1, taps2, 0)
+
+    # Configure without a start; the job's handoff starts the pair
+    master, slave = pair_configs(band, code_src, IF_HZ[band], init1, init2)
+    await firmware.commit(MASTER, master, slave, start=False)
+    job = search_job(master, MASTER, IF_HZ[band], bins=3, threshold=LONG_THRESHOLD, ratio=RATIO, coherent=16,
+                     noncoherent=1)
+    pushed = await push_job(top.tb, job)
+    record = (await top.wait_acq_records(1, 16_000))[0]
+    wanted, restart, wanted_events = top.expected(job, chips, record, number=0)
+    errors = compare_acq(record, wanted, "result record")
+    if not 0 < record.s0 - pushed < 256:
+        errors.append(f"capture started at {record.s0}, the push was taken after sample {pushed}")
+    check_truth(top, sat, record, 1, errors, "stimulus")
+    if restart is None:
+        errors.append(f"the model hands nothing off for {record}")
+        assert not errors, report(errors)
+
+    await top.wait_until(restart.apply_index + TRACK_SAMPLES - 4_000)
+    events = await firmware.pop_events()
+    master_state = await status_state(firmware, MASTER)
+    slave_state = await status_state(firmware, SLAVE)
+    handoffs = await firmware.read("HANDOFF_COUNT")
+    jobs = await firmware.read("ACQ_JOB_COUNT")
+    model, log, last, model_errors = await top.model_run([restart])
+    errors += model_errors
+
+    if acq_events(events) != [(kind, slot, detail) for kind, slot, detail in wanted_events]:
+        errors.append(f"acquisition events {acq_events(events)}, expected {wanted_events}")
+    seen_tail = tail_events(events, last)
+    model_tail = tail_events(model.events, last)
+    if seen_tail != model_tail:
+        errors.append(f"tail events (seen, model): {seen_tail} {model_tail}")
+    if (handoffs, jobs) != (1, 1):
+        errors.append(f"HANDOFF_COUNT {handoffs}, ACQ_JOB_COUNT {jobs}")
+
+    master_changes = state_changes(events, MASTER)
+    slave_changes = state_changes(events, SLAVE)
+    tracked = [change for change in master_changes if change[2] == integ.CH_TRACK]
+    slave_tracked = [change for change in slave_changes if change[2] == integ.SL_TRACK]
+    if not tracked:
+        errors.append(f"the master never reached TRACK: {master_changes}")
+    if not slave_tracked:
+        errors.append(f"the slave never reached TRACK: {slave_changes}")
+    if master_state != (integ.CH_TRACK, 1) or slave_state != (integ.SL_TRACK, 1):
+        errors.append(f"status (state, valid) master {master_state}, slave {slave_state}")
+    summary = [f"{name}: job record {record}",
+               f"handoff restart {restart}",
+               f"master state changes (sample, old, new, reason) {master_changes}",
+               f"slave state changes {slave_changes}"]
+    if tracked and slave_tracked:
+        summary.append(f"master TRACK {tracked[0][0] - restart.apply_index} samples after the restart applied, "
+                       f"slave TRACK after {slave_tracked[0][0] - restart.apply_index}")
+    write_result(top.tb, f"{name}.txt", summary)
+    assert not errors, report(errors + summary)
+
+
+@cocotb.test()
+async def acq_handoff_memory(dut):
+    """Memory code on band 1: exhaustive winner, handoff, master and slave to TRACK with no further writes."""
+    await handoff_run(dut, lane.CODE_SRC_MEMORY, 1, "acq_handoff_memory")
+
+
+@cocotb.test()
+async def acq_handoff_gold(dut):
+    """Gold code on band 0: exhaustive winner, handoff, master and slave to TRACK with no further writes."""
+    await handoff_run(dut, lane.CODE_SRC_GOLD, 0, "acq_handoff_gold")
+
+
+async def capture_status(firmware):
+    word = await firmware.read("ACQ_STATUS")
+    return (word >> 24) & 1, (word >> 25) & 1, (word >> 26) & 3
+
+
+@cocotb.test()
+async def acq_no_signal_reuse(dut):
+    """A job on a stream with no signal fails and hands nothing off; reuse and recapture of a capture."""
+    lines = 20_000
+    top = AcqTop(dut, BENCH, lines + 10_000, "acq_no_signal_reuse")
+    rng = top.rng
+    chips = memory_chips(rng)
+    sat = Satellite(chips, 0, start=int(rng.integers(0, PERIOD)), doppler_hz=-BIN_STEP_HZ - 200.0,
+                    amplitude=amplitude_for(CN0))
+    await top.start(make_streams(lines, [sat], rng), epochs=False)
+    firmware = top.tb.firmware
+    await firmware.load_memory_code(0, MEMORY_CODE, 1 - 2 * chips)
+    master, slave = pair_configs(0, lane.CODE_SRC_MEMORY, IF_HZ[0])
+    await firmware.commit(0, master, slave, start=False)
+    errors = []
+    statuses = []
+
+    # Software capture of stream 0, then a reuse of it with other bins
+    first = search_job(master, 0, IF_HZ[0], bins=3, threshold=THRESHOLD, ratio=RATIO, target=False)
+    reuse = search_job(master, 0, IF_HZ[0] + 3 * BIN_STEP_HZ, bins=2, threshold=THRESHOLD, ratio=RATIO,
+                       target=False, reuse=1, shift=3)
+    # Stream 3 carries noise only; the job targets the configured pair and must leave it alone
+    silent = search_job(master, 0, IF_HZ[0], bins=3, threshold=THRESHOLD, ratio=RATIO, stream=3)
+    # Reuse asked after a capture of another stream, so it captures again
+    again = search_job(master, 0, IF_HZ[0], bins=3, threshold=THRESHOLD, ratio=RATIO, target=False, reuse=1)
+    for number, job in enumerate((first, reuse, silent, again)):
+        await push_job(top.tb, job)
+        found = await top.wait_acq_records(number + 1, 6_000)
+        statuses.append(await capture_status(firmware))
+    first_record, reuse_record, silent_record, again_record = found
+
+    wanted, _, _ = top.expected(first, chips, first_record, number=0)
+    errors += compare_acq(first_record, wanted, "first job")
+    check_truth(top, sat, first_record, None, errors, "stimulus")
+    # The reused capture keeps the first job's shift, so the model reads it with that shift
+    memory = top.capture(first, first_record.s0)
+    bins = acq.search(memory, reuse, chips, 16)
+    wanted, _, _ = acq.outcome(reuse, bins, reuse_record.s0, reuse_record.finish, 1, True, False, False)
+    errors += compare_acq(reuse_record, wanted, "reuse job")
+    if reuse_record.s0 != first_record.s0:
+        errors.append(f"the reuse job ran on the capture at {reuse_record.s0}, not on {first_record.s0}")
+    wanted, restart, wanted_events = top.expected(silent, chips, silent_record, number=2)
+    errors += compare_acq(silent_record, wanted, "no-signal job")
+    if silent_record.passed or silent_record.handoff or restart is not None:
+        errors.append(f"the no-signal job passed or handed off: {silent_record}")
+    wanted, _, _ = top.expected(again, chips, again_record, number=3, recaptured=True)
+    errors += compare_acq(again_record, wanted, "recapture job")
+    if statuses != [(1, 0, 0), (1, 0, 0), (1, 0, 3), (1, 0, 0)]:
+        errors.append(f"ACQ_STATUS capture (valid, reacq, stream) after each job {statuses}")
+
+    events = await firmware.pop_events()
+    want = [(integ.EV_ACQ_DONE, 0, 0 | 1 << 16), (integ.EV_ACQ_DONE, 0, 1 | 1 << 16),
+            (integ.EV_ACQ_DONE, 0, 2), (integ.EV_ACQ_DONE, 0, 3 | 1 << 16)]
+    if acq_events(events) != want:
+        errors.append(f"acquisition events {acq_events(events)}, expected {want}")
+    log = await top.tb.read_log()
+    if log.restarts:
+        errors.append(f"restarts reached the correlator: {log.restarts}")
+    counts = [await firmware.read(name) for name in ("ACQ_JOB_COUNT", "HANDOFF_COUNT", "PUSH_COUNT")]
+    if counts != [4, 0, 4]:
+        errors.append(f"ACQ_JOB_COUNT, HANDOFF_COUNT, PUSH_COUNT {counts}")
+    write_result(top.tb, "acq_no_signal_reuse.txt",
+                 [f"job {number}: {record}" for number, record in enumerate(found)])
+    assert not errors, report(errors)
+
+
+@cocotb.test()
+async def acq_handoff_cancel(dut):
+    """A commit and a restart written to target slots after their jobs were pushed cancel both handoffs."""
+    lines = 20_000
+    top = AcqTop(dut, BENCH, lines + 10_000, "acq_handoff_cancel")
+    rng = top.rng
+    chips = memory_chips(rng)
+    sat = Satellite(chips, 1, start=int(rng.integers(0, PERIOD)), doppler_hz=300.0, amplitude=amplitude_for(CN0))
+    await top.start(make_streams(lines, [sat], rng))
+    firmware = top.tb.firmware
+    await firmware.load_memory_code(0, MEMORY_CODE, 1 - 2 * chips)
+    await firmware.load_memory_code(1, MEMORY_CODE, 1 - 2 * chips)
+    master, slave = pair_configs(1, lane.CODE_SRC_MEMORY, IF_HZ[1])
+    await firmware.commit(2, master, slave, start=False)
+    await firmware.commit(4, master, slave, start=False)
+    errors = []
+
+    # Job 0 at pair 2, then a commit without start to slot 2
+    first = search_job(master, 2, IF_HZ[1], bins=3, threshold=THRESHOLD, ratio=RATIO)
+    await push_job(top.tb, first)
+    await firmware.commit(2, master, slave, start=False)
+    # Job 1 at pair 4, pushed while job 0 runs, then a commit with start to slot 4
+    second = search_job(master, 4, IF_HZ[1], bins=3, threshold=THRESHOLD, ratio=RATIO)
+    await push_job(top.tb, second)
+    start_at = top.now() + 8_000
+    await firmware.commit(4, master, slave, start=True, apply_index=start_at)
+    found = await top.wait_acq_records(2, 8_000)
+
+    for number, (job, record) in enumerate(zip((first, second), found)):
+        wanted, restart, wanted_events = top.expected(job, chips, record, number=number, cancelled=True)
+        errors += compare_acq(record, wanted, f"job {number}")
+        if not record.cancelled or record.handoff or restart is not None:
+            errors.append(f"job {number} was not cancelled: {record}")
+        if not record.passed:
+            errors.append(f"job {number} failed its tests, so the cancel shows nothing: {record}")
+    events = await firmware.pop_events()
+    want = []
+    for number, record in enumerate(found):
+        slot = record.target_slot
+        want += [(integ.EV_HANDOFF_CANCEL, slot, number), (integ.EV_ACQ_DONE, slot, number | record.passed << 16)]
+    if acq_events(events) != want:
+        errors.append(f"acquisition events {acq_events(events)}, expected {want}")
+    counts = [await firmware.read(name) for name in ("HANDOFF_CANCEL_COUNT", "HANDOFF_COUNT")]
+    if counts != [2, 0]:
+        errors.append(f"HANDOFF_CANCEL_COUNT, HANDOFF_COUNT {counts}")
+    log = await top.tb.read_log()
+    if log.restarts:
+        errors.append(f"handoff restarts reached the correlator: {log.restarts}")
+    write_result(top.tb, "acq_handoff_cancel.txt", [f"job {number}: {record}" for number, record in enumerate(found)])
+    assert not errors, report(errors)
+
+
+# Recovery without software
+
+SHADE_LINES = 5_800
+REACQ_DELAY = 8_000
+SETTLE_SAMPLES = 36_000
+RECOVER_SAMPLES = 56_000
+
+
+@cocotb.test()
+async def recovery_master_lost(dut):
+    """Master shaded to LOST while its slave keeps signal; reacquired and handed off with no register write."""
+    start_lead = 2_000
+    lines = start_lead + 4_000 + SETTLE_SAMPLES + SHADE_LINES + RECOVER_SAMPLES
+    top = AcqTop(dut, BENCH, lines + 10_000, "recovery_master_lost")
+    rng = top.rng
+    chips = memory_chips(rng)
+    sat = Satellite(chips, 1, start=int(rng.integers(0, PERIOD)), doppler_hz=1.0, amplitude=amplitude_for(CN0))
+    shade_from = start_lead + 4_000 + SETTLE_SAMPLES
+    sat.shades = [(0, shade_from, shade_from + SHADE_LINES)]
+    settings = acq_top.reacq_settings(bins=3, threshold=LONG_THRESHOLD, ratio=RATIO, coherent=16, noncoherent=1)
+    await top.start(make_streams(lines, [sat], rng), loss_dumps=8, reacq=settings, reacq_delay=REACQ_DELAY)
+    firmware = top.tb.firmware
+    await firmware.load_memory_code(MASTER // 4, MEMORY_CODE, 1 - 2 * chips)
+    master, slave = pair_configs(1, lane.CODE_SRC_MEMORY, IF_HZ[1])
+    master, apply_index = await acq_top.start_pair_at_truth(top, sat, master, slave, MASTER)
+    shade_index = shade_from + top.lag
+    await top.wait_until(shade_index - 2_000)
+    before = (await status_state(firmware, MASTER), await status_state(firmware, SLAVE))
+
+    # From here on nothing is written until the end
+    await top.wait_until(shade_index + SHADE_LINES + RECOVER_SAMPLES - 4_000)
+    after = (await status_state(firmware, MASTER), await status_state(firmware, SLAVE))
+    found = await top.acq_records()
+    events = await firmware.pop_events()
+    model, log, last, errors = await top.model_run()
+    job_errors, restarts, wanted_events = acq_top.check_jobs(top, found, model, {MASTER: (master, chips)},
+                                                             settings, [])
+    errors += job_errors
+    if top.restarts_seen != restarts:
+        errors.append(f"handoff restarts taken by u_corr {top.restarts_seen}, the model's {restarts}")
+    if acq_events(events) != [tuple(item) for item in wanted_events]:
+        errors.append(f"acquisition events {acq_events(events)}, the model's {wanted_events}")
+
+    if before != ((integ.CH_TRACK, 1), (integ.SL_TRACK, 1)):
+        errors.append(f"before the shade (state, valid) master {before[0]}, slave {before[1]}")
+    if after != ((integ.CH_TRACK, 1), (integ.SL_TRACK, 1)):
+        errors.append(f"at the end (state, valid) master {after[0]}, slave {after[1]}")
+    seen_tail = tail_events(events, last)
+    model_tail = tail_events(model.events, last)
+    if seen_tail != model_tail:
+        errors.append(f"tail events (seen, model): {seen_tail} {model_tail}")
+
+    # The specified path: master leaves TRACK, slave waits for it, master LOST, handoff, both back
+    master_changes = state_changes(events, MASTER)
+    slave_changes = state_changes(events, SLAVE)
+    left = [change for change in master_changes if change[0] >= shade_index and change[1] == integ.CH_TRACK]
+    waited = [change for change in slave_changes if change[0] >= shade_index and change[2] == integ.SL_WAIT_MASTER]
+    if not left or not waited or waited[0][0] != left[0][0] or waited[0][3] != integ.REASON_MASTER_LOST:
+        errors.append(f"the slave did not leave TRACK with reason master lost in the job where its master left "
+                      f"TRACK: master {master_changes}, slave {slave_changes}")
+    handed = [record for record in found if record.reacq and record.handoff]
+    wanted = [(integ.EV_STATE, MASTER, integ.CH_LOST | integ.CH_DEGRADED << 4 | integ.REASON_LOSS << 8)]
+    if handed:
+        number = handed[0].job_number
+        wanted += [(integ.EV_HANDOFF, MASTER, number), (integ.EV_ACQ_DONE, MASTER, number | 1 << 16),
+                   (integ.EV_STATE, MASTER, integ.CH_PULL_IN | integ.CH_LOST << 4 | integ.REASON_RESTART << 8),
+                   (integ.EV_STATE, MASTER, integ.CH_TRACK | integ.CH_PULL_IN << 4 | integ.REASON_LOCK << 8),
+                   (integ.EV_STATE, SLAVE, integ.SL_SEED | integ.SL_WAIT_MASTER << 4),
+                   (integ.EV_STATE, SLAVE, integ.SL_TRACK | integ.SL_SEED << 4 | integ.REASON_LOCK << 8)]
+    else:
+        errors.append(f"no reacquisition job handed off: {found}")
+    if not ordered(events, wanted):
+        errors.append(f"events out of the specified order; wanted in order {wanted}")
+    summary = [f"shade of antenna 0 from sample {shade_index} for {SHADE_LINES} samples",
+               f"master state changes (sample, old, new, reason) {master_changes}",
+               f"slave state changes {slave_changes}"] + [f"job record {record}" for record in found]
+    write_result(top.tb, "recovery_master_lost.txt", summary)
+    assert not errors, report(errors + summary)
+
+
+def alternation_errors(found, model, slot, pushed_count):
+    """Job kinds against the choice rule: when a request is pending and software jobs wait, the kind
+    that did not run last goes. A job starts when the previous record is taken, just after its finish
+    index. Returns the errors and the number of starts too close to a request to judge."""
+    errors = []
+    unclear = 0
+    requests = sorted(item["index"] for item in model.reacq if item["slot"] == slot)
+    served = 0
+    software_started = 0
+    for position, record in enumerate(found):
+        if position == 0:
+            software_started += not record.reacq
+            served = len([index for index in requests if index <= record.s0]) if record.reacq else served
+            continue
+        start = found[position - 1].finish
+        pending = [index for index in requests[served:] if index < start]
+        if any(abs(index - start) < 64 for index in requests[served:]):
+            unclear += 1
+        elif pending and software_started < pushed_count:
+            want = not found[position - 1].reacq
+            if bool(record.reacq) != want:
+                errors.append(f"job {position} is {'a reacquisition' if record.reacq else 'software'}, but both "
+                              f"kinds waited and job {position - 1} was of the other kind")
+        elif pending and not record.reacq:
+            errors.append(f"job {position} is software while only a reacquisition waited")
+        elif not pending and record.reacq:
+            errors.append(f"job {position} is a reacquisition with no request pending at sample {start}")
+        if record.reacq:
+            served = len([index for index in requests if index < start])
+        else:
+            software_started += 1
+    return errors, unclear
+
+
+@cocotb.test()
+async def recovery_setting_satellite(dut):
+    """A satellite sets: its reacquisition fails and is retried after REACQ_DELAY, while queued software
+    jobs run in turn with it and reuse or recapture as the reacquisition captures come between."""
+    start_lead = 2_000
+    set_line = start_lead + 4_000 + SETTLE_SAMPLES
+    lines = set_line + 30_000
+    top = AcqTop(dut, BENCH, lines + 10_000, "recovery_setting_satellite")
+    rng = top.rng
+    chips = memory_chips(rng)
+    other_chips = memory_chips(rng)
+    setting = Satellite(chips, 0, start=int(rng.integers(0, PERIOD)), doppler_hz=1.0,
+                        amplitude=amplitude_for(CN0), sets_at=set_line)
+    staying = Satellite(other_chips, 1, start=int(rng.integers(0, PERIOD)), doppler_hz=1800.0,
+                        amplitude=amplitude_for(CN0))
+    settings = acq_top.reacq_settings(bins=3, threshold=THRESHOLD, ratio=RATIO)
+    await top.start(make_streams(lines, [setting, staying], rng), loss_dumps=8, reacq=settings,
+                    reacq_delay=REACQ_DELAY)
+    firmware = top.tb.firmware
+    await firmware.load_memory_code(0, MEMORY_CODE, 1 - 2 * chips)
+    await firmware.load_memory_code(1, MEMORY_CODE + 2, 1 - 2 * other_chips)
+    master, slave = pair_configs(0, lane.CODE_SRC_MEMORY, IF_HZ[0])
+    master, apply_index = await acq_top.start_pair_at_truth(top, setting, master, slave, MASTER)
+
+    # Six software jobs for the other satellite, pushed before the master can be LOST
+    await top.wait_until(set_line + top.lag + 3_000)
+    other, _ = pair_configs(1, lane.CODE_SRC_MEMORY, IF_HZ[1])
+    other.code_index = MEMORY_CODE + 2
+    software = []
+    for number in range(6):
+        job = search_job(other, 4, IF_HZ[1], bins=24, threshold=THRESHOLD, ratio=RATIO, target=False, reuse=1)
+        software.append((job, other_chips))
+        await push_job(top.tb, job)
+    await top.wait_until(lines + top.lag - 3_000)
+
+    found = await top.acq_records()
+    state = await status_state(firmware, MASTER)
+    events = await firmware.pop_events()
+    model, log, last, errors = await top.model_run()
+    job_errors, restarts, wanted_events = acq_top.check_jobs(top, found, model, {MASTER: (master, chips)},
+                                                             settings, software)
+    errors += job_errors
+    if top.restarts_seen or restarts:
+        errors.append(f"restarts taken by u_corr {top.restarts_seen}, the model's {restarts}")
+    if acq_events(events) != [tuple(item) for item in wanted_events]:
+        errors.append(f"acquisition events {acq_events(events)}, the model's {wanted_events}")
+    seen_tail = tail_events(events, last)
+    model_tail = tail_events(model.events, last)
+    if seen_tail != model_tail:
+        errors.append(f"tail events (seen, model): {seen_tail} {model_tail}")
+    if state[0] != integ.CH_LOST:
+        errors.append(f"the master is in state {state[0]} at the end, not LOST")
+
+    reacq = [record for record in found if record.reacq]
+    if len(reacq) < 2:
+        errors.append(f"{len(reacq)} reacquisition jobs ran, a retry needs at least 2")
+    if any(record.passed or record.handoff for record in reacq):
+        errors.append("a reacquisition of the set satellite passed")
+    requests = sorted(item["index"] for item in model.reacq if item["slot"] == MASTER)
+    if any(later - earlier < REACQ_DELAY for earlier, later in zip(requests, requests[1:])):
+        errors.append(f"model requests closer than REACQ_DELAY: {requests}")
+    order_errors, unclear = alternation_errors(found, model, MASTER, len(software))
+    errors += order_errors
+    kinds = "".join("R" if record.reacq else "S" for record in found)
+    flags = [("reused" if record.reused else "recaptured" if record.recaptured else "captured") for record in found]
+    if "RS" not in kinds or "SR" not in kinds:
+        errors.append(f"the jobs ran as {kinds}, so no alternation was seen")
+    summary = [f"satellite set at sample {set_line + top.lag}",
+               f"requests of slot {MASTER} (model): {requests}",
+               f"jobs in order: {kinds}, {flags}",
+               f"starts too close to a request to judge the choice: {unclear}",
+               f"master state changes {state_changes(events, MASTER)}"]
+    write_result(top.tb, "recovery_setting_satellite.txt", summary + [f"job record {r}" for r in found])
+    assert not errors, report(errors + summary)
+
+
+def long_dump_errors(top, log, sat, slot, periods, label, begin, end, summary):
+    """After a restart at `begin`, one-period dumps only, then dumps of `periods` periods, the first
+    ending at a secondary-code epoch of the signal."""
+    dumps = sorted((dump["index"], dump["periods"]) for dump in log.dumps if dump["slot"] == slot
+                   and dump["index"] > begin and (end is None or dump["index"] < end))
+    long_dumps = [item for item in dumps if item[1] == periods]
+    if not long_dumps:
+        return [f"after the {label} no dump of {periods} periods: {dumps[:4]} ... {dumps[-4:]}"]
+    errors = []
+    first_long = dumps.index(long_dumps[0])
+    others = [item for item in dumps[:first_long] if item[1] != 1]
+    if others:
+        errors.append(f"after the {label} dumps of more than one period before the switch: {others}")
+    position = (long_dumps[0][0] - top.lag - sat.start) / PERIOD
+    if abs(position - round(position)) > 0.1 or round(position) % periods:
+        errors.append(f"after the {label} the first long dump ends at sample {long_dumps[0][0]}, "
+                      f"{position:.2f} periods from the first secondary epoch, not at an epoch")
+    summary.append(f"after the {label}: {first_long} one-period dumps, then {len(long_dumps)} of {periods} "
+                   f"periods, the first ending at sample {long_dumps[0][0]}")
+    return errors
+
+
+@cocotb.test()
+async def acq_handoff_long_integration(dut):
+    """A single set for 20 periods started by a handoff dumps every period until it is in TRACK with
+    secondary sync, then dumps 20 periods from a secondary-code epoch."""
+    single = 6
+    sec_length = 20
+    lines = 90_000
+    top = AcqTop(dut, BENCH, lines + 10_000, "acq_handoff_long_integration")
+    rng = top.rng
+    chips = memory_chips(rng)
+    secondary = rng.integers(0, 2, sec_length)
+    sat = Satellite(chips, 0, start=int(rng.integers(0, PERIOD)), doppler_hz=1.0, amplitude=amplitude_for(CN0),
+                    secondary=secondary)
+    await top.start(make_streams(lines, [sat], rng))
+    firmware = top.tb.firmware
+    await firmware.load_memory_code(single // 4, MEMORY_CODE, 1 - 2 * chips)
+    await acq_top.load_secondary(top, 1, secondary)
+    config, _ = pair_configs(0, lane.CODE_SRC_MEMORY, IF_HZ[0], periods=sec_length)
+    config = acq_top.replace(config, role=lane.ROLE_SINGLE, sec_enable=1, sec_index=1)
+    await firmware.commit(single, config, None, start=False)
+    # Secondary chips flip the sign every period, so the job sums one period coherently, and with
+    # 31 us coherent intervals bins 1 kHz apart look alike, so it searches the one bin
+    job = search_job(config, single, IF_HZ[0], bins=1, threshold=SECONDARY_THRESHOLD, ratio=RATIO, coherent=1,
+                     noncoherent=16)
+    await push_job(top.tb, job)
+    record = (await top.wait_acq_records(1, 16_000))[0]
+    wanted, restart, wanted_events = top.expected(job, chips, record, number=0)
+    errors = compare_acq(record, wanted, "result record")
+    check_truth(top, sat, record, 0, errors, "stimulus")
+    if restart is None:
+        errors.append(f"the model hands nothing off for {record}")
+        assert not errors, report(errors)
+
+    await top.wait_until(lines + top.lag - 3_000)
+    state = await status_state(firmware, single)
+    events = await firmware.pop_events()
+    model, log, last, model_errors = await top.model_run([restart])
+    errors += model_errors
+    if acq_events(events) != [tuple(item) for item in wanted_events]:
+        errors.append(f"acquisition events {acq_events(events)}, expected {wanted_events}")
+    if tail_events(events, last) != tail_events(model.events, last):
+        errors.append(f"tail events (seen, model): {tail_events(events, last)} {tail_events(model.events, last)}")
+    if state != (integ.CH_TRACK, 1):
+        errors.append(f"(state, valid) at the end {state}")
+    summary = [f"handoff restart {restart}", f"state changes {state_changes(events, single)}"]
+    errors += long_dump_errors(top, log, sat, single, sec_length, "handoff", restart.apply_index, None, summary)
+    write_result(top.tb, "acq_handoff_long_integration.txt", summary)
+    assert not errors, report(errors + summary)
+
+
+@cocotb.test()
+async def recovery_long_integration(dut):
+    """A single set for 20 periods is lost and reacquired: it dumps every period until frequency lock and
+    secondary sync, reaches TRACK and returns to 20 periods at a secondary-code epoch."""
+    single = 6
+    sec_length = 20
+    long_dump = sec_length * PERIOD
+    start_lead = 2_000
+    shade_from = start_lead + 4_000 + 50_000
+    shade_lines = 2 * long_dump + 2_500
+    lines = shade_from + shade_lines + 70_000
+    top = AcqTop(dut, BENCH, lines + 10_000, "recovery_long_integration")
+    rng = top.rng
+    chips = memory_chips(rng)
+    secondary = rng.integers(0, 2, sec_length)
+    sat = Satellite(chips, 0, start=int(rng.integers(0, PERIOD)), doppler_hz=1.0, amplitude=amplitude_for(CN0),
+                    secondary=secondary, shades=[(0, shade_from, shade_from + shade_lines)])
+    settings = acq_top.reacq_settings(bins=1, threshold=SECONDARY_THRESHOLD, ratio=RATIO, coherent=1,
+                                      noncoherent=16)
+    await top.start(make_streams(lines, [sat], rng), loss_dumps=2, reacq=settings, reacq_delay=REACQ_DELAY)
+    firmware = top.tb.firmware
+    await firmware.load_memory_code(single // 4, MEMORY_CODE, 1 - 2 * chips)
+    await acq_top.load_secondary(top, 1, secondary)
+    config, _ = pair_configs(0, lane.CODE_SRC_MEMORY, IF_HZ[0], periods=sec_length)
+    config = acq_top.replace(config, role=lane.ROLE_SINGLE, sec_enable=1, sec_index=1)
+    config, apply_index = await acq_top.start_pair_at_truth(top, sat, config, None, single)
+    await top.wait_until(shade_from + top.lag - 2_000)
+    before = await status_state(firmware, single)
+    await top.wait_until(lines + top.lag - 3_000)
+    after = await status_state(firmware, single)
+    found = await top.acq_records()
+    events = await firmware.pop_events()
+    model, log, last, errors = await top.model_run()
+    job_errors, restarts, wanted_events = acq_top.check_jobs(top, found, model, {single: (config, chips)},
+                                                             settings, [])
+    errors += job_errors
+    if top.restarts_seen != restarts:
+        errors.append(f"handoff restarts taken by u_corr {top.restarts_seen}, the model's {restarts}")
+    if acq_events(events) != [tuple(item) for item in wanted_events]:
+        errors.append(f"acquisition events {acq_events(events)}, the model's {wanted_events}")
+    seen_tail = tail_events(events, last)
+    if seen_tail != tail_events(model.events, last):
+        errors.append(f"tail events (seen, model): {seen_tail} {tail_events(model.events, last)}")
+    if before != (integ.CH_TRACK, 1) or after != (integ.CH_TRACK, 1):
+        errors.append(f"(state, valid) before the shade {before}, at the end {after}")
+
+    summary = [f"shade from sample {shade_from + top.lag} for {shade_lines} samples",
+               f"state changes (sample, old, new, reason) {state_changes(events, single)}"]
+    errors += long_dump_errors(top, log, sat, single, sec_length, "start", apply_index, shade_from + top.lag,
+                               summary)
+    if restarts:
+        errors += long_dump_errors(top, log, sat, single, sec_length, "handoff", restarts[-1].apply_index, None,
+                                   summary)
+    else:
+        errors.append("no handoff restart, so no recovery to check")
+    write_result(top.tb, "recovery_long_integration.txt", summary + [f"job record {r}" for r in found])
+    assert not errors, report(errors + summary)
