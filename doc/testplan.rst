@@ -97,6 +97,10 @@ Measured on seed 1 (samples at 20.46 Msps):
        samples after that, restart applied 14,081 samples after LOST, master in TRACK 12,799 and
        slave 17,279 samples after the restart
      - ``recovery_master_lost``
+   * - 20-period single started by a handoff
+     - 20 one-period dumps to TRACK (12,799 samples after the restart applied), then dumps of 20
+       periods, the first ending at a secondary-code epoch 12,800 samples later
+     - ``acq_handoff_long_integration``
    * - Retry and alternation after a satellite sets
      - LOST 5,396 samples after the satellite set, requests every 8,320 samples (``REACQ_DELAY``
        of 8,000 rounded up to the next dump), jobs in the order S R S S R S S S R
