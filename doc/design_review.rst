@@ -139,7 +139,8 @@ review and the last five from the second. Each test named below runs in
        started by a handoff dumps every period until TRACK with secondary
        sync, then 20 periods from a secondary-code epoch. The same after a
        loss and reacquisition in ``recovery_long_integration``, a long test
-       (``make test-long``).
+       (``make test-long``), which fails for a second reacquisition after
+       the first one handed off (listed in ``dv/known_issues.txt``).
    * - The L5 slave coasts or re-seeds while the L1 slave tracks cleanly. The
        between-band check sees the L5 phase jump against L1 and flags a slip on
        both, including the healthy band.

@@ -74,7 +74,8 @@ and compared with the model's, in order.
    * - ``recovery_long_integration``
      - A single set for 20 periods with a 20-chip secondary code is shaded to LOST and reacquired.
        After the start and after the handoff it dumps every period until it is in TRACK, then dumps
-       20 periods from a secondary-code epoch. A long test (``make test-long``).
+       20 periods from a secondary-code epoch. A long test (``make test-long``), listed as a known
+       issue: a second reacquisition request after a passing handoff restarts the slot again.
      - ``top_acq``
 
 Measured on seed 1 (samples at 20.46 Msps):
@@ -90,7 +91,7 @@ Measured on seed 1 (samples at 20.46 Msps):
      - master in TRACK 12,799 samples (20 dumps) after the restart applied, slave 17,279
      - ``acq_handoff_memory``
    * - Handoff to TRACK, Gold code
-     - master in TRACK 12,800 samples (20 dumps) after the restart applied, slave 17,280
+     - master in TRACK 12,800 samples (20 dumps) after the restart applied, slave 20,480
      - ``acq_handoff_gold``
    * - Recovery of a shaded master
      - DEGRADED at the first shaded dump, LOST 4,480 samples later, reacquisition capture 11
