@@ -1,0 +1,13 @@
+"""Top-level tracking bench: bk_top at 4 slots per lane in the chain harness, for slips, blockage and symbols."""
+
+BENCH = {
+    "toplevel": "bk_chain_tb",
+    "filelist": "rtl/bk_top.f",
+    "extra_sources": ["../../bk_player.sv", "../top_chain/bk_chain_tb.sv"],
+    "parameters": {"SLOTS_PER_LANE": 4},
+    "test_module": "test_top_track",
+    "defines": {},
+    "python_paths": ["../top_chain"],
+    "long_tests": ["nav_secondary_128"],
+    "timeout": 1800,
+}

@@ -1,0 +1,438 @@
+"""Slips, blockage, the between-band check and navigation symbols at the top, against the chain model and truth."""
+
+import cocotb
+import numpy as np
+
+from bk_model import integ, records
+from chain_env import compare_records, record_invariants, reg, report
+from track_env import (CN0_BLOCKAGE_RUN, EPOCH_PERIOD, MEAS_BASE, NAV_BASE, PERIOD,
+                       SAMPLE_RATE, blockage_run_thresholds, compare_events, decode, health, make_scenario,
+                       model_check, nav_symbols, nav_words, ring_records, short_code_thresholds,
+                       slip_run_thresholds, start_bench, start_pairs, state_changes)
+
+STRONG_CN0 = 65.0
+
+# A locked slave stays well inside this of truth, modulo whole cycles, and a slip leaves it. The 0.02
+# cycle RMS target needs 1,000 dumps after lock, far more than these runs have after the seed step.
+RELATIVE_LOCK_LIMIT = 0.1
+
+
+def dump_snr(cn0):
+    return 10 ** (cn0 / 10) * PERIOD / SAMPLE_RATE
+
+
+async def finish_run(tb, run, until):
+    """Waits, then reads the rings and events and runs the model; returns what every test checks."""
+    await tb.wait_until(until)
+    errors = await health(tb)
+    events = await tb.firmware.pop_events(limit=256)
+    found = await ring_records(tb, records.RING_MEAS, MEAS_BASE)
+    model, log, last, model_errors = await model_check(tb, run)
+    errors += model_errors + compare_records(found, model.records, last)
+    errors += compare_events(events, model.events, last - 64)
+    decoded = decode(found)
+    errors += record_invariants(decoded, 2 * len(run.pairs), EPOCH_PERIOD)[0]
+    return errors, events, decoded, model, log, last
+
+
+def first_track(changes):
+    """Sample index of the first change into TRACK, or None."""
+    return next((index for index, _, new, _ in changes if new == integ.SL_TRACK), None)
+
+
+def relative_error(run, decoded, slave, band, after):
+    """RMS and largest error of the slave's relative phase against truth, modulo whole cycles."""
+    valid = [record for record in decoded if record.slot == slave and record.valid and record.index > after]
+    if not valid:
+        return None, None, 0
+    indices = np.array([record.index for record in valid])
+    relative = np.array([record.rel_phase for record in valid], dtype=float) / 2 ** 32
+    error = relative - run.scenario.relative_phase(indices - run.lag, band)
+    error -= np.round(error)
+    return float(np.sqrt(np.mean(error ** 2))), float(np.max(np.abs(error))), len(valid)
+
+
+def slip_moment(start, length, cycles):
+    """Sample at which a ramp has moved the phase by half a cycle."""
+    return start + int(round(length * min(1.0, 0.5 / abs(cycles))))
+
+
+# Slips
+
+SLIP_SIZES = (0.5, -1.0, 2.0, -3.0)
+SLIP_PER_DUMP = 0.3
+
+
+@cocotb.test()
+async def slip_sizes(dut):
+    """Slips of half a cycle to three cycles on the secondary antenna of a tracking pair, and clean dumps."""
+    first, spacing, tail = 25_000, 10_000, 8_000
+    slips = []
+    for number, cycles in enumerate(SLIP_SIZES):
+        length = 0 if abs(cycles) < 1 else int(abs(cycles) / SLIP_PER_DUMP * PERIOD)
+        slips.append((first + number * spacing, length, cycles, 1))
+    samples = first + len(slips) * spacing + tail
+    tb = await start_bench(dut, samples + 30_000, "slip_sizes")
+    scenario = make_scenario("slip_sizes", STRONG_CN0, samples + 4000, slips=slips)
+    thresholds = slip_run_thresholds(dump_snr(STRONG_CN0))
+    run = await start_pairs(tb, scenario, [1], STRONG_CN0, thresholds)
+    errors, events, decoded, model, log, last = await finish_run(tb, run, run.lag + samples)
+    slave = run.pairs[0].slave
+
+    # Each slip flagged in one of the first two epochs from its half-cycle moment
+    lines = []
+    slave_records = [record for record in decoded if record.slot == slave]
+    outcomes = []
+    for start, length, cycles, _ in slips:
+        moment = slip_moment(start, length, cycles) + run.lag
+        before = [record for record in slave_records if record.index < start + run.lag]
+        after = [record for record in slave_records if record.index >= moment][:2]
+        tracking = bool(before) and before[-1].valid
+        hit = any(record.slip for record in after)
+        lines.append(f"slip of {cycles:+} cycles at sample {moment}: pair tracking {tracking}, epochs "
+                     f"{[(record.index, record.slip, record.valid) for record in after]}, flagged {hit}")
+        if not tracking:
+            errors.append(f"the slave was not valid before the slip of {cycles} cycles at {moment}")
+            continue
+        outcomes.append((cycles, hit))
+        if not hit:
+            errors.append(f"the slip of {cycles} cycles at sample {moment} was not flagged within two epochs")
+
+    # Clean intervals: valid at both ends and no ramp inside
+    def ramp_inside(low, high):
+        return any(low - PERIOD < start + run.lag + length and start + run.lag <= high
+                   for start, length, _, _ in slips)
+
+    clean = [record for previous, record in zip(slave_records, slave_records[1:])
+             if previous.valid and record.valid and not ramp_inside(previous.index, record.index)]
+    false_flags = [record.index for record in clean if record.slip]
+    dump_indices = [dump["index"] for dump in log.dumps if dump["slot"] == run.pairs[0].master]
+    clean_dumps = sum(1 for record in clean for index in dump_indices
+                      if record.index - EPOCH_PERIOD < index <= record.index)
+    if false_flags:
+        errors.append(f"slip flags in clean epochs {false_flags}")
+    if len(clean) < 10:
+        errors.append(f"only {len(clean)} clean valid epochs")
+    whole = [hit for cycles, hit in outcomes if abs(cycles) >= 1]
+    lines.append(f"slips of one cycle or more flagged within two epochs: {sum(whole)} of {len(whole)}")
+    lines.append(f"all slips on a tracking pair flagged: {sum(hit for _, hit in outcomes)} of {len(outcomes)}")
+    lines.append(f"clean: {len(clean)} epochs, {clean_dumps} slave dumps in TRACK, {len(false_flags)} flagged")
+    tb.write_result("slip_sizes.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors + lines)
+
+
+@cocotb.test()
+async def half_cycle_wrap(dut):
+    """A relative phase held at half a cycle for the whole run: the slave locks, stays valid and never slips."""
+    samples = 70_000
+    tb = await start_bench(dut, samples + 30_000, "half_cycle_wrap")
+    scenario = make_scenario("half_cycle_wrap", STRONG_CN0, samples + 4000, baseline=0.0, yaw_rate=0.0,
+                             relative_offset=0.5)
+    run = await start_pairs(tb, scenario, [1], STRONG_CN0, short_code_thresholds(dump_snr(STRONG_CN0)))
+    errors, events, decoded, model, log, last = await finish_run(tb, run, run.lag + samples)
+    slave = run.pairs[0].slave
+
+    changes = state_changes(events, slave)
+    settled = first_track(changes)
+    lines = [f"slave state changes (sample, old, new, reason): {changes}"]
+    if settled is None:
+        errors.append("the slave never reached TRACK")
+    else:
+        later = [change for change in changes if change[0] > settled]
+        slips = [item for item in events if item["kind"] == integ.EV_SLIP and item["index"] > settled]
+        flagged = [record.index for record in decoded if record.slot == slave and record.index > settled
+                   and record.slip]
+        invalid = [record.index for record in decoded if record.slot == slave
+                   and record.index > settled + EPOCH_PERIOD and not record.valid]
+        if later or slips or flagged or invalid:
+            errors.append(f"after TRACK at {settled}: state changes {later}, SLIP events {slips}, "
+                          f"flagged epochs {flagged}, invalid epochs {invalid}")
+        rms, largest, count = relative_error(run, decoded, slave, 1, settled)
+        phases = [record.rel_phase / 2 ** 32 for record in decoded if record.slot == slave and record.valid]
+        lines.append(f"valid slave epochs {count}, relative phase error {rms} cycle RMS, largest {largest}, "
+                     f"relative phase from {min(phases, default=0):.4f} to {max(phases, default=0):.4f} cycle")
+        if count < 20 or largest is None or largest > RELATIVE_LOCK_LIMIT:
+            errors.append(f"relative phase error up to {largest} cycle over {count} epochs")
+    tb.write_result("half_cycle_wrap.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors + lines)
+
+
+@cocotb.test()
+async def blockage_short(dut):
+    """A 1 ms blockage of antenna 1: the slave is invalid from its first blocked dump and back within 30 dumps."""
+    block_start, block_samples = 30_000, 20_460
+    samples = block_start + block_samples + 36 * PERIOD + 3000
+    tb = await start_bench(dut, samples + 30_000, "blockage_short")
+    scenario = make_scenario("blockage_short", CN0_BLOCKAGE_RUN, samples + 4000,
+                             blockage=f"{block_samples / SAMPLE_RATE:.9f}",
+                             blockage_start=f"{block_start / SAMPLE_RATE:.9f}")
+    thresholds = blockage_run_thresholds(dump_snr(CN0_BLOCKAGE_RUN))
+    run = await start_pairs(tb, scenario, [1], CN0_BLOCKAGE_RUN, thresholds)
+    errors, events, decoded, model, log, last = await finish_run(tb, run, run.lag + samples)
+    master, slave = run.pairs[0].master, run.pairs[0].slave
+
+    blocked_from, blocked_to = scenario.blockage()
+    blocked_from += run.lag
+    blocked_to += run.lag
+    dumps = sorted(dump["index"] for dump in log.dumps if dump["slot"] == master)
+    first_blocked = next(index for index in dumps if index - PERIOD + 1 >= blocked_from)
+    first_clear = next(index for index in dumps if index - PERIOD + 1 >= blocked_to)
+    changes = state_changes(events, slave)
+    before = [change for change in changes if change[0] < blocked_from]
+    invalid = [change for change in changes if blocked_from <= change[0] and change[2] != integ.SL_TRACK]
+    relocked = [change for change in changes if change[0] >= first_clear and change[2] == integ.SL_TRACK]
+    lines = [f"blockage from sample {blocked_from} to {blocked_to}, first blocked dump {first_blocked}, "
+             f"first clear dump {first_clear}", f"slave state changes: {changes}"]
+    if not before or before[-1][2] != integ.SL_TRACK:
+        errors.append("the slave was not in TRACK when the blockage began")
+    if not invalid or invalid[0][0] > first_blocked:
+        errors.append(f"the slave did not leave TRACK by its first blocked dump {first_blocked}")
+    if not relocked:
+        errors.append("the slave did not return to TRACK after the blockage")
+    else:
+        taken = (relocked[0][0] - first_clear) // PERIOD + 1
+        lines.append(f"invalid from sample {invalid[0][0] if invalid else None}, back in TRACK at "
+                     f"{relocked[0][0]}, clear dump {taken}")
+        if taken > 30:
+            errors.append(f"the slave took {taken} dumps to re-lock, limit 30")
+    slave_records = [record for record in decoded if record.slot == slave]
+    after_block = [record for record in slave_records if record.index >= first_blocked]
+    if not after_block or after_block[0].valid:
+        errors.append("the first record after the first blocked dump shows the slave valid")
+    tb.write_result("blockage_short.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors + lines)
+
+
+# Between-band check
+
+BAND_TOL_TIGHT = 1638
+
+
+async def band_pairs(tb, scenario):
+    """An L1 pair (band 0, slots 0 and 1) and an L5 pair (band 1, slots 2 and 3), partners of each other."""
+    carriers = [band["carrier_hz"] for band in scenario.meta["bands"]]
+    ratio = int(round(carriers[1] / carriers[0] * 2 ** 30))
+    await tb.set_partner(0, 1)
+    await tb.set_band_ratio(ratio)
+    return ratio
+
+
+@cocotb.test()
+async def band_check_slip(dut):
+    """A one-cycle slip on the L5 slave is flagged on L5, and its re-seed never flags the healthy L1 slave."""
+    ramp_start = 55_000
+    ramp_samples = int(1 / SLIP_PER_DUMP * PERIOD)
+    samples = ramp_start + ramp_samples + 12_000
+    tb = await start_bench(dut, samples + 30_000, "band_check_slip")
+    scenario = make_scenario("band_check_slip", STRONG_CN0, samples + 4000,
+                             slips=[(ramp_start, ramp_samples, 1.0, 1)])
+    await band_pairs(tb, scenario)
+    thresholds = short_code_thresholds(dump_snr(STRONG_CN0))
+    thresholds.band_tol = BAND_TOL_TIGHT
+    run = await start_pairs(tb, scenario, [0, 1], STRONG_CN0, thresholds)
+    errors, events, decoded, model, log, last = await finish_run(tb, run, run.lag + samples)
+
+    moment = slip_moment(ramp_start, ramp_samples, 1.0) + run.lag
+    healthy = state_changes(events, 1)
+    slipped = state_changes(events, 3)
+    settled = first_track(healthy)
+    lines = [f"slip on L5 at sample {moment}", f"L1 slave state changes: {healthy}",
+             f"L5 slave state changes: {slipped}"]
+    if settled is None or settled > moment or first_track(slipped) is None or first_track(slipped) > moment:
+        errors.append("both slaves must be in TRACK before the slip")
+    else:
+        after = [record for record in decoded if record.slot == 3 and record.index >= moment][:2]
+        flagged_l5 = any(record.slip for record in after)
+        healthy_flags = [record.index for record in decoded if record.slot == 1 and record.index > settled
+                         and (record.slip or not record.valid)]
+        band_slips = [item for item in events if item["kind"] == integ.EV_SLIP and (item["detail"] & 0xF) == 2]
+        left = [change for change in healthy if change[0] > settled]
+        lines.append(f"L5 epochs after the slip {[(record.index, record.slip) for record in after]}; L1 flagged "
+                     f"or invalid epochs {healthy_flags}; between-band SLIP events {band_slips}")
+        if not flagged_l5:
+            errors.append("the L5 slip was not flagged within two epochs")
+        if healthy_flags or band_slips or left:
+            errors.append("the healthy L1 slave was flagged, left TRACK or saw a between-band slip")
+    tb.write_result("band_check_slip.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors + lines)
+
+
+@cocotb.test()
+async def band_check_coast(dut):
+    """The L5 slave coasts through a blockage of its band and re-seeds; the L1 slave is never flagged."""
+    block_start, block_samples = 52_000, 10_000
+    samples = block_start + block_samples + 20_000
+    tb = await start_bench(dut, samples + 30_000, "band_check_coast")
+    scenario = make_scenario("band_check_coast", STRONG_CN0, samples + 4000,
+                             blockage=f"{block_samples / SAMPLE_RATE:.9f}",
+                             blockage_start=f"{block_start / SAMPLE_RATE:.9f}", blockage_bands="1")
+    await band_pairs(tb, scenario)
+    thresholds = short_code_thresholds(dump_snr(STRONG_CN0))
+    thresholds.band_tol = BAND_TOL_TIGHT
+    run = await start_pairs(tb, scenario, [0, 1], STRONG_CN0, thresholds)
+    errors, events, decoded, model, log, last = await finish_run(tb, run, run.lag + samples)
+
+    block_from = block_start + run.lag
+    healthy = state_changes(events, 1)
+    coasting = state_changes(events, 3)
+    settled = first_track(healthy)
+    lines = [f"blockage of band 1 from sample {block_from}", f"L1 slave state changes: {healthy}",
+             f"L5 slave state changes: {coasting}"]
+    if settled is None or settled > block_from or first_track(coasting) is None \
+            or first_track(coasting) > block_from:
+        errors.append("both slaves must be in TRACK before the blockage")
+    else:
+        flagged = [record.index for record in decoded if record.slot == 1 and record.index > settled
+                   and (record.slip or not record.valid)]
+        band_slips = [item for item in events if item["kind"] == integ.EV_SLIP and (item["detail"] & 0xF) == 2]
+        left = [change for change in healthy if change[0] > settled]
+        degraded = [change for change in coasting if change[0] >= block_from and change[2] != integ.SL_TRACK]
+        back = [change for change in coasting if change[0] > block_from and change[2] == integ.SL_TRACK]
+        lines.append(f"L1 slave flagged or invalid epochs after TRACK: {flagged}; between-band SLIP events "
+                     f"{band_slips}")
+        if flagged or band_slips or left:
+            errors.append("the healthy L1 slave was flagged, left TRACK or saw a between-band slip")
+        if not degraded or not back:
+            errors.append("the L5 slave did not leave TRACK in the blockage and come back")
+    tb.write_result("band_check_coast.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors + lines)
+
+
+# Navigation symbols
+
+def symbol_truth(run, values, count):
+    """The generator's data bit in the middle of each symbol of a packet."""
+    dumps = values["dumps_per_symbol"]
+    ends = values["index"] + np.arange(count) * dumps * PERIOD
+    middles = ends - dumps * PERIOD // 2 - run.lag
+    rows = run.scenario.truth["sample"]
+    bits = run.scenario.truth["data_bit"][:, 0]
+    return bits[np.clip(np.searchsorted(rows, middles), 0, len(rows) - 1)]
+
+
+async def nav_test(dut, name, samples, scenario_options, thresholds, restart_after, master_changes=None,
+                   secondary=None):
+    """A tracking pair whose master collects symbols; a restart closes the open packet."""
+    tb = await start_bench(dut, samples + 30_000, name)
+    scenario = make_scenario(name, STRONG_CN0, samples + 4000, **scenario_options)
+    if secondary is not None:
+        await tb.load_secondary(1, scenario.meta["satellites"][0]["secondary"][1])
+    run = await start_pairs(tb, scenario, [1], STRONG_CN0, thresholds, nav_size=64,
+                            master_changes=master_changes)
+    pair = run.pairs[0]
+
+    # A restart with the same words closes the open packet short
+    restart_at = run.start + restart_after
+    await tb.wait_until(restart_at - 2000)
+    await tb.firmware.commit(pair.master, pair.setup.master, pair.setup.slave, True, restart_at)
+    errors, events, decoded, model, log, last = await finish_run(tb, run, run.lag + samples)
+
+    found = await ring_records(tb, records.RING_NAV, NAV_BASE)
+    expected = [packet for packet in run.nav_packets if packet["index"] + 2 * 256 < last]
+    lines = [f"navigation packets: {len(found)} in the ring, {len(expected)} from the model"]
+    if len(found) != len(expected):
+        errors.append(f"{len(found)} navigation packets in the ring, the model sent {len(expected)}")
+    if not expected:
+        errors.append("the model sent no navigation packet, so the run shows nothing")
+    mismatches = 0
+    symbols_checked = 0
+    polarity = None
+    for number, (words, packet) in enumerate(zip(found, expected)):
+        want = nav_words(packet)
+        if words != want:
+            errors.append(f"packet {number}: (seen, model) {[hex(w) for w in words]} {[hex(w) for w in want]}")
+        values, symbols = nav_symbols(words)
+        lines.append(f"packet {number}: index {values['index']}, slot {values['slot']}, {values['count']} symbols "
+                     f"of {values['dumps_per_symbol']} dumps, bit sync {values['bit_sync']}, sec sync "
+                     f"{values['sec_sync']}, symbols {symbols}")
+        bits = symbol_truth(run, values, len(symbols))
+        signs = np.sign(symbols)
+        if polarity is None and len(symbols):
+            polarity = int(signs[0] * bits[0])
+        mismatches += int(np.sum(signs * bits * (polarity or 1) != 1))
+        symbols_checked += len(symbols)
+    lines.append(f"{symbols_checked} symbols against the generator's bits, {mismatches} differ "
+                 f"(common sign {polarity})")
+    if mismatches:
+        errors.append(f"{mismatches} of {symbols_checked} symbols differ from the generator's data bits")
+    status = await tb.firmware.read("IRQ_STATUS")
+    if found and not status & reg("IRQ_NAV_RECORD"):
+        errors.append(f"IRQ_STATUS 0x{status:x} lacks NAV_RECORD")
+    tb.write_result(f"{name}.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors + lines)
+
+
+@cocotb.test()
+async def nav_bit_sync(dut):
+    """A data-modulated master with bits of 4 code periods: bit sync, then symbol packets in the ring."""
+    thresholds = short_code_thresholds(dump_snr(STRONG_CN0))
+    thresholds.bit_periods = 4
+    thresholds.bit_edges = 6
+    await nav_test(dut, "nav_bit_sync", 100_000, {"no_secondary": True, "bit_periods": 4}, thresholds,
+                   restart_after=85_000)
+
+
+@cocotb.test()
+async def nav_secondary_10(dut):
+    """A master with a software-loaded secondary code of 10 chips: code sync, then symbols of 10 periods."""
+    thresholds = short_code_thresholds(dump_snr(STRONG_CN0))
+    await nav_test(dut, "nav_secondary_10", 100_000, {"bit_periods": 10, "secondary_length": 10}, thresholds,
+                   restart_after=85_000, master_changes={"sec_enable": 1, "sec_index": 1}, secondary=10)
+
+
+@cocotb.test()
+async def nav_secondary_128(dut):
+    """A master with a secondary code of 128 chips: code sync, then symbols of 128 periods."""
+    thresholds = short_code_thresholds(dump_snr(STRONG_CN0))
+    await nav_test(dut, "nav_secondary_128", 300_000, {"bit_periods": 128, "secondary_length": 128},
+                   thresholds, restart_after=280_000, master_changes={"sec_enable": 1, "sec_index": 1},
+                   secondary=128)
+
+
+@cocotb.test()
+async def data_edge_in_integration(dut):
+    """Data bits of 2 periods with their edges a quarter into a period: the pair stays in TRACK and never slips."""
+    samples = 70_000
+    tb = await start_bench(dut, samples + 30_000, "data_edge_in_integration")
+    scenario = make_scenario("data_edge_in_integration", STRONG_CN0, samples + 4000, no_secondary=True,
+                             bit_periods=2, data_offset=0.25)
+    run = await start_pairs(tb, scenario, [1], STRONG_CN0, short_code_thresholds(dump_snr(STRONG_CN0)))
+    errors, events, decoded, model, log, last = await finish_run(tb, run, run.lag + samples)
+    master, slave = run.pairs[0].master, run.pairs[0].slave
+
+    master_changes = state_changes(events, master)
+    slave_changes = state_changes(events, slave)
+    settled_master = next((index for index, _, new, _ in master_changes if new == integ.CH_TRACK), None)
+    settled_slave = first_track(slave_changes)
+    lines = [f"master state changes: {master_changes}", f"slave state changes: {slave_changes}"]
+
+    # Dumps of the master that hold a bit edge, from truth
+    rows = scenario.truth["sample"]
+    bits = scenario.truth["data_bit"][:, 0]
+    edge_dumps = 0
+    for dump in log.dumps:
+        if dump["slot"] != master:
+            continue
+        low = np.searchsorted(rows, dump["index"] - run.lag - PERIOD + 1)
+        high = np.searchsorted(rows, dump["index"] - run.lag)
+        if high < len(bits) and low <= high and len(set(bits[max(low - 1, 0):high + 1].tolist())) > 1:
+            edge_dumps += 1
+    lines.append(f"master dumps with a bit edge inside: {edge_dumps}")
+    if settled_master is None or settled_slave is None:
+        errors.append("the pair never reached TRACK")
+    else:
+        left = [change for change in master_changes if change[0] > settled_master]
+        slave_left = [change for change in slave_changes if change[0] > settled_slave]
+        flagged = [record.index for record in decoded if record.slot == slave and record.index > settled_slave
+                   and record.slip]
+        if left or slave_left or flagged:
+            errors.append(f"after TRACK: master changes {left}, slave changes {slave_left}, flagged {flagged}")
+        rms, largest, count = relative_error(run, decoded, slave, 1, settled_slave)
+        lines.append(f"relative phase error {rms} cycle RMS, largest {largest}, over {count} epochs")
+        if count < 20 or largest is None or largest > RELATIVE_LOCK_LIMIT:
+            errors.append(f"relative phase error up to {largest} cycle over {count} epochs")
+    if edge_dumps < 10:
+        errors.append(f"only {edge_dumps} master dumps held a bit edge")
+    tb.write_result("data_edge_in_integration.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors + lines)
+
