@@ -50,7 +50,8 @@ review and the last five from the second. Each test named below runs in
      - Data-insensitive discriminator atan2(cross x sign(dot), abs(dot)), range
        plus or minus 1/(4T).
      - bk_loop bench, ``loop_pullin_data`` and ``loop_pullin_nh10``, with
-       ``loop_bit_edge`` for a data-bit edge inside an integration.
+       ``loop_bit_edge`` for a data-bit edge inside an integration. At the
+       top, ``data_edge_in_integration`` (``top_track``).
    * - Powers 5, 6, 7, 8 at hypotheses 0 to 3. The token held only the best,
        the runner-up and the last two results, so the true runner-up at
        hypothesis 0, three from the best, was held nowhere, and the ratio test
@@ -148,7 +149,8 @@ review and the last five from the second. Each test named below runs in
      - The check compares two slaves only when both have been valid, with no
        slip and no re-seed, since the previous epoch. Otherwise it takes their
        current phases as the new reference and flags nothing.
-     - bk_integ bench, ``integ_between_band_coast``.
+     - bk_integ bench, ``integ_between_band_coast``. At the top,
+       ``band_check_coast`` and ``band_check_slip`` (``top_track``).
    * - A channel-state parity error hits a word of the active config. The slot
        is restarted through its recovery path, but with the corrupted config,
        so it reacquires the wrong code or keeps failing.

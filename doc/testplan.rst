@@ -154,6 +154,63 @@ follows with no idle cycle.
 Top level: tracking, slips and navigation symbols
 -------------------------------------------------
 
+These tests run bk_top at the test size in the chain harness (``top_track``), on the short codes of
+the model's scenarios. Every test brings the pairs up through the registers as firmware would, runs
+the chain model on the frames the correlator took and compares dumps, loop updates, measurement
+records and the tail's ``SLIP`` and ``STATE`` events with it word for word. On top of that each test
+checks its own rule against the scenario's truth. Slips are phase ramps on the secondary antenna's
+carrier, written by the scenario's ``--slip`` option, because a whole-cycle step of the signal
+itself is invisible to any discriminator.
+
+A short code period is 635 samples (31 us), so 45 dB-Hz at 1 ms integration gives the same SNR per
+dump as 60.1 dB-Hz here. The blockage test runs at that C/N0 with the threshold words that the
+integrity document gives for its blockage run. The slip test loads the words of its slip run but
+runs at 65 dB-Hz, like the other tests, because at 55.1 dB-Hz (the equivalent of 40 dB-Hz) the
+model's pair took 30,000 to 60,000 samples to pull in and re-locked after a slip only after tens of
+dumps, too long for a top-level run.
+
+=============================  ===================================================================  =============
+Test                           Checks                                                               Bench
+=============================  ===================================================================  =============
+``slip_sizes``                 slips of 0.5, 1, 2 and 3 cycles on a tracking pair, each flagged in  ``top_track``
+                               the slave's record within two epochs of its half-cycle moment, and
+                               no flag in the clean epochs between them
+``half_cycle_wrap``            relative phase held at 0.5 cycle for the whole run: the slave        ``top_track``
+                               locks, stays valid, never slips and stays within 0.1 cycle of truth
+``blockage_short``             a 1 ms blockage of antenna 1: the slave leaves TRACK by its first    ``top_track``
+                               blocked dump and is back within 30 dumps of the first clear one
+``slave_relock``               the same with the 50 ms blockage of the target (long test)           ``top_chain``
+``band_check_slip``            an L1 pair and an L5 pair of one satellite: a one-cycle slip on L5   ``top_track``
+                               is flagged on L5, and through its re-seed the L1 slave is never
+                               flagged and stays in TRACK
+``band_check_coast``           the L5 slave coasts through a blockage of its band and re-seeds,     ``top_track``
+                               and the healthy L1 slave is never flagged and stays in TRACK
+``nav_bit_sync``               a data-modulated master with bits of 4 periods finds bit sync, and   ``top_track``
+                               its packets in the navigation ring equal the model's and carry the
+                               generator's bits
+``nav_secondary_10``           the same with a software-loaded secondary code of 10 chips           ``top_track``
+``nav_secondary_128``          the same with 128 chips (long test)                                  ``top_track``
+``data_edge_in_integration``   data bits of 2 periods whose edges fall a quarter into a period:     ``top_track``
+                               the pair stays in TRACK, never slips and stays within 0.1 cycle of
+                               truth
+=============================  ===================================================================  =============
+
+The relative loop takes tens of milliseconds to settle after its seed step, so these runs do not
+measure the 0.02 cycle RMS accuracy target, which ``pair_track`` (``top_chain``) and the loop bench
+do. A navigation packet is closed in these tests by a restart written through the registers, which
+sends the open packet short.
+
+The between-band check is shown at the top only in the cases where it must stay silent. A slip
+that the check alone would see needs the L5 relative loop to follow the ramp, and the coefficient
+format limits that loop to about 60 Hz, so such a ramp takes several milliseconds of samples. The
+check's flagging is tested in the bk_integ bench (``integ_between_band_in_flight``).
+
+Note that on the short code a master that finds secondary-code sync while in TRACK loses most of
+its next dump. The update that turns the secondary wipe on applies 256 samples into that dump, so
+when the period's secondary chip is -1 the first 256 of 635 samples add with the wrong sign and the
+power test takes the master to DEGRADED for a few dumps. On a 1 ms code the same 256 samples are
+1.3% of the dump. ``nav_secondary_128`` finds sync in TRACK and shows this, and the model agrees.
+
 Top level: events, interrupts, corner cases and run-time modes
 --------------------------------------------------------------
 
