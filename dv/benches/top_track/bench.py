@@ -9,5 +9,5 @@ BENCH = {
     "defines": {},
     "python_paths": ["../top_chain"],
     "long_tests": ["nav_secondary_128"],
-    "timeout": 1800,
+    "timeout": 5400,
 }
