@@ -195,21 +195,28 @@ Test                           Checks                                           
                                truth
 =============================  ===================================================================  =============
 
+``slave_relock`` simulates about 1.17 million samples and ``nav_secondary_128`` about 300,000. On a
+shared machine under load the first ran into the bench's wall-clock limit of an hour at about
+450,000 samples, and the second had not finished either, so neither has a result on the current
+design. ``blockage_short`` and ``nav_secondary_10`` check the same rules within CI.
+
 The relative loop takes tens of milliseconds to settle after its seed step, so these runs do not
 measure the 0.02 cycle RMS accuracy target, which ``pair_track`` (``top_chain``) and the loop bench
 do. A navigation packet is closed in these tests by a restart written through the registers, which
 sends the open packet short.
 
 The between-band check is shown at the top only in the cases where it must stay silent. A slip
-that the check alone would see needs the L5 relative loop to follow the ramp, and the coefficient
-format limits that loop to about 60 Hz, so such a ramp takes several milliseconds of samples. The
+that the check alone would see needs the L5 relative loop to follow the ramp, and on the short code
+the gain format (below 0.5 output LSB per input LSB) keeps that loop under about 60 Hz, so such a
+ramp takes several milliseconds of samples. The
 check's flagging is tested in the bk_integ bench (``integ_between_band_in_flight``).
 
 Note that on the short code a master that finds secondary-code sync while in TRACK loses most of
-its next dump. The update that turns the secondary wipe on applies 256 samples into that dump, so
+the magnitude of its next dump. The update that turns the secondary wipe on applies 256 samples into that dump, so
 when the period's secondary chip is -1 the first 256 of 635 samples add with the wrong sign and the
 power test takes the master to DEGRADED for a few dumps. On a 1 ms code the same 256 samples are
-1.3% of the dump. ``nav_secondary_128`` finds sync in TRACK and shows this, and the model agrees.
+1.3% of the dump. The model shows this on the scenario of ``nav_secondary_128``, which finds
+sync in TRACK.
 
 Top level: events, interrupts, corner cases and run-time modes
 --------------------------------------------------------------
