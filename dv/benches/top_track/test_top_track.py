@@ -6,9 +6,9 @@ import numpy as np
 from bk_model import integ, records
 from chain_env import compare_records, record_invariants, reg, report
 from track_env import (CN0_BLOCKAGE_RUN, EPOCH_PERIOD, MEAS_BASE, NAV_BASE, PERIOD,
-                       SAMPLE_RATE, blockage_run_thresholds, compare_events, decode, health, make_scenario,
+                       SAMPLE_RATE, compare_events, default_thresholds, decode, health, make_scenario,
                        model_check, nav_symbols, nav_words, ring_records, short_code_thresholds,
-                       slip_run_thresholds, start_bench, start_pairs, state_changes)
+                       start_bench, start_pairs, state_changes)
 
 STRONG_CN0 = 65.0
 
@@ -74,7 +74,7 @@ async def slip_sizes(dut):
     samples = first + len(slips) * spacing + tail
     tb = await start_bench(dut, samples + 30_000, "slip_sizes")
     scenario = make_scenario("slip_sizes", STRONG_CN0, samples + 4000, slips=slips)
-    thresholds = slip_run_thresholds(dump_snr(STRONG_CN0))
+    thresholds = default_thresholds()
     run = await start_pairs(tb, scenario, [1], STRONG_CN0, thresholds)
     errors, events, decoded, model, log, last = await finish_run(tb, run, run.lag + samples)
     slave = run.pairs[0].slave
@@ -166,7 +166,7 @@ async def blockage_short(dut):
     scenario = make_scenario("blockage_short", CN0_BLOCKAGE_RUN, samples + 4000,
                              blockage=f"{block_samples / SAMPLE_RATE:.9f}",
                              blockage_start=f"{block_start / SAMPLE_RATE:.9f}")
-    thresholds = blockage_run_thresholds(dump_snr(CN0_BLOCKAGE_RUN))
+    thresholds = default_thresholds()
     run = await start_pairs(tb, scenario, [1], CN0_BLOCKAGE_RUN, thresholds)
     errors, events, decoded, model, log, last = await finish_run(tb, run, run.lag + samples)
     master, slave = run.pairs[0].master, run.pairs[0].slave

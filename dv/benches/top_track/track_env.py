@@ -26,22 +26,13 @@ SAMPLE_RATE = 20.46e6
 GOLD_TAP_ENTRY = 1
 GOLD_DEGREE = 7
 
-# Per-dump SNR of 45 dB-Hz at 1 ms, the C/N0 of the accuracy and blockage targets
+# Per-dump SNR of 45 dB-Hz at 1 ms integration, the C/N0 of the accuracy and blockage targets
 CN0_BLOCKAGE_RUN = 45.0 + 10 * np.log10(1e-3 * SAMPLE_RATE / PERIOD)
 
 
-def slip_run_thresholds(dump_snr):
-    """The integrity document's words for its slip and false-flag run, other fields at their start values."""
-    plan = short_code_thresholds(dump_snr)
-    return replace(plan, power_drop=1024, power_ok=512, pli_drop=4096, freq_lock=8192, freq_dumps=10,
-                   relock=8192)
-
-
-def blockage_run_thresholds(dump_snr):
-    """The integrity document's words for its blockage run."""
-    plan = short_code_thresholds(dump_snr)
-    return replace(plan, power_drop=256, power_ok=128, pli_drop=4096, freq_lock=8192, freq_dumps=10,
-                   relock=8192)
+def default_thresholds():
+    """The start values of the integrity document's threshold table, the one set software loads."""
+    return ThresholdPlan(pli_drop=4096, power_drop=620, power_ok=400, freq_lock=8192, freq_dumps=10, relock=8192)
 
 
 def make_scenario(name, cn0, samples, slips=(), **options):
