@@ -163,11 +163,10 @@ carrier, written by the scenario's ``--slip`` option, because a whole-cycle step
 itself is invisible to any discriminator.
 
 A short code period is 635 samples (31 us), so 45 dB-Hz at 1 ms integration gives the same SNR per
-dump as 60.1 dB-Hz here. The blockage test runs at that C/N0 with the threshold words that the
-integrity document gives for its blockage run. The slip test loads the words of its slip run but
-runs at 65 dB-Hz, like the other tests, because at 55.1 dB-Hz (the equivalent of 40 dB-Hz) the
-model's pair took 30,000 to 60,000 samples to pull in and re-locked after a slip only after tens of
-dumps, too long for a top-level run.
+dump as 60.1 dB-Hz here. The blockage test runs at that C/N0. The slip and blockage tests load the
+integrity document's default threshold words. The slip test runs at 65 dB-Hz, like the other tests,
+because at 55.1 dB-Hz (the equivalent of 40 dB-Hz) the model's pair took 30,000 to 60,000 samples
+to pull in and re-locked after a slip only after tens of dumps, too long for a top-level run.
 
 =============================  ===================================================================  =============
 Test                           Checks                                                               Bench
