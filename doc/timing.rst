@@ -3,203 +3,486 @@ Timing
 
 The core runs on one clock, ``clk``, at 572.88 MHz (1,745.6 ps), and the
 sample port on ``fe_clk`` at 20.46 MHz (48,876 ps). Every path that matters
-for speed is inside the ``clk`` domain. The full-size design (28 slots per
-lane) is synthesized and timed at the slow corner of the ASAP7 kit, with the
-same libraries and excluded cells as the layout runs, by ``make synth``. The
-scripts behind the target are listed in ``tools/README.rst``.
+for speed is inside the ``clk`` domain. We time the design with the ASAP7 kit
+at the slow corner (WC) for setup and at both corners (WC and BC) after
+layout. Times in this document are in picoseconds. The tools behind each make
+target are listed in ``tools/README.rst``.
 
 Constraints
 -----------
 
-``syn/constraints.sdc`` holds all constraints of the design. Times are in
-picoseconds.
-
-Both clocks are created on their ports. They come from one reference, but
-every signal that crosses between them goes through the asynchronous FIFO or
-a synchronizer wrapper, so the two clocks are declared asynchronous and no
-path between them is timed.
-
-The AXI4-Lite slave, the AXI4 master and ``irq`` are timed against ``clk``,
-with a maximum input and output delay of 500 ps and a minimum of 50 ps. The fe
-port inputs (``fe_valid``, ``fe_data`` and ``fe_rst_n``) are timed against
-``fe_clk`` with a maximum input delay of 12,000 ps and a minimum of 1,000 ps.
-
-Besides the clock groups there is one exception. The reset ports are false paths, because they
-reach only the reset synchronizers in ``bk_top``, whose first stage is allowed
-to go metastable. Nothing after the synchronizers is excepted, and there are no
-multicycle paths.
-
-How slack is judged
--------------------
-
-Synthesis reports two slacks, and they differ by a lot on this design.
-
-The first is the synthesis estimate of the layout. It counts wire load from
-the placed area, a clock tree and the buffers that layout will put on wide
-nets and ports. ``make synth`` passes only when this estimate meets the clock,
-no clock was relaxed for a path that misses it by far, and no constraint line
-was skipped.
-
-The second is the path report before repair. It takes ideal clocks and
-leaves every net as synthesis built it, so a net that one small cell drives
-into a dozen macro pins shows a slew of several nanoseconds. We keep this
-report because it points at nets that layout must buffer well, but a negative
-figure here is not by itself a failing path.
-
-Note that synthesis trades spare time for area. The latest paths therefore
-sit just inside the clock whatever the design, and a slack near zero says
-little about how hard a path is. The same run estimates that a build for
-speed would have about 400 ps to spare.
-
-Results
--------
-
-These figures come from one run of ``make synth`` at 28 slots per lane. The
-file list of that run did not yet contain ``bk_snap`` and ``bk_acq``, so the
-capture RAM and the acquisition chain are not in them.
+``syn/constraints.sdc`` holds every constraint, and the same file serves
+``bk_top`` and each unit that is laid out as its own top. It finds the ports
+by name, so every top gets the same clocks and port delays:
 
 .. list-table::
+   :header-rows: 1
+   :widths: 35 20 15 15
+
+   * - Ports
+     - Clock
+     - Maximum delay
+     - Minimum delay
+   * - ``fe_valid``, ``fe_data`` and ``fe_rst_n``
+     - ``fe_clk``
+     - 12,000
+     - 1,000
+   * - every other input and every output
+     - ``clk``
+     - 500
+     - 50
+
+Both clocks come from one reference, but every signal that crosses between
+them goes through the asynchronous FIFO or a synchronizer wrapper, so the two
+clocks are declared asynchronous and no path between them is timed.
+
+There is one exception besides the clock groups. At ``bk_top`` the reset
+ports are false paths, because they reach only the reset synchronizers, whose
+first stage is allowed to go metastable. A unit laid out alone has the
+synchronized reset at its ``rst_n`` port, so there it is timed like any other
+input. There are no multicycle paths.
+
+Full-size synthesis
+-------------------
+
+``make synth`` builds ``bk_top`` at the product size (28 slots per lane and
+512 PEs, every unit) against the WC libraries. Each unit is kept as a module
+with its own ports, so the run reports each one, and the netlist keeps the
+unit boundaries that the top-level benches watch. Note that ``bk_code`` sits
+inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
+
+.. list-table:: Full-size synthesis by unit (``make synth``; cells exclude macros)
+   :header-rows: 1
+   :widths: 22 14 14 14 36
+
+   * - Unit
+     - Cells
+     - Registers
+     - Area (µm²)
+     - Macros
+   * - ``bk_fe``
+     - 5,717
+     - 1,472
+     - 928
+     - none
+   * - ``bk_snap``
+     - 7,458
+     - 1,790
+     - 23,117
+     - 8 fakeram7_256x256
+   * - ``bk_acq`` (512 PEs)
+     - 474,097
+     - 102,671
+     - 69,007
+     - 2 fakeregfile_64x64
+   * - ``bk_acqq``
+     - 20,264
+     - 4,652
+     - 3,464
+     - 2 fakeregfile_128x64
+   * - ``bk_code``
+     - 16,714
+     - 4,291
+     - 12,701
+     - 28 fakeram7_256x34
+   * - ``bk_corr`` (4 lanes of 28 slots)
+     - 244,088
+     - 75,703
+     - 50,994
+     - 124 fakeregfile_32x46
+   * - ``bk_loop``
+     - 34,194
+     - 7,676
+     - 7,803
+     - 10 fakeregfile_128x64
+   * - ``bk_lock``
+     - 41,138
+     - 13,098
+     - 11,771
+     - 19 fakeregfile_128x64
+   * - ``bk_integ``
+     - 42,400
+     - 9,825
+     - 9,742
+     - 9 fakeregfile_128x64, 4 fakeregfile_32x46
+   * - ``bk_meas``
+     - 8,820
+     - 2,222
+     - 3,029
+     - 20 fakeregfile_32x46
+   * - ``bk_host_dma``
+     - 4,722
+     - 1,125
+     - 752
+     - none
+   * - ``bk_host_regs``
+     - 34,708
+     - 9,126
+     - 5,832
+     - none
+   * - ``bk_top`` glue
+     - 240
+     - 5
+     - 29
+     - none
+   * - Total
+     - 934,560
+     - 233,656
+     - 199,170
+     - 226
+
+
+Synthesis reports two slacks, and they differ by a lot on this design. The
+first is the synthesis estimate of the layout. It counts wire load from the
+placed area, a clock tree and the buffers that layout will put on wide nets
+and ports. The second is the path report before repair, which takes ideal
+clocks and leaves every net as synthesis built it, so an inverter that drives
+fifty loads shows a slew of several nanoseconds. Neither is the sign-off
+figure; that is the routed timing of each unit below.
+
+.. list-table:: Full-size slack at WC (``make synth``)
    :header-rows: 1
    :widths: 60 40
 
-   * - Figure (``make synth``)
+   * - Figure
      - Value
-   * - Cells
-     - 402,766
-   * - Registers
-     - 117,581
-   * - Cell area
-     - 99,425 µm²
-   * - Memory macros
-     - 214
    * - Slack by the estimate of the layout, ``clk``
-     - +28 ps (met)
-   * - Worst slack before repair, ``clk``
-     - -1,164.7 ps
+     - -23 ps (missed)
+   * - Worst slack before repair
+     - -1,462.6 ps
    * - Total negative slack before repair
-     - -67,545 ps
+     - -576,809 ps
 
-.. list-table:: Memory macros
-   :header-rows: 1
-   :widths: 40 25 35
+These figures are stale for ``bk_fe``, ``bk_host_regs``, ``bk_integ``,
+``bk_lock`` and ``bk_loop``, whose RTL changed after this run, and the
+run has not been repeated since.
 
-   * - Instance
-     - Macro
-     - Count
-   * - ``u_corr`` code RAMs
-     - fakeram7_256x34
-     - 28 (7 per lane)
-   * - ``u_corr`` lane state, update, config and dump FIFO
-     - fakeregfile_32x46
-     - 124
-   * - ``u_meas`` snapshot banks
-     - fakeregfile_32x46
-     - 20
-   * - ``u_integ`` event queue
-     - fakeregfile_32x46
-     - 4
-   * - ``u_loop`` state RAM
-     - fakeregfile_128x64
-     - 10
-   * - ``u_lock`` row RAM and symbol RAM
-     - fakeregfile_128x64
-     - 19
-   * - ``u_integ`` status tables and band phases
-     - fakeregfile_128x64
-     - 9
+``make synth`` fails on its own check, because the estimate misses the clock
+by 23 ps. The latest path of the estimate runs through the divider of the
+reacquisition job builder in ``bk_acqq`` (``u_build.state`` to
+``u_build.remainder``). The same unit laid out alone meets WC setup with
+129 ps to spare, so we have left it as it is. The other register paths that
+the estimate puts behind the clock miss by 3 to 24 ps and cross a unit
+boundary (``bk_integ`` parity counts into the register block's unit counters,
+the event queue's push and drop flags into the interrupt bits, and the code
+parity flags of ``bk_code`` into the lanes), or sit in the PE sum of
+``bk_acq`` (3 ps). With the units kept apart, the estimate splits such a path
+between two port budgets, so these figures are rougher than the flat run's.
 
-The estimate report of the same synthesis names the latest paths. The latest
-register-to-register paths end in ``u_integ`` (the reacquisition due flag of
-the tail, +28 ps, and a partial sum of the band check, +88 ps), in ``u_lock``
-(stage 5 of the lock pipeline, +90 ps) and in ``u_corr`` (the slave carrier
-phase in stage 9 of a lane, +91 ps). The latest path to an output port
-(``s_axil_wready``) has 348 ps to spare.
+The path report before repair is led by one bit of lane 0's stage 9 visit
+register, which also reaches the event merge and another lane's retire
+FIFO, so synthesis has merged equal registers of the lanes. One small
+inverter then drives 49 loads (262 fF). Layout
+buffers such a net, and within one lane it is timed below. The full-size
+design as a whole has not been laid out, so this net has not been seen
+buffered at full size.
 
-Paths that fail before repair
------------------------------
 
-The path report before repair has 282 endpoints with negative slack. They are
-listed below, grouped by unit and by register or macro pin. ``make synth``
-prints the five worst paths only, and the full list came from the same
-synthesis with an endpoint report added. In the larger groups the worst path
-has one net whose driver was left small for a large load, and that single
-stage takes most of the miss. All of these paths meet by the estimate of the
-layout.
+Paths fixed in the RTL
+----------------------
+
+Each fix below keeps the cycle behaviour that the benches and the model
+check. The before-repair figures are from the earlier full-size report,
+which did not yet contain ``bk_snap`` and ``bk_acq``. The estimate figures
+are from the run with every unit before these fixes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 30 8 10 42
+   :widths: 18 42 40
 
    * - Unit
-     - Endpoints
-     - Count
-     - Slack (ps)
-     - Cause and planned fix
-   * - bk_lock
-     - symbol RAM write address
-     - 33
-     - -1,164.7
-     - The address (slot times 12 plus bank and word) is added in the write
-       cycle and drives 11 macros from one adder cell. Planned fix: register
-       the write address, data and enable in ``bk_lock_nav``, or carry the
-       slot's base address down the lock pipeline as a field.
-   * - bk_lock
-     - symbol RAM read address
-     - 22
-     - -539.4
-     - Same address sum for the packet builder. Planned fix: load a word
-       address register with the base when a packet is taken and increment
-       it per word.
-   * - bk_lock
-     - lock pipeline stage 5
-     - 18
-     - -91.5
-     - The magnitude and PLI means shift by a threshold field and then add.
-       Planned fix: do the shifts in stage 4 and keep only the add in stage 5.
-   * - bk_corr
-     - pair hold, held event, dump FIFO write data, snapshot
-     - 44
-     - -463.8 to -347.0
-     - One bit of the stage 9 visit register steers the dump record, the
-       event and the snapshot, and drives 39 loads through one inverter.
-       Planned fix: the buffer tree of layout. If layout misses it, decode the
-       select in stage 8 as a registered field.
-   * - bk_corr
-     - lane state RAM write enable
-     - 48
-     - -119.8
-     - Same stage 9 bit into 12 macro enables. Planned fix as above.
-   * - bk_corr
-     - stale update flags and record sequence of the config block
-     - 102
-     - -160.5 and -42.7
-     - One sum bit of an adder fans out to 26 loads. Planned fix: buffering,
-       or register that bit where the protocol leaves a cycle.
-   * - bk_corr
-     - dump FIFO count
-     - 2
-     - -98.1
-     - The arbiter's grant becomes the FIFO pop, which one small gate drives
-       into 16 loads ahead of the count update. Planned fix: buffering.
-   * - bk_corr
-     - stage 9 slave carrier phase and accumulators
-     - 5
-     - -25.4 and -25.2
-     - Wide adds, near the clock before buffering. Planned fix: buffering.
-   * - bk_integ
-     - band check partial sum, product and carry
-     - 6
-     - -64.6 to -26.1
-     - The product index selects the operands (41 loads) in front of the
-       multiply-add, so the select and the add share one stage. Planned fix:
-       register the selected operands one stage earlier.
-   * - bk_loop
-     - CORDIC x and y of one iteration
-     - 2
-     - -10.6 and -4.6
-     - The sign of y steers 40 adder inputs. Planned fix: buffering. A copy of
-       the sign register is merged away by synthesis, and summing both
-       directions and selecting after the adders came out slower.
+     - Path
+     - Fix
+   * - ``bk_lock``
+     - Symbol RAM read address, -539 ps before repair. The address (slot
+       times 12 plus bank and word) was summed in the read cycle and drove
+       11 macros.
+     - ``bk_lock_nav`` loads a read address register with the bank's first
+       word when a packet is taken and counts it up per word. The write
+       address, data and enable were already registered.
+   * - ``bk_lock``
+     - Lock pipeline stage 5, -92 ps before repair. The PLI and magnitude
+       means shifted a difference by a threshold field and then added.
+     - The shifts move to stage 4, so stage 5 only adds.
+   * - ``bk_acqq``
+     - Request search, the latest path of the estimate (-47 ps). Every slot
+       number was compared with the last slot served before two priority
+       picks.
+     - The slots after the last one served are kept as a registered mask.
+   * - ``bk_corr``
+     - Slave snapshot high word in stage 8, -33 ps by the estimate. A
+       three-input 32-bit sum.
+     - Both halves of the sum are formed in stage 7, and stage 8 only adds
+       the low carry.
 
-``bk_fe``, ``bk_meas``, the DMA engine and the register block have no
-endpoint with negative slack in either report.
+The remaining groups of the earlier before-repair report had buffering as
+their planned fix. The stage 9 select of a lane is timed in the lane's
+layout below, where it closes. The stale update flags of the configuration
+block and the dump FIFO pop sit in the blocks that ``bk_corr`` shares between
+the lanes, and the CORDIC sign in ``bk_loop``, and none of these has a
+closed layout yet. The band check of ``bk_integ`` (-65 ps
+before repair in the earlier report) now has 6 ps to spare by the estimate,
+so its operands were not moved.
+
+
+Layout
+------
+
+The full design has about 930,000 cells, far past the 40,000 cells that a
+whole-block run is meant for, so ``make pnr`` lays it out unit by unit. A
+whole-design run was not tried. Each unit is synthesized
+alone and run through the stock flow as its own top, from one
+``syn/config.mk`` (with ``UNIT`` naming the top) and the one SDC above. A run
+passes when every net is routed, the router leaves no DRC or antenna
+violation, and neither corner has negative setup or hold slack. The check
+reads the flow's metrics, its per-corner slack report and an open-net count
+on the final layout, and a missing file or section fails the unit.
+
+Each row is one run of ``make pnr PNR_UNITS=<unit>``, with ``<unit>`` the
+top in the first column. Cells are the standard cells of the final layout
+with tap cells and without fill, area is theirs, and slack is the worst over
+the unit's paths in picoseconds.
+
+.. list-table:: Routed units
+   :header-rows: 1
+   :widths: 17 11 10 9 9 9 9 9 9 8
+
+   * - Top
+     - Size
+     - Cells
+     - Area (µm²)
+     - Macros
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Result
+   * - ``bk_fe``
+     - product
+     - 6,858
+     - 996
+     - 0
+     - 239.4
+     - 31.6
+     - 1,032.8
+     - 25.3
+     - pass
+   * - ``bk_host_dma``
+     - product
+     - 8,178
+     - 1,005
+     - 0
+     - 85.8
+     - 19.8
+     - 680.0
+     - 18.5
+     - pass
+   * - ``bk_host_regs``
+     - product
+     - 51,766
+     - 6,987
+     - 0
+     - 38.6
+     - 85.6
+     - 702.4
+     - 39.5
+     - pass
+   * - ``bk_snap``
+     - product
+     - 14,955
+     - 1,467
+     - 8
+     - 236.6
+     - 58.2
+     - 689.6
+     - 21.2
+     - pass
+   * - ``bk_corr_lane``
+     - one lane
+     - 94,706
+     - 12,480
+     - 31
+     - 118.1
+     - 9.9
+     - 719.8
+     - 5.7
+     - pass
+   * - ``bk_acq``
+     - 64 PEs
+     - 70,048
+     - 9,748
+     - 2
+     - 134.7
+     - 49.1
+     - 544.0
+     - 16.8
+     - pass
+   * - ``bk_meas``, first run
+     - product
+     - 21,284
+     - 2,337
+     - 20
+     - 55.3
+     - -133.6
+     - 701.3
+     - -84.2
+     - fail (hold)
+   * - ``bk_acqq``
+     - product
+     - 30,726
+     - 3,720
+     - 2
+     - 129.2
+     - 54.9
+     - 704.9
+     - 18.0
+     - fail (2 DRC)
+   * - ``bk_loop``
+     - product
+     - not counted
+     - not counted
+     - 10
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - fail (1,363 DRC)
+   * - ``bk_lock``, first run
+     - product
+     - not counted
+     - not counted
+     - 19
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - fail (2,283 DRC)
+
+
+Six units close: ``bk_fe``, ``bk_host_dma``, ``bk_host_regs``,
+``bk_snap``, one ``bk_corr`` lane and a 64-PE ``bk_acq``. The others are not
+finished:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Top
+     - State
+   * - ``bk_meas``
+     - The first run failed hold (-133.6 ps at WC) before the extra hold
+       step below existed. The second run was still in detailed routing,
+       with 2,752 violations left at its eighth iteration, when these
+       figures were gathered.
+   * - ``bk_acqq``
+     - Timing met at both corners, but the router left two end-of-line
+       spacing violations on M5 between two signal nets. No second run.
+   * - ``bk_loop``
+     - The router left 1,363 violations, nearly all on M4 around the ten
+       state macros in the middle of the die, so the run was not timed. A
+       second run with 25% utilization and 6 µm macro halos is set up in
+       ``syn/config.mk`` but has not been made.
+   * - ``bk_lock``
+     - The first run failed routing the same way (2,283 violations). The
+       second run, with the settings of ``bk_loop``, was still in detailed
+       routing (2,143 violations at its third iteration) when these figures
+       were gathered.
+   * - ``bk_integ``, ``bk_code``
+     - Not laid out. ``bk_integ`` was stopped before placement to give its
+       slot to the second ``bk_lock`` run, and ``bk_code`` was queued behind
+       ``bk_meas``. Both have the roomier settings of ``bk_loop``.
+   * - ``bk_corr`` shared blocks, ``bk_top``
+     - Not laid out. ``syn/config.mk`` keeps the test size for a run of
+       ``bk_top``, which has not been made.
+
+``bk_corr`` is laid out as one of its four identical lanes
+(``bk_corr_lane`` with lane 0 and 28 slots), which holds the lane's state,
+update, configuration and dump FIFO macros, the shadow tables and the code
+window. The blocks that ``bk_corr`` shares between the lanes (configuration
+staging, dump arbiter and event merge) and ``bk_code`` are not inside that
+run. ``bk_acq`` is laid out with a chain of 64 PEs, an eighth of the product
+chain, together with the full head, token stages and result file
+(``VERILOG_TOP_PARAMS = NUM_PE 64`` in ``syn/config.mk``). Each PE only talks
+to its neighbours, so a longer chain adds copies of the same paths.
+
+Several units feed macro data pins straight from their ports. The macros
+hold for 50 ps behind a clock tree of up to about 400 ps, and with the
+minimum input delay of 50 ps such a pin needs a long chain of hold buffers.
+The flow's own repair stops at a fixed share of buffers, so
+``syn/hold_repair.tcl`` repairs hold once more after the clock tree with a
+higher limit.
+
+The figures of ``bk_fe``, ``bk_host_dma`` and ``bk_host_regs`` are stale.
+They were laid out from the RTL before the latest ingress and register-block
+changes (new window, blanking and event blocks in ``bk_fe``, the register
+block split into several modules) and have not been rerun. Both ``bk_lock``
+runs were synthesized before the lock detector's new power test and C/N0
+correction landed, so their figures are stale as well.
+
+
+Equivalence
+-----------
+
+``make equiv`` proves each routed netlist of ``make pnr`` equal to the RTL of
+its unit. Only a proof passes, and a run that ends without an answer fails. The
+reference marks the places where the RTL gives x (a read past the end of an
+array, for example), and there the netlist may hold any value. Registers are
+compared free, not one to one, because layout may duplicate or resize them.
+``bk_fe`` has two clocks, so its run leaves glitches on clocks and resets
+unchecked. The synchronizer wrappers cover those crossings.
+
+.. list-table:: Routed netlists against their RTL (``make equiv PNR_UNITS=<unit>``)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Top
+     - Result
+   * - ``bk_fe``
+     - equal (stale RTL, as above)
+   * - ``bk_host_dma``
+     - equal (stale RTL, as above)
+   * - ``bk_host_regs``
+     - equal (stale RTL, as above)
+   * - ``bk_snap``
+     - equal
+   * - ``bk_corr_lane``
+     - equal
+   * - ``bk_acq`` (64 PEs)
+     - equal
+
+The units whose layout failed have no routed netlist to prove. Every proof
+above ran with ``golden_x: dont_care`` because each reference has at least
+one x.
+
+
+Gate level
+----------
+
+``make gate`` synthesizes ``bk_top`` at the test size (4 slots per lane, 16
+PEs) and runs the netlist on the four-state simulator with the kit's cell
+models and our macro models, without timing.
+
+.. list-table:: Gate-level runs (``make gate``)
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Run
+     - Result
+   * - Synthesis at the test size
+     - 500,060 cells (60 of them macros), 149,021 registers, 117,258 µm²,
+       from the RTL before the latest lock detector and integrity changes
+   * - Reset from unknown state (``dv/gate/bk_reset_x_tb.sv``): both
+       resets held for 64 core cycles from time zero, then 2,000 core cycles
+       watched with idle ports
+     - pass, no control output (the AXI4-Lite ready and valid outputs, the
+       AXI4 master's valid, last and ready, and ``irq``) unknown in any
+       watched cycle
+   * - ``top_pair::top_pair_dumps`` on the netlist
+     - not passed. The only run stopped at the 600 s wall-clock
+       limit (the bench's own, used before the netlist got a limit of its
+       own) with its last logged bus write at 97 ns of simulated time. The
+       test runs for tens of thousands of core cycles (its watchdog allows
+       104,000), and the netlist with the test's per-cycle port monitor runs
+       far too slowly for that. A rerun with a longer limit has not
+       been made.
+
