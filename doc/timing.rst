@@ -371,9 +371,9 @@ finished:
      - State
    * - ``bk_meas``
      - The first run failed hold (-133.6 ps at WC) before the extra hold
-       step below existed. The second run was still in detailed routing,
-       with 2,752 violations left at its eighth iteration, when these
-       figures were gathered.
+       step below existed. The second run was stopped in detailed routing,
+       with 2,605 violations left after its eighth iteration and no time
+       left to finish.
    * - ``bk_acqq``
      - Timing met at both corners, but the router left two end-of-line
        spacing violations on M5 between two signal nets. No second run.
@@ -384,9 +384,11 @@ finished:
        ``syn/config.mk`` but has not been made.
    * - ``bk_lock``
      - The first run failed routing the same way (2,283 violations). The
-       second run, with the settings of ``bk_loop``, was still in detailed
-       routing (2,143 violations at its third iteration) when these figures
-       were gathered.
+       second run, with the settings of ``bk_loop``, was stopped in detailed
+       routing with 2,570 violations after its fifth iteration, a count that
+       had been rising. More room alone does not clear these units, so the
+       cause (probably pin access at the 128x64 register files) is still
+       open.
    * - ``bk_integ``, ``bk_code``
      - Not laid out. ``bk_integ`` was stopped before placement to give its
        slot to the second ``bk_lock`` run, and ``bk_code`` was queued behind
