@@ -371,9 +371,11 @@ finished:
      - State
    * - ``bk_meas``
      - The first run failed hold (-133.6 ps at WC) before the extra hold
-       step below existed. The second run was stopped in detailed routing,
-       with 2,605 violations left after its eighth iteration and no time
-       left to finish.
+       step below existed, but it routed clean. The second run added 7,748
+       hold buffers in that step to the 2,956 of the flow's own repair, and
+       it was stopped in detailed routing with 2,605 violations left after
+       its eighth iteration. The extra buffers in front of the macros
+       probably crowd the routing there.
    * - ``bk_acqq``
      - Timing met at both corners, but the router left two end-of-line
        spacing violations on M5 between two signal nets. No second run.
@@ -386,9 +388,9 @@ finished:
      - The first run failed routing the same way (2,283 violations). The
        second run, with the settings of ``bk_loop``, was stopped in detailed
        routing with 2,570 violations after its fifth iteration, a count that
-       had been rising. More room alone does not clear these units, so the
-       cause (probably pin access at the 128x64 register files) is still
-       open.
+       had been rising. Neither ``bk_lock`` run nor the ``bk_loop`` run got
+       buffers from the extra hold step, so their congestion has another
+       cause, which is still open.
    * - ``bk_integ``, ``bk_code``
      - Not laid out. ``bk_integ`` was stopped before placement to give its
        slot to the second ``bk_lock`` run, and ``bk_code`` was queued behind
