@@ -388,8 +388,8 @@ finished:
      - The first run failed routing the same way (2,283 violations). The
        second run, with the settings of ``bk_loop``, was stopped in detailed
        routing with 2,570 violations after its fifth iteration, a count that
-       had been rising. Neither ``bk_lock`` run nor the ``bk_loop`` run got
-       buffers from the extra hold step, so their congestion has another
+       had been rising. The extra hold step found nothing to repair in this
+       run or in the ``bk_loop`` run, so their congestion has another
        cause, which is still open.
    * - ``bk_integ``, ``bk_code``
      - Not laid out. ``bk_integ`` was stopped before placement to give its
