@@ -103,8 +103,9 @@ Measured on seed 1 (samples at 20.46 Msps):
        periods, the first ending at a secondary-code epoch 12,800 samples later
      - ``acq_handoff_long_integration``
    * - Retry and alternation after a satellite sets
-     - LOST 5,396 samples after the satellite set, requests every 8,320 samples (``REACQ_DELAY``
-       of 8,000 rounded up to the next dump), jobs in the order S R S S R S S S R
+     - LOST 4,755 samples after the satellite set, requests every 8,320 samples (``REACQ_DELAY``
+       of 8,000 rounded up to the next dump), jobs in the order S R S S R S S R before the run
+       ends, one software job short (a known issue)
      - ``recovery_setting_satellite``
 
 Each runs with ``make test BENCH=top_acq TESTCASE=<test>``.
