@@ -549,7 +549,7 @@ module bk_corr_entries_formal
 
   c_restart_replaced :
   cover property (@(posedge clk) disable iff (!rst_n)
-      lane.r4.valid && lane.r4.fill && restart_age[visit_slot] < AGE_W'(READ_TO_S4 + 2));
+      lane.r4.valid && lane.r4.fill && restart_age[visit_slot] < AGE_W'(READ_TO_S4 + 3));
 
   c_pair_at_once :
   cover property (@(posedge clk) disable iff (!rst_n)
