@@ -27,7 +27,7 @@ PYTEST_WORKERS := $(if $(filter 1,$(JOBS)),-n 0,-n $(JOBS))
 VERILATOR_LINT := verilator --quiet --lint-only -Wall rtl/lint.vlt
 SLANG_LINT := slang -q -f rtl/slang.f
 
-.PHONY: ci help check-sources lint lint-verilator lint-slang lint-wrappers test test-long coverage \
+.PHONY: ci help check-sources lint lint-verilator lint-slang lint-wrappers test test-long coverage coverage-report \
 	format-check mutants mutants-draw clean
 
 ci: lint elab test
@@ -38,6 +38,7 @@ help:
 	@echo "make test           every bench; BENCH=name TESTCASE=test SEED=n narrow it"
 	@echo "make test-long      the same with the long tests that CI leaves out"
 	@echo "make coverage       line and branch coverage of the benches"
+	@echo "make coverage-report  the coverage report alone, after make test COVERAGE=1"
 	@echo "make format-check   reports RTL that the formatter would change"
 	@echo "make mutants        runs the planted faults of dv/mutants/table.tsv"
 	@echo "make formal         the SymbiYosys proofs of formal/"
@@ -74,18 +75,22 @@ lint-wrappers: check-sources
 	$(VERILATOR_LINT) --top-module bk_ram_1r1w -f $(WRAPPER_LIST) -GWIDTH=168 -GDEPTH=28
 	$(SLANG_LINT) $(addprefix --top ,$(WRAPPERS)) -f $(WRAPPER_LIST)
 
-# Benches
+# Benches. COVERAGE=1 builds them with coverage into build/cov/, after clearing the runs of earlier
+# coverage builds so that no stale run is merged.
 test:
+	$(if $(filter 1,$(COVERAGE)),rm -rf $(BUILD)/cov/*/runs)
 	$(PYTEST) $(PYTEST_WORKERS) dv/test_benches.py
 
 # The long tests too, which CI leaves out (each bench lists its own in long_tests)
 test-long:
 	LONG=1 $(PYTEST) $(PYTEST_WORKERS) dv/test_benches.py
 
-# Runs of earlier coverage builds are cleared first, so that no stale run is merged
 coverage:
-	rm -rf $(BUILD)/cov/*/runs
-	COVERAGE=1 $(PYTEST) $(PYTEST_WORKERS) dv/test_benches.py
+	$(MAKE) --no-print-directory test COVERAGE=1
+	$(MAKE) --no-print-directory coverage-report
+
+# The report alone, over the runs that make test COVERAGE=1 left
+coverage-report:
 	$(PYTHON) dv/coverage_report.py --min $(or $(COVERAGE_MIN),90)
 
 format-check:
