@@ -22,7 +22,7 @@ SEED ?= 1
 export BENCH TESTCASE SEED
 
 PYTEST := $(PYTHON) -m pytest -p no:cacheprovider -q -rfExX
-PYTEST_WORKERS := $(if $(filter 1,$(JOBS)),-n 0,-n $(JOBS))
+PYTEST_WORKERS := $(if $(filter 1,$(JOBS)),-n 0,-n $(JOBS) --dist worksteal)
 
 VERILATOR_LINT := verilator --quiet --lint-only -Wall rtl/lint.vlt
 SLANG_LINT := slang -q -f rtl/slang.f

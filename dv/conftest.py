@@ -62,10 +62,13 @@ def pytest_unconfigure(config):
 
 
 def pytest_collection_modifyitems(items):
-    # Largest benches first: their builds start first and their tests tend to run longest
+    # Largest benches first: their builds start first and their tests tend to run longest. Among
+    # benches of one size, the one with the longest wall-clock limit goes first.
     weights = {}
     for item in items:
         bench = item.callspec.params["bench"]
         if bench.name not in weights:
             weights[bench.name] = benchlib.build_weight(bench)
-    items.sort(key=lambda item: (-weights[item.callspec.params["bench"].name], item.callspec.params["bench"].name))
+    items.sort(key=lambda item: (-weights[item.callspec.params["bench"].name],
+                                 -item.callspec.params["bench"].timeout,
+                                 item.callspec.params["bench"].name))
