@@ -103,10 +103,11 @@ was measured on the present design unless it says otherwise.
 
 | Target | Figure | Measured by |
 | --- | --- | --- |
-| Relative phase within 0.02 cycle RMS (45 dB-Hz, 2 m baseline at 30 degrees per second, 1 ms, 1,000 dumps), loop processor bench | LOOP_RMS cycle RMS | `make test BENCH=loop TESTCASE=loop_rel_phase_accuracy` |
-| The same end to end at the top level, short code, records from the ring | PAIR_RMS cycle RMS over 129 records (fewer than the 1,000 dumps of the target) | `make test BENCH=top_chain TESTCASE=pair_track` |
-| CORDIC phase error within 1/4096 cycle (16 units of 2^-16 cycle) | worst CORDIC_WORST units | `make test BENCH=loop TESTCASE=loop_cordic_accuracy` |
+| Relative phase within 0.02 cycle RMS (45 dB-Hz, 2 m baseline at 30 degrees per second, 1 ms, 1,000 dumps), loop processor bench | 0.0059 cycle RMS | `make test BENCH=loop TESTCASE=loop_rel_phase_accuracy` |
+| The same end to end at the top level, short code, records from the ring | 0.0058 cycle RMS over 129 records (fewer than the 1,000 dumps of the target) | `make test BENCH=top_chain TESTCASE=pair_track` |
+| CORDIC phase error within 1/4096 cycle (16 units of 2^-16 cycle) | worst 1.94 units | `make test BENCH=loop TESTCASE=loop_cordic_accuracy` |
 | Every NCO update within 256 samples of its dump, all 112 slots dumping on one sample (product size) | worst chain latency 1,892 cycles, 5,301 of 7,168 cycles to spare, no late update; the short run in CI gives the same worst case from 112 updates | `make test-long BENCH=top_full TESTCASE=update_latency`, `make test BENCH=top_full TESTCASE=update_latency_short` |
+| The same at the test size (16 slots) | worst 356 cycles of 4,096, no late update | `make test BENCH=top_chain TESTCASE=update_latency` |
 | At least 99% of slips of one cycle or more flagged within two epochs, 40 dB-Hz, default threshold words | 149 of 149 (100%) | `make test BENCH=integ TESTCASE=integ_slip_rate` |
 | Fewer than one false flag per 10,000 clean dumps at 40 dB-Hz, default threshold words | 0 in 10,527 dumps | `make test BENCH=integ TESTCASE=integ_slip_rate` |
 | The same at 45 dB-Hz (for information) | 0 in 10,861 dumps | `make test-long BENCH=integ TESTCASE=integ_false_flags_45` |
@@ -121,7 +122,7 @@ was measured on the present design unless it says otherwise.
 | Recovery without software (master shaded to LOST while its slave has signal) | master back in TRACK 12,799 samples after the reacquisition's restart, slave 17,279, no register write | `make test BENCH=top_acq TESTCASE=recovery_master_lost` |
 | Clock 572.88 MHz at the slow corner, full size, every unit | missed by 23 ps on the synthesis estimate of the layout (a divider step in the job queue's builder); before buffering the worst path misses by 1,462 ps; figures of five units are from older RTL | `make synth` |
 | Layout of each unit alone at 572.88 MHz, WC and BC | `bk_fe`, `bk_host_dma`, `bk_host_regs`, `bk_snap`, one full `bk_corr` lane and a 64-PE `bk_acq` segment routed with no DRC and no negative slack, each proved equal to its RTL; `bk_acqq`, `bk_meas`, `bk_loop` and `bk_lock` do not close; `bk_integ`, `bk_code` and `bk_top` not laid out (`doc/timing.rst`) | `make pnr`, `make equiv` |
-| Line and branch coverage, 90% each | COVERAGE_FIGURES | `make coverage` |
+| Line and branch coverage, 90% each, over every bench that CI runs | lines 6,026 of 6,089 (99.0%), branches 2,412 of 2,483 (97.1%); 5 of the test plan's cover points not reached | `make coverage` |
 
 ## Known issues
 
@@ -152,7 +153,9 @@ coverage and the reacquisition re-request below stand in the way.
   Sixteen restarts of one slot that are all applied within 256 samples would still alias, which
   the interface specification forbids software to do but the hardware does not refuse. This
   change to the restart rule has not been through a design review of its own.
-- Coverage: COVERAGE_ISSUE
+- Five of the test plan's cover points are not reached: no test takes a slave to LOST (a
+  secondary-antenna blockage of over 100 dumps while its master tracks), nor degrades a slave while
+  it is in SEED with its master in TRACK. `make coverage` lists them as known issues.
 - Layout: `bk_acqq` ends with 2 router DRC violations, `bk_meas` misses hold (ports that feed
   macros), and `bk_loop` and `bk_lock` end with over 1,000 DRC violations from congestion whose
   cause is not found. `bk_integ` and `bk_code` have not been laid out, nor the shared blocks of
