@@ -78,7 +78,10 @@ make coverage     # line, branch and cover-point coverage of every bench
 
 CI runs `.ci/run`, which installs its packages and calls `make lint`, `make elab`,
 `make test COVERAGE=1` (every bench once, built with coverage), `make formal`, `make mutants` and
-`make coverage-report`; on 8 cores it took CI_MINUTES minutes.
+`make coverage-report`. On 8 cores the steps took about 70 minutes in all, against an aim of half
+an hour: the test step 48 minutes (measured before idle workers could take waiting tests), the
+proofs 4 and the planted faults 14 (those two side by side), lint, elaboration and the report a
+minute.
 The tools behind each target are listed in `tools/README.rst`.
 
 A release also passes these, which run outside CI (`doc/timing.rst`):
@@ -127,8 +130,8 @@ was measured on the present design unless it says otherwise.
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_issues.txt`, where `make test` reports
-them as expected failures. This is not yet release 1.0: the layout runs, the clock at full size,
-coverage and the reacquisition re-request below stand in the way.
+them as expected failures. This is not yet release 1.0: the layout runs, the clock at full size, five
+unreached cover points and the reacquisition re-request below stand in the way.
 
 - A passing reacquisition hands off, but the slot stays LOST until the restart applies, and a LOST
   dump in that window can ask again once `REACQ_DELAY` has passed. The second job's handoff then
