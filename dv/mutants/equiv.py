@@ -14,6 +14,8 @@ import subprocess
 import sys
 from pathlib import Path
 
+import mutants
+
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 FILELIST = ROOT / "rtl" / "bk_top.f"
@@ -46,21 +48,13 @@ def prove(row, timeout):
     gate_tree = folder / "gate"
     shutil.copytree(ROOT / "rtl", gate_tree / "rtl")
 
-    # Plant the fault
-    target = gate_tree / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    # The nearest line with the old text, as make mutants plants it
-    recorded = int(row["line"]) - 1
-    matches = [index for index, line in enumerate(lines) if line.split("//", 1)[0].strip() == row["old"]]
-    near = sorted((abs(index - recorded), index) for index in matches if abs(index - recorded) <= 40)
-    if not near or (len(near) > 1 and near[0][0] == near[1][0]):
-        print(f"{row['id']}: {row['file']} no longer holds the old text near line {row['line']}")
+    # Plant the fault where make mutants plants it
+    problem, where = mutants.plant(row, gate_tree / "rtl")
+    if problem:
+        print(f"{row['id']}: {row['file']} {problem}")
         return False
-    number = near[0][1]
-    lines[number] = lines[number].replace(row["old"], row["new"], 1)
-    target.write_text("".join(lines))
 
-    top = module_of(ROOT / row["file"])
+    top = module_of(ROOT / where.split(":", 1)[0])
     gold = " ".join(str(path) for path in sources(ROOT))
     gate = " ".join(str(path) for path in sources(gate_tree))
     config = folder / "fault.eqy"
