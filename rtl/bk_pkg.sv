@@ -137,7 +137,7 @@ package bk_pkg;
 
   // Secondary-code table entry
   typedef struct packed {
-    logic [SEC_LEN_W-1:0] length;
+    logic [SEC_LEN_W-1:0]   length;
     logic [SEC_MAX_LEN-1:0] chips;
   } bk_sec_entry_t;
 
@@ -327,7 +327,7 @@ package bk_pkg;
 
   // Best and runner-up of one bin
   typedef struct packed {
-    logic [6:0] bin;
+    logic [6:0]  bin;
     logic [15:0] best_hyp;
     logic [31:0] best_power;
     logic [15:0] second_hyp;
