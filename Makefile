@@ -33,7 +33,7 @@ SLANG_LINT := slang -q -f rtl/slang.f
 ci: lint elab test
 
 help:
-	@echo "make lint           Verilator -Wall and slang on the product and test builds"
+	@echo "make lint           the RTL format check, then Verilator -Wall and slang on the product and test builds"
 	@echo "make elab           synthesis elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make test           every bench; BENCH=name TESTCASE=test SEED=n narrow it"
 	@echo "make test-long      the same with the long tests that CI leaves out"
@@ -58,7 +58,7 @@ check-sources:
 	exit $$status
 
 # Lint
-lint: lint-wrappers lint-verilator lint-slang
+lint: format-check lint-wrappers lint-verilator lint-slang
 
 lint-verilator: check-sources
 	$(VERILATOR_LINT) --top-module $(TOP) -f $(TOP_LIST)
@@ -93,9 +93,11 @@ coverage:
 coverage-report:
 	$(PYTHON) dv/coverage_report.py --min $(or $(COVERAGE_MIN),90)
 
+# Every RTL file, whatever its folder or extension
 format-check:
+	@command -v verible-verilog-format >/dev/null || { echo "format-check needs verible-verilog-format on PATH" >&2; exit 1; }
 	@status=0; \
-	for file in rtl/*.sv; do \
+	for file in $$(find rtl -name '*.sv' -o -name '*.svh' -o -name '*.v' | sort); do \
 	  verible-verilog-format --verify "$$file" >/dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
 	done; \
 	exit $$status
