@@ -771,7 +771,8 @@ sec_adjust         ``sec_adjust`` of the lock results
 =================  =================================================================
 
 The writer looks up the slot's current generation on bk_corr's status port
-and compares it in the next cycle. An update whose generation differs is
+and compares it in the next cycle. The tail uses the port in its compare
+cycle, so a writer lookup in that cycle waits one cycle. An update whose generation differs is
 dropped and counted in ``discard_count``, and the others are offered from the
 cycle after the compare. Updates leave in job order and are held until
 ``update_ready``.
@@ -964,10 +965,24 @@ A master or single that goes LOST offers a request with its slot, the job's
 ``index`` and the dump's ``carr_freq`` and ``code_rate``, and notes the index
 in ``reacq_index``. While it stays LOST, any job with ``(dump.index -
 reacq_index) mod 2**48 >= reacq_delay`` offers another and notes the new index.
-So a failed reacquisition is asked for again after ``REACQ_DELAY`` samples,
-measured at the slot's dumps. The tail waits while a request is not yet taken.
-A LOST slot writes no updates. Its first job with a new generation is a restart
-and takes it to PULL_IN.
+So a failed reacquisition, or one whose handoff was cancelled, is asked for
+again after ``REACQ_DELAY`` samples, measured at the slot's dumps. The tail
+waits while a request is not yet taken. A LOST slot writes no updates. Its
+first job with a new generation is a restart and takes it to PULL_IN.
+
+A passing handoff writes its restart about 1,024 samples or more before the
+restart applies, and the slot keeps dumping with its old generation in the
+meantime. To avoid a second job whose handoff would restart the slot again
+during its pull-in, the tail makes no request at all, first or repeated, for
+a job whose generation differs from the slot's current generation in bk_corr.
+It reads that generation on bk_corr's status port in its compare cycle. A host
+start written to a slot that then goes LOST on an old-generation dump is
+treated the same way. For example, with ``REACQ_DELAY`` at 8,000 samples, a
+slot that went LOST at sample 90,101 and whose handoff restart was written at
+101,737 to apply at 102,987 asks for nothing at its dumps in between, even
+though they come more than 8,000 samples after ``reacq_index``. The
+``integ_reacq_handoff`` test covers this, and the retry after a failed job or
+a cancelled handoff.
 
 Bit s of ``lost_map`` is set by a status write of slot s as a master or single
 in LOST, and cleared by any other write of that entry and by reset. It keeps
@@ -1062,7 +1077,8 @@ Host or bk_meas status read and a job writing the      old or new, each read is 
 slot
 bk_meas status read of a slot whose first job after    the copy, which equals the old entry
 the epoch is being written
-Writer and host readback on bk_corr's status port      writer first, the host read waits
+Tail, writer and host readback on bk_corr's status   tail first, then the writer, and the host read
+port                                                   waits
 Two event sources in one cycle                         lower type first, the other holds
 Event pop and a new event in one cycle                 both happen
 Taken event and a full queue with a pop in one cycle   dropped and counted

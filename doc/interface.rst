@@ -859,7 +859,12 @@ switches gains only.
 
 A LOST master or single asks for reacquisition. If the reacquisition job
 fails, or its handoff is cancelled, and the slot is still LOST, the request is
-set again after ``REACQ_DELAY`` samples. When reacquisition jobs and software
+set again after ``REACQ_DELAY`` samples, counted from the last request at the
+slot's dumps. Once a restart has been written to the slot (a passing handoff
+or a start), the slot asks for nothing more until that restart applies, so a
+passing job is not followed by a second one. ``REACQ_DELAY`` should be longer
+than a reacquisition job, so that the request is not set again while its job
+still runs. When reacquisition jobs and software
 jobs both wait, they are started alternately, beginning with whichever kind
 did not run last. A running job is never aborted.
 

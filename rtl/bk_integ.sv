@@ -357,6 +357,8 @@ module bk_integ
   logic [SLOT_W-1:0] lost_slot;
   logic lost_value;
   logic [31:0] tail_parity_count;
+  logic tail_lookup;
+  logic [SLOT_W-1:0] tail_lookup_slot;
 
   bk_integ_tail #(
       .result_t(result_t),
@@ -364,44 +366,47 @@ module bk_integ
       .event_t (event_t),
       .reacq_t (reacq_t)
   ) u_tail (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .lock_valid      (lock_valid),
-      .lock_ready      (lock_ready),
-      .lock_result     (lock_result),
-      .limits          (limits),
-      .reacq_delay     (reacq_delay),
-      .epoch_valid     (epoch_valid),
-      .epoch_sample    (epoch_sample),
-      .read_req        (read_req[READER_TAIL]),
-      .read_slot       (read_slot[READER_TAIL]),
-      .rsp_valid       (rsp_valid),
-      .rsp_reader      (rsp_reader),
-      .rsp_live        (rsp_live),
-      .rsp_live_ok     (rsp_live_ok),
-      .write_valid     (write_valid),
-      .write_slot      (write_slot),
-      .write_entry     (write_entry),
-      .write_copy      (write_copy),
-      .write_copy_entry(write_copy_entry),
-      .write_copy_known(write_copy_known),
-      .loop_wb_valid   (loop_wb_valid),
-      .loop_wb_slot    (loop_wb_slot),
-      .loop_wb_accept  (loop_wb_accept),
-      .update_valid    (tail_update_valid),
-      .update          (tail_update),
-      .update_room     (writer_room),
-      .event_valid     (chain_event_valid),
-      .event_ready     (chain_event_ready),
-      .event_out       (chain_event),
-      .reacq_valid     (reacq_valid),
-      .reacq_ready     (reacq_ready),
-      .reacq           (reacq),
-      .lost_valid      (lost_valid),
-      .lost_slot       (lost_slot),
-      .lost_value      (lost_value),
-      .slip_count      (slip_count),
-      .parity_count    (tail_parity_count)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lock_valid        (lock_valid),
+      .lock_ready        (lock_ready),
+      .lock_result       (lock_result),
+      .limits            (limits),
+      .reacq_delay       (reacq_delay),
+      .epoch_valid       (epoch_valid),
+      .epoch_sample      (epoch_sample),
+      .read_req          (read_req[READER_TAIL]),
+      .read_slot         (read_slot[READER_TAIL]),
+      .rsp_valid         (rsp_valid),
+      .rsp_reader        (rsp_reader),
+      .rsp_live          (rsp_live),
+      .rsp_live_ok       (rsp_live_ok),
+      .write_valid       (write_valid),
+      .write_slot        (write_slot),
+      .write_entry       (write_entry),
+      .write_copy        (write_copy),
+      .write_copy_entry  (write_copy_entry),
+      .write_copy_known  (write_copy_known),
+      .generation_lookup (tail_lookup),
+      .generation_slot   (tail_lookup_slot),
+      .current_generation(corr_status_generation),
+      .loop_wb_valid     (loop_wb_valid),
+      .loop_wb_slot      (loop_wb_slot),
+      .loop_wb_accept    (loop_wb_accept),
+      .update_valid      (tail_update_valid),
+      .update            (tail_update),
+      .update_room       (writer_room),
+      .event_valid       (chain_event_valid),
+      .event_ready       (chain_event_ready),
+      .event_out         (chain_event),
+      .reacq_valid       (reacq_valid),
+      .reacq_ready       (reacq_ready),
+      .reacq             (reacq),
+      .lost_valid        (lost_valid),
+      .lost_slot         (lost_slot),
+      .lost_value        (lost_value),
+      .slip_count        (slip_count),
+      .parity_count      (tail_parity_count)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -412,7 +417,7 @@ module bk_integ
     end
   end
 
-  // Update writer, first on the correlator's status port
+  // Update writer, on the correlator's status port after the tail
   logic writer_lookup;
   logic [SLOT_W-1:0] writer_slot;
 
@@ -425,6 +430,7 @@ module bk_integ
       .in_update         (tail_update),
       .room              (writer_room),
       .lookup_valid      (writer_lookup),
+      .lookup_grant      (!tail_lookup),
       .lookup_slot       (writer_slot),
       .current_generation(corr_status_generation),
       .update_valid      (update_valid),
@@ -535,7 +541,7 @@ module bk_integ
 
   assign read_req[READER_HOST] = host_busy && !host_entry_asked;
   assign read_slot[READER_HOST] = host_slot;
-  assign corr_status_slot = writer_lookup ? writer_slot : host_slot;
+  assign corr_status_slot = tail_lookup ? tail_lookup_slot : writer_lookup ? writer_slot : host_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -553,7 +559,7 @@ module bk_integ
       host_config_pending  <= 1'b0;
       host_restart_pending <= 1'b0;
     end else begin
-      host_corr_sample <= host_busy && !host_corr_asked && !writer_lookup;
+      host_corr_sample <= host_busy && !host_corr_asked && !writer_lookup && !tail_lookup;
       if (host_status_req_valid && !host_busy) begin
         host_busy        <= 1'b1;
         host_slot        <= host_status_req_slot;
@@ -570,7 +576,7 @@ module bk_integ
           host_entry_ok   <= rsp_live_ok;
           host_entry_done <= 1'b1;
         end
-        if (!host_corr_asked && !writer_lookup) begin
+        if (!host_corr_asked && !writer_lookup && !tail_lookup) begin
           host_corr_asked <= 1'b1;
         end
         if (host_corr_sample) begin

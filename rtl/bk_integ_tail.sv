@@ -40,6 +40,10 @@ module bk_integ_tail
     output bk_status_entry_t              write_copy_entry,
     output logic                          write_copy_known,
 
+    output logic              generation_lookup,
+    output logic [SLOT_W-1:0] generation_slot,
+    input  logic [ GEN_W-1:0] current_generation,
+
     output logic              loop_wb_valid,
     output logic [SLOT_W-1:0] loop_wb_slot,
     output logic              loop_wb_accept,
@@ -112,6 +116,7 @@ module bk_integ_tail
   logic master_stamp_before;
   logic slave_stamp_before;
   logic reacq_due;
+  logic restart_written;
   step_t master_step;
   step_t slave_step;
   logic accepted;
@@ -136,6 +141,8 @@ module bk_integ_tail
       (!reacq_valid || reacq_ready);
   assign take = lock_valid && lock_ready;
 
+  assign generation_lookup = state == TAIL_COMPARE;
+  assign generation_slot = ctx.slot;
   assign read_req = state == TAIL_READ_MASTER || (state == TAIL_READ_SLAVE && ctx.pair);
   assign read_slot = state == TAIL_READ_SLAVE ? ctx.slot + SLOT_W'(1) : ctx.slot;
 
@@ -435,7 +442,12 @@ module bk_integ_tail
   end
 
   // Reacquisition, asked again after the delay while LOST
-  assign reacq_request = master_done.state == CH_LOST && (master_old.state != CH_LOST || reacq_due);
+  //
+  // A job whose generation is no longer the slot's current one comes after a restart was written
+  // (a passing handoff or a host start). That restart answers the loss, and a request now would
+  // start a second job whose handoff restarts the slot again during its pull-in, so none is made.
+  assign reacq_request = master_done.state == CH_LOST && !restart_written &&
+      (master_old.state != CH_LOST || reacq_due);
 
   // Schedule
   always_ff @(posedge clk or negedge rst_n) begin
@@ -450,6 +462,7 @@ module bk_integ_tail
       master_stamp_before <= 1'b0;
       slave_stamp_before  <= 1'b0;
       reacq_due           <= 1'b0;
+      restart_written     <= 1'b0;
       master_done         <= '0;
       accepted_done       <= 1'b0;
       slave_done          <= '0;
@@ -486,6 +499,7 @@ module bk_integ_tail
         end
         TAIL_MASTER: begin
           slave_stamp_before <= at_or_before(slave_old.stamp, epoch_sample);
+          restart_written <= current_generation != ctx.generation;
           master_done <= master_step;
           accepted_done <= accepted;
           state <= TAIL_SLAVE;

@@ -1,8 +1,8 @@
 // Update writer: checks each loop update's generation against the slot's current one, then offers it
 //
 // Updates wait in a two-entry queue. The oldest one looks up its slot on the correlator's status
-// port, and in the next cycle it is either dropped (another generation) or offered until bk_corr
-// takes it.
+// port when the tail leaves it free, and in the next cycle it is either dropped (another generation)
+// or offered until bk_corr takes it.
 module bk_integ_writer
   import bk_pkg::*;
 #(
@@ -16,6 +16,7 @@ module bk_integ_writer
     output logic    room,
 
     output logic              lookup_valid,
+    input  logic              lookup_grant,
     output logic [SLOT_W-1:0] lookup_slot,
     input  logic [ GEN_W-1:0] current_generation,
 
@@ -87,7 +88,11 @@ module bk_integ_writer
             state <= WRITE_LOOKUP;
           end
         end
-        WRITE_LOOKUP: state <= WRITE_CHECK;
+        WRITE_LOOKUP: begin
+          if (lookup_grant) begin
+            state <= WRITE_CHECK;
+          end
+        end
         WRITE_CHECK: begin
           if (match) begin
             state <= WRITE_OFFER;

@@ -10,8 +10,10 @@ UPDATE_DELAY = 256
 RECORD_DELAY = 256
 
 # Cycles from a dump entering its lane FIFO to its update reaching bk_corr when nothing waits.
-# Only the generation check of the update writer looks at it.
+# Only the generation checks of the tail and the update writer look at it.
 CHAIN_CYCLES = 200
+# The tail reads the slot's generation this many cycles before the update writer does
+TAIL_LOOKUP_LEAD = 5
 
 
 def dump_fields(dump):
@@ -155,10 +157,11 @@ class ChainModel:
         head = self.integ.head(fields_)
         loop_out = self.loop.job(fields_, head.mode, head.rel_mode, head.pull_in_set, head.track_set,
                                  self.coef_sets)
-        outcome = self.integ.finish(head, loop_out)
+        writer_cycle = dump.push_cycle + self.chain_cycles
+        tail_generation = self.generation(fields_["slot"], writer_cycle - TAIL_LOOKUP_LEAD)
+        outcome = self.integ.finish(head, loop_out, tail_generation)
         self.loop.writeback(fields_["slot"], outcome.accepted)
 
-        writer_cycle = dump.push_cycle + self.chain_cycles
         written = False
         if outcome.update is not None:
             generation = self.generation(fields_["slot"], writer_cycle)

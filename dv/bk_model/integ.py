@@ -639,8 +639,9 @@ class IntegModel:
 
     # Tail
 
-    def finish(self, head, loop_out):
-        """bk_lock and the tail for one job, in job order."""
+    def finish(self, head, loop_out, generation):
+        """bk_lock and the tail for one job, in job order. generation is the slot's current
+        generation in bk_corr as the tail reads it."""
         t = self.thresholds
         dump = head.dump
         slot = dump["slot"]
@@ -702,9 +703,12 @@ class IntegModel:
             events.append(event(EV_STATE, slot, target | state_m << 4 | reason << 8, index))
         going_lost = target == CH_LOST
 
+        # A restart written since this dump (a passing handoff or a host start) already answers
+        # the loss, so a job of the old generation asks for nothing.
         reacq = None
-        if going_lost or (target is None and state_m == CH_LOST
-                          and (index - old_m.reacq_index) & INDEX_MASK >= self.reacq_delay):
+        restart_written = generation != dump["generation"]
+        due = (index - old_m.reacq_index) & INDEX_MASK >= self.reacq_delay
+        if not restart_written and (going_lost or (target is None and state_m == CH_LOST and due)):
             reacq = {"slot": slot, "index": index, "carr_freq": dump["carr_freq"],
                      "code_rate": dump["code_rate"]}
             new_m.reacq_index = index

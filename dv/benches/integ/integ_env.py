@@ -972,7 +972,7 @@ class IntegBench:
         self.wb_log.append((n, slot, accept))
         if slot != job.slot:
             self.fail(f"loop write-back names slot {slot}, the job is slot {job.slot}")
-        outcome = self.model.finish(job.head, job.loop_out)
+        outcome = self.model.finish(job.head, job.loop_out, self.corr_generation[job.slot])
         job.outcome = outcome
         job.accept = accept
         if accept != outcome.accepted:

@@ -33,7 +33,7 @@ class ModelBackend:
             head = self.model.head(dump)
             out = self.loop.job(dump, head.mode, head.rel_mode, head.pull_in_set, head.track_set,
                                 self.coef)
-            outcome = self.model.finish(head, out)
+            outcome = self.model.finish(head, out, self.generation[dump["slot"]])
             self.loop.writeback(dump["slot"], outcome.accepted)
             self.events += outcome.events
             update = outcome.update

@@ -780,6 +780,72 @@ async def integ_reacq_retry(dut):
 
 
 @cocotb.test()
+async def integ_reacq_handoff(dut):
+    """No request while a restart written to a LOST slot is pending, and the retry after a failed
+    job or a handoff cancelled by a config commit."""
+    bench = await setup(dut)
+    delay = 3 * PERIOD
+    bench.set_reacq_delay(delay)
+    single = Channel(bench, 70, pair=False)
+    single.start()
+    await bench.drain()
+    await to_track(single, phase=0.01)
+
+    def requests():
+        return [r["index"] for _, r in bench.reacq_log]
+
+    async def go_lost():
+        for _ in range(DIRECTED.loss_dumps + 2):
+            job = await single.dump(phase=0.01, degraded=1)
+            if job.outcome.master.state == im.CH_LOST:
+                return job.dump["index"]
+        bench.fail("slot 70 did not go LOST")
+        return None
+
+    # Passing handoff: bk_corr holds a restart of the next generation while the old one dumps
+    lost_at = await go_lost()
+    expect(bench, requests() == [lost_at], f"requests {requests()} after going LOST at {lost_at}")
+    bench.set_corr(70, generation=single.generation + 1, restart_pending=1)
+    for _ in range(5):
+        job = await single.dump(phase=0.01, degraded=1)
+        expect(bench, job.outcome.master.state == im.CH_LOST, "left LOST before the restart")
+    expect(bench, requests() == [lost_at],
+           f"requests {requests()} while the handoff restart was pending, expected only {lost_at}")
+
+    # The restart applies: PULL_IN and no request
+    single.generation = (single.generation + 1) & 0xF
+    bench.set_corr(70, restart_pending=0)
+    start = len(bench.popped)
+    job = await single.dump(phase=0.01)
+    expect(bench, job.outcome.master.state == im.CH_PULL_IN, "the restart did not take effect")
+    expect(bench, events_of(bench, start, {im.EV_STATE}) == [(im.EV_STATE, 70, 0x241)],
+           f"restart events {events_of(bench, start)}")
+    await to_track(single, phase=0.01)
+
+    # Failed job: nothing is written to the slot, so it asks again after the delay
+    bench.reacq_log.clear()
+    lost_at = await go_lost()
+    for _ in range(4):
+        await single.dump(phase=0.01, degraded=1)
+    want = [lost_at, lost_at + delay]
+    expect(bench, requests() == want, f"requests after a failed job {requests()}, expected {want}")
+
+    # Handoff cancelled by a config commit, which keeps the generation: asked again after the delay
+    bench.reacq_log.clear()
+    asked = bench.model.entry(70).reacq_index
+    bench.commit(commit_fields(70, slot_config(im.ROLE_SINGLE, 0, 1, 0, 2), start=0))
+    await bench.drain()
+    for _ in range(3):
+        await single.dump(phase=0.01, degraded=1)
+    want = [asked + delay]
+    expect(bench, requests() == want,
+           f"requests after a cancelled handoff {requests()}, expected {want}")
+    expect(bench, bench.lost_map() == 1 << 70, f"lost_map {bench.lost_map():#x}")
+    bench.check_counters()
+    bench.check("integ_reacq_handoff")
+
+
+@cocotb.test()
 async def integ_reset(dut):
     """Reset with jobs, events and requests in flight, and a dump in the first cycle after it."""
     bench = await setup(dut)
