@@ -62,8 +62,11 @@ RESET_QUIET = (1 << 22) - 1
 PORT_SOURCES = ("corr", "acq", "meas", "dma")
 PORT_READY = {"corr": F_CORR_EVENT_READY, "acq": F_ACQ_EVENT_READY,
               "meas": F_MEAS_EVENT_READY, "dma": F_DMA_EVENT_READY}
-SOURCE_OF_TYPE = {0: "fe", 1: "fe", 2: "fe", 3: "corr", 4: "corr", 5: "tail", 6: "tail",
-                  8: "corr", 9: "acq", 10: "acq", 11: "acq", 12: "meas", 13: "dma"}
+SOURCE_OF_TYPE = {im.EV_FE_UNDERFLOW: "fe", im.EV_FE_OVERFLOW: "fe", im.EV_FE_WINDOW: "fe",
+                  im.EV_DUMP_OVERRUN: "corr", im.EV_LATE_UPDATE: "corr", im.EV_SLIP: "tail",
+                  im.EV_STATE: "tail", im.EV_CODE_PARITY: "corr", im.EV_HANDOFF: "acq",
+                  im.EV_HANDOFF_CANCEL: "acq", im.EV_ACQ_DONE: "acq", im.EV_EPOCH_SKIP: "meas",
+                  im.EV_RING_DROP: "dma"}
 
 # bk_loop timing
 LOOP_LATENCY = 60
