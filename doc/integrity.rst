@@ -722,6 +722,13 @@ only in a job in which the master enters TRACK from PULL_IN, which happens
 after a restart of the master alone (the ``integ_parity_reason`` test). The
 ``integ_slave_degraded_master_track`` test runs the usual case.
 
+The slave's own LOST state is reached only through its power test, with a
+master that keeps tracking. The ``integ_slave_lost`` test weakens the slave
+prompt alone until the slave goes DEGRADED and then LOST after ``LOSS_DUMPS``
+bad dumps, brings it back to SEED after ``RECOVER_DUMPS`` good ones, weakens
+it again in SEED after the seed step, and finally takes the master out of
+TRACK while the slave is LOST.
+
 Validity
 ~~~~~~~~
 

@@ -1133,6 +1133,78 @@ async def integ_slave_hold(dut):
     bench.check("integ_slave_hold")
 
 
+@cocotb.test()
+async def integ_slave_lost(dut):
+    """A weak secondary antenna under a tracking master: the slave goes DEGRADED, LOST after
+    LOSS_DUMPS bad dumps, back to SEED after RECOVER_DUMPS good ones, DEGRADED again from SEED,
+    and from LOST to WAIT_MASTER when its master leaves TRACK."""
+    bench = await setup(dut, 120_000)
+    pair = Channel(bench, 38)
+    pair.start()
+    await bench.drain()
+
+    # Slave magnitudes that vary a little, so that its mean deviation is not zero
+    count = 0
+
+    def good():
+        nonlocal count
+        count += 1
+        return loop_result(slave_mag=30000 if count % 2 else 29000)
+
+    weak = loop_result(slave_mag=8000)
+    for _ in range(20):
+        job = await chosen_dump(pair, good())
+        if job.outcome.master.valid and job.outcome.slave.valid:
+            break
+    for _ in range(8):
+        job = await chosen_dump(pair, good())
+    expect(bench, job.outcome.slave.state == im.SL_TRACK, "the slave did not reach TRACK")
+
+    def slave_moves(start):
+        return [((ev[2] >> 4) & 0xF, ev[2] & 0xF) for ev in events_of(bench, start, {im.EV_STATE})
+                if ev[1] == 39]
+
+    # Weak dumps: DEGRADED at once, LOST at the LOSS_DUMPS-th bad dump, then LOST stays LOST
+    start = len(bench.popped)
+    states = []
+    for _ in range(DIRECTED.loss_dumps + 1):
+        job = await chosen_dump(pair, weak)
+        states.append(job.outcome.slave.state)
+        expect(bench, job.outcome.master.state == im.CH_TRACK, "the master left TRACK")
+    want = [im.SL_DEGRADED] * (DIRECTED.loss_dumps - 1) + [im.SL_LOST] * 2
+    expect(bench, states == want, f"slave states under weak dumps {states}, expected {want}")
+    want = [(im.SL_TRACK, im.SL_DEGRADED), (im.SL_DEGRADED, im.SL_LOST)]
+    expect(bench, slave_moves(start) == want, f"slave moves {slave_moves(start)}, expected {want}")
+    status = await pair.status(slave=True)
+    expect(bench, status["state"] == im.SL_LOST and not status["valid"], f"slave status {status}")
+
+    # RECOVER_DUMPS good dumps take it to SEED, and a weak dump after the seed step to DEGRADED
+    start = len(bench.popped)
+    states = []
+    for _ in range(DIRECTED.recover_dumps + 2):
+        job = await chosen_dump(pair, good())
+        states.append(job.outcome.slave.state)
+    want = [im.SL_LOST] * (DIRECTED.recover_dumps - 1) + [im.SL_SEED] * 3
+    expect(bench, states == want, f"slave states while recovering {states}, expected {want}")
+    job = await chosen_dump(pair, weak)
+    want = [(im.SL_LOST, im.SL_SEED), (im.SL_SEED, im.SL_DEGRADED)]
+    expect(bench, slave_moves(start) == want, f"slave moves {slave_moves(start)}, expected {want}")
+
+    # LOST again, then the master leaves TRACK: the slave waits for it with reason master lost
+    for _ in range(DIRECTED.loss_dumps):
+        job = await chosen_dump(pair, weak)
+    expect(bench, job.outcome.slave.state == im.SL_LOST, "the slave is not LOST again")
+    start = len(bench.popped)
+    job = await chosen_dump(pair, weak, degraded=1)
+    found = events_of(bench, start, {im.EV_STATE})
+    want = [(im.EV_STATE, 38, 0x700 | im.CH_TRACK << 4 | im.CH_DEGRADED),
+            (im.EV_STATE, 39, 0x600 | im.SL_LOST << 4 | im.SL_WAIT_MASTER)]
+    expect(bench, found == want, f"events {[(ev[1], hex(ev[2])) for ev in found]}, expected "
+           f"{[(ev[1], hex(ev[2])) for ev in want]}")
+    bench.check_counters()
+    bench.check("integ_slave_lost")
+
+
 # Targets of the specification
 
 RESULTS = Path(__file__).resolve().parents[3] / "build" / "integ" / "results"
