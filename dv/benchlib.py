@@ -186,8 +186,38 @@ def cover_point_sources(sources: list[Path]) -> list[Path]:
 
 
 def build_dir_for(bench: Bench, build_root: Path | None = None, coverage: bool = False) -> Path:
+    """The bench's own folder, which holds its runs; build() places the model beside it."""
     root = build_root or ROOT / "build"
     return root / "cov" / bench.name if coverage else root / bench.name
+
+
+def build_settings(bench: Bench, rtl_dir: Path | None = None, coverage: bool = False) -> tuple[list[Path], list[str]]:
+    """Sources and Verilator options of a bench's model."""
+    sources = [source.resolve() for source in bench_sources(bench, rtl_dir)]
+    build_args = ["--assert", "-Wno-fatal", *RANDOM_STATE_ARGS, *bench.build_args]
+    if coverage:
+        build_args += COVERAGE_ARGS
+        sources += cover_point_sources(sources)
+    return sources, build_args
+
+
+def model_key(bench: Bench, sources: list[Path], build_args: list[str], waves: bool) -> str:
+    """Names a model by everything that goes into its build except file contents.
+
+    Benches with the same toplevel, sources, parameters, defines, timescale and options (the
+    top-level benches in the chain harness, for example) get the same key and share one model.
+    """
+    settings = {
+        "toplevel": bench.toplevel,
+        "parameters": bench.parameters,
+        "defines": bench.defines,
+        "timescale": bench.timescale,
+        "build_args": build_args,
+        "waves": waves,
+        "sources": [str(source) for source in sources],
+    }
+    digest = hashlib.sha256(json.dumps(settings, sort_keys=True, default=str).encode()).hexdigest()
+    return f"{bench.toplevel}-{digest[:12]}"
 
 
 def _verilator_runner(timeout: int):
@@ -252,25 +282,25 @@ def build(
     coverage: bool = False,
     waves: bool = False,
 ) -> Path:
-    """Builds the bench's model once; later calls with the same inputs reuse it."""
-    sources = bench_sources(bench, rtl_dir)
-    build_args = ["--assert", "-Wno-fatal", *RANDOM_STATE_ARGS, *bench.build_args]
-    if coverage:
-        build_args += COVERAGE_ARGS
-        sources += cover_point_sources(sources)
-    stamp = _stamp(bench, sources, build_args, waves)
-    stamp_file = build_dir / "build.stamp"
-    failed_file = build_dir / "build.failed"
-    log = build_dir / "build.log"
+    """Builds the bench's model once; later calls with the same inputs reuse it.
 
-    with _locked(build_dir):
+    Returns the model folder, which every bench with the same build shares.
+    """
+    sources, build_args = build_settings(bench, rtl_dir, coverage)
+    model_dir = build_dir.parent / "models" / model_key(bench, sources, build_args, waves)
+    stamp = _stamp(bench, sources, build_args, waves)
+    stamp_file = model_dir / "build.stamp"
+    failed_file = model_dir / "build.failed"
+    log = model_dir / "build.log"
+
+    with _locked(model_dir):
         if stamp_file.exists() and stamp_file.read_text() == stamp:
-            return build_dir
+            return model_dir
         if failed_file.exists() and failed_file.read_text() == stamp:
             raise BuildError(f"bench {bench.name} did not build (see {log})\n{tail(log)}")
         stamp_file.unlink(missing_ok=True)
         failed_file.unlink(missing_ok=True)
-        shutil.rmtree(build_dir / "obj", ignore_errors=True)
+        shutil.rmtree(model_dir / "obj", ignore_errors=True)
 
         runner = _verilator_runner(bench.timeout)
         # Every bench compiles the same simulator runtime, so a compiler cache pays off where one exists
@@ -284,7 +314,7 @@ def build(
                 parameters=bench.parameters,
                 defines=bench.defines,
                 build_args=build_args,
-                build_dir=build_dir / "obj",
+                build_dir=model_dir / "obj",
                 timescale=bench.timescale,
                 waves=waves,
                 log_file=log,
@@ -293,17 +323,21 @@ def build(
             failed_file.write_text(stamp)
             raise BuildError(f"bench {bench.name} did not build: {error}\n{tail(log)}") from None
         stamp_file.write_text(stamp)
-    return build_dir
+    return model_dir
 
 
 def run_test(
     bench: Bench,
     test: str,
     build_dir: Path,
+    model_dir: Path,
     seed: int,
     waves: bool = False,
 ) -> Outcome:
-    """Runs one cocotb test of a built bench and reads its verdict from the results file."""
+    """Runs one cocotb test of a built bench and reads its verdict from the results file.
+
+    The run goes into the bench folder and uses the model folder that build() returned.
+    """
     test_dir = build_dir / "runs" / test
     shutil.rmtree(test_dir, ignore_errors=True)
     test_dir.mkdir(parents=True)
@@ -321,7 +355,7 @@ def run_test(
     sys.path[:0] = [str(bench.folder), *extra_paths, str(ROOT / "dv")]
     saved = {name: os.environ.pop(name, None) for name in HIDDEN_FROM_SIMULATOR}
     try:
-        with _locked(build_dir, fcntl.LOCK_SH):
+        with _locked(model_dir, fcntl.LOCK_SH):
             runner.test(
                 test_module=bench.test_module,
                 hdl_toplevel=bench.toplevel,
@@ -329,7 +363,7 @@ def run_test(
                 test_filter=rf"^(.*\.)?{test}(/.*)?$",
                 seed=seed,
                 plusargs=plusargs,
-                build_dir=build_dir / "obj",
+                build_dir=model_dir / "obj",
                 test_dir=test_dir,
                 results_xml=str(results),
                 waves=waves,

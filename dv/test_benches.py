@@ -25,11 +25,11 @@ def test_cocotb(bench, test):
     settings = run_settings()
     build_dir = benchlib.build_dir_for(bench, coverage=settings["coverage"])
     try:
-        benchlib.build(bench, build_dir, coverage=settings["coverage"], waves=settings["waves"])
+        model_dir = benchlib.build(bench, build_dir, coverage=settings["coverage"], waves=settings["waves"])
     except (benchlib.BuildError, benchlib.BenchError) as error:
         pytest.fail(str(error), pytrace=False)
 
-    outcome = benchlib.run_test(bench, test, build_dir, settings["seed"], waves=settings["waves"])
+    outcome = benchlib.run_test(bench, test, build_dir, model_dir, settings["seed"], waves=settings["waves"])
     if not outcome.passed:
         pytest.fail(
             f"{bench.name}::{test} {outcome.status} with seed {settings['seed']}: {outcome.detail}\n"

@@ -416,10 +416,10 @@ def _run_row(row, benches, product_verdicts, seed):
         return row, "not run", problem
     moved = "" if where == f"{row['file']}:{row['line']}" else f"planted at {where}; "
     try:
-        benchlib.build(bench, folder / "build", rtl_dir=folder / "rtl")
+        model_dir = benchlib.build(bench, folder / "build", rtl_dir=folder / "rtl")
     except (benchlib.BuildError, benchlib.BenchError) as error:
         return row, "build error", moved + str(error).splitlines()[0]
-    outcome = benchlib.run_test(bench, row["test"], folder / "build", seed)
+    outcome = benchlib.run_test(bench, row["test"], folder / "build", model_dir, seed)
     verdict = {"failed": "killed", "passed": "survived"}.get(outcome.status, outcome.status)
     return row, verdict, moved + (outcome.detail.splitlines()[0] if outcome.detail else "")
 
@@ -441,8 +441,9 @@ def run(arguments):
             continue
         try:
             build_dir = benchlib.build_dir_for(bench)
-            benchlib.build(bench, build_dir)
-            product_verdicts[(bench_name, test)] = benchlib.run_test(bench, test, build_dir, arguments.seed).passed
+            model_dir = benchlib.build(bench, build_dir)
+            product_verdicts[(bench_name, test)] = benchlib.run_test(bench, test, build_dir, model_dir,
+                                                                     arguments.seed).passed
         except (benchlib.BuildError, benchlib.BenchError):
             product_verdicts[(bench_name, test)] = False
 
