@@ -21,13 +21,14 @@ TESTCASE ?=
 SEED ?= 1
 export BENCH TESTCASE SEED
 
+# The driver runs up to JOBS simulations at a time itself
 PYTEST := $(PYTHON) -m pytest -p no:cacheprovider -q -rfExX
-PYTEST_WORKERS := $(if $(filter 1,$(JOBS)),-n 0,-n $(JOBS) --dist worksteal)
+export JOBS
 
 VERILATOR_LINT := verilator --quiet --lint-only -Wall rtl/lint.vlt
 SLANG_LINT := slang -q -f rtl/slang.f
 
-.PHONY: ci help check-sources lint lint-verilator lint-slang lint-wrappers test test-long coverage coverage-report \
+.PHONY: ci help check-sources lint lint-verilator lint-slang lint-wrappers test test-long test-times coverage coverage-report \
 	format-check mutants mutants-draw clean
 
 ci: lint elab test
@@ -39,6 +40,7 @@ help:
 	@echo "make test-long      the same with the long tests that CI leaves out"
 	@echo "make coverage       line and branch coverage of the benches"
 	@echo "make coverage-report  the coverage report alone, after make test COVERAGE=1"
+	@echo "make test-times     rewrites dv/test_times.tsv from the runs of make test COVERAGE=1"
 	@echo "make format-check   reports RTL that the formatter would change"
 	@echo "make mutants        runs the planted faults of dv/mutants/table.tsv"
 	@echo "make formal         the SymbiYosys proofs of formal/"
@@ -79,11 +81,15 @@ lint-wrappers: check-sources
 # coverage builds so that no stale run is merged.
 test:
 	$(if $(filter 1,$(COVERAGE)),rm -rf $(BUILD)/cov/*/runs)
-	$(PYTEST) $(PYTEST_WORKERS) dv/test_benches.py
+	$(PYTEST) dv/test_benches.py
 
 # The long tests too, which CI leaves out (each bench lists its own in long_tests)
 test-long:
-	LONG=1 $(PYTEST) $(PYTEST_WORKERS) dv/test_benches.py
+	LONG=1 $(PYTEST) dv/test_benches.py
+
+# Test times that order the runs, from the last make test COVERAGE=1
+test-times:
+	$(PYTHON) dv/test_times.py
 
 coverage:
 	$(MAKE) --no-print-directory test COVERAGE=1

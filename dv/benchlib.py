@@ -20,6 +20,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 BENCHES = ROOT / "dv" / "benches"
 KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
+TEST_TIMES = ROOT / "dv" / "test_times.tsv"
 
 REQUIRED_KEYS = {"toplevel", "filelist", "parameters", "test_module", "defines"}
 OPTIONAL_KEYS = {
@@ -160,6 +161,30 @@ def bench_sources(bench: Bench, rtl_dir: Path | None = None) -> list[Path]:
             raise BenchError(f"bench {bench.name} names {extra}, which does not exist")
         sources.append(source)
     return sources
+
+
+def expected_times() -> dict[tuple[str, str], float]:
+    """Seconds that each test took in a past run, from dv/test_times.tsv, to order the runs."""
+    times = {}
+    if not TEST_TIMES.exists():
+        return times
+    for number, line in enumerate(TEST_TIMES.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        words = line.split()
+        try:
+            times[(words[0], words[1])] = float(words[2])
+        except (IndexError, ValueError):
+            raise BenchError(f"{TEST_TIMES}:{number}: want 'bench test seconds', got {line!r}") from None
+    return times
+
+
+def expected_time(times: dict[tuple[str, str], float], bench: Bench, test: str) -> float:
+    """A test's past time; a new test is given the longest of its bench, or a tenth of its limit."""
+    if (bench.name, test) in times:
+        return times[(bench.name, test)]
+    known = [seconds for (name, _), seconds in times.items() if name == bench.name]
+    return max(known) if known else bench.timeout / 10
 
 
 def build_weight(bench: Bench) -> int:

@@ -3,7 +3,7 @@
 import pytest
 
 import benchlib
-from conftest import run_settings
+from conftest import run_settings, schedule
 
 
 def pytest_generate_tests(metafunc):
@@ -22,17 +22,13 @@ def pytest_generate_tests(metafunc):
 
 
 def test_cocotb(bench, test):
-    settings = run_settings()
-    build_dir = benchlib.build_dir_for(bench, coverage=settings["coverage"])
     try:
-        model_dir = benchlib.build(bench, build_dir, coverage=settings["coverage"], waves=settings["waves"])
+        outcome = schedule().result(bench, test)
     except (benchlib.BuildError, benchlib.BenchError) as error:
         pytest.fail(str(error), pytrace=False)
-
-    outcome = benchlib.run_test(bench, test, build_dir, model_dir, settings["seed"], waves=settings["waves"])
     if not outcome.passed:
         pytest.fail(
-            f"{bench.name}::{test} {outcome.status} with seed {settings['seed']}: {outcome.detail}\n"
+            f"{bench.name}::{test} {outcome.status} with seed {run_settings()['seed']}: {outcome.detail}\n"
             f"log: {outcome.log}\n{benchlib.tail(outcome.log, 30)}",
             pytrace=False,
         )
