@@ -424,6 +424,19 @@ def _run_row(row, benches, product_verdicts, seed):
     return row, verdict, moved + (outcome.detail.splitlines()[0] if outcome.detail else "")
 
 
+def product_passes(pair, benches, seed):
+    bench_name, test = pair
+    bench = benches.get(bench_name)
+    if bench is None or test not in bench.tests():
+        return False
+    try:
+        build_dir = benchlib.build_dir_for(bench)
+        model_dir = benchlib.build(bench, build_dir)
+        return benchlib.run_test(bench, test, build_dir, model_dir, seed).passed
+    except (benchlib.BuildError, benchlib.BenchError):
+        return False
+
+
 def run(arguments):
     rows = read_table()
     if arguments.ids:
@@ -432,24 +445,13 @@ def run(arguments):
         raise SystemExit(f"no rows to run in {TABLE}")
     benches = benchlib.load_benches()
 
-    # Each named test runs once on the product first
-    product_verdicts = {}
-    for bench_name, test in sorted({(row["bench"], row["test"]) for row in rows}):
-        bench = benches.get(bench_name)
-        if bench is None or test not in bench.tests():
-            product_verdicts[(bench_name, test)] = False
-            continue
-        try:
-            build_dir = benchlib.build_dir_for(bench)
-            model_dir = benchlib.build(bench, build_dir)
-            product_verdicts[(bench_name, test)] = benchlib.run_test(bench, test, build_dir, model_dir,
-                                                                     arguments.seed).passed
-        except (benchlib.BuildError, benchlib.BenchError):
-            product_verdicts[(bench_name, test)] = False
-
-    # Processes, not threads: a run sets the search path and environment that the simulator inherits
-    task = functools.partial(run_row, benches=benches, product_verdicts=product_verdicts, seed=arguments.seed)
+    # Processes, not threads: a run sets the search path and environment that the simulator inherits.
+    # Each named test runs once on the product first.
+    pairs = sorted({(row["bench"], row["test"]) for row in rows})
     with ProcessPoolExecutor(max_workers=arguments.jobs) as pool:
+        check = functools.partial(product_passes, benches=benches, seed=arguments.seed)
+        product_verdicts = dict(zip(pairs, pool.map(check, pairs)))
+        task = functools.partial(run_row, benches=benches, product_verdicts=product_verdicts, seed=arguments.seed)
         results = list(pool.map(task, rows))
 
     report = WORK / "report.tsv"
