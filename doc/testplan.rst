@@ -227,6 +227,13 @@ the stream file gives and the commits at the cycles the log shows, and every dum
 compared with it field by field. Register writes that must land on a given cycle are driven on the
 AXI4-Lite pins directly.
 
+Every test below that runs epochs reads the measurement ring back, compares each record with the
+model and checks the three invariants on every record. All records of an epoch carry one sample
+index, a slave's code phase equals its master's, and the carrier phase of a single or master equals
+the sum of the frequency words applied since it left OFF. Those words are the ones that cross the
+correlator's ports (restarts and loop updates of the current generation), each counted from its
+apply sample. A slave's carrier phase must equal its master's plus its own relative phase.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 57 15
@@ -237,19 +244,38 @@ AXI4-Lite pins directly.
    * - ``commit_at_dump_single``
      - Commits to a running single, taken by the correlator from 3 cycles before the read cycle of a
        dump visit to 9 cycles after it. Commits written before the read cycle apply at that dump and
-       the others at the next one, in the model and in every dump.
+       the others at the next one, in the model and in every dump. Epochs run throughout, so the
+       records and the invariants are checked across the 13 configuration updates.
      - ``top_events``
    * - ``commit_at_dump_pair``
      - The same offsets for pair commits, measured from the master's read cycle. Master and slave
        apply together at the dump the rule gives, seen in the master's spacing and the slave's
-       antenna.
+       antenna. Records and invariants as above.
      - ``top_events``
    * - ``restart_at_visit``
      - Restarts of a running single (commits with ``START``) due at a chosen sample, offered from 3
        cycles before that sample's read cycle to 9 after it. Those offered from the cycle before the
        read cycle to the fifth after it are held until the sixth. Those written before the read cycle
        apply at that sample and the others at the next one, seen in the model, in every dump and in
-       the first dump after each restart.
+       the first dump after each restart. The restarts switch the carrier between two frequencies,
+       so the carrier phase in the records is checked across 13 restarts.
+     - ``top_events``
+   * - ``event_order_sources``
+     - Within about 50 samples: gap runs of 1, 1, 2 and 5 samples, pulses on one, two and four
+       streams, a window end, code parity errors of a memory-code single, a restart job, an epoch
+       skipped behind a stalled write address channel, and an acquisition job whose record is
+       dropped by the disabled ring. The events of each source (ingress, correlator, chain tail,
+       acquisition, measurement, DMA), read through the event words, equal that source's model in
+       order. Across sources an event may stand ahead of a later one only if its sample index is at
+       most 3 samples past the later one's (258 for a chain tail event, whose index is its dump's).
+       Gap, blank and code parity counts, no dropped event, and the interrupt bits.
+     - ``top_events``
+   * - ``irq_set_meets_clear``
+     - ``FE_WINDOW`` set by a window end (cycle 4 of the window's last frame) while a write of 1 to
+       ``IRQ_STATUS`` acts 2 and 1 cycles before, in the same cycle, and 1 and 2 cycles after. The
+       set wins in the same cycle, ``irq`` is checked cycle by cycle against the rule that it
+       follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle later, and an ``IRQ_ENABLE`` write acting in the
+       set cycle drives ``irq`` in the next one. Writes of 0 and of the other bits clear nothing.
      - ``top_events``
    * - ``slave_slot_start_at_dump``
      - A channel start committed to the slave's slot of a running pair, due one sample before, at and
@@ -288,8 +314,8 @@ AXI4-Lite pins directly.
    * - ``parity_state_reload``
      - The tracked slave's active config word flipped: ``STATE_PARITY`` with detail 0, reload from
        the shadow, re-seed with a slip and VALID again. A running single with its shadow and active
-       config both flipped is turned OFF with detail bit 0 set. Dumps, records and events against the
-       model.
+       config both flipped is turned OFF with detail bit 0 set. Dumps, records, the invariants and
+       events against the model.
      - ``top_events``
    * - ``reset_core_alone``
      - Core reset with records, a register write and write responses in flight while the fe side runs.
@@ -318,6 +344,107 @@ AXI4-Lite pins directly.
        of them match the model, ``GAP_COUNT`` grows by 300, one ``FE_GAP`` event marks the start and
        ``FE_GAP`` is raised, masked and cleared.
      - ``top_events``
+
+The required corner cases and invariants are covered at the top as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Requirement
+     - Tests
+   * - Shadowed write in the cycle of that slot's dump, single and pair commit
+     - ``commit_at_dump_single``, ``commit_at_dump_pair`` (restarts: ``restart_at_visit``,
+       ``slave_slot_start_at_dump``)
+   * - FIFO gap skipped identically by every slot, all 16 active
+     - ``fifo_gap_all_slots``
+   * - Mixed run-time modes with every slot active
+     - ``mixed_modes``, ``fifo_gap_all_slots``
+   * - One sample index per epoch, slave code phase equal to the master's, carrier phase equal to the
+       sum of applied increments
+     - every test above with epochs: ``commit_at_dump_single``, ``commit_at_dump_pair`` (across
+       configuration updates), ``restart_at_visit`` (across restarts), ``mixed_modes`` and
+       ``fifo_gap_all_slots`` (both), ``parity_code_ram``, ``parity_state_reload``,
+       ``event_order_sources``
+   * - Parity error of a code or state RAM word flipped by the testbench
+     - ``parity_code_ram``, ``parity_state_reload``
+   * - Event queue read through the registers, order across sources
+     - every test here reads its events through the event words, ``event_order_sources`` for the
+       order
+
+Each interrupt bit is raised by its source, kept off ``irq`` while masked with ``IRQ_STATUS`` still
+set and ``IRQ_PENDING`` clear, drives ``irq`` once enabled and is cleared by its own clear, in the
+test below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Bit
+     - Name
+     - Test
+   * - 0
+     - ``EVENT``
+     - ``irq_host_and_acquisition``
+   * - 1
+     - ``EVENT_DROP``
+     - ``parity_code_ram``
+   * - 2
+     - ``MEAS_RECORD``
+     - ``irq_epochs_and_rings``
+   * - 3
+     - ``NAV_RECORD``
+     - ``irq_nav_ring``
+   * - 4, 5
+     - ``ACQ_RECORD``, ``ACQ_DONE``
+     - ``irq_host_and_acquisition``
+   * - 6, 7, 8
+     - ``EPOCH``, ``EPOCH_SKIP``, ``RING_DROP``
+     - ``irq_epochs_and_rings``
+   * - 9, 10
+     - ``COMMIT_ERROR``, ``PUSH_ERROR``
+     - ``irq_host_and_acquisition``
+   * - 11
+     - ``FE_UNDERFLOW``
+     - ``reset_fe_alone``
+   * - 12
+     - ``FE_OVERFLOW``
+     - ``irq_fe_overflow``
+   * - 13
+     - ``FE_GAP``
+     - ``fifo_gap_all_slots``
+   * - 14
+     - ``FE_STUCK``
+     - ``ingress_stuck_bit`` (``top_ingress``)
+   * - 15
+     - ``FE_BLANK``
+     - ``ingress_pulse_pair`` (``top_ingress``)
+   * - 16
+     - ``MEAS_RING_ERR``
+     - ``irq_epochs_and_rings``, cleared through ``RING_STATUS``
+   * - 17
+     - ``NAV_RING_ERR``
+     - ``irq_nav_ring``, cleared through ``RING_STATUS``
+   * - 18
+     - ``ACQ_RING_ERR``
+     - ``irq_host_and_acquisition``, cleared through ``RING_STATUS``
+   * - 19
+     - ``FE_WINDOW``
+     - ``ingress_histograms`` (``top_ingress``), and ``irq_set_meets_clear`` for a set meeting a
+       clear or an enable
+
+The interface gives a total order only between sources whose events are offered in the same cycle
+(lower type first). The cycle in which each source offers its event is not visible at the top, so
+``event_order_sources`` checks the order within each source exactly and the order across sources
+through the sample indices, with the slack given in its row.
+
+A gap or blank event that arises while the previous one of its source still waits for the queue is
+merged into it, and the interface gives software nothing that counts the merges. Software learns
+the gaps and blanked samples from ``GAP_COUNT`` and ``BLANK_COUNT``, which count every one, and from
+the interrupt bits. A merge needs the queue to pass over the ingress events for a whole frame, which
+no top-level test reaches, because no source at the top offers lower-type events every cycle for 16
+cycles. ``event_order_sources`` checks the counts against the model next to one event per gap run
+and per blanked run.
 
 Top level: ingress
 ------------------

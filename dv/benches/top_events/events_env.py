@@ -9,8 +9,9 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from bk_model import chain, ingress, lane, records
 from bk_model.signal import GOLD_PAIRS
 from chain_env import (CORE_PS, INDEX_MASK, REPO, ChainBench, Commit, LoopPlan, Scenario, check_frames,
-                       coefficient_words, compare_dumps, compare_updates, config_words, cycle_watchdog, hz_word,
-                       model_frames, pair_setup, reg, short_code_thresholds, word_streams)
+                       coefficient_words, compare_dumps, compare_records, compare_updates, config_words,
+                       cycle_watchdog, hz_word, model_frames, pair_setup, record_invariants, reg,
+                       short_code_thresholds, word_streams)
 
 BENCH = "top_events"
 SLOTS_PER_LANE = 4
@@ -449,17 +450,29 @@ def phase_from_ports(log, firmware, slot, epoch_index):
     """Carrier phase of a single or master right after epoch_index, summed from the frequency words that the
     correlator's ports show: restarts (commits with START) and loop updates, each from its apply sample.
 
-    The slot left OFF at its first restart, so the phase starts at zero there. A loop update counts only if
-    its generation is the slot's current one when it falls due; every restart written bumps the generation.
-    The first dump's generation anchors the count.
+    The slot left OFF at its first restart, so the phase starts at zero there. A restart counts from the
+    sample at which it applied, which is its apply index or, when it reached the correlator too late for
+    that sample's visit, the next visit. A loop update counts only if its generation is the slot's current
+    one when it falls due; every restart written bumps the generation. The first dump's generation anchors
+    the count.
     """
+    def applied_at(cycle, apply_index):
+        # A restart taken less than two cycles before the read cycle of its apply sample's visit, or after
+        # it, applies at the slot's next visit
+        index = apply_index
+        while log.frame_cycle(index, FRAME_CYCLES) + slot % SLOTS_PER_LANE < cycle + 2:
+            index += 1
+        return index
+
     restarts = []
     for taken, written in zip(log.commits, firmware.commits):
         if written.slot == slot and written.start:
-            restarts.append((taken["cycle"] + 1, written.apply_index, written.first.carr_freq))
+            restarts.append((taken["cycle"] + 1, applied_at(taken["cycle"], written.apply_index),
+                             written.first.carr_freq))
     for restart in log.restarts:
         if restart["slot"] == slot:
-            restarts.append((restart["cycle"] + 1, restart["apply_index"], restart["carr_freq"]))
+            restarts.append((restart["cycle"] + 1, applied_at(restart["cycle"], restart["apply_index"]),
+                             restart["carr_freq"]))
     restarts.sort()
     if not restarts:
         return None
@@ -514,4 +527,65 @@ def carrier_phase_invariants(log, firmware, decoded):
                     errors.append(f"epoch {index} slave {slot}: carrier phase {record.carr_phase:#x}, master's plus "
                                   f"relative {expected:#x}")
                 checked += 1
+    return errors, checked
+
+
+# Event sources and their order in the queue
+
+SOURCE_OF_KIND = {0: "ingress", 1: "ingress", 2: "ingress", 14: "ingress", 15: "ingress", 3: "corr", 4: "corr",
+                  8: "corr", 5: "tail", 6: "tail", 9: "acq", 10: "acq", 11: "acq", 12: "meas", 13: "dma"}
+
+
+def every_stream(value):
+    return sum((value & 0xFF) << (8 * stream) for stream in range(4))
+
+
+def ingress_lane_frames(core, words, valid, lag, live, first, last, window_start=None, window=None):
+    """Runs the ingress model over the frames of a run without underflow; returns the frames as the lanes
+    see them. Every frame from `live` on is a popped entry, a gap line a popped gap entry."""
+    out = []
+    for index, blank, word in gap_frames(words, valid, lag, live, first, last):
+        if index == window_start:
+            core.restart_window(window)
+        popped = 0 if index >= live and 0 <= index - lag < len(words) else None
+        _, _, out_word, all_blanked = core.step_entry(index, (blank, word, popped))
+        out.append((index, bool(blank or all_blanked), int(out_word)))
+    return out
+
+
+def cross_source_errors(seen, slack):
+    """Events of different sources must reach the queue in the order they were made, as far as the
+    sample indices tell: an event may stand ahead of a later one of another source only if its index is
+    at most slack(later) samples past the later one's index."""
+    errors = []
+    for position, later in enumerate(seen):
+        bound = later[3] + slack(later)
+        for earlier in seen[:position]:
+            if SOURCE_OF_KIND.get(earlier[0]) != SOURCE_OF_KIND.get(later[0]) and earlier[3] > bound:
+                errors.append(f"event {earlier} of the {SOURCE_OF_KIND.get(earlier[0])} source is ahead of "
+                              f"{later} of the {SOURCE_OF_KIND.get(later[0])} source")
+    return errors
+
+
+async def start_records(tb, lead=1100, size=256):
+    """Measurement ring 0 and epochs from `lead` samples ahead; returns the first epoch."""
+    await tb.firmware.setup_ring(records.RING_MEAS, MEAS_BASE, size)
+    first = int(tb.dut.frame_index.value) + lead
+    await tb.firmware.start_epochs(first, EPOCH_PERIOD)
+    return first
+
+
+def record_checks(log, firmware, model, found, last):
+    """Ring contents against the model and the three invariants on every record; returns (errors, carrier
+    phases checked)."""
+    decoded = [records.MeasRecord.from_words(words) for words in found]
+    if not decoded:
+        return ["no measurement records in the ring"], 0
+    errors = compare_records(found, model.records, last)
+    per_epoch = sum(1 for record in decoded if record.index == decoded[0].index)
+    errors += record_invariants(decoded, per_epoch, firmware.epoch[1])[0]
+    phase_errors, checked = carrier_phase_invariants(log, firmware, decoded)
+    errors += phase_errors
+    if not checked:
+        errors.append("no record of a single or master had a carrier phase to check")
     return errors, checked

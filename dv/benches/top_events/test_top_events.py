@@ -12,12 +12,13 @@ from bk_model.signal import GOLD_PAIRS
 from chain_env import (CORE_PS, REPO, Firmware, LoopPlan, Scenario, coefficient_words, compare_records,
                        config_words, cycle_watchdog, hz_word, model_frames, record_invariants, reg, report,
                        short_code_thresholds)
-from events_env import (CN0, CODE_PERIOD, EPOCH_PERIOD, FRAME_CYCLES, GOLD_ENTRY, INDEX_MASK, MEAS_BASE,
-                        MEMORY_CODE, PAIR_MASTER, PAIR_SLAVE, SLOTS, SLOTS_PER_LANE, EventsBench,
+from events_env import (CN0, CODE_PERIOD, EPOCH_PERIOD, FRAME_CYCLES, GOLD_ENTRY, GOLD_LENGTH, INDEX_MASK, MEAS_BASE,
+                        MEMORY_CODE, PAIR_MASTER, PAIR_SLAVE, SLOTS, SLOTS_PER_LANE, SOURCE_OF_KIND,
                         build_parity_model, carrier_phase_invariants, check_event_prefixes, check_frames, code_ram,
-                        event_key, gap_frames, gold_config, irq_check, load_secondary, model_errors, model_events,
-                        ring_contents, run_frames, scenario_for, start_bench, start_scenario_pair, start_traffic,
-                        startup_gap, table_ram, wait_valid)
+                        cross_source_errors, event_key, EventsBench, every_stream, gap_frames, gold_config,
+                        ingress_lane_frames, irq_check, load_secondary, model_errors, model_events, record_checks,
+                        ring_contents, run_frames, scenario_for, start_bench, start_records, start_scenario_pair,
+                        start_traffic, startup_gap, table_ram, wait_valid)
 
 NAV_BASE = 0x20_0000
 ACQ_BASE = 0x30_0000
@@ -44,6 +45,7 @@ async def commit_sweep(tb, slot, pair, lag, live, errors):
     dut = tb.dut
     offset = slot % SLOTS_PER_LANE
     latency = await commit_latency(tb, 7)
+    await start_records(tb)
     now = int(dut.frame_index.value)
     start = now + 600
     versions = [(gold_config(role=lane.ROLE_MASTER if pair else lane.ROLE_SINGLE, spacing=16),
@@ -71,6 +73,7 @@ async def commit_sweep(tb, slot, pair, lag, live, errors):
     await tb.wait_until(target + 2 * CODE_PERIOD)
 
     # Placement of every commit, then the model run with a note of where each config change applied
+    found = await ring_contents(tb, records.RING_MEAS, MEAS_BASE)
     log = await tb.read_log()
     taken = [commit for commit in log.commits if commit["slot"] == slot][1:]
     if len(taken) != len(planned):
@@ -92,6 +95,8 @@ async def commit_sweep(tb, slot, pair, lag, live, errors):
 
     run_frames(tb, model, log, frames, watch)
     errors += model_errors(log, model, last)
+    record_errors, phases_checked = record_checks(log, tb.firmware, model, found, last)
+    errors += record_errors
 
     # The specification's rule: written in cycle T + 1, seen by a visit read after it, and a write from
     # the read cycle to S6 of the dump visit leaves the commit for the next dump
@@ -104,7 +109,8 @@ async def commit_sweep(tb, slot, pair, lag, live, errors):
             errors.append(f"commit at offset {k} from the read cycle of the dump at {target}: the model applies "
                           f"it at {model_at}, the specification at {expected}")
     tb.write_result(f"commit_at_dump_{'pair' if pair else 'single'}.txt",
-                    f"commit latency {latency} cycles\n" + "\n".join(lines) + "\n")
+                    f"commit latency {latency} cycles, records {len(found)}, carrier phases checked "
+                    f"{phases_checked}\n" + "\n".join(lines) + "\n")
 
 
 @cocotb.test()
@@ -139,6 +145,7 @@ async def restart_at_visit(dut):
     lag, live = await tb.start_noise_run(samples, cocotb.RANDOM_SEED)
     errors = []
     latency = await commit_latency(tb, 7)
+    await start_records(tb)
     start = int(dut.frame_index.value) + 600
     versions = [gold_config(carrier_hz=1.25e6), gold_config(carrier_hz=1.26e6)]
     await tb.firmware.commit(slot, versions[0], None, True, start)
@@ -157,6 +164,7 @@ async def restart_at_visit(dut):
         planned.append((k, due, wanted))
     await tb.wait_until(due + 2 * CODE_PERIOD)
 
+    found = await ring_contents(tb, records.RING_MEAS, MEAS_BASE)
     log = await tb.read_log()
     taken = [commit for commit in log.commits if commit["slot"] == slot][1:]
     for (k, due, wanted), commit in zip(planned, taken):
@@ -175,6 +183,8 @@ async def restart_at_visit(dut):
 
     run_frames(tb, model, log, frames, watch)
     errors += model_errors(log, model, last)
+    record_errors, phases_checked = record_checks(log, tb.firmware, model, found, last)
+    errors += record_errors
     lines = []
     for k, due, _ in planned:
         expected = due if k + 1 < 0 else due + 1
@@ -187,7 +197,8 @@ async def restart_at_visit(dut):
         if not after or after[0]["index"] - expected != CODE_PERIOD - 1:
             errors.append(f"restart applying at {expected}: first dump after it {after}, expected at "
                           f"{expected + CODE_PERIOD - 1}")
-    tb.write_result("restart_at_visit.txt", f"commit latency {latency} cycles\n" + "\n".join(lines) + "\n")
+    tb.write_result("restart_at_visit.txt", f"commit latency {latency} cycles, records {len(found)}, carrier phases "
+                    f"checked {phases_checked}\n" + "\n".join(lines) + "\n")
     assert not errors, report(errors)
 
 
@@ -532,8 +543,8 @@ async def parity_code_ram(dut):
 
     run_frames(tb, model, log, frames, watch)
     errors += model_errors(log, model, last)
-    errors += compare_records(found, model.records, last)
-    errors += record_invariants([records.MeasRecord.from_words(words) for words in found], 2, EPOCH_PERIOD)[0]
+    record_errors, phases_checked = record_checks(log, firmware, model, found, last)
+    errors += record_errors
     if model.corr.unspecified:
         errors.append(f"the run reached cases the specification leaves open: {model.corr.unspecified[:4]}")
 
@@ -552,7 +563,8 @@ async def parity_code_ram(dut):
     degraded = [dump["index"] for dump in log.dumps if dump["slot"] == PAIR_MASTER and dump["degraded"]]
     tb.write_result("parity_code_ram.txt",
                     f"flip from frame {flipped_frame} to {restored_frame}, degraded dumps {degraded}\n"
-                    f"code parity errors {code_errors}, events read {len(seen)}, dropped {drops}\n"
+                    f"code parity errors {code_errors}, events read {len(seen)}, dropped {drops}, carrier "
+                    f"phases checked {phases_checked}\n"
                     f"slave valid at {valid_at}, again at {back_at}\n")
     if not degraded or not all(flipped_frame < index <= restored_frame + 635 for index in degraded):
         errors.append(f"degraded dumps of the master at {degraded}, the word was bad from {flipped_frame} "
@@ -608,6 +620,8 @@ async def parity_state_reload(dut):
     errors += compare_records(found, model.records, last)
     decoded = [records.MeasRecord.from_words(words) for words in found]
     errors += record_invariants([record for record in decoded if record.slot != single], 2, EPOCH_PERIOD)[0]
+    phase_errors, phases_checked = carrier_phase_invariants(log, firmware, decoded)
+    errors += phase_errors
     if model.corr.unspecified:
         errors.append(f"the run reached cases the specification leaves open: {model.corr.unspecified[:4]}")
 
@@ -637,7 +651,7 @@ async def parity_state_reload(dut):
         errors.append(f"records of slot {single} after it was turned OFF, at epochs {late_single[:4]}")
     tb.write_result("parity_state_reload.txt",
                     f"flip at frame {flipped_frame}; slave valid at {valid_at}, invalid at {lost_at}, valid again "
-                    f"at {back_at}\n"
+                    f"at {back_at}; carrier phases checked {phases_checked}\n"
                     f"slave records after the flip (epoch, valid, slip): "
                     f"{[(record.index, record.valid, record.slip) for record in slave_records]}\n")
     assert not errors, report(errors)
@@ -1164,4 +1178,451 @@ async def irq_fe_overflow(dut):
         errors.append(f"{len(overflow_events)} FE_OVERFLOW events for {counted} to {last} dropped writes")
     if underflows:
         errors.append(f"UNDERFLOW_COUNT {underflows} with the sample clock fast")
+    assert not errors, report(errors)
+
+
+# Event order across sources
+
+STORM_LINE = 9000
+STORM_GAPS = ((0, 1), (2, 1), (4, 2), (9, 5))
+STORM_PULSES = ((1, (0,)), (3, (1, 3)), (7, (0, 1, 2, 3)), (16, (2,)))
+PULSE_BYTE = 0x88
+STORM_THRESHOLD = 100
+STORM_HOLD = 1
+STORM_WINDOW = 1024
+STORM_SLOT = 12
+# A tail event carries its dump's index and is made by the job of that dump, which the loop update of
+# the same job bounds at 256 samples; other sources stamp the sample at hand. A held event waits for
+# the sources of lower types, so two samples are allowed for that.
+TAIL_LAG = 256
+HOLD_SAMPLES = 2
+
+
+@cocotb.test()
+async def event_order_sources(dut):
+    """Ingress gaps, pulses and a window end, code parity errors, restart jobs, an epoch skip, a finished
+    job and a ring drop all within a few dozen samples: each source's events read through the event words
+    equal its model's, in order, and across sources they stand in the order of their sample indices."""
+    samples = 13_000
+    tb = await start_bench(dut, samples + 3000, "event_order_sources")
+    firmware = tb.firmware
+    errors = []
+    rng = np.random.default_rng(cocotb.RANDOM_SEED)
+
+    # Stream with the storm's gaps and pulses, a random memory code on lane 3
+    tb.noise_stream(samples, cocotb.RANDOM_SEED, gaps=[(STORM_LINE + start, length) for start, length in STORM_GAPS])
+    for offset, streams in STORM_PULSES:
+        word = int(tb.words[STORM_LINE + offset])
+        for stream in streams:
+            word = (word & ~(0xFF << (8 * stream))) | (PULSE_BYTE << (8 * stream))
+        tb.words[STORM_LINE + offset] = word
+    tb.write_stream(tb.valid, tb.words)
+    await firmware.load_memory_code(3, MEMORY_CODE, rng.choice([-1, 1], GOLD_LENGTH))
+    await tb.load_tables()
+    await firmware.write("BLANK_HOLD", every_stream(STORM_HOLD))
+    await firmware.write("BLANK_CTRL", every_stream(STORM_THRESHOLD))
+    await tb.play()
+    lag, live = await tb.find_lag(tb.words)
+    storm = STORM_LINE + lag
+
+    # Slots whose dumps fall on the storm, epochs on it, the acquisition ring left disabled
+    base = storm - 3 * CODE_PERIOD + 1
+    memory = gold_config(band=1, code_src=lane.CODE_SRC_MEMORY, code_index=MEMORY_CODE)
+    await firmware.commit(PAIR_MASTER, gold_config(role=lane.ROLE_MASTER),
+                          lane.SlotConfig(role=lane.ROLE_SLAVE, antenna=1, band=0), True, base)
+    await firmware.commit(0, gold_config(), None, True, base - 1)
+    await firmware.commit(5, gold_config(antenna=1, band=1, carrier_hz=-2.5e6), None, True, base + 2)
+    await firmware.commit(9, gold_config(band=1, spacing=8), None, True, base + 5)
+    await firmware.commit(STORM_SLOT, memory, None, True, base + 1)
+    await firmware.setup_ring(records.RING_MEAS, MEAS_BASE, 64)
+    await firmware.start_epochs(storm - 2 * EPOCH_PERIOD, EPOCH_PERIOD)
+
+    # A first job gives the time from push to finish, so the second can be pushed to finish at the storm
+    for name, value in stage_job(firmware):
+        await firmware.write(name, value)
+    pushes = []
+    finished = []
+
+    async def push_and_wait(number):
+        pushes.append(await firmware.sample_index())
+        await firmware.write("JOB_PUSH", 0)
+        for _ in range(400):
+            if await firmware.read("ACQ_JOB_COUNT") > number:
+                finished.append(int(dut.frame_index.value))
+                return
+            await tb.wait_samples(16)
+        raise AssertionError(f"job {number} did not finish within 6,400 samples")
+
+    await push_and_wait(0)
+    duration = finished[0] - pushes[0]
+    assert int(dut.frame_index.value) + 600 < storm - duration, \
+        f"a job takes {duration} samples, too long to place the second one at the storm"
+
+    log = await tb.read_log()
+    flip_frame, restore_frame = storm - 4, storm + 3
+    code_words = [MEMORY_CODE * 128 + word for word in range(4)]
+    quiet = {}
+    before = []
+    actions = [
+        (storm - 3 * STORM_WINDOW - 1, "window"),
+        (base + 10, "restart"),
+        (storm - EPOCH_PERIOD - 50, "stall"),
+        (storm - duration - 400, "drain"),
+        (storm - duration, "push"),
+        (flip_frame, "flip"),
+        (restore_frame, "restore"),
+        (storm + 100, "release"),
+    ]
+    written = None
+    for when, action in sorted(actions):
+        if action in ("flip", "restore"):
+            await tb.wait_cycle(log.frame_cycle(when, tb.frame_cycles) + 14)
+            for word in code_words:
+                code_ram(dut, 3).flip(word, 5)
+            continue
+        await tb.wait_until(when)
+        if action == "window":
+            await firmware.write("INGRESS_WINDOW", STORM_WINDOW)
+            written = int(dut.frame_index.value)
+        elif action == "restart":
+            # The restart's first dump falls on the storm
+            await firmware.commit(0, gold_config(carrier_hz=1.26e6), None, True, storm - CODE_PERIOD + 4)
+        elif action == "stall":
+            tb.ram.aw_channel.pause = True
+        elif action == "drain":
+            before = await firmware.pop_events(limit=70)
+            for name in ("GAP_COUNT", "CODE_PARITY_COUNT"):
+                quiet[name] = await firmware.read(name)
+            await tb.write_at(reg("IRQ_STATUS"), reg("IRQ_STICKY_MASK"))
+        elif action == "push":
+            cocotb.start_soon(push_and_wait(1))
+        elif action == "release":
+            tb.ram.aw_channel.pause = False
+    await tb.wait_until(storm + EPOCH_PERIOD + 700)
+    if len(finished) != 2:
+        errors.append(f"jobs finished at {finished}, expected two")
+
+    after = await firmware.pop_events(limit=70)
+    status = await firmware.read("IRQ_STATUS")
+    counts = {name: await firmware.read(name) for name in
+              ("GAP_COUNT", "CODE_PARITY_COUNT", "EPOCH_SKIP_COUNT", "EVENT_DROP_COUNT", "ACQ_JOB_COUNT")}
+    counts["GAP_COUNT"] -= quiet["GAP_COUNT"]
+    counts["CODE_PARITY_COUNT"] -= quiet["CODE_PARITY_COUNT"]
+    blank_counts = [await firmware.read("BLANK_COUNT", stream) for stream in range(4)]
+    acq_drops = await firmware.read("RING_DROP_COUNT", records.RING_ACQ)
+    window_status = await firmware.read("WINDOW_STATUS")
+    low = await firmware.read("WINDOW_END_LO")
+    window_end = (await firmware.read("WINDOW_END_HI")) << 32 | low
+    found = await ring_contents(tb, records.RING_MEAS, MEAS_BASE)
+
+    # Models: ingress from the port words, the chain from the frames the ingress hands on
+    log = await tb.read_log()
+    first, last = min(log.frames), max(log.frames)
+    sequence = window_status & reg("WINDOW_SEQUENCE_MASK")
+    window_start = window_end - sequence * STORM_WINDOW + 1
+    if written is None or not written - 1 <= window_start <= written + 2:
+        errors.append(f"first window from sample {window_start}, INGRESS_WINDOW was written at sample {written}")
+    core = ingress.IngressCore(thresholds=[STORM_THRESHOLD] * 4, holds=[STORM_HOLD] * 4)
+    lane_frames = ingress_lane_frames(core, tb.words, tb.valid, lag, live, first, last, window_start, STORM_WINDOW)
+    mismatch = check_frames(log, lane_frames)
+    assert mismatch is None, f"frames taken by u_corr against the ingress model: {mismatch}"
+    model = build_parity_model(tb, log, firmware)
+
+    def watch(model_now, index):
+        if index in (flip_frame, restore_frame):
+            for word in code_words:
+                model_now.corr.code_ram[3].flip_bit(word, 5)
+
+    run_frames(tb, model, log, lane_frames, watch)
+    errors += model_errors(log, model, last)
+    decoded = [records.MeasRecord.from_words(words) for words in found]
+    errors += record_invariants(decoded, 6, EPOCH_PERIOD)[0]
+    phase_errors, phases_checked = carrier_phase_invariants(log, firmware, decoded)
+    errors += phase_errors
+
+    # Each source's events against its model
+    seen = [event_key(item) for item in before + after if not startup_gap(item, live)]
+    expected = {
+        "ingress": [(kind, 0, detail, index) for kind, detail, index in core.events if index >= live],
+        "corr": [event_key(item) for item in sorted(model.corr.events, key=lambda item: item.cycle)],
+        "tail": [event_key(item) for item in model.events],
+        "meas": [(integ.EV_EPOCH_SKIP, 0, 0, storm)],
+    }
+    by_source = {}
+    for key in seen:
+        by_source.setdefault(SOURCE_OF_KIND.get(key[0], "unknown"), []).append(key)
+    for source, want in expected.items():
+        got = by_source.get(source, [])
+        if got != want:
+            differ = next((n for n, (a, b) in enumerate(zip(got, want)) if a != b), min(len(got), len(want)))
+            errors.append(f"{source} events: {len(got)} read, the model made {len(want)}; from position {differ} "
+                          f"read {got[differ:differ + 4]}, model {want[differ:differ + 4]}")
+    done = by_source.get("acq", [])
+    if [(kind, slot, detail) for kind, slot, detail, _ in done] != \
+            [(integ.EV_ACQ_DONE, 0, number | 1 << 16) for number in range(2)]:
+        errors.append(f"acquisition events {done}: expected ACQ_DONE of jobs 0 and 1, passed, slot 0")
+    elif not all(pushes[n] <= done[n][3] <= finished[n] for n in range(min(2, len(finished)))):
+        errors.append(f"ACQ_DONE at samples {[item[3] for item in done]}, jobs pushed at {pushes} and seen "
+                      f"finished at {finished}")
+    drops = by_source.get("dma", [])
+    if [(kind, slot, detail) for kind, slot, detail, _ in drops] != [(integ.EV_RING_DROP, 0, records.RING_ACQ)] * 2:
+        errors.append(f"ring drop events {drops}: expected one for each job's record in the disabled ring 2")
+    elif len(done) == 2 and not all(done[n][3] <= drops[n][3] <= done[n][3] + 64 for n in range(2)):
+        errors.append(f"RING_DROP at samples {[item[3] for item in drops]}, the jobs finished at "
+                      f"{[item[3] for item in done]}")
+    if "unknown" in by_source:
+        errors.append(f"events of unexpected types {by_source['unknown']}")
+
+    # Across sources
+    errors += cross_source_errors(seen, lambda key: (TAIL_LAG if SOURCE_OF_KIND.get(key[0]) == "tail" else 1)
+                                  + HOLD_SAMPLES)
+    near = sorted({SOURCE_OF_KIND.get(key[0]) for key in seen if storm - 64 <= key[3] <= storm + 128})
+    if len(near) < 6:
+        errors.append(f"only the sources {near} made events within the storm, which shows little")
+
+    # Counters and interrupt bits of the storm
+    want_counts = {"GAP_COUNT": sum(length for _, length in STORM_GAPS),
+                   "CODE_PARITY_COUNT": model.corr.counts["code_parity"] - quiet["CODE_PARITY_COUNT"],
+                   "EPOCH_SKIP_COUNT": 1, "EVENT_DROP_COUNT": 0, "ACQ_JOB_COUNT": 2}
+    if counts != want_counts:
+        errors.append(f"counters {counts}, expected {want_counts}")
+    if blank_counts != core.blank_counts or acq_drops != 2:
+        errors.append(f"BLANK_COUNT {blank_counts} (model {core.blank_counts}), ring 2 drops {acq_drops} (2)")
+    raised = [reg(f"IRQ_{name}") for name in ("EVENT", "ACQ_DONE", "EPOCH_SKIP", "RING_DROP", "FE_GAP", "FE_BLANK",
+                                              "FE_WINDOW")]
+    if any(not status & bit for bit in raised) or status & reg("IRQ_EVENT_DROP"):
+        errors.append(f"IRQ_STATUS 0x{status:05x} after the storm")
+    tb.write_result("event_order_sources.txt",
+                    f"storm at sample {storm}, job time {duration} samples, carrier phases checked "
+                    f"{phases_checked}\nsources with events in the storm {near}\n"
+                    + "\n".join(f"{key}" for key in seen if storm - 64 <= key[3] <= storm + 128) + "\n")
+    assert not errors, report(errors)
+
+
+# Interrupt status bit set in the cycle of a clear or an enable
+
+MEET_WINDOW = 128
+MEET_OFFSETS = (-2, -1, 0, 1, 2)
+
+
+class IrqTrace:
+    """irq in every cycle, keyed by the harness's cycle count."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.values = {}
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            self.values[int(self.dut.cycle.value)] = int(self.dut.irq.value)
+
+    def first(self, value, start):
+        for cycle in range(start, max(self.values) + 1):
+            if self.values.get(cycle) == value:
+                return cycle
+        return None
+
+    def span(self, start, end):
+        return [self.values.get(cycle) for cycle in range(start, end)]
+
+    def acted(self, value, offered, what):
+        """Cycles from a write offered in cycle `offered` to the change that irq shows one cycle later."""
+        changed = self.first(value, offered)
+        assert changed is not None, f"{what} written in cycle {offered} never moved irq to {value}"
+        return changed - 1 - offered
+
+
+def expected_irq(initial, set_edge, clear_edge, enable_edge, start, end):
+    """irq in cycles start to end - 1 from the interface rules: the status bit is set at set_edge and
+    cleared at clear_edge, the set winning when both meet, and irq follows status & enable one cycle
+    later. enable_edge None means enabled throughout."""
+    def status(edge):
+        value = initial
+        for step in range(start - 2, edge + 1):
+            if step == set_edge:
+                value = 1
+            elif step == clear_edge:
+                value = 0
+        return value
+
+    def enabled(edge):
+        return enable_edge is None or edge >= enable_edge
+
+    return [int(status(cycle - 1) and enabled(cycle - 1)) for cycle in range(start, end)]
+
+
+@cocotb.test()
+async def irq_set_meets_clear(dut):
+    """FE_WINDOW set by a window end in the very cycle that a write of 1 to IRQ_STATUS acts: the set wins.
+    Clears one and two cycles before the set leave a dip of that many cycles in irq, and clears after it
+    leave the bit clear. An IRQ_ENABLE write acting in the set cycle drives irq in the next cycle. Writes
+    of 0 and of other bits leave the bit alone."""
+    samples = 3000
+    tb = await start_bench(dut, samples + 1000, "irq_set_meets_clear")
+    firmware = tb.firmware
+    errors = []
+    await tb.start_noise_run(samples, cocotb.RANDOM_SEED)
+    trace = IrqTrace(dut)
+    bit = reg("IRQ_FE_WINDOW")
+    window_cycles = MEET_WINDOW * FRAME_CYCLES
+    await firmware.pop_events(limit=4)
+    await firmware.write("IRQ_STATUS", reg("IRQ_STICKY_MASK"))
+    await firmware.write("IRQ_ENABLE", bit)
+    await firmware.write("INGRESS_WINDOW", MEET_WINDOW)
+    watch_from = tb.cycle()
+
+    # The first window end sets the bit at cycle 4 of the window's last frame and irq follows one later
+    rise = None
+    for _ in range(3 * MEET_WINDOW // 16):
+        await tb.wait_samples(16)
+        rise = trace.first(1, watch_from)
+        if rise is not None:
+            break
+    assert rise is not None, "no window end raised irq"
+    set_edge = rise - 1
+    low = await firmware.read("WINDOW_END_LO")
+    end = (await firmware.read("WINDOW_END_HI")) << 32 | low
+    log = await tb.read_log()
+    if set_edge != log.frame_cycle(end, tb.frame_cycles) + 4:
+        errors.append(f"FE_WINDOW set in cycle {set_edge}, the window's last frame {end} starts in cycle "
+                      f"{log.frame_cycle(end, tb.frame_cycles)}; the specification gives cycle 4 of that frame")
+
+    def window_set(number):
+        return set_edge + number * window_cycles
+
+    # Writes of 0 and of every other bit leave it set; a write of the bit clears it, which gives the
+    # cycles from the write's first edge to its action
+    offered = tb.cycle() + 20
+    await tb.write_at(reg("IRQ_STATUS"), 0, offered)
+    await tb.write_at(reg("IRQ_STATUS"), reg("IRQ_STICKY_MASK") & ~bit)
+    if 0 in trace.span(offered, tb.cycle()) or not await firmware.read("IRQ_STATUS") & bit:
+        errors.append("a write of 0 or of the other bits to IRQ_STATUS cleared FE_WINDOW")
+    offered = tb.cycle() + 20
+    await tb.write_at(reg("IRQ_STATUS"), bit, offered)
+    await tb.wait_samples(1)
+    clear_latency = trace.acted(0, offered, "IRQ_STATUS")
+
+    # The same for IRQ_ENABLE, with the bit set by the next window end
+    await tb.wait_cycle(window_set(1) + 40)
+    offered = tb.cycle() + 20
+    await tb.write_at(reg("IRQ_ENABLE"), 0, offered)
+    await tb.wait_samples(1)
+    enable_latency = trace.acted(0, offered, "IRQ_ENABLE")
+    offered = tb.cycle() + 20
+    await tb.write_at(reg("IRQ_ENABLE"), bit, offered)
+    await tb.wait_samples(1)
+    again = trace.acted(1, offered, "IRQ_ENABLE")
+    if again != enable_latency:
+        errors.append(f"IRQ_ENABLE writes act {enable_latency} and {again} cycles after they are offered")
+
+    # A clear acting at each offset from the set
+    lines = [f"clear acts {clear_latency} cycles and enable {enable_latency} cycles after the write is offered"]
+    for number, offset in enumerate(MEET_OFFSETS, 2):
+        target = window_set(number)
+        initial = int(bool(await firmware.read("IRQ_STATUS") & bit))
+        await tb.write_at(reg("IRQ_STATUS"), bit, target + offset - clear_latency)
+        await tb.wait_cycle(target + 40)
+        status = await firmware.read("IRQ_STATUS") & bit
+        seen = trace.span(target - 4, target + 8)
+        want = expected_irq(initial, target, target + offset, None, target - 4, target + 8)
+        lines.append(f"clear at set {offset:+d}: irq from 4 cycles before the set {seen}, status {int(bool(status))}")
+        if seen != want or bool(status) != (offset <= 0):
+            errors.append(f"clear acting {offset:+d} cycles from the set in cycle {target}: irq {seen}, expected "
+                          f"{want}; IRQ_STATUS bit {int(bool(status))}, expected {int(offset <= 0)}")
+
+    # An enable acting in the set cycle
+    number = len(MEET_OFFSETS) + 2
+    target = window_set(number)
+    await firmware.write("IRQ_ENABLE", 0)
+    await firmware.write("IRQ_STATUS", bit)
+    await tb.write_at(reg("IRQ_ENABLE"), bit, target - enable_latency)
+    await tb.wait_cycle(target + 40)
+    seen = trace.span(target - 4, target + 8)
+    want = expected_irq(0, target, None, target, target - 4, target + 8)
+    lines.append(f"enable at the set: irq from 4 cycles before the set {seen}")
+    if seen != want:
+        errors.append(f"IRQ_ENABLE acting in the set cycle {target}: irq {seen}, expected {want}")
+    tb.write_result("irq_set_meets_clear.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors)
+
+
+@cocotb.test()
+async def event_pop_meets_push(dut):
+    """EVENT_POP writes around the cycle in which a window end's FE_WINDOW event enters the queue, with the
+    previous window's event at the head: the pop removes the old event and the new one stays, whatever
+    the order. Pops of the empty queue just before an entry remove nothing. The cycle in which a pop acts
+    is not seen at the pins, so a pop in the entry's own cycle is not told apart from one a cycle later
+    on the empty queue."""
+    samples = 4000
+    tb = await start_bench(dut, samples + 1000, "event_pop_meets_push")
+    firmware = tb.firmware
+    errors = []
+    await tb.start_noise_run(samples, cocotb.RANDOM_SEED)
+    trace = IrqTrace(dut)
+    window_cycles = MEET_WINDOW * FRAME_CYCLES
+    await firmware.pop_events(limit=4)
+    await firmware.write("IRQ_STATUS", reg("IRQ_STICKY_MASK"))
+    await firmware.write("IRQ_ENABLE", reg("IRQ_EVENT"))
+    await firmware.write("INGRESS_WINDOW", MEET_WINDOW)
+    watch_from = tb.cycle()
+
+    # The cycle in which the first window's event enters the queue, from IRQ_STATUS.EVENT on irq
+    rise = None
+    for _ in range(3 * MEET_WINDOW // 16):
+        await tb.wait_samples(16)
+        rise = trace.first(1, watch_from)
+        if rise is not None:
+            break
+    assert rise is not None, "no window end queued an event"
+    entered = rise - 1
+    await firmware.write("IRQ_ENABLE", 0)
+
+    async def head():
+        word0 = await firmware.read("EVENT_WORD0")
+        detail = await firmware.read("EVENT_WORD1")
+        return (word0 >> 31, word0 & reg("EVENT_TYPE_MASK"), detail & reg("EV_WINDOW_SEQUENCE_MASK"))
+
+    lines = [f"first FE_WINDOW event entered the queue in cycle {entered}"]
+    first = await head()
+    if first != (1, ingress.EV_FE_WINDOW, 1):
+        errors.append(f"head after the first window end (valid, type, sequence) {first}")
+    for number, offset in enumerate(MEET_OFFSETS, 1):
+        target = entered + number * window_cycles
+        await tb.write_at(reg("EVENT_POP"), 0, target + offset - 4)
+        await tb.wait_cycle(target + 40)
+        now = await head()
+        lines.append(f"pop offered at entry {offset - 4:+d}: head {now}")
+        if now != (1, ingress.EV_FE_WINDOW, number + 1):
+            errors.append(f"pop offered {offset - 4:+d} cycles from the entry of window {number + 1}'s event: head "
+                          f"(valid, type, sequence) {now}, expected (1, {ingress.EV_FE_WINDOW}, {number + 1})")
+
+    # The last event popped, the queue is empty and a pop of it changes nothing
+    await firmware.write("EVENT_POP", 0)
+    empty = await head()
+    response, _ = await tb.write_at(reg("EVENT_POP"), 0)
+    status = await firmware.read("STATUS")
+    if empty != (0, 0, 0) or response != 0 or status & reg("STATUS_EVENT_PENDING"):
+        errors.append(f"after the last pop: head {empty}, pop response {response}, STATUS 0x{status:x}")
+
+    # Pops of the empty queue offered from 6 to 2 cycles before an entry: those that act before the entry
+    # or with it remove nothing, later ones remove the new event
+    outcomes = []
+    for number, lead in enumerate(range(6, 1, -1), len(MEET_OFFSETS) + 1):
+        target = entered + number * window_cycles
+        await tb.write_at(reg("EVENT_POP"), 0, target - lead)
+        await tb.wait_cycle(target + 40)
+        now = await head()
+        outcomes.append(now[0])
+        lines.append(f"pop of the empty queue offered at entry {-lead:+d}: head {now}")
+        if now[0] and now != (1, ingress.EV_FE_WINDOW, number + 1):
+            errors.append(f"head {now} after window {number + 1}'s event entered")
+        if now[0]:
+            await firmware.write("EVENT_POP", 0)
+    if not outcomes[0] or outcomes != sorted(outcomes, reverse=True):
+        errors.append(f"the new event stayed (1) or was removed (0) for pops offered 6 to 2 cycles before its entry: "
+                      f"{outcomes}; pops acting before the entry must remove nothing")
+    tb.write_result("event_pop_meets_push.txt", "\n".join(lines) + "\n")
     assert not errors, report(errors)
