@@ -277,6 +277,14 @@ apply sample. A slave's carrier phase must equal its master's plus its own relat
        follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle later, and an ``IRQ_ENABLE`` write acting in the
        set cycle drives ``irq`` in the next one. Writes of 0 and of the other bits clear nothing.
      - ``top_events``
+   * - ``event_pop_meets_push``
+     - ``EVENT_POP`` writes offered so that they act from 2 cycles before to 2 cycles after the cycle
+       in which a window's ``FE_WINDOW`` event enters the queue (seen through ``IRQ_STATUS.EVENT`` on
+       ``irq``), with the previous window's event at the head. Every time the old event goes and the
+       new one stays. Pops of the empty queue offered 6 to 2 cycles before an entry remove nothing
+       until they act after it. The cycle in which a pop acts is not visible at the pins, so on the
+       empty queue a pop in the entry's own cycle is not told apart from one a cycle later.
+     - ``top_events``
    * - ``slave_slot_start_at_dump``
      - A channel start committed to the slave's slot of a running pair, due one sample before, at and
        one sample after the pair's dump. The slave leaves at once and starts as a single. At the dump
@@ -370,7 +378,7 @@ The required corner cases and invariants are covered at the top as follows.
      - ``parity_code_ram``, ``parity_state_reload``
    * - Event queue read through the registers, order across sources
      - every test here reads its events through the event words, ``event_order_sources`` for the
-       order
+       order, ``event_pop_meets_push`` for a pop meeting a new event
 
 Each interrupt bit is raised by its source, kept off ``irq`` while masked with ``IRQ_STATUS`` still
 set and ``IRQ_PENDING`` clear, drives ``irq`` once enabled and is cleared by its own clear, in the
