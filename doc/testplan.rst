@@ -227,12 +227,12 @@ the stream file gives and the commits at the cycles the log shows, and every dum
 compared with it field by field. Register writes that must land on a given cycle are driven on the
 AXI4-Lite pins directly.
 
-Every test below that runs epochs reads the measurement ring back, compares each record with the
-model and checks the three invariants on every record. All records of an epoch carry one sample
-index, a slave's code phase equals its master's, and the carrier phase of a single or master equals
-the sum of the frequency words applied since it left OFF. Those words are the ones that cross the
-correlator's ports (restarts and loop updates of the current generation), each counted from its
-apply sample. A slave's carrier phase must equal its master's plus its own relative phase.
+Where a row below names the invariants, the test reads the measurement ring back and checks three
+things on every record. All records of an epoch carry one sample index, and a slave's code phase
+equals its master's. The carrier phase of a single or master equals the sum of the frequency words
+applied since it left OFF. Those are the words that cross the correlator's ports (restarts and loop
+updates of the current generation), each counted from the sample at which it applied, and a slave's
+carrier phase must equal its master's plus its own relative phase.
 
 .. list-table::
    :header-rows: 1
@@ -268,7 +268,8 @@ apply sample. A slave's carrier phase must equal its master's plus its own relat
        acquisition, measurement, DMA), read through the event words, equal that source's model in
        order. Across sources an event may stand ahead of a later one only if its sample index is at
        most 3 samples past the later one's (258 for a chain tail event, whose index is its dump's).
-       Gap, blank and code parity counts, no dropped event, and the interrupt bits.
+       Gap, blank and code parity counts, no dropped event, the interrupt bits, dumps against the
+       model and the invariants on every record.
      - ``top_events``
    * - ``irq_set_meets_clear``
      - ``FE_WINDOW`` set by a window end (cycle 4 of the window's last frame) while a write of 1 to
@@ -317,7 +318,7 @@ apply sample. A slave's carrier phase must equal its master's plus its own relat
        periods and then restored. Every lane read of the word gives a ``CODE_PARITY`` event until the
        queue is full, the dumps that read it are marked degraded, a host read of the word gets
        ``SLVERR`` with the flipped data, and ``EVENT_DROP`` is raised, masked and cleared. Dumps,
-       records, counts and events against the model.
+       records, the invariants, counts and events against the model.
      - ``top_events``
    * - ``parity_state_reload``
      - The tracked slave's active config word flipped: ``STATE_PARITY`` with detail 0, reload from
@@ -370,12 +371,12 @@ The required corner cases and invariants are covered at the top as follows.
      - ``mixed_modes``, ``fifo_gap_all_slots``
    * - One sample index per epoch, slave code phase equal to the master's, carrier phase equal to the
        sum of applied increments
-     - every test above with epochs: ``commit_at_dump_single``, ``commit_at_dump_pair`` (across
-       configuration updates), ``restart_at_visit`` (across restarts), ``mixed_modes`` and
-       ``fifo_gap_all_slots`` (both), ``parity_code_ram``, ``parity_state_reload``,
-       ``event_order_sources``
+     - ``commit_at_dump_single``, ``commit_at_dump_pair`` (across configuration updates),
+       ``restart_at_visit`` (across restarts), ``mixed_modes`` and ``fifo_gap_all_slots`` (both),
+       ``parity_code_ram``, ``parity_state_reload``, ``event_order_sources``
    * - Parity error of a code or state RAM word flipped by the testbench
-     - ``parity_code_ram``, ``parity_state_reload``
+     - ``parity_code_ram`` (code RAM), ``parity_state_reload`` (active and shadow config tables; the
+       state, update and restart tables are flipped only in the bk_corr bench)
    * - Event queue read through the registers, order across sources
      - every test here reads its events through the event words, ``event_order_sources`` for the
        order, ``event_pop_meets_push`` for a pop meeting a new event
