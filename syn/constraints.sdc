@@ -16,7 +16,9 @@ if {[llength $sample_clock] > 0} {
 }
 
 # Port groups
-# The sample port (fe_valid, fe_data and its reset) belongs to fe_clk, every other port to clk.
+# The sample port (fe_valid, fe_data and its reset) belongs to fe_clk, every other port to clk. A top
+# without fe_clk has only core ports, even where a name starts with fe_ (the ingress flags and
+# interrupt sources that bk_integ and bk_host_regs take in the core domain).
 set core_inputs {}
 set sample_inputs {}
 foreach port [all_inputs] {
@@ -24,7 +26,7 @@ foreach port [all_inputs] {
   if {$name eq "clk" || $name eq "fe_clk"} {
     continue
   }
-  if {[string match "fe_*" $name]} {
+  if {[llength $sample_clock] > 0 && [string match "fe_*" $name]} {
     lappend sample_inputs $port
   } else {
     lappend core_inputs $port
