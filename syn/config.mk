@@ -54,9 +54,27 @@ endif
 
 # The units with ten or more register-file macros left the router over a thousand violations on M4
 # at 40%, so they get more room and wider macro halos
-ifneq ($(filter $(UNIT),bk_loop bk_lock bk_integ bk_code),)
+ifneq ($(filter $(UNIT),bk_loop bk_lock),)
 export CORE_UTILIZATION = 25
 export MACRO_PLACE_HALO = 6 6
+endif
+
+ifeq ($(UNIT),bk_code)
+export CORE_UTILIZATION = 25
+export MACRO_PLACE_HALO = 6 6
+endif
+
+# With 6 um halos the router left 324 violations on M4 at the pins of one state macro, whose pin
+# edge faced the pin edge of its neighbour across a 12 um channel, so the channels are made wider
+ifeq ($(UNIT),bk_integ)
+export CORE_UTILIZATION = 25
+export MACRO_PLACE_HALO = 10 10
+endif
+
+# The whole correlator with its four lanes, the code unit and the blocks shared between the lanes
+ifeq ($(UNIT),bk_corr)
+export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 8 8
 endif
 
 # Hold repair with a higher buffer limit after the clock tree
