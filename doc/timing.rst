@@ -32,6 +32,10 @@ by name, so every top gets the same clocks and port delays:
      - 500
      - 50
 
+A unit without ``fe_clk`` has only ``clk`` ports, so the ingress flags that
+``bk_integ`` takes (``fe_overflow``, for example) and the ingress interrupt
+sources of ``bk_host_regs`` are timed as core inputs.
+
 Both clocks come from one reference, but every signal that crosses between
 them goes through the asynchronous FIFO or a synchronizer wrapper, so the two
 clocks are declared asynchronous and no path between them is timed.
@@ -259,33 +263,33 @@ the unit's paths in picoseconds.
      - Result
    * - ``bk_fe``
      - product
-     - 6,858
-     - 996
+     - 38,159
+     - 5,876
      - 0
-     - 239.4
-     - 31.6
-     - 1,032.8
-     - 25.3
+     - 136.1
+     - 50.4
+     - 451.3
+     - 18.5
      - pass
    * - ``bk_host_dma``
      - product
-     - 8,178
-     - 1,005
+     - 7,939
+     - 995
      - 0
-     - 85.8
-     - 19.8
-     - 680.0
-     - 18.5
+     - 193.2
+     - 16.4
+     - 732.9
+     - 18.9
      - pass
    * - ``bk_host_regs``
      - product
-     - 51,766
-     - 6,987
+     - 53,454
+     - 7,179
      - 0
-     - 38.6
-     - 85.6
-     - 702.4
-     - 39.5
+     - 114.3
+     - 88.1
+     - 738.8
+     - 38.7
      - pass
    * - ``bk_snap``
      - product
@@ -297,6 +301,26 @@ the unit's paths in picoseconds.
      - 689.6
      - 21.2
      - pass
+   * - ``bk_code``
+     - product
+     - 33,471
+     - 3,245
+     - 28
+     - 21.2
+     - 59.4
+     - 433.6
+     - 23.5
+     - pass
+   * - ``bk_integ``, first run
+     - product
+     - 84,363
+     - 10,246
+     - 13
+     - 9.4
+     - 14.5
+     - 414.9
+     - 15.2
+     - fail (324 DRC)
    * - ``bk_corr_lane``
      - one lane
      - 94,706
@@ -416,12 +440,8 @@ The flow's own repair stops at a fixed share of buffers, so
 ``syn/hold_repair.tcl`` repairs hold once more after the clock tree with a
 higher limit.
 
-The figures of ``bk_fe``, ``bk_host_dma`` and ``bk_host_regs`` are stale.
-They were laid out from the RTL before the latest ingress and register-block
-changes (new window, blanking and event blocks in ``bk_fe``, the register
-block split into several modules) and have not been rerun. Both ``bk_lock``
-runs were synthesized before the lock detector's new power test and C/N0
-correction landed, so their figures are stale as well.
+Both ``bk_lock`` runs were synthesized before the lock detector's new power
+test and C/N0 correction landed, so their figures are stale.
 
 
 Equivalence
@@ -442,12 +462,14 @@ unchecked. The synchronizer wrappers cover those crossings.
    * - Top
      - Result
    * - ``bk_fe``
-     - equal (stale RTL, as above)
+     - equal
    * - ``bk_host_dma``
-     - equal (stale RTL, as above)
+     - equal
    * - ``bk_host_regs``
-     - equal (stale RTL, as above)
+     - equal
    * - ``bk_snap``
+     - equal
+   * - ``bk_code``
      - equal
    * - ``bk_corr_lane``
      - equal
@@ -455,8 +477,9 @@ unchecked. The synchronizer wrappers cover those crossings.
      - equal
 
 The units whose layout failed have no routed netlist to prove. Every proof
-above ran with ``golden_x: dont_care`` because each reference has at least
-one x.
+above but that of ``bk_code`` ran with ``golden_x: dont_care`` because its
+reference has at least one x. The reference of ``bk_code`` has none, so there
+the netlist had to match the RTL on every value.
 
 
 Gate level
