@@ -383,9 +383,9 @@ the unit's paths in picoseconds.
      - fail (2,283 DRC)
 
 
-Six units close: ``bk_fe``, ``bk_host_dma``, ``bk_host_regs``,
-``bk_snap``, one ``bk_corr`` lane and a 64-PE ``bk_acq``. The others are not
-finished:
+Seven units close: ``bk_fe``, ``bk_host_dma``, ``bk_host_regs``,
+``bk_snap``, ``bk_code``, one ``bk_corr`` lane and a 64-PE ``bk_acq``. The
+others are not finished:
 
 .. list-table::
    :header-rows: 1
@@ -415,10 +415,12 @@ finished:
        had been rising. The extra hold step found nothing to repair in this
        run or in the ``bk_loop`` run, so their congestion has another
        cause, which is still open.
-   * - ``bk_integ``, ``bk_code``
-     - Not laid out. ``bk_integ`` was stopped before placement to give its
-       slot to the second ``bk_lock`` run, and ``bk_code`` was queued behind
-       ``bk_meas``. Both have the roomier settings of ``bk_loop``.
+   * - ``bk_integ``
+     - Timing met at both corners in the first run (25% utilization, 6 µm
+       halos), but the router left 324 violations on M4, every one at the
+       pin edge of one status macro. That edge faced the pin edge of its
+       neighbour across a channel of 12.7 µm, so the second run has 10 µm
+       halos.
    * - ``bk_corr`` shared blocks, ``bk_top``
      - Not laid out. ``syn/config.mk`` keeps the test size for a run of
        ``bk_top``, which has not been made.
