@@ -258,6 +258,17 @@ class AcqTop:
                 raise AssertionError(f"the acquisition ring holds {found} records, {count} expected by now")
             await self.wait_samples(256)
 
+    async def wait_software_records(self, count, limit_index):
+        """Polls the acquisition ring until `count` software jobs have written their records."""
+        while True:
+            found = await self.acq_records()
+            if len([record for record in found if not record.reacq]) >= count:
+                return found
+            if self.now() > limit_index:
+                raise AssertionError(f"{len(found)} records by sample {self.now()}, fewer than {count} of "
+                                     f"them from software jobs: {found}")
+            await self.wait_samples(256)
+
     # Model of a capture and a search
 
     def stream_samples(self, stream, first, count):
@@ -400,6 +411,13 @@ def tail_events(events, last):
     kinds = (integ.EV_SLIP, integ.EV_STATE, integ.EV_STATE_PARITY)
     return [(item["kind"], item["slot"], item["detail"], item["index"]) for item in events
             if item["kind"] in kinds and item["index"] <= last - 64]
+
+
+def recorded_events(events, found):
+    """Events without the acquisition events of a job whose record was not read yet. A job that ends
+    between the ring read and the event reads has its events queued ahead of its record."""
+    kinds = (integ.EV_HANDOFF, integ.EV_HANDOFF_CANCEL, integ.EV_ACQ_DONE)
+    return [item for item in events if item["kind"] not in kinds or (item["detail"] & 0xFFFF) < len(found)]
 
 
 def acq_events(events):

@@ -376,7 +376,7 @@ async def recovery_setting_satellite(dut):
     jobs run in turn with it and reuse or recapture as the reacquisition captures come between."""
     start_lead = 2_000
     set_line = start_lead + 4_000 + SETTLE_SAMPLES
-    lines = set_line + 30_000
+    lines = set_line + 40_000
     top = AcqTop(dut, BENCH, lines + 10_000, "recovery_setting_satellite")
     rng = top.rng
     chips = memory_chips(rng)
@@ -403,11 +403,12 @@ async def recovery_setting_satellite(dut):
         job = search_job(other, 4, IF_HZ[1], bins=24, threshold=THRESHOLD, ratio=RATIO, target=False, reuse=1)
         software.append((job, other_chips))
         await push_job(top.tb, job)
-    await top.wait_until(lines + top.lag - 3_000)
+    await top.wait_software_records(len(software), lines + top.lag - 3_000)
+    await top.wait_samples(1_000)
 
     found = await top.acq_records()
     state = await status_state(firmware, MASTER)
-    events = await firmware.pop_events()
+    events = acq_top.recorded_events(await firmware.pop_events(), found)
     model, log, last, errors = await top.model_run()
     job_errors, restarts, wanted_events = acq_top.check_jobs(top, found, model, {MASTER: (master, chips)},
                                                              settings, software)
@@ -433,6 +434,20 @@ async def recovery_setting_satellite(dut):
         errors.append(f"model requests closer than REACQ_DELAY: {requests}")
     order_errors, unclear = alternation_errors(found, model, MASTER, len(software))
     errors += order_errors
+    # A retry asked before REACQ_DELAY would run on a request that an earlier job already served
+    served = [max([index for index in requests if index <= record.s0], default=None) for record in reacq]
+    if None in served or len(set(served)) != len(served):
+        errors.append(f"reacquisition captures at {[record.s0 for record in reacq]} do not each follow a "
+                      f"request of their own among {requests}")
+    elif len(found) > 2:
+        unserved = [index for index in requests if index < found[-3].finish and index not in served]
+        if unserved:
+            errors.append(f"requests at {unserved} were never run, the captures followed {served}")
+    after_reacq = [record for earlier, record in zip(found, found[1:]) if earlier.reacq and not record.reacq]
+    if not any(record.recaptured for record in after_reacq):
+        errors.append("no reuse job followed a reacquisition capture and captured again")
+    if not any(record.reused for record in found):
+        errors.append("no reuse job ran on an earlier software capture")
     kinds = "".join("R" if record.reacq else "S" for record in found)
     flags = [("reused" if record.reused else "recaptured" if record.recaptured else "captured") for record in found]
     if "RS" not in kinds or "SR" not in kinds:
