@@ -1,12 +1,15 @@
 """Acquisition jobs pushed through the registers, their records, handoffs and the pull-in that follows."""
 
+from dataclasses import replace
+
 import cocotb
+import numpy as np
 
 import acq_top
-from acq_top import (BIN_STEP_HZ, GOLD_ENTRY, IF_HZ, MEMORY_CODE, PERIOD, AcqTop, Satellite,
+from acq_top import (BIN_STEP_HZ, GOLD_ENTRY, IF_HZ, MEMORY_CODE, NUM_PE, PERIOD, AcqTop, Satellite,
                      acq_events, amplitude_for, compare_acq, gold_chips, make_streams, memory_chips,
                      ordered, pair_configs, push_job, search_job, state_changes, tail_events, write_result)
-from bk_model import acq, integ, lane
+from bk_model import acq, integ, lane, records
 from bk_model.signal import GOLD_PAIRS
 from chain_env import report
 
@@ -254,6 +257,77 @@ async def acq_handoff_cancel(dut):
         errors.append(f"handoff restarts reached the correlator: {log.restarts}")
     write_result(top.tb, "acq_handoff_cancel.txt", [f"job {number}: {record}" for number, record in enumerate(found)])
     assert not errors, report(errors)
+
+
+async def result_entries(firmware, count):
+    """(best hypothesis, bin, best power, runner-up hypothesis, runner-up power) of the first bins."""
+    entries = []
+    for number in range(count):
+        best = await firmware.read("RESULT_BEST", number)
+        entries.append((best & 0xFFFF, (best >> 16) & 0x7F, await firmware.read("RESULT_BEST_POWER", number),
+                        (await firmware.read("RESULT_SECOND", number)) & 0xFFFF,
+                        await firmware.read("RESULT_SECOND_POWER", number)))
+    return entries
+
+
+@cocotb.test()
+async def acq_tie_lowest(dut):
+    """Equal peaks half a period apart in three equal bins: the lowest hypothesis and bin win, the
+    equal peak is the runner-up, and the handoff starts from the lower one."""
+    lines = 12_000
+    top = AcqTop(dut, BENCH, lines + 10_000, "acq_tie_lowest")
+    rng = top.rng
+    # A code whose halves are equal, at 0 Hz, and noise repeated every half period, so the capture
+    # has a period of 32 hypotheses and every bin of a zero step sees the same powers
+    chips = memory_chips(rng)
+    chips[PERIOD // 40:] = chips[:PERIOD // 40]
+    sat = Satellite(chips, 0, start=int(rng.integers(0, PERIOD)), doppler_hz=-IF_HZ[0],
+                    amplitude=amplitude_for(CN0))
+    # The lag is then found only to a multiple of the half period, which the capture cannot tell
+    half = make_streams(PERIOD // 2, [sat], rng)
+    await top.start(np.tile(half, -(-lines // len(half)))[:lines], epochs=False)
+    firmware = top.tb.firmware
+    await firmware.load_memory_code(MASTER // 4, MEMORY_CODE, 1 - 2 * chips)
+    master, slave = pair_configs(0, lane.CODE_SRC_MEMORY, IF_HZ[0])
+    await firmware.commit(MASTER, master, slave, start=False)
+    job = replace(search_job(master, MASTER, 0.0, bins=3, threshold=THRESHOLD, ratio=256), center_freq=0,
+                  bin_step=0)
+    pushed = await push_job(top.tb, job)
+    record = (await top.wait_acq_records(1, 8_000))[0]
+    await top.wait_samples(200)
+
+    wanted, restart, wanted_events = top.expected(job, chips, record, number=0)
+    bins = acq.search(top.capture(job, record.s0), job, chips, NUM_PE)
+    errors = compare_acq(record, wanted, "result record")
+    if not 0 < record.s0 - pushed < 256:
+        errors.append(f"capture started at {record.s0}, the push was taken after sample {pushed}")
+    half_hyps = acq_top.hypotheses() // 2
+    tied = (wanted.winner_power == wanted.second_power and wanted.second_hyp == wanted.winner_hyp + half_hyps
+            and len({(item.best_hyp, item.best_power) for item in bins}) == 1)
+    if not tied:
+        errors.append(f"the stimulus made no tie: model bins {bins}")
+    if record.winner_bin != 0 or record.winner_hyp >= half_hyps or record.second_hyp != record.winner_hyp + half_hyps:
+        errors.append(f"winner {record.winner_hyp} in bin {record.winner_bin}, runner-up {record.second_hyp}: "
+                      f"ties go to the lowest hypothesis and bin")
+    truth = sat.hypothesis_at(record.s0 - top.lag) % half_hyps
+    if cyclic_distance(wanted.winner_hyp, truth, half_hyps) > 1:
+        errors.append(f"model winner {wanted.winner_hyp}, the signal is at hypothesis {truth} + k x {half_hyps}")
+    entries = await result_entries(firmware, 3)
+    model_entries = [(item.best_hyp, item.bin, item.best_power, item.second_hyp, item.second_power)
+                     for item in bins]
+    if entries != model_entries:
+        errors.append(f"result register file (seen, model): {entries} {model_entries}")
+    log = await top.tb.read_log()
+    seen = [acq.Restart(item["slot"], item["apply_index"], item["carr_freq"] & 0xFFFF_FFFF,
+                        item["code_rate"] & 0xFFFF_FFFF) for item in log.restarts]
+    if restart is None or seen != [restart]:
+        errors.append(f"handoff restarts taken by u_corr {seen}, the model's {restart}")
+    events = await firmware.pop_events()
+    if acq_events(events) != [tuple(item) for item in wanted_events]:
+        errors.append(f"acquisition events {acq_events(events)}, expected {wanted_events}")
+    summary = [f"job record {record}", f"model bins {bins}", f"handoff restart {restart}"]
+    write_result(top.tb, "acq_tie_lowest.txt", summary)
+    assert not errors, report(errors + summary)
 
 
 # Recovery without software
