@@ -410,6 +410,92 @@ async def recovery_master_lost(dut):
     assert not errors, report(errors + summary)
 
 
+BLOCK_PERIODS = 16
+RELOCK_DUMPS = 30
+
+
+@cocotb.test()
+async def recovery_slave_blockage(dut):
+    """Antenna 1 blocked under a tracking pair: the slave is invalid from its first blocked dump, goes
+    LOST while the master tracks, and is back in TRACK within RELOCK_DUMPS dumps of the first clear one."""
+    start_lead = 2_000
+    lines = start_lead + 4_000 + 22_000 + BLOCK_PERIODS * PERIOD + 26_000
+    top = AcqTop(dut, BENCH, lines + 10_000, "recovery_slave_blockage")
+    rng = top.rng
+    chips = memory_chips(rng)
+    sat = Satellite(chips, 1, start=int(rng.integers(0, PERIOD)), doppler_hz=1.0, amplitude=amplitude_for(CN0))
+    # The blockage starts on a code epoch, so no dump is partly blocked
+    block_line = sat.start + PERIOD * -(-(start_lead + 4_000 + 22_000 - sat.start) // PERIOD)
+    sat.shades = [(1, block_line, block_line + BLOCK_PERIODS * PERIOD)]
+    await top.start(make_streams(lines, [sat], rng), loss_dumps=8)
+    firmware = top.tb.firmware
+    await firmware.load_memory_code(MASTER // 4, MEMORY_CODE, 1 - 2 * chips)
+    master, slave = pair_configs(1, lane.CODE_SRC_MEMORY, IF_HZ[1])
+    await acq_top.start_pair_at_truth(top, sat, master, slave, MASTER)
+    blocked_from = block_line + top.lag
+    blocked_to = blocked_from + BLOCK_PERIODS * PERIOD
+    await top.wait_until(blocked_from - 1_000)
+    before = (await status_state(firmware, MASTER), await status_state(firmware, SLAVE))
+    await top.wait_until(lines + top.lag - 3_000)
+    after = (await status_state(firmware, MASTER), await status_state(firmware, SLAVE))
+    events = await firmware.pop_events()
+    model, log, last, errors = await top.model_run()
+    if top.restarts_seen:
+        errors.append(f"restarts reached the correlator: {top.restarts_seen}")
+    seen_tail = tail_events(events, last)
+    model_tail = tail_events(model.events, last)
+    if seen_tail != model_tail:
+        errors.append(f"tail events (seen, model): {seen_tail} {model_tail}")
+    if before != ((integ.CH_TRACK, 1), (integ.SL_TRACK, 1)):
+        errors.append(f"before the blockage (state, valid) master {before[0]}, slave {before[1]}")
+    if after != ((integ.CH_TRACK, 1), (integ.SL_TRACK, 1)):
+        errors.append(f"at the end (state, valid) master {after[0]}, slave {after[1]}")
+
+    # Slave states against the pair's dumps around the blockage
+    dumps = sorted(dump["index"] for dump in log.dumps if dump["slot"] == MASTER)
+    first_blocked = next((index for index in dumps if index - PERIOD + 1 >= blocked_from), None)
+    first_clear = next((index for index in dumps if index - PERIOD + 1 >= blocked_to), None)
+    if first_blocked is None or first_clear is None:
+        errors.append(f"no pair dump after the blockage began or ended: last dumps {dumps[-4:]}")
+        assert not errors, report(errors)
+    master_changes = [change for change in state_changes(events, MASTER) if change[0] >= blocked_from]
+    slave_changes = [change for change in state_changes(events, SLAVE) if change[0] >= blocked_from]
+    summary = [f"antenna 1 blocked from sample {blocked_from} to {blocked_to}",
+               f"first blocked dump {first_blocked}, first clear dump {first_clear}",
+               f"slave state changes (sample, old, new, reason) {slave_changes}"]
+    if master_changes:
+        errors.append(f"the master changed state during or after the blockage: {master_changes}")
+    if not slave_changes or slave_changes[0][0] != first_blocked or slave_changes[0][1] != integ.SL_TRACK:
+        errors.append(f"the slave did not leave TRACK at its first blocked dump {first_blocked}")
+    if not any(change[2] == integ.SL_LOST and change[0] < blocked_to for change in slave_changes):
+        errors.append("the slave did not reach LOST during the blockage")
+    relocked = [change for change in slave_changes if change[0] >= first_clear and change[2] == integ.SL_TRACK]
+    if relocked:
+        dumps_taken = (relocked[0][0] - first_clear) // PERIOD + 1
+        summary.append(f"slave back in TRACK at sample {relocked[0][0]}, clear dump {dumps_taken}")
+        if dumps_taken > RELOCK_DUMPS:
+            errors.append(f"the slave took {dumps_taken} clear dumps to re-lock, the limit is {RELOCK_DUMPS}")
+    else:
+        errors.append("the slave did not return to TRACK after the blockage")
+
+    # The same in the slave's measurement records
+    meas = await firmware.read("RING_WRITE_INDEX", records.RING_MEAS)
+    found = [records.MeasRecord.from_words(top.tb.read_raw_record(acq_top.MEAS_BASE, index))
+             for index in range(meas)]
+    slave_records = [record for record in found if record.slot == SLAVE]
+    blocked = [record for record in slave_records if first_blocked <= record.index < first_clear]
+    if not blocked or any(record.valid for record in blocked):
+        errors.append(f"slave records during the blockage are missing or valid: {blocked}")
+    back = [record for record in slave_records if record.index >= first_clear and record.valid]
+    if not back:
+        errors.append("no valid slave record after the blockage")
+    elif relocked and (back[0].index - back[0].lock_time) & integ.INDEX_MASK != relocked[0][0]:
+        errors.append(f"record lock start {(back[0].index - back[0].lock_time) & integ.INDEX_MASK}, TRACK "
+                      f"event at {relocked[0][0]}")
+    write_result(top.tb, "recovery_slave_blockage.txt", summary)
+    assert not errors, report(errors + summary)
+
+
 def alternation_errors(found, model, slot, pushed_count):
     """Job kinds against the choice rule: when a request is pending and software jobs wait, the kind
     that did not run last goes. A job starts when the previous record is taken, just after its finish
