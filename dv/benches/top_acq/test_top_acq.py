@@ -358,6 +358,7 @@ async def recovery_master_lost(dut):
     shade_index = shade_from + top.lag
     await top.wait_until(shade_index - 2_000)
     before = (await status_state(firmware, MASTER), await status_state(firmware, SLAVE))
+    commits_before = len((await top.tb.read_log()).commits)
 
     # From here on nothing is written until the end
     await top.wait_until(shade_index + SHADE_LINES + RECOVER_SAMPLES - 4_000)
@@ -372,6 +373,8 @@ async def recovery_master_lost(dut):
         errors.append(f"handoff restarts taken by u_corr {top.restarts_seen}, the model's {restarts}")
     if acq_events(events) != [tuple(item) for item in wanted_events]:
         errors.append(f"acquisition events {acq_events(events)}, the model's {wanted_events}")
+    if len(log.commits) != commits_before:
+        errors.append(f"u_corr took {len(log.commits) - commits_before} commits after the pair was tracking")
 
     if before != ((integ.CH_TRACK, 1), (integ.SL_TRACK, 1)):
         errors.append(f"before the shade (state, valid) master {before[0]}, slave {before[1]}")
@@ -391,7 +394,12 @@ async def recovery_master_lost(dut):
         errors.append(f"the slave did not leave TRACK with reason master lost in the job where its master left "
                       f"TRACK: master {master_changes}, slave {slave_changes}")
     handed = [record for record in found if record.reacq and record.handoff]
-    wanted = [(integ.EV_STATE, MASTER, integ.CH_LOST | integ.CH_DEGRADED << 4 | integ.REASON_LOSS << 8)]
+    wanted = []
+    if left:
+        wanted += [(integ.EV_STATE, MASTER, left[0][2] | integ.CH_TRACK << 4 | left[0][3] << 8),
+                   (integ.EV_STATE, SLAVE, integ.SL_WAIT_MASTER | integ.SL_TRACK << 4
+                    | integ.REASON_MASTER_LOST << 8)]
+    wanted += [(integ.EV_STATE, MASTER, integ.CH_LOST | integ.CH_DEGRADED << 4 | integ.REASON_LOSS << 8)]
     if handed:
         number = handed[0].job_number
         wanted += [(integ.EV_HANDOFF, MASTER, number), (integ.EV_ACQ_DONE, MASTER, number | 1 << 16),
