@@ -977,19 +977,24 @@ again after ``REACQ_DELAY`` samples, measured at the slot's dumps. The tail
 waits while a request is not yet taken. A LOST slot writes no updates. Its
 first job with a new generation is a restart and takes it to PULL_IN.
 
-A passing handoff writes its restart about 1,024 samples or more before the
+A passing handoff writes its restart at least 1,024 samples before the
 restart applies, and the slot keeps dumping with its old generation in the
 meantime. To avoid a second job whose handoff would restart the slot again
 during its pull-in, the tail makes no request at all, first or repeated, for
 a job whose generation differs from the slot's current generation in bk_corr.
-It reads that generation on bk_corr's status port in its compare cycle. A host
-start written to a slot that then goes LOST on an old-generation dump is
-treated the same way. For example, with ``REACQ_DELAY`` at 8,000 samples, a
+A host start written to a slot that then goes LOST on an old-generation dump
+is treated the same way. For example, with ``REACQ_DELAY`` at 8,000 samples, a
 slot that went LOST at sample 90,101 and whose handoff restart was written at
 101,737 to apply at 102,987 asks for nothing at its dumps in between, even
 though they come more than 8,000 samples after ``reacq_index``. The
 ``integ_reacq_handoff`` test covers this, and the retry after a failed job or
 a cancelled handoff.
+
+The tail reads the generation on bk_corr's status port in its compare cycle,
+four cycles before the request is offered. A handoff restart that bk_corr
+takes in those cycles is not seen, and the request then queues one more job.
+This needs the handoff and a LOST dump of the same slot within a few cycles of
+each other, so it is rare, but nothing excludes it.
 
 Bit s of ``lost_map`` is set by a status write of slot s as a master or single
 in LOST, and cleared by any other write of that entry and by reset. It keeps
