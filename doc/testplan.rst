@@ -354,6 +354,35 @@ carrier phase must equal its master's plus its own relative phase.
        ``FE_GAP`` is raised, masked and cleared.
      - ``top_events``
 
+Measured on seed 1, each with ``make test BENCH=top_events TESTCASE=<test>``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Behaviour
+     - Figure
+     - Test
+   * - Commit offered to commit taken by the correlator
+     - 4 cycles
+     - ``commit_at_dump_single``
+   * - Records checked against the model and the invariants
+     - 62 records, 31 carrier phases (single), 93 and 62 (pair), 42 and 21 across 13 restarts
+     - ``commit_at_dump_single``, ``commit_at_dump_pair``, ``restart_at_visit``
+   * - Records and carrier phases with all 16 slots active
+     - 352 records over 22 epochs, 325 carrier phases (317 with the gap)
+     - ``mixed_modes``, ``fifo_gap_all_slots``
+   * - Events within the storm (from 64 samples before it to 128 after)
+     - 18 events from six sources (ingress, correlator, chain tail, acquisition, measurement, DMA)
+     - ``event_order_sources``
+   * - Write offered to its action, ``IRQ_STATUS`` clear and ``IRQ_ENABLE``
+     - 4 cycles each
+     - ``irq_set_meets_clear``
+   * - ``EVENT_POP`` on the empty queue, offered before the entry of a new event
+     - removes nothing when offered 4 or more cycles before, removes the new event when offered 3 or
+       fewer
+     - ``event_pop_meets_push``
+
 The required corner cases and invariants are covered at the top as follows.
 
 .. list-table::
