@@ -2,9 +2,9 @@
 //
 // Software jobs only have their zero and out-of-range fields replaced. A reacquisition job is put
 // together from the request, the slot's kept config and the reacquisition settings; its code
-// period comes from a 16-step shift-and-subtract division and its bins are centred by repeated
-// subtraction. The coherent and total lengths are then built by repeated addition, one add per
-// cycle, which takes at most 510 cycles a job.
+// period comes from a 16-step shift-and-subtract division of two cycles a step and its bins are
+// centred by repeated subtraction. The coherent and total lengths are then built by repeated
+// addition, one add per cycle, which takes at most 510 cycles a job.
 module bk_acqq_build
   import bk_pkg::*;
   import bk_acq_pkg::*;
@@ -60,6 +60,7 @@ module bk_acqq_build
   logic [REMAINDER_W-1:0] remainder;
   logic [PERIOD_W-1:0] quotient;
   logic [4:0] divide_step;
+  logic divide_select;
   logic [CODE_RATE_W-1:0] divisor;
   logic [16:0] hyp_end;
   logic [SPAN_W-1:0] span;
@@ -185,8 +186,15 @@ module bk_acqq_build
   // than 16 bits clamps.
   logic overflow;
   logic [REMAINDER_W-1:0] shifted;
+  logic [REMAINDER_W:0] difference;
 
   assign shifted = {remainder[REMAINDER_W-2:0], 1'b1};
+
+  // The trial subtraction of a step is registered and its borrow picks the new remainder in the
+  // next cycle. Subtract and select in one cycle missed the clock at the slow corner.
+  always_ff @(posedge clk) begin
+    difference <= {1'b0, shifted} - {2'b0, divisor};
+  end
 
   always_ff @(posedge clk) begin
     case (state)
@@ -197,20 +205,24 @@ module bk_acqq_build
         end
       end
       BUILD_LOAD: begin
-        divisor     <= job.code_rate;
-        remainder   <= REMAINDER_W'({job.code_length - 1'b1, 16'hFFFF});
-        quotient    <= '0;
-        divide_step <= 5'(DIVIDE_STEPS);
-        count       <= job.coherent;
+        divisor       <= job.code_rate;
+        remainder     <= REMAINDER_W'({job.code_length - 1'b1, 16'hFFFF});
+        quotient      <= '0;
+        divide_step   <= 5'(DIVIDE_STEPS);
+        divide_select <= 1'b0;
+        count         <= job.coherent;
       end
       BUILD_CHECK: begin
         overflow <= job.code_length == '0 || divisor == '0 || remainder >= REMAINDER_W'(divisor);
       end
       BUILD_DIVIDE: begin
         if (divide_step != '0) begin
+          divide_select <= !divide_select;
+        end
+        if (divide_step != '0 && divide_select) begin
           divide_step <= divide_step - 1'b1;
-          if (shifted >= REMAINDER_W'(divisor)) begin
-            remainder <= shifted - REMAINDER_W'(divisor);
+          if (!difference[REMAINDER_W]) begin
+            remainder <= difference[REMAINDER_W-1:0];
             quotient  <= {quotient[PERIOD_W-2:0], 1'b1};
           end else begin
             remainder <= shifted;
