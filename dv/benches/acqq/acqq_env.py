@@ -140,8 +140,8 @@ class AcqqBench:
 
     async def start(self):
         dut = self.dut
-        Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
         await start_from_random_state(dut, ["clk"], ["rst_n"])
+        Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
         dut.job_valid.value = 0
         dut.job.value = 0
         dut.reacq_valid.value = 0
