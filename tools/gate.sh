@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Gate-level runs of bk_top at the test size on Poppy: the reset check from unknown state, then the
-# top-level pair test on the netlist
+# Gate-level runs of bk_top at the test size: the reset check from unknown state on Poppy, then the
+# top-level pair test on the netlist in Verilator
 #
 # Usage: tools/gate.sh WORK_DIR
 set -uo pipefail
@@ -45,9 +45,14 @@ else
   echo "PASS: reset from unknown state"
 fi
 
-# Top-level pair test on the netlist
-if ! BENCH=top_pair TESTCASE=top_pair_dumps GATE_NETLIST_LIST=$work/netlist.f GATE_TIMEOUT=${GATE_TIMEOUT:-3600} \
-  python3 "$repo/tools/poppy_bench.py" --jobs 1 --work "$work/bench"; then
+# Top-level pair test on the netlist, in two states from random register contents. It runs for
+# over 100,000 core cycles, far more than Poppy gets through on this netlist.
+corr_ports=frame_start,frame,commit_valid,commit_ready,commit,restart_valid,restart_ready,restart
+corr_ports=$corr_ports,update_valid,update_ready,update,code_req_valid,code_req_ready,code_req
+corr_ports=$corr_ports,dump_valid,dump_ready,dump,tap_table,sec_table
+if ! python3 "$repo/dv/gate/run_netlist.py" --netlist-list "$work/netlist.f" --bench top_pair \
+  --test top_pair_dumps --public "bk_top:*" --public "bk_corr:$corr_ports" --work "$work/bench" \
+  --timeout "${GATE_TIMEOUT:-3600}"; then
   status=1
 fi
 exit $status
