@@ -421,7 +421,13 @@ others are not finished:
        pin edge of one status macro. That edge faced the pin edge of its
        neighbour across a channel of 12.7 µm, so the second run has 10 µm
        halos.
-   * - ``bk_corr`` shared blocks, ``bk_top``
+   * - ``bk_corr`` whole
+     - The whole correlator at the product size (four lanes, ``bk_code``
+       and the shared blocks) synthesized to 261,424 cells with 152 macros
+       and was placed at 32% utilization with 8 µm halos. The run was
+       stopped during the clock tree step, after 31 minutes in that step on
+       a heavily loaded machine, so it has no timing or routing figures.
+   * - ``bk_top``
      - Not laid out. ``syn/config.mk`` keeps the test size for a run of
        ``bk_top``, which has not been made.
 
@@ -429,9 +435,12 @@ others are not finished:
 (``bk_corr_lane`` with lane 0 and 28 slots), which holds the lane's state,
 update, configuration and dump FIFO macros, the shadow tables and the code
 window. The blocks that ``bk_corr`` shares between the lanes (configuration
-staging, dump arbiter and event merge) and ``bk_code`` are not inside that
-run. ``bk_acq`` is laid out with a chain of 64 PEs, an eighth of the product
-chain, together with the full head, token stages and result file
+staging, dump arbiter and event merge) are not inside that run, and
+``bk_code`` is laid out on its own. There is no lane-count parameter apart
+from the build configuration, so the shared blocks can only be laid out
+with the whole ``bk_corr`` (``make pnr PNR_UNITS=bk_corr``), which has not
+been finished. ``bk_acq`` is laid out with a chain of 64 PEs, an eighth of the
+product chain, together with the full head, token stages and result file
 (``VERILOG_TOP_PARAMS = NUM_PE 64`` in ``syn/config.mk``). Each PE only talks
 to its neighbours, so a longer chain adds copies of the same paths.
 
