@@ -64,11 +64,11 @@ export CORE_UTILIZATION = 25
 export MACRO_PLACE_HALO = 6 6
 endif
 
-# With 6 um halos the router left 324 violations on M4 at the pins of one state macro, whose pin
-# edge faced the pin edge of its neighbour across a 12 um channel, so the channels are made wider
+# The router leaves violations on M4 at the macro pin edges. 10 um halos gave far more of them than
+# 6 um, and hold buffers at the limit, so the halos stay at 6 um.
 ifeq ($(UNIT),bk_integ)
 export CORE_UTILIZATION = 25
-export MACRO_PLACE_HALO = 10 10
+export MACRO_PLACE_HALO = 6 6
 endif
 
 # The whole correlator with its four lanes, the code unit and the blocks shared between the lanes
