@@ -321,6 +321,16 @@ the unit's paths in picoseconds.
      - 414.9
      - 15.2
      - fail (324 DRC)
+   * - ``bk_integ``, second run
+     - product
+     - not counted
+     - not counted
+     - 13
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - fail (1,691 DRC)
    * - ``bk_corr_lane``
      - one lane
      - 94,706
@@ -419,8 +429,17 @@ others are not finished:
      - Timing met at both corners in the first run (25% utilization, 6 µm
        halos), but the router left 324 violations on M4, every one at the
        pin edge of one status macro. That edge faced the pin edge of its
-       neighbour across a channel of 12.7 µm, so the second run has 10 µm
-       halos.
+       neighbour across a channel of 12.7 µm, so the second run had 10 µm
+       halos. It did worse. After the clock tree, 6,698 endpoints missed
+       hold by up to 316 ps (the head's dump staging and the tail's job
+       registers), and the repair stopped at its buffer limit after 11,436 buffers with
+       hold still missed by 312 ps.
+       The router then left 1,691 violations, nearly all on M4 at the pin
+       edges of several macros, and some nets unrouted, so the run was not
+       timed. The first run is the best figure, and ``syn/config.mk`` is back
+       at its settings. It was made from the RTL
+       before the tail's latest change (no second request for a slot with a
+       restart written), and the second from the current RTL.
    * - ``bk_corr`` whole
      - The whole correlator at the product size (four lanes, ``bk_code``
        and the shared blocks) synthesized to 261,424 cells with 152 macros
