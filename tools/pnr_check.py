@@ -9,6 +9,7 @@ import os
 import re
 import subprocess
 import sys
+from collections import Counter
 from pathlib import Path
 
 def metric(metrics, name, failures):
@@ -50,6 +51,22 @@ def main():
         rows.append((name, value, "ok" if passes(value) else "FAIL"))
         if not passes(value):
             failures.append(f"{name} = {value}")
+
+    # Where the router's violations are, by kind and layer
+    drc_report = reports / "5_route_drc.rpt"
+    if route.get("detailedroute__route__drc_errors") and drc_report.exists():
+        kinds = Counter()
+        kind = None
+        for line in drc_report.read_text().splitlines():
+            found = re.match(r"violation type: (.+)", line.strip())
+            if found:
+                kind = found.group(1)
+                continue
+            found = re.search(r"on Layer (\S+)", line)
+            if found:
+                kinds[(kind, found.group(1))] += 1
+        for (kind, layer), count in kinds.most_common():
+            rows.append((f"router violations: {kind} on {layer}", count, "info"))
 
     # Slack of each corner, written by the flow's final report hook
     corner_report = reports / "corner_slack.rpt"
