@@ -77,6 +77,21 @@ export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 8 8
 endif
 
+# The router left violations at the pin faces of the 128x64 register files, where vias dropped onto
+# the M4 pins crowd the macros' own rails. M5 is kept off each pin column, so the pins are reached
+# from the side.
+ifneq ($(filter $(UNIT),bk_acqq bk_loop bk_lock),)
+export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_pin_keepout.tcl
+endif
+
+# The lock detector's 19 macros go in columns at the west and east core edges, pins toward the core,
+# and the ports keep to the other two edges
+ifeq ($(UNIT),bk_lock)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_edges.tcl
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+export MACRO_ROWS_HALO_X = 4
+endif
+
 # Hold repair with a higher buffer limit after the clock tree
 export POST_CTS_TCL = $(SYN_DIR)/hold_repair.tcl
 

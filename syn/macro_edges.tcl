@@ -1,0 +1,80 @@
+# Register-file macros in columns along the west and east core edges, pins toward the core
+#
+# The fakeregfile macros have all their pins on one side face on M4 and block M1 to M4 over their
+# whole area. Placed in the middle of the die they face each other, and the router cannot reach
+# their pins. Here each macro stands at a core edge with its pin face turned inward, so its M4 pins
+# lead straight into the standard cells. When an edge is full, a further column goes a channel's
+# width inside it, and its neighbour's pins reach the core over it on M5 and M6.
+
+set block [ord::get_db_block]
+set dbu [$block getDefUnits]
+set core [$block getCoreArea]
+
+# Macro pins sit on M4 tracks (every 0.048 um) and rows are 0.27 um, so macro corners go on a
+# 2.16 um grid in y. In x the pin face is put on an M5 track, so a via can drop onto each pin.
+set row_grid [expr {round(2.16 * $dbu)}]
+set track [expr {round(0.048 * $dbu)}]
+set pin_width [expr {round(0.024 * $dbu)}]
+set gap [expr {round(2.16 * $dbu)}]
+set channel [expr {round(12.0 * $dbu)}]
+
+proc snap_up {value grid} {
+  return [expr {(($value + $grid - 1) / $grid) * $grid}]
+}
+
+proc snap_down {value grid} {
+  return [expr {($value / $grid) * $grid}]
+}
+
+# Macros in name order, so that the tiles of one RAM stay together
+set macros {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    lappend macros [list [$inst getName] $inst]
+  }
+}
+set macros [lmap entry [lsort -dictionary -index 0 $macros] { lindex $entry 1 }]
+
+if {[llength $macros] > 0} {
+  set master [[lindex $macros 0] getMaster]
+  set width [$master getWidth]
+  set height [$master getHeight]
+  set core_bottom [snap_up [$core yMin] $row_grid]
+  set core_top [$core yMax]
+  set per_column [expr {($core_top - $core_bottom + $gap) / ($height + $gap)}]
+  if {$per_column < 1} {
+    error "macro_edges: the core is lower than one macro"
+  }
+
+  # Columns alternate east and west, outer ones first
+  set columns [expr {([llength $macros] + $per_column - 1) / $per_column}]
+  set index 0
+  for {set column 0} {$column < $columns} {incr column} {
+    set depth [expr {$column / 2}]
+    set east [expr {$column % 2 == 0}]
+    set count [expr {min($per_column, [llength $macros] - $index)}]
+    set stack [expr {$count * $height + ($count - 1) * $gap}]
+    set y [snap_down [expr {$core_bottom + ($core_top - $core_bottom - $stack) / 2}] $row_grid]
+    set y [expr {max($y, $core_bottom)}]
+    if {$east} {
+      # R0 has the pin face on the west side
+      set x [expr {[$core xMax] - $width - $depth * ($width + $channel)}]
+      set x [snap_down $x $track]
+      set orientation R0
+    } else {
+      # MY has it on the east side, at x + width
+      set x [expr {[$core xMin] + $depth * ($width + $channel)}]
+      set face [expr {$x + $width - $pin_width}]
+      set x [expr {$x + (($track - ($face % $track)) % $track)}]
+      set orientation MY
+    }
+    for {set slot 0} {$slot < $count} {incr slot} {
+      set inst [lindex $macros $index]
+      $inst setOrient $orientation
+      $inst setLocation $x [expr {$y + $slot * ($height + $gap)}]
+      $inst setPlacementStatus LOCKED
+      incr index
+    }
+  }
+  puts "macro_edges: [llength $macros] macros in $columns columns of up to $per_column"
+}
