@@ -11,10 +11,11 @@ set tech [ord::get_db_tech]
 set dbu [$block getDefUnits]
 set via_layer [$tech findLayer M5]
 
-# Two M5 tracks are closed outside the pin face, so the nearest via lands clear of the pins, and
-# the rails' spacing inside it
+# Two M5 tracks are closed outside the pin face, so the nearest via lands clear of the pins. Inside
+# it the strip reaches well over the macro, because with only the rails' spacing closed the router
+# still ran a clock pin's M4 stub inward to a via over the macro.
 set outside [expr {round(0.060 * $dbu)}]
-set inside [expr {round(0.076 * $dbu)}]
+set inside [expr {round(0.5 * $dbu)}]
 
 set count 0
 foreach inst [$block getInsts] {
