@@ -82,7 +82,8 @@ def main(argv=None):
                      help="data bit edges moved by this many band 0 code periods")
     cmd.add_argument("--blockage-bands", default="0,1", help="bands that the blockage removes")
     cmd.add_argument("--slip", action="append", default=[],
-                     help="secondary-antenna phase ramp START:LENGTH:CYCLES[:BAND], repeatable")
+                     help="carrier phase ramp START:LENGTH:CYCLES[:BAND[:ANTENNA]], antenna 1 unless named, "
+                          "repeatable")
     cmd.add_argument("--relative-offset", type=float, default=0.0,
                      help="cycles added to the secondary antenna's carrier on every band")
     cmd.set_defaults(handler=scenario_command)

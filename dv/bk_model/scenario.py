@@ -72,14 +72,20 @@ def parse_duration(text):
 
 
 def parse_slips(items):
-    """Slips from 'START:LENGTH:CYCLES' or 'START:LENGTH:CYCLES:BAND', durations as for --blockage."""
+    """Slips from 'START:LENGTH:CYCLES[:BAND[:ANTENNA]]', durations as for --blockage.
+
+    An empty BAND means both bands, and ANTENNA defaults to the secondary antenna (1).
+    """
     slips = []
     for item in items or ():
         fields = item.split(":")
-        if len(fields) not in (3, 4):
+        if len(fields) not in (3, 4, 5):
             raise ValueError(f"cannot read slip {item!r}")
-        bands = (int(fields[3]),) if len(fields) == 4 else (0, 1)
-        slips.append(Slip(parse_duration(fields[0]), parse_duration(fields[1]), float(fields[2]), bands))
+        bands = (int(fields[3]),) if len(fields) >= 4 and fields[3] else (0, 1)
+        antenna = int(fields[4]) if len(fields) == 5 else 1
+        if antenna not in (0, 1):
+            raise ValueError(f"slip {item!r} names no antenna")
+        slips.append(Slip(parse_duration(fields[0]), parse_duration(fields[1]), float(fields[2]), bands, antenna))
     return tuple(slips)
 
 

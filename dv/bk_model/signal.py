@@ -220,8 +220,13 @@ class Impairments:
         step. The relative offset is a constant on every band.
         """
         extra = np.full(np.shape(seconds), float(self.relative_offset))
+        return extra + self.slip_phase(seconds, band, 1)
+
+    def slip_phase(self, seconds, band, antenna):
+        """Carrier phase of the slips placed on one antenna and band, in cycles."""
+        extra = np.zeros(np.shape(seconds))
         for slip in self.slips:
-            if band not in slip.bands:
+            if band not in slip.bands or slip.antenna != antenna:
                 continue
             if slip.length > 0:
                 fraction = np.clip((seconds - slip.start) / slip.length, 0.0, 1.0)
@@ -233,12 +238,13 @@ class Impairments:
 
 @dataclass
 class Slip:
-    """A carrier phase ramp on the secondary antenna, the signal side of a cycle slip."""
+    """A carrier phase ramp on one antenna, the signal side of a cycle slip."""
 
     start: float
     length: float
     cycles: float
     bands: tuple = (0, 1)
+    antenna: int = 1
 
 
 @dataclass
@@ -291,11 +297,14 @@ class SignalModel:
                     carrier_freq[:, s, antenna, b] = band.if_hz - range_rates[antenna] / band.wavelength
                     if antenna == 1:
                         carrier_phase[:, s, antenna, b] += self.impairments.secondary_phase(seconds, b)
+                    else:
+                        carrier_phase[:, s, antenna, b] += self.impairments.slip_phase(seconds, b, 0)
                 if antenna == 0:
                     data_bit[:, s] = self._data(satellite, transmit)
             for b, band in enumerate(self.bands):
                 relative_phase[:, s, b] = (projection / band.wavelength
-                                           + self.impairments.secondary_phase(seconds, b))
+                                           + self.impairments.secondary_phase(seconds, b)
+                                           - self.impairments.slip_phase(seconds, b, 0))
         return {
             "sample": samples,
             "code_phase": code_phase,
@@ -360,6 +369,8 @@ class SignalModel:
                     phase = (satellite.carrier_phase0[b] + band.if_hz * seconds
                              - ranges[antenna] / band.wavelength)
                     gain = amplitude
+                    if antenna == 0:
+                        phase = phase + self.impairments.slip_phase(seconds, b, 0)
                     if antenna == 1:
                         phase = phase + self.impairments.secondary_phase(seconds, b)
                         if b in self.impairments.blockage_bands:
