@@ -33,6 +33,7 @@ def scenario_command(args):
         blockage_bands=tuple(int(b) for b in args.blockage_bands.split(",")),
         slips=scenario.parse_slips(args.slip),
         relative_offset=args.relative_offset,
+        secondary_offset=args.secondary_offset,
     )
     out = scenario.write(model, code_specs, args.out, scenario.parse_duration(args.seconds),
                          truth_step=args.truth_step, short=args.short)
@@ -84,6 +85,8 @@ def main(argv=None):
     cmd.add_argument("--slip", action="append", default=[],
                      help="carrier phase ramp START:LENGTH:CYCLES[:BAND[:ANTENNA]], antenna 1 unless named, "
                           "repeatable")
+    cmd.add_argument("--secondary-offset", type=int, default=0,
+                     help="secondary chip of the first code period")
     cmd.add_argument("--relative-offset", type=float, default=0.0,
                      help="cycles added to the secondary antenna's carrier on every band")
     cmd.set_defaults(handler=scenario_command)

@@ -105,8 +105,11 @@ def build(baseline=2.0, yaw_rate=30.0, cn0=45.0, blockage=0.0, blockage_start=0.
           pulse_rate=0.0, pulse_samples=20, pulse_amplitude=40.0, pulse_bands=(1,),
           gaps=(), data=True, secondary=True, if_hz=(1.25e6, -2.5e6), bit_periods=BITS_PER_PERIODS,
           secondary_length=SECONDARY_LENGTH, data_offset=0.0, blockage_bands=(0, 1), slips=(),
-          relative_offset=0.0):
-    """A scenario model; data_offset moves the data bit edges by that many band 0 code periods."""
+          relative_offset=0.0, secondary_offset=0):
+    """A scenario model; data_offset moves the data bit edges by that many band 0 code periods.
+
+    secondary_offset is the secondary chip that the first code period carries.
+    """
     rng = np.random.default_rng([seed, 11])
     codes_table = SHORT_CODES if short else FULL_CODES
     bands = tuple(Band(name=f"band{b}", if_hz=if_hz[b], carrier_hz=BAND_CARRIERS[b],
@@ -149,6 +152,7 @@ def build(baseline=2.0, yaw_rate=30.0, cn0=45.0, blockage=0.0, blockage_start=0.
             data_rate=data_rate,
             secondary=(None, second),
             data_offset=data_offset * period0,
+            secondary_offset=secondary_offset,
         ))
 
     impairments = Impairments(
@@ -197,6 +201,7 @@ def describe(model, code_specs, total, truth_step, short):
             "data_bits": None if satellite.data_bits is None else [int(b) for b in satellite.data_bits],
             "codes": [asdict(spec) for spec in specs],
             "secondary": secondary,
+            "secondary_offset": satellite.secondary_offset,
         })
     return {
         "sample_rate": model.sample_rate,

@@ -162,6 +162,7 @@ class Satellite:
     data_rate: float = 50.0
     secondary: tuple = (None, None)
     data_offset: float = 0.0
+    secondary_offset: int = 0
 
     def line_of_sight(self):
         azimuth = np.radians(self.azimuth_deg)
@@ -365,7 +366,7 @@ class SignalModel:
                     secondary = satellite.secondary[b]
                     if secondary is not None:
                         period = np.floor(band.code_rate * transmit / len(code)).astype(np.int64)
-                        replica = replica * secondary[np.mod(period, len(secondary))]
+                        replica = replica * secondary[np.mod(period + satellite.secondary_offset, len(secondary))]
                     phase = (satellite.carrier_phase0[b] + band.if_hz * seconds
                              - ranges[antenna] / band.wavelength)
                     gain = amplitude
