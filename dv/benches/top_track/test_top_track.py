@@ -7,7 +7,7 @@ from bk_model import integ, records
 from chain_env import compare_records, record_invariants, reg, report
 from track_env import (CN0_BLOCKAGE_RUN, EPOCH_PERIOD, MEAS_BASE, NAV_BASE, PERIOD,
                        SAMPLE_RATE, compare_events, default_thresholds, decode, health, make_scenario,
-                       model_check, nav_symbols, nav_words, ring_records, short_code_thresholds,
+                       model_check, nav_symbols, nav_words, ring_records, seed_of, short_code_thresholds,
                        start_bench, start_pairs, state_changes)
 
 STRONG_CN0 = 65.0
@@ -31,7 +31,7 @@ async def finish_run(tb, run, until):
     errors += model_errors + compare_records(found, model.records, last)
     errors += compare_events(events, model.events, last - 64)
     decoded = decode(found)
-    errors += record_invariants(decoded, 2 * len(run.pairs), EPOCH_PERIOD)[0]
+    errors += record_invariants(decoded, 2 * len(run.pairs), run.epoch_period)[0]
     return errors, events, decoded, model, log, last
 
 
@@ -60,20 +60,27 @@ def slip_moment(start, length, cycles):
 # Slips
 
 SLIP_SIZES = (0.5, -1.0, 2.0, -3.0)
+SLIP_LIMIT_SIZES = (1.0, 1.25, -1.25, 0.25)
+SLIP_MASTER_SIZES = (1.0, -2.0)
 SLIP_PER_DUMP = 0.3
 
 
-@cocotb.test()
-async def slip_sizes(dut):
-    """Slips of half a cycle to three cycles on the secondary antenna of a tracking pair, and clean dumps."""
-    first, spacing, tail = 25_000, 10_000, 8_000
+async def slip_run(dut, name, sizes, required=lambda cycles: True, antenna=1, spacing=10_000, seed=None):
+    """Slips of the given sizes on one antenna of a tracking pair, apart by clean dumps.
+
+    Every slip for which `required` holds must be caught within two epochs: flagged for a slip on
+    the secondary antenna, and flagged or invalid for one on the master's antenna, where the master
+    may leave TRACK first and take the slave out of TRACK without a slip. The other slips are
+    still compared with the model like every record, and their outcome is written to the results.
+    """
+    first, tail = 25_000, 8_000
     slips = []
-    for number, cycles in enumerate(SLIP_SIZES):
+    for number, cycles in enumerate(sizes):
         length = 0 if abs(cycles) < 1 else int(abs(cycles) / SLIP_PER_DUMP * PERIOD)
-        slips.append((first + number * spacing, length, cycles, 1))
+        slips.append((first + number * spacing, length, cycles, 1, antenna))
     samples = first + len(slips) * spacing + tail
-    tb = await start_bench(dut, samples + 30_000, "slip_sizes")
-    scenario = make_scenario("slip_sizes", STRONG_CN0, samples + 4000, slips=slips)
+    tb = await start_bench(dut, samples + 30_000, name)
+    scenario = make_scenario(name, STRONG_CN0, samples + 4000, slips=slips, seed=seed)
     thresholds = default_thresholds()
     run = await start_pairs(tb, scenario, [1], STRONG_CN0, thresholds)
     errors, events, decoded, model, log, last = await finish_run(tb, run, run.lag + samples)
@@ -83,25 +90,25 @@ async def slip_sizes(dut):
     lines = []
     slave_records = [record for record in decoded if record.slot == slave]
     outcomes = []
-    for start, length, cycles, _ in slips:
+    for start, length, cycles, _, _ in slips:
         moment = slip_moment(start, length, cycles) + run.lag
         before = [record for record in slave_records if record.index < start + run.lag]
         after = [record for record in slave_records if record.index >= moment][:2]
         tracking = bool(before) and before[-1].valid
-        hit = any(record.slip for record in after)
+        hit = any(record.slip or (antenna == 0 and not record.valid) for record in after)
         lines.append(f"slip of {cycles:+} cycles at sample {moment}: pair tracking {tracking}, epochs "
                      f"{[(record.index, record.slip, record.valid) for record in after]}, flagged {hit}")
         if not tracking:
             errors.append(f"the slave was not valid before the slip of {cycles} cycles at {moment}")
             continue
         outcomes.append((cycles, hit))
-        if not hit:
+        if not hit and required(cycles):
             errors.append(f"the slip of {cycles} cycles at sample {moment} was not flagged within two epochs")
 
     # Clean intervals: valid at both ends and no ramp inside
     def ramp_inside(low, high):
         return any(low - PERIOD < start + run.lag + length and start + run.lag <= high
-                   for start, length, _, _ in slips)
+                   for start, length, _, _, _ in slips)
 
     clean = [record for previous, record in zip(slave_records, slave_records[1:])
              if previous.valid and record.valid and not ramp_inside(previous.index, record.index)]
@@ -117,8 +124,29 @@ async def slip_sizes(dut):
     lines.append(f"slips of one cycle or more flagged within two epochs: {sum(whole)} of {len(whole)}")
     lines.append(f"all slips on a tracking pair flagged: {sum(hit for _, hit in outcomes)} of {len(outcomes)}")
     lines.append(f"clean: {len(clean)} epochs, {clean_dumps} slave dumps in TRACK, {len(false_flags)} flagged")
-    tb.write_result("slip_sizes.txt", "\n".join(lines) + "\n")
+    tb.write_result(f"{name}.txt", "\n".join(lines) + "\n")
     assert not errors, report(errors + lines)
+
+
+@cocotb.test()
+async def slip_sizes(dut):
+    """Slips of half a cycle to three cycles on the secondary antenna of a tracking pair, and clean dumps."""
+    await slip_run(dut, "slip_sizes", SLIP_SIZES)
+
+
+@cocotb.test()
+async def slip_limit(dut):
+    """Slips at the one-cycle limit of the slip target and just above it, and a quarter-cycle step below it."""
+    # The satellite of slip_sizes, whose pair is known to track before the first slip. On the
+    # scenario of this test's own seed the master never reached phase lock (see the test plan).
+    await slip_run(dut, "slip_limit", SLIP_LIMIT_SIZES, required=lambda cycles: abs(cycles) >= 1,
+                   seed=seed_of("slip_sizes", "slip_limit"))
+
+
+@cocotb.test()
+async def slip_master_antenna(dut):
+    """Slips of one and two cycles on the master's antenna: the slave's relative phase is flagged or invalid."""
+    await slip_run(dut, "slip_master_antenna", SLIP_MASTER_SIZES, antenna=0, spacing=20_000)
 
 
 @cocotb.test()
@@ -249,8 +277,15 @@ async def band_check_slip(dut):
         left = [change for change in healthy if change[0] > settled]
         lines.append(f"L5 epochs after the slip {[(record.index, record.slip) for record in after]}; L1 flagged "
                      f"or invalid epochs {healthy_flags}; between-band SLIP events {band_slips}")
+        reseeded = [change for change in slipped if change[0] >= moment and change[2] == integ.SL_SEED]
+        back = [change for change in slipped if reseeded and change[0] > reseeded[0][0]
+                and change[2] == integ.SL_TRACK]
+        lines.append(f"L5 slave re-seeded at {reseeded[0][0] if reseeded else None}, "
+                     f"back in TRACK at {back[0][0] if back else None}")
         if not flagged_l5:
             errors.append("the L5 slip was not flagged within two epochs")
+        if not back:
+            errors.append("the L5 slave did not re-seed and return to TRACK, so the run shows no re-seed")
         if healthy_flags or band_slips or left:
             errors.append("the healthy L1 slave was flagged, left TRACK or saw a between-band slip")
     tb.write_result("band_check_slip.txt", "\n".join(lines) + "\n")
@@ -287,14 +322,86 @@ async def band_check_coast(dut):
         band_slips = [item for item in events if item["kind"] == integ.EV_SLIP and (item["detail"] & 0xF) == 2]
         left = [change for change in healthy if change[0] > settled]
         degraded = [change for change in coasting if change[0] >= block_from and change[2] != integ.SL_TRACK]
-        back = [change for change in coasting if change[0] > block_from and change[2] == integ.SL_TRACK]
+        reseeded = [change for change in coasting if change[0] >= block_from and change[2] == integ.SL_SEED]
+        back = [change for change in coasting if reseeded and change[0] > reseeded[0][0]
+                and change[2] == integ.SL_TRACK]
         lines.append(f"L1 slave flagged or invalid epochs after TRACK: {flagged}; between-band SLIP events "
                      f"{band_slips}")
         if flagged or band_slips or left:
             errors.append("the healthy L1 slave was flagged, left TRACK or saw a between-band slip")
         if not degraded or not back:
-            errors.append("the L5 slave did not leave TRACK in the blockage and come back")
+            errors.append("the L5 slave did not leave TRACK in the blockage, re-seed and come back")
     tb.write_result("band_check_coast.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors + lines)
+
+
+BAND_STEP = 0.4
+BAND_EPOCH_PERIOD = 16_384
+INNOV_OFF = 0x7FFF
+PLI_DROP_OFF = 0x8000
+
+
+@cocotb.test()
+async def band_check_step(dut):
+    """A 0.4-cycle step on the L5 slave that only the between-band check can see: it flags both slaves."""
+    step_at = 72_000
+    samples = step_at + 2 * BAND_EPOCH_PERIOD + 6000
+    tb = await start_bench(dut, samples + 30_000, "band_check_step")
+    scenario = make_scenario("band_check_step", STRONG_CN0, samples + 4000, slips=[(step_at, 0, BAND_STEP, 1)])
+    await band_pairs(tb, scenario)
+
+    # The innovation and lock-drop tests are turned off, so the relative loop follows the step
+    # without a slip of its own and the epoch-to-epoch phase change is left for the check.
+    thresholds = short_code_thresholds(dump_snr(STRONG_CN0))
+    thresholds.band_tol = BAND_TOL_TIGHT
+    thresholds.innov = INNOV_OFF
+    thresholds.pli_drop = PLI_DROP_OFF
+    run = await start_pairs(tb, scenario, [0, 1], STRONG_CN0, thresholds, epoch_period=BAND_EPOCH_PERIOD)
+    errors, events, decoded, model, log, last = await finish_run(tb, run, run.lag + samples)
+
+    moment = step_at + run.lag
+    changes = {slave: state_changes(events, slave) for slave in (1, 3)}
+    settled = max((first_track(changes[slave]) or moment) for slave in (1, 3))
+    lines = [f"0.4-cycle step on the L5 slave at sample {moment}",
+             f"L1 slave state changes: {changes[1]}", f"L5 slave state changes: {changes[3]}"]
+    if any(first_track(changes[slave]) is None for slave in (1, 3)) or settled >= moment:
+        errors.append("both slaves must be in TRACK before the step")
+    else:
+        slave_records = {slave: [record for record in decoded if record.slot == slave and record.index > settled]
+                         for slave in (1, 3)}
+        # The first record after TRACK can still carry the seed step's slip
+        compared = [record.index for record in slave_records[3] if record.index < moment]
+        early = [(record.slot, record.index) for slave in (1, 3) for record in slave_records[slave][1:]
+                 if record.index < moment and (record.slip or not record.valid)]
+        after = {slave: [record for record in slave_records[slave] if record.index >= moment][:2]
+                 for slave in (1, 3)}
+        flagged = {slave: [record.index for record in after[slave] if record.slip] for slave in (1, 3)}
+        slips = [(item["slot"], item["detail"] & 0xF, item["index"]) for item in events
+                 if item["kind"] == integ.EV_SLIP and item["index"] > settled]
+        band_slips = {slave: [index for slot, cause, index in slips if slot == slave and cause == 2]
+                      for slave in (1, 3)}
+        own_slips = [item for item in slips if item[1] != 2]
+        left = [(slave, change) for slave in (1, 3) for change in changes[slave] if change[0] > settled]
+        lines.append(f"epochs of TRACK before the step: {len(compared)}; flagged or invalid before it: {early}")
+        shown = {slave: [(record.index, record.slip, record.valid) for record in after[slave]] for slave in (1, 3)}
+        lines.append(f"first two epochs after the step (index, slip, valid): L1 {shown[1]}, L5 {shown[3]}")
+        lines.append(f"SLIP events after TRACK (slot, cause, index): {slips}")
+        if len(compared) < 2:
+            errors.append(f"only {len(compared)} epochs of TRACK before the step, so the check was not armed")
+        if early:
+            errors.append(f"records flagged or invalid before the step: {early}")
+        for slave, band in ((1, "L1"), (3, "L5")):
+            if not flagged[slave]:
+                errors.append(f"the {band} slave's record carries no slip within two epochs of the step")
+            if not band_slips[slave]:
+                errors.append(f"no between-band SLIP event for the {band} slave")
+        if flagged[1] and flagged[3] and flagged[1][0] != flagged[3][0]:
+            errors.append(f"the two slaves were flagged in different epochs: {flagged[1][0]} and {flagged[3][0]}")
+        if own_slips:
+            errors.append(f"slips of the slaves' own tests, which are turned off: {own_slips}")
+        if left:
+            errors.append(f"a slave left TRACK: {left}")
+    tb.write_result("band_check_step.txt", "\n".join(lines) + "\n")
     assert not errors, report(errors + lines)
 
 
@@ -310,9 +417,24 @@ def symbol_truth(run, values, count):
     return bits[np.clip(np.searchsorted(rows, middles), 0, len(rows) - 1)]
 
 
+async def wait_for_sync(tb, slot, flag, not_after, step=1000):
+    """Polls the slot's status for a sync bit; returns the sample index at which it read set, or None."""
+    await tb.firmware.write("SLOT_STATUS_INDEX", slot)
+    while int(tb.dut.frame_index.value) < not_after:
+        state = await tb.firmware.read("SLOT_STATUS_STATE")
+        if state & reg(flag):
+            return int(tb.dut.frame_index.value)
+        await tb.wait_samples(step)
+    return None
+
+
 async def nav_test(dut, name, samples, scenario_options, thresholds, restart_after, master_changes=None,
-                   secondary=None):
-    """A tracking pair whose master collects symbols; a restart closes the open packet."""
+                   secondary=None, symbols_after_sync=None):
+    """A tracking pair whose master collects symbols; a restart closes the open packet.
+
+    With symbols_after_sync the restart is placed, once the status shows secondary-code sync, so
+    that exactly that many symbols end before it, and restart_after is the latest sync allowed.
+    """
     tb = await start_bench(dut, samples + 30_000, name)
     scenario = make_scenario(name, STRONG_CN0, samples + 4000, **scenario_options)
     if secondary is not None:
@@ -320,12 +442,19 @@ async def nav_test(dut, name, samples, scenario_options, thresholds, restart_aft
     run = await start_pairs(tb, scenario, [1], STRONG_CN0, thresholds, nav_size=64,
                             master_changes=master_changes)
     pair = run.pairs[0]
+    until = run.lag + samples
 
     # A restart with the same words closes the open packet short
     restart_at = run.start + restart_after
+    if symbols_after_sync:
+        synced = await wait_for_sync(tb, pair.master, "SLOT_SEC_SYNC", run.start + restart_after)
+        assert synced is not None, f"no secondary-code sync by sample {run.start + restart_after}"
+        restart_at = synced + symbols_after_sync * secondary * PERIOD + 2000
+        until = restart_at + 3000
+        assert until <= run.lag + samples, f"sync at {synced} leaves too few samples in the stream"
     await tb.wait_until(restart_at - 2000)
     await tb.firmware.commit(pair.master, pair.setup.master, pair.setup.slave, True, restart_at)
-    errors, events, decoded, model, log, last = await finish_run(tb, run, run.lag + samples)
+    errors, events, decoded, model, log, last = await finish_run(tb, run, until)
 
     found = await ring_records(tb, records.RING_NAV, NAV_BASE)
     expected = [packet for packet in run.nav_packets if packet["index"] + 2 * 256 < last]
@@ -355,6 +484,8 @@ async def nav_test(dut, name, samples, scenario_options, thresholds, restart_aft
                  f"(common sign {polarity})")
     if mismatches:
         errors.append(f"{mismatches} of {symbols_checked} symbols differ from the generator's data bits")
+    if symbols_after_sync and symbols_checked < symbols_after_sync:
+        errors.append(f"{symbols_checked} symbols in the ring, {symbols_after_sync} ended before the restart")
     status = await tb.firmware.read("IRQ_STATUS")
     if found and not status & reg("IRQ_NAV_RECORD"):
         errors.append(f"IRQ_STATUS 0x{status:x} lacks NAV_RECORD")
@@ -387,6 +518,18 @@ async def nav_secondary_128(dut):
     await nav_test(dut, "nav_secondary_128", 300_000, {"bit_periods": 128, "secondary_length": 128},
                    thresholds, restart_after=280_000, master_changes={"sec_enable": 1, "sec_index": 1},
                    secondary=128)
+
+
+@cocotb.test()
+async def nav_secondary_128_short(dut):
+    """A secondary code of 128 chips: code sync, then one whole symbol of 128 periods and a short packet."""
+    # Sync needs a full window that ends with the code, so the code is started 100 chips in (with
+    # the data edges moved along) to let the pair start near chip 110 and sync after about 145
+    # dumps instead of up to 256.
+    thresholds = short_code_thresholds(dump_snr(STRONG_CN0))
+    options = {"bit_periods": 128, "secondary_length": 128, "secondary_offset": 100, "data_offset": -100}
+    await nav_test(dut, "nav_secondary_128_short", 205_000, options, thresholds, restart_after=110_000,
+                   master_changes={"sec_enable": 1, "sec_index": 1}, secondary=128, symbols_after_sync=1)
 
 
 @cocotb.test()

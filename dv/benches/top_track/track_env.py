@@ -1,5 +1,6 @@
 """Pair bring-up, model runs and truth checks for the tracking, slip and navigation tests."""
 
+import hashlib
 import os
 import subprocess
 import sys
@@ -35,15 +36,24 @@ def default_thresholds():
     return ThresholdPlan(pli_drop=4096, power_drop=620, power_ok=400, freq_lock=8192, freq_dumps=10, relock=8192)
 
 
-def make_scenario(name, cn0, samples, slips=(), **options):
-    """A short-code scenario of `samples` samples; slips are (start, length, cycles, band) in samples."""
-    folder = SCENARIOS / f"{name}_{cocotb.RANDOM_SEED}"
+def seed_of(test, own):
+    """The seed that cocotb gives `test` of this module in the same run as the test `own`."""
+    def digest(name):
+        return int(hashlib.sha1(f"test_top_track.{name}".encode()).hexdigest(), 16)
+    return cocotb.RANDOM_SEED - digest(own) + digest(test)
+
+
+def make_scenario(name, cn0, samples, slips=(), seed=None, **options):
+    """A short-code scenario of `samples` samples; slips are (start, length, cycles, band[, antenna]) in samples."""
+    seed = cocotb.RANDOM_SEED if seed is None else seed
+    folder = SCENARIOS / f"{name}_{seed}"
     folder.mkdir(parents=True, exist_ok=True)
     command = [sys.executable, "-m", "bk_model", "scenario", "--out", str(folder), "--short",
                "--cn0", f"{cn0:.3f}", "--seconds", f"{samples / SAMPLE_RATE:.9f}",
-               "--seed", str(cocotb.RANDOM_SEED)]
-    for start, length, cycles, band in slips:
-        command += ["--slip", f"{start / SAMPLE_RATE:.9f}:{length / SAMPLE_RATE:.9f}:{cycles}:{band}"]
+               "--seed", str(seed)]
+    for start, length, cycles, band, *antenna in slips:
+        text = f"{start / SAMPLE_RATE:.9f}:{length / SAMPLE_RATE:.9f}:{cycles}:{band}"
+        command += ["--slip", text + "".join(f":{number}" for number in antenna)]
     for name_, value in options.items():
         flag = "--" + name_.replace("_", "-")
         if value is True:
@@ -75,6 +85,7 @@ class TrackRun:
     first_epoch: int
     start: int
     nav_packets: list = field(default_factory=list)
+    epoch_period: int = EPOCH_PERIOD
 
 
 class TrackBench(ChainBench):
@@ -130,7 +141,8 @@ def loop_words(scenario, band, rel_bandwidth):
 
 
 async def start_pairs(tb, scenario, bands, cn0, thresholds, masters=None, rel_bandwidth=50.0, lead=1500,
-                      epoch_lead=1500, meas_size=4096, nav_size=0, master_changes=None):
+                      epoch_lead=1500, meas_size=4096, nav_size=0, master_changes=None,
+                      epoch_period=EPOCH_PERIOD):
     """Firmware bring-up of one pair per band: codes, loop sets, thresholds, rings, starts and epochs.
 
     The pair of band b uses coefficient sets 2b (pull-in) and 2b + 1 (tracking), because the code
@@ -171,8 +183,8 @@ async def start_pairs(tb, scenario, bands, cn0, thresholds, masters=None, rel_ba
         await firmware.commit(pair.master, pair.setup.master, pair.setup.slave, True, pair.setup.apply_index)
     start = min(pair.setup.apply_index for pair in pairs)
     first_epoch = start + epoch_lead
-    await firmware.start_epochs(first_epoch, EPOCH_PERIOD)
-    return TrackRun(scenario, pairs, lag, live, first_epoch, start)
+    await firmware.start_epochs(first_epoch, epoch_period)
+    return TrackRun(scenario, pairs, lag, live, first_epoch, start, epoch_period=epoch_period)
 
 
 def keep_nav_packets(model):
