@@ -175,41 +175,151 @@ Test                           Checks                                           
 ``slip_sizes``                 slips of 0.5, 1, 2 and 3 cycles on a tracking pair, each flagged in  ``top_track``
                                the slave's record within two epochs of its half-cycle moment, and
                                no flag in the clean epochs between them
+``slip_limit``                 slips of exactly 1 cycle and of 1.25 cycles of both signs, the       ``top_track``
+                               slip target's limit and just above it, each flagged within two
+                               epochs, and a quarter-cycle step below the limit that is compared
+                               with the model only
+``slip_master_antenna``        ramps of 1 and 2 cycles on the master's antenna: within two epochs   ``top_track``
+                               the slave's record carries the slip flag or is invalid, and the
+                               pair is valid again before the next ramp
 ``half_cycle_wrap``            relative phase held at 0.5 cycle for the whole run: the slave        ``top_track``
                                locks, stays valid, never slips and stays within 0.1 cycle of truth
 ``blockage_short``             a 1 ms blockage of antenna 1: the slave leaves TRACK by its first    ``top_track``
                                blocked dump and is back within 30 dumps of the first clear one
 ``slave_relock``               the same with the 50 ms blockage of the target (long test)           ``top_chain``
 ``band_check_slip``            an L1 pair and an L5 pair of one satellite: a one-cycle slip on L5   ``top_track``
-                               is flagged on L5, and through its re-seed the L1 slave is never
-                               flagged and stays in TRACK
-``band_check_coast``           the L5 slave coasts through a blockage of its band and re-seeds,     ``top_track``
-                               and the healthy L1 slave is never flagged and stays in TRACK
+                               is flagged on L5 by its own innovation test, the L5 slave re-seeds
+                               and returns to TRACK, and the L1 slave is never flagged and stays
+                               in TRACK
+``band_check_coast``           the L5 slave coasts through a blockage of its band, re-seeds and     ``top_track``
+                               returns to TRACK, and the healthy L1 slave is never flagged and
+                               stays in TRACK
+``band_check_step``            a 0.4-cycle step on the L5 slave with the innovation and lock-drop   ``top_track``
+                               tests turned off, so that only the between-band check can see it:
+                               the check flags both slaves in the same epoch, within two epochs,
+                               with a cause 2 ``SLIP`` event for each and no state change
 ``nav_bit_sync``               a data-modulated master with bits of 4 periods finds bit sync, and   ``top_track``
                                its packets in the navigation ring equal the model's and carry the
                                generator's bits
 ``nav_secondary_10``           the same with a software-loaded secondary code of 10 chips           ``top_track``
-``nav_secondary_128``          the same with 128 chips (long test)                                  ``top_track``
+``nav_secondary_128_short``    the same with 128 chips: the restart is placed from the status's     ``top_track``
+                               sync bit so that exactly one 128-period symbol ends before it, and
+                               the packet must hold that symbol
+``nav_secondary_128``          128 chips over 300,000 samples (long test)                           ``top_track``
 ``data_edge_in_integration``   data bits of 2 periods whose edges fall a quarter into a period:     ``top_track``
                                the pair stays in TRACK, never slips and stays within 0.1 cycle of
                                truth
 =============================  ===================================================================  =============
 
-``slave_relock`` simulates about 1.17 million samples and ``nav_secondary_128`` about 300,000. On a
-shared machine under load the first ran into the bench's wall-clock limit of an hour at about
-450,000 samples, and the second had not finished either, so neither has a result on the current
-design. ``blockage_short`` and ``nav_secondary_10`` check the same rules within CI.
+Each rule of the tracking part of the test plan is checked as below.
+
+==========================================================  ==========================================
+Rule                                                        Tests
+==========================================================  ==========================================
+Slips of half a cycle, one cycle and several cycles on the  ``slip_sizes``, ``slip_limit``
+secondary antenna are flagged within two epochs
+A clean stretch carries no flag                             ``slip_sizes``, ``slip_limit``,
+                                                            ``slip_master_antenna``, ``half_cycle_wrap``
+A slip on one band is flagged in that band's record         ``band_check_slip`` (own test),
+                                                            ``band_check_step`` (between-band check)
+A coasting band does not flag the healthy one               ``band_check_coast``
+A re-seeded band does not flag the healthy one              ``band_check_slip``, ``band_check_coast``
+Symbol packets equal the generator's bits and the model's   ``nav_bit_sync``, ``nav_secondary_10``,
+packets, with bit sync and with secondary codes of 10 and   ``nav_secondary_128_short``,
+128 chips                                                   ``nav_secondary_128``
+A relative phase at the half-cycle wrap never slips         ``half_cycle_wrap``
+A data-bit edge inside a master's integration               ``data_edge_in_integration``
+==========================================================  ==========================================
+
+A slip on the master's antenna moves the relative phase as much as one on the secondary antenna,
+but the master's own tests may take it out of TRACK first, and a slave whose master leaves TRACK
+goes invalid with no slip (integrity document, Validity). ``slip_master_antenna`` therefore accepts
+either outcome, and the model decides which one is right.
+
+Measured at seed 1, with sample indices as the core counts them. Each test runs with ``make test
+BENCH=top_track TESTCASE=<test>``, and the last column gives the samples it simulates (16 core
+cycles each).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 60 18
+
+   * - Test
+     - Result
+     - Samples
+   * - ``slip_limit``
+     - the ramps of +1, +1.25 and -1.25 cycles are each flagged in the first epoch after their
+       half-cycle moment, with the slave invalid there. The quarter-cycle step is flagged in the
+       second epoch, as the model has it. 14 clean epochs (23 slave dumps in TRACK) carry no flag
+     - 73,073
+   * - ``slip_master_antenna``
+     - the 1-cycle ramp (half-cycle moment 26,077) is flagged in the second epoch after it (27,183),
+       where the slave is also invalid, and the 2-cycle ramp (46,077) in the first (46,639). 38
+       clean epochs (61 slave dumps in TRACK) carry no flag
+     - 73,054
+   * - ``band_check_slip``
+     - the one-cycle slip on L5 (half-cycle moment 56,080) is flagged by the L5 slave's innovation
+       test in the second epoch after it (57,457). The L5 slave re-seeds at 59,612 and is back in
+       TRACK at 64,057. The L1 slave is never flagged or invalid, and no between-band ``SLIP``
+       event is queued
+     - 69,175
+   * - ``band_check_coast``
+     - the blockage of band 1 on the secondary antenna from 52,022 takes the L5 slave out of TRACK
+       at 52,837 (innovation). It coasts, re-seeds at 65,537 and is back in TRACK at 69,982. The L1
+       slave, in TRACK from 49,027, is never flagged or invalid, and no between-band ``SLIP`` event
+       is queued
+     - 82,059
+   * - ``band_check_step``
+     - both slaves are in TRACK by 22,954 and three epochs pass before the step at 72,022. The next
+       epoch (86,055) carries the slip flag in both slaves' records, each slave queues one cause 2
+       ``SLIP`` event (at 86,454), and neither leaves TRACK. The epoch after that is not compared,
+       because both slaves are dirty from the fold
+     - 110,821
+   * - ``nav_secondary_10``
+     - one packet of 10 symbols, closed short by the restart, equal to the model's, and every
+       symbol carries the generator's bit
+     - 100,044
+
+These runs were taken on the RTL before the change that stops a LOST job's reacquisition request
+once a restart is written to its slot. The other tests of the table were not run again for this
+table.
+
+A master finds secondary-code sync only with a window of ``Ls`` phase-locked dumps that ends with
+the code, so from its first locked dump a 128-chip code syncs after 128 to 255 more dumps, and the
+first symbol ends 128 dumps after that. On the short code that is 163,000 to 243,000 samples. The
+generator starts every scenario's secondary code at chip 0, so a pair started about 5,800 samples
+in waits about 247 dumps for sync. ``nav_secondary_128_short`` therefore starts the code at chip
+100 (``--secondary-offset``, with the data edges moved along) so that the pair syncs after about
+145 dumps.
+
+``nav_secondary_128`` simulates 300,000 samples (4.8 million core cycles) and has no result on the
+current design. Nearly all of its cost is the simulation of the design. A profile of a running
+``top_track`` test put 97% of its samples in the simulator's code, and the chain model run after
+the simulation took 37 seconds for ``band_check_slip``'s 69,000 samples. On the shared machine
+the simulator managed 40 to 110 samples per second, so the test needs 45 to 125 minutes against
+the bench's wall-clock limit of 90 minutes. With the scenario's secondary code at chip 0 it should
+sync after about 247 dumps by the count above, so its run would close a packet of one symbol. ``slave_relock`` (1.17 million
+samples) has no result for the same reason. ``blockage_short`` and ``nav_secondary_128_short``
+check the same rules within CI.
+
+On the scenario of its own seed, ``slip_limit``'s master (at a range rate of -628 m/s, a Doppler
+of 2.46 kHz on band 1) held a Costas error of about 30 degrees for the whole 73,000 samples, so its
+phase-lock indicator stayed near cos(60 degrees), below ``PLI_LOCK``, and the slave was never
+valid. The RTL and the chain model agreed on every dump, update, record and event of that run. The test therefore runs on the satellite of ``slip_sizes`` (the seed
+that cocotb gives ``slip_sizes``), whose pair tracks before the first slip.
 
 The relative loop takes tens of milliseconds to settle after its seed step, so these runs do not
 measure the 0.02 cycle RMS accuracy target, which ``pair_track`` (``top_chain``) and the loop bench
 do. A navigation packet is closed in these tests by a restart written through the registers, which
 sends the open packet short.
 
-The between-band check is shown at the top only in the cases where it must stay silent. A slip
-that the check alone would see needs the L5 relative loop to follow the ramp, and on the short code
-the gain format (below 0.5 output LSB per input LSB) keeps that loop under about 60 Hz, so such a
-ramp takes several milliseconds of samples. The
-check's flagging is tested in the bk_integ bench (``integ_between_band_in_flight``).
+A slip that the between-band check alone sees is one that the relative loop follows without an
+innovation. On the short code the relative loop stays under about 60 Hz, so a whole-cycle ramp slow
+enough for it takes several milliseconds of samples. ``band_check_step`` uses a fractional step
+instead, with the innovation limit (``INNOV``) at 0x7FFF and ``PLI_DROP`` at -2.0, so the slave
+tests can never fire, and with epochs of 16,384 samples, so the loop moves the L5 phase by more
+than ``BAND_TOL`` (1,638, 0.025 cycle) between two epochs. The bk_integ bench checks the same rule
+on phases fed directly (``integ_between_band_in_flight``).
 
 Note that on the short code a master that finds secondary-code sync while in TRACK loses most of
 the magnitude of its next dump. The update that turns the secondary wipe on applies 256 samples into that dump, so
