@@ -192,8 +192,8 @@ def keep_nav_packets(model):
     packets = []
     finish = model.integ.finish
 
-    def finish_and_keep(head, loop_out):
-        outcome = finish(head, loop_out)
+    def finish_and_keep(*arguments):
+        outcome = finish(*arguments)
         packets.extend(outcome.nav)
         return outcome
 
