@@ -247,6 +247,11 @@ cycles each).
    * - Test
      - Result
      - Samples
+   * - ``slip_sizes``
+     - the half-cycle step is flagged in the second epoch after it, and the ramps of -1, +2 and -3
+       cycles each in the first, with the slave invalid there. 11 clean epochs (18 slave dumps in
+       TRACK) carry no flag
+     - 73,075
    * - ``slip_limit``
      - the ramps of +1, +1.25 and -1.25 cycles are each flagged in the first epoch after their
        half-cycle moment, with the slave invalid there. The quarter-cycle step is flagged in the
@@ -279,10 +284,18 @@ cycles each).
      - one packet of 10 symbols, closed short by the restart, equal to the model's, and every
        symbol carries the generator's bit
      - 100,044
+   * - ``nav_secondary_128_short``
+     - the status shows secondary-code sync at about 99,200, the restart lands 83,280 samples
+       later, and the ring holds one packet of one 128-dump symbol (soft value 42, noted at
+       179,852), equal to the model's. With one symbol the comparison with the generator's bit
+       only fixes the common sign, which the Costas loop leaves open, so the model's packet is
+       what checks it
+     - 185,536
 
-These runs were taken on the RTL before the change that stops a LOST job's reacquisition request
-once a restart is written to its slot. The other tests of the table were not run again for this
-table.
+``slip_sizes``, ``slip_limit`` and ``band_check_step`` were run on the current RTL and gave the
+figures above. The other rows come from runs on the RTL before the change that stops a LOST job's
+reacquisition request once a restart is written to its slot, and its model. The tests of the
+first table that have no row here were not run for this table.
 
 A master finds secondary-code sync only with a window of ``Ls`` phase-locked dumps that ends with
 the code, so from its first locked dump a 128-chip code syncs after 128 to 255 more dumps, and the
