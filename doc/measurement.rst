@@ -115,6 +115,12 @@ Every slot sends a snapshot at every taken epoch, OFF ones included, so both
 maps are rewritten at each epoch. The build reads the maps one slot per cycle
 and the banks only at the address of the slot in hand.
 
+A snapshot is registered once on its way in, and its bank word and map bits
+are written in the next cycle. The register keeps the bank macros' data pins
+away from the unit's ports, where they would need long chains of hold
+buffers. The build starts 256 samples after the epoch, so the extra cycle is
+never seen.
+
 Building the records
 --------------------
 

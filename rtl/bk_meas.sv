@@ -81,6 +81,8 @@ module bk_meas
   snapshot_t [LANES-1:0] bank_data;
   snapshot_t snap_data;
   logic [LANES-1:0][OFFSET_W-1:0] write_offset;
+  logic [LANES-1:0] write_valid;
+  snapshot_t [LANES-1:0] write_snapshot;
 
   // Epoch timing
   bk_meas_epoch #(
@@ -104,9 +106,25 @@ module bk_meas
       .build_start (build_start)
   );
 
+  // Snapshot write stage
+  // Snapshots are registered before they reach the banks. Fed straight from the ports, the macro
+  // data pins needed long hold buffer chains behind the clock tree, and the records are built
+  // 256 samples after the epoch, so the extra cycle costs nothing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid <= '0;
+    end else begin
+      write_valid <= snapshot_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_snapshot <= snapshot;
+  end
+
   // Snapshot banks and role map
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    assign write_offset[l] = OFFSET_W'(snapshot[l].slot - SLOT_W'(l * SLOTS_PER_LANE));
+    assign write_offset[l] = OFFSET_W'(write_snapshot[l].slot - SLOT_W'(l * SLOTS_PER_LANE));
 
     bk_ram_1r1w #(
         .WIDTH($bits(snapshot_t)),
@@ -116,9 +134,9 @@ module bk_meas
         .re   (snap_read && snap_lane == LANE_W'(l)),
         .raddr(snap_offset),
         .rdata(bank_data[l]),
-        .we   (snapshot_valid[l]),
+        .we   (write_valid[l]),
         .waddr(write_offset[l]),
-        .wdata(snapshot[l])
+        .wdata(write_snapshot[l])
     );
 
     for (genvar o = 0; o < SLOTS_PER_LANE; o++) begin : g_slot
@@ -126,9 +144,9 @@ module bk_meas
         if (!rst_n) begin
           active_map[l*SLOTS_PER_LANE+o] <= 1'b0;
           slave_map[l*SLOTS_PER_LANE+o]  <= 1'b0;
-        end else if (snapshot_valid[l] && write_offset[l] == OFFSET_W'(o)) begin
-          active_map[l*SLOTS_PER_LANE+o] <= snapshot[l].role != ROLE_OFF;
-          slave_map[l*SLOTS_PER_LANE+o]  <= snapshot[l].role == ROLE_SLAVE;
+        end else if (write_valid[l] && write_offset[l] == OFFSET_W'(o)) begin
+          active_map[l*SLOTS_PER_LANE+o] <= write_snapshot[l].role != ROLE_OFF;
+          slave_map[l*SLOTS_PER_LANE+o]  <= write_snapshot[l].role == ROLE_SLAVE;
         end
       end
     end
@@ -233,6 +251,12 @@ module bk_meas
   endproperty
   a_no_snapshot_while_building :
   assert property (p_no_snapshot_while_building);
+
+  property p_no_write_while_building;
+    @(posedge clk) disable iff (!rst_n) write_valid != '0 |-> !building;
+  endproperty
+  a_no_write_while_building :
+  assert property (p_no_write_while_building);
 
   property p_event_held;
     @(posedge clk) disable iff (!rst_n) event_valid && !event_ready |=> event_valid && $stable(
