@@ -107,9 +107,12 @@ Snapshot buffer
 ---------------
 
 Each lane writes its snapshots into its own ``bk_ram_1r1w`` bank of
-``CFG.slots_per_lane`` words of ``$bits(snapshot_t)`` bits (231), at the
-slot's offset within the lane. In the product a bank holds 6,468 bits and maps
-to macros, and at the test size it stays in flops. Beside the banks two bit
+``CFG.slots_per_lane`` words, at the slot's offset within the lane. A word
+holds the snapshot with the slot number replaced by that offset, 229 bits in
+the product, and the slot is rebuilt from the lane and the offset when the word
+is read. The slot must therefore stay the top field of ``snapshot_t``. In the
+product a bank holds 6,412 bits and maps to five macros, and at the test size
+it stays in flops. Beside the banks two bit
 maps in flops note which slots have a role other than OFF and which are slaves.
 Every slot sends a snapshot at every taken epoch, OFF ones included, so both
 maps are rewritten at each epoch. The build reads the maps one slot per cycle

@@ -64,6 +64,14 @@ module bk_meas
 );
 
   localparam int unsigned OFFSET_W = SLOTS_PER_LANE > 1 ? $clog2(SLOTS_PER_LANE) : 1;
+  localparam int unsigned FIELDS_W = $bits(snapshot_t) - SLOT_W;
+
+  // A bank word keeps the slot's offset in its lane instead of the slot number. The slot is the top
+  // field of the snapshot, and the word then fits five register-file macros instead of six.
+  typedef struct packed {
+    logic [OFFSET_W-1:0] offset;
+    logic [FIELDS_W-1:0] fields;
+  } bank_word_t;
 
   logic pending;
   logic building;
@@ -78,7 +86,9 @@ module bk_meas
   logic [LANE_W-1:0] snap_lane;
   logic [LANE_W-1:0] snap_lane_q;
   logic [OFFSET_W-1:0] snap_offset;
-  snapshot_t [LANES-1:0] bank_data;
+  bank_word_t [LANES-1:0] bank_data;
+  bank_word_t [LANES-1:0] bank_write;
+  bank_word_t bank_read;
   snapshot_t snap_data;
   logic [LANES-1:0][OFFSET_W-1:0] write_offset;
   logic [LANES-1:0] write_valid;
@@ -125,9 +135,11 @@ module bk_meas
   // Snapshot banks and role map
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     assign write_offset[l] = OFFSET_W'(write_snapshot[l].slot - SLOT_W'(l * SLOTS_PER_LANE));
+    assign bank_write[l].offset = write_offset[l];
+    assign bank_write[l].fields = write_snapshot[l][FIELDS_W-1:0];
 
     bk_ram_1r1w #(
-        .WIDTH($bits(snapshot_t)),
+        .WIDTH($bits(bank_word_t)),
         .DEPTH(SLOTS_PER_LANE)
     ) u_bank (
         .clk  (clk),
@@ -136,7 +148,7 @@ module bk_meas
         .rdata(bank_data[l]),
         .we   (write_valid[l]),
         .waddr(write_offset[l]),
-        .wdata(write_snapshot[l])
+        .wdata(bank_write[l])
     );
 
     for (genvar o = 0; o < SLOTS_PER_LANE; o++) begin : g_slot
@@ -160,7 +172,10 @@ module bk_meas
     end
   end
 
-  assign snap_data = bank_data[snap_lane_q];
+  assign bank_read = bank_data[snap_lane_q];
+  assign snap_data = snapshot_t'({
+    SLOT_W'(snap_lane_q) * SLOT_W'(SLOTS_PER_LANE) + SLOT_W'(bank_read.offset), bank_read.fields
+  });
 
   // Records
   bk_meas_build #(
@@ -236,6 +251,14 @@ module bk_meas
   end
 
 `ifndef SYNTHESIS
+  // The bank word drops the slot field, so it has to be the top field of the snapshot
+  initial begin
+    snapshot_t probe;
+    probe = '0;
+    probe.slot = '1;
+    a_slot_on_top : assert (probe[$bits(snapshot_t)-1-:SLOT_W] == '1 && probe[FIELDS_W-1:0] == '0);
+  end
+
   for (genvar l = 0; l < LANES; l++) begin : g_snapshot_checks
     property p_snapshot_in_lane;
       @(posedge clk) disable iff (!rst_n)
