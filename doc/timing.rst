@@ -351,17 +351,17 @@ the unit's paths in picoseconds.
      - 544.0
      - 16.8
      - pass
-   * - ``bk_meas``, first run
+   * - ``bk_meas``
      - product
-     - 21,284
-     - 2,337
+     - 27,371
+     - 3,046
      - 20
-     - 55.3
-     - -133.6
-     - 701.3
-     - -84.2
-     - fail (hold)
-   * - ``bk_acqq``
+     - 15.5
+     - 55.0
+     - 651.3
+     - 21.1
+     - pass
+   * - ``bk_acqq``, first run
      - product
      - 30,726
      - 3,720
@@ -371,30 +371,31 @@ the unit's paths in picoseconds.
      - 704.9
      - 18.0
      - fail (2 DRC)
-   * - ``bk_loop``
+   * - ``bk_loop``, third run
      - product
-     - not counted
-     - not counted
+     - 49,553
+     - 6,093
      - 10
-     - not timed
-     - not timed
-     - not timed
-     - not timed
-     - fail (1,363 DRC)
-   * - ``bk_lock``, first run
+     - 205.1
+     - 49.0
+     - 791.6
+     - 14.1
+     - fail (4 DRC)
+   * - ``bk_lock``, fourth run
      - product
-     - not counted
-     - not counted
+     - 66,604
+     - 8,491
      - 19
-     - not timed
-     - not timed
-     - not timed
-     - not timed
-     - fail (2,283 DRC)
+     - 48.6
+     - 18.1
+     - 473.6
+     - 8.5
+     - fail (36 DRC)
 
 
-Seven units close: ``bk_fe``, ``bk_host_dma``, ``bk_host_regs``,
-``bk_snap``, ``bk_code``, one ``bk_corr`` lane and a 64-PE ``bk_acq``. The
+Eight units close: ``bk_fe``, ``bk_host_dma``, ``bk_host_regs``,
+``bk_snap``, ``bk_code``, ``bk_meas``, one ``bk_corr`` lane and a 64-PE
+``bk_acq``. The
 others are not finished:
 
 .. list-table::
@@ -403,28 +404,26 @@ others are not finished:
 
    * - Top
      - State
-   * - ``bk_meas``
-     - The first run failed hold (-133.6 ps at WC) before the extra hold
-       step below existed, but it routed clean. The second run added 7,748
-       hold buffers in that step to the 2,956 of the flow's own repair, and
-       it was stopped in detailed routing with 2,605 violations left after
-       its eighth iteration. The extra buffers in front of the macros
-       probably crowd the routing there.
    * - ``bk_acqq``
-     - Timing met at both corners, but the router left two end-of-line
-       spacing violations on M5 between two signal nets. No second run.
+     - Timing met at both corners in the first run, but the router left two
+       end-of-line spacing violations on M5 between two signal nets. A second
+       run at 35% utilization met timing again (WC setup 85.0 ps, hold
+       57.0 ps, BC setup 666.3 ps, hold 22.2 ps) and left 289 violations on
+       M4, every one at the pin face of one macro.
    * - ``bk_loop``
-     - The router left 1,363 violations, nearly all on M4 around the ten
-       state macros in the middle of the die, so the run was not timed. A
-       second run with 25% utilization and 6 µm macro halos is set up in
-       ``syn/config.mk`` but has not been made.
+     - The first run left 1,363 violations and the second, with 25%
+       utilization and 6 µm macro halos, left 577, nearly all on M4 at the
+       pin faces of the state macros. Both had shorts, which stop the
+       extraction, so neither was timed. The third run, with the pin strips
+       below, met timing and left four violations at the clock pin of one
+       macro.
    * - ``bk_lock``
-     - The first run failed routing the same way (2,283 violations). The
-       second run, with the settings of ``bk_loop``, was stopped in detailed
-       routing with 2,570 violations after its fifth iteration, a count that
-       had been rising. The extra hold step found nothing to repair in this
-       run or in the ``bk_loop`` run, so their congestion has another
-       cause, which is still open.
+     - The first two runs predate the current RTL and left 2,283 and 2,570
+       violations. The third run placed the macros in columns at the west
+       and east core edges and was stopped in detailed routing with 2,548
+       violations after its sixth iteration, nearly all on M4 at the pin
+       faces of 13 of the 19 macros. The fourth run added the pin strips,
+       met timing and left 36 violations at the clock pins of six macros.
    * - ``bk_integ``
      - Timing met at both corners in the first run (25% utilization, 6 µm
        halos), but the router left 324 violations on M4, every one at the
@@ -470,8 +469,32 @@ The flow's own repair stops at a fixed share of buffers, so
 ``syn/hold_repair.tcl`` repairs hold once more after the clock tree with a
 higher limit.
 
-Both ``bk_lock`` runs were synthesized before the lock detector's new power
-test and C/N0 correction landed, so their figures are stale.
+``bk_meas`` was such a unit. Its first run failed hold (-133.6 ps at WC), and
+a second run, whose extra hold step put 7,748 buffers in front of the
+snapshot banks, was stopped in detailed routing with 2,605 violations. The
+snapshots are now registered once before the banks (see the
+measurement document), so the buffers sit between the ports and those
+registers instead. The passing run still takes 10,065 hold buffers (3,375 in
+the flow's own repair and 6,690 in the extra step), and its worst WC setup
+path (15.5 ps) is the epoch period port into the epoch sum, which the
+change did not touch.
+
+The violations that kept ``bk_loop``, ``bk_lock`` and the second
+``bk_acqq`` run open came from the way the router reached the pins of the
+register-file macros. These macros have all their signal pins in one column
+on M4 along one side face, 0.144 µm apart, and their own M4 power rails end
+24 nm inside that column. Where the router dropped a via from M5 onto such a
+pin, the via's M4 landing pad reached into the end-of-line spacing of the
+rails. ``syn/macro_pin_keepout.tcl`` now blocks M5 over the pin column of
+every macro in these three units, from 60 nm outside the face to well inside
+the macro, so each pin is reached by a short M4 stub with its via outside.
+The strip of the third ``bk_loop`` and the fourth ``bk_lock`` run reached
+only 76 nm into the macro, and the router then ran the clock pins' stubs
+inward to a via over the macro, which left the violations in the table. The
+strip now reaches 0.5 µm into the macro. In ``bk_lock`` the macros are also
+placed by ``syn/macro_edges.tcl`` in columns at the west and east core edges
+with their pin faces toward the core, and the ports keep to the north and
+south edges.
 
 
 Equivalence
@@ -505,8 +528,16 @@ unchecked. The synchronizer wrappers cover those crossings.
      - equal
    * - ``bk_acq`` (64 PEs)
      - equal
+   * - ``bk_meas``
+     - equal
+   * - ``bk_acqq``, second run
+     - equal (the layout left router violations)
+   * - ``bk_loop``, third run
+     - equal (the layout left router violations)
 
-The units whose layout failed have no routed netlist to prove. Every proof
+A layout that the router left with violations still has a routed netlist,
+and it is proved like the others. A run that was stopped before the end of
+routing has none. Every proof
 above but that of ``bk_code`` ran with ``golden_x: dont_care`` because its
 reference has at least one x. The reference of ``bk_code`` has none, so there
 the netlist had to match the RTL on every value.
