@@ -1,17 +1,11 @@
 # Register-file macros in columns along the west and east core edges, pins toward the core
-#
-# The fakeregfile macros have all their pins on one side face on M4 and block M1 to M4 over their
-# whole area. Placed in the middle of the die they face each other, and the router cannot reach
-# their pins. Here each macro stands at a core edge with its pin face turned inward, so its M4 pins
-# lead straight into the standard cells. When an edge is full, a further column goes a channel's
-# width inside it, and its neighbour's pins reach the core over it on M5 and M6.
 
 set block [ord::get_db_block]
 set dbu [$block getDefUnits]
 set core [$block getCoreArea]
 
-# Macro pins sit on M4 tracks (every 0.048 um) and rows are 0.27 um, so macro corners go on a
-# 2.16 um grid in y. In x the pin face is put on an M5 track, so a via can drop onto each pin.
+# Macro corners go on a 2.16 um grid in y, where the M4 tracks of the pins (0.048 um) and the rows
+# (0.27 um) line up, and each pin column is centred on an M5 track
 set row_grid [expr {round(2.16 * $dbu)}]
 set track [expr {round(0.048 * $dbu)}]
 set pin_width [expr {round(0.024 * $dbu)}]
@@ -46,7 +40,8 @@ if {[llength $macros] > 0} {
     error "macro_edges: the core is lower than one macro"
   }
 
-  # Columns alternate east and west, outer ones first
+  # Columns alternate east and west, outer ones first. An inner column stands a channel's width
+  # inside the outer one, whose pins reach the core over it on M5 and M6.
   set columns [expr {([llength $macros] + $per_column - 1) / $per_column}]
   set index 0
   for {set column 0} {$column < $columns} {incr column} {

@@ -1,19 +1,16 @@
 # M5 kept off the pin column of each macro
-#
-# The register-file macros have their signal pins in one column along a side face on M4, and their
-# own M4 power rails end 24 nm inside that column. A via dropped onto such a pin from M5 gets an M4
-# landing pad that reaches into the end-of-line spacing of the rails, and the router could not clear
-# these violations. With M5 blocked over the pin column, every pin is reached by a short M4 stub
-# and a via just outside the macro.
 
 set block [ord::get_db_block]
 set tech [ord::get_db_tech]
 set dbu [$block getDefUnits]
 set via_layer [$tech findLayer M5]
 
-# Two M5 tracks are closed outside the pin face, so the nearest via lands clear of the pins. Inside
-# it the strip reaches well over the macro, because with only the rails' spacing closed the router
-# still ran a clock pin's M4 stub inward to a via over the macro.
+# The register files' M4 power rails end 24 nm inside their pin column. A via dropped onto a pin
+# from M5 gets an M4 landing pad that reaches into the rails' end-of-line spacing, which the router
+# could not clear, so M5 is blocked over the pin column and each pin is reached by a short M4 stub.
+# Outside the face two tracks are closed, so the nearest via lands clear of the pins. Inside it the
+# strip reaches well over the macro, because a narrower one let the router run clock pin stubs
+# inward to a via over the macro.
 set outside [expr {round(0.060 * $dbu)}]
 set inside [expr {round(0.5 * $dbu)}]
 
