@@ -361,16 +361,16 @@ the unit's paths in picoseconds.
      - 651.3
      - 21.1
      - pass
-   * - ``bk_acqq``, first run
+   * - ``bk_acqq``, fourth run
      - product
-     - 30,726
-     - 3,720
+     - 31,041
+     - 3,732
      - 2
-     - 129.2
-     - 54.9
-     - 704.9
-     - 18.0
-     - fail (2 DRC)
+     - 75.0
+     - 58.0
+     - 679.8
+     - 23.9
+     - fail (3 DRC)
    * - ``bk_loop``, third run
      - product
      - 49,553
@@ -409,14 +409,19 @@ others are not finished:
        end-of-line spacing violations on M5 between two signal nets. A second
        run at 35% utilization met timing again (WC setup 85.0 ps, hold
        57.0 ps, BC setup 666.3 ps, hold 22.2 ps) and left 289 violations on
-       M4, every one at the pin face of one macro.
+       M4, every one at the pin face of one macro. The third run, back at
+       40% and with the pin strips below, passed with 30,789 cells (WC setup
+       117.8 ps, hold 48.7 ps, BC setup 707.6 ps, hold 16.0 ps), but it was
+       synthesized before the divider step of ``u_build`` was pipelined, so
+       it is stale. The fourth run, on the current RTL and with the same
+       settings, met timing and left three violations at one clock pin.
    * - ``bk_loop``
      - The first run left 1,363 violations and the second, with 25%
        utilization and 6 µm macro halos, left 577, nearly all on M4 at the
        pin faces of the state macros. Both had shorts, which stop the
        extraction, so neither was timed. The third run, with the pin strips
        below, met timing and left four violations at the clock pin of one
-       macro.
+       macro. No run has been made since the strip was deepened.
    * - ``bk_lock``
      - The first two runs predate the current RTL and left 2,283 and 2,570
        violations. The third run placed the macros in columns at the west
@@ -491,7 +496,11 @@ the macro, so each pin is reached by a short M4 stub with its via outside.
 The strip of the third ``bk_loop`` and the fourth ``bk_lock`` run reached
 only 76 nm into the macro, and the router then ran the clock pins' stubs
 inward to a via over the macro, which left the violations in the table. The
-strip now reaches 0.5 µm into the macro. In ``bk_lock`` the macros are also
+strip now reaches 0.5 µm into the macro. With it the fourth ``bk_acqq`` run
+still left three violations at one clock pin, where a clock wire ends 4 nm
+past the pin's inner edge, in the rails' end-of-line spacing. The two clock
+pins of a macro are neighbours at the end of its pin column and share one
+net, and this case is still open. In ``bk_lock`` the macros are also
 placed by ``syn/macro_edges.tcl`` in columns at the west and east core edges
 with their pin faces toward the core, and the ports keep to the north and
 south edges.
@@ -533,6 +542,8 @@ unchecked. The synchronizer wrappers cover those crossings.
    * - ``bk_acqq``, second run
      - equal (the layout left router violations)
    * - ``bk_loop``, third run
+     - equal (the layout left router violations)
+   * - ``bk_lock``, fourth run
      - equal (the layout left router violations)
 
 A layout that the router left with violations still has a routed netlist,
