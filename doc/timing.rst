@@ -333,13 +333,13 @@ the unit's paths in picoseconds.
      - fail (1,691 DRC)
    * - ``bk_corr_lane``
      - one lane
-     - 94,706
-     - 12,480
+     - 87,129
+     - 11,876
      - 31
-     - 118.1
-     - 9.9
-     - 719.8
-     - 5.7
+     - 78.6
+     - 21.0
+     - 726.4
+     - 10.0
      - pass
    * - ``bk_acq``
      - 64 PEs
@@ -395,8 +395,12 @@ the unit's paths in picoseconds.
 
 Eight units close: ``bk_fe``, ``bk_host_dma``, ``bk_host_regs``,
 ``bk_snap``, ``bk_code``, ``bk_meas``, one ``bk_corr`` lane and a 64-PE
-``bk_acq``. The
-others are not finished:
+``bk_acq``. The rows of ``bk_fe``, ``bk_host_dma``, ``bk_host_regs``,
+``bk_snap``, ``bk_code``, ``bk_corr_lane`` and ``bk_acq`` are from the
+current RTL. The reruns of ``bk_snap`` and ``bk_acq`` gave the same figures
+as their earlier runs. The lane, whose RTL has changed since its first run,
+came out with fewer cells (87,129 against 94,706) and less setup slack at WC
+(78.6 ps against 118.1 ps). The others are not finished:
 
 .. list-table::
    :header-rows: 1
