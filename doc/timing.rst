@@ -436,18 +436,20 @@ came out with fewer cells (87,129 against 94,706) and less setup slack at WC
    * - ``bk_integ``
      - Timing met at both corners in the first run (25% utilization, 6 µm
        halos), but the router left 324 violations on M4, every one at the
-       pin edge of one status macro. That edge faced the pin edge of its
-       neighbour across a channel of 12.7 µm, so the second run had 10 µm
-       halos. It did worse. After the clock tree, 6,698 endpoints missed
+       pin face of one status macro, which faced the pin face of its
+       neighbour across a channel of 12.7 µm. The second run had 10 µm
+       halos and did worse. After the clock tree, 6,698 endpoints missed
        hold by up to 316 ps (the head's dump staging and the tail's job
-       registers), and the repair stopped at its buffer limit after 11,436 buffers with
-       hold still missed by 312 ps.
-       The router then left 1,691 violations, nearly all on M4 at the pin
-       edges of several macros, and some nets unrouted, so the run was not
-       timed. The first run is the best figure, and ``syn/config.mk`` is back
-       at its settings. It was made from the RTL
-       before the tail's latest change (no second request for a slot with a
-       restart written), and the second from the current RTL.
+       registers), and the repair stopped at its buffer limit after 11,436
+       buffers with hold still missed by 312 ps. The router then left 1,691
+       violations, nearly all on M4 at the pin faces of several macros, and
+       some nets unrouted, so the run was not timed. The first run is the
+       best figure, and ``syn/config.mk`` is back at its settings. It was
+       made from the RTL before the tail's latest change (no second request
+       for a slot with a restart written), and the second from the current
+       RTL. The pin strips described below have not been tried on
+       ``bk_integ``, whose nine 128x64 register files have the same pin
+       column.
    * - ``bk_corr`` whole
      - The whole correlator at the product size (four lanes, ``bk_code``
        and the shared blocks) synthesized to 261,424 cells with 152 macros
