@@ -551,13 +551,17 @@ unchecked. The synchronizer wrappers cover those crossings.
      - equal (the layout left router violations)
    * - ``bk_lock``, fourth run
      - equal (the layout left router violations)
+   * - ``bk_integ``
+     - not proved (the second run, which stopped in routing, replaced the
+       netlist of the first)
 
 A layout that the router left with violations still has a routed netlist,
 and it is proved like the others. A run that was stopped before the end of
-routing has none. Every proof
-above but that of ``bk_code`` ran with ``golden_x: dont_care`` because its
-reference has at least one x. The reference of ``bk_code`` has none, so there
-the netlist had to match the RTL on every value.
+routing has none. The proofs of ``bk_fe``, ``bk_host_dma``,
+``bk_host_regs``, ``bk_snap``, ``bk_corr_lane`` and ``bk_acq`` ran with
+``golden_x: dont_care`` because each of their references has at least one x.
+The reference of ``bk_code`` has none, so there the netlist had to match the
+RTL on every value.
 
 
 Gate level
