@@ -381,16 +381,16 @@ the unit's paths in picoseconds.
      - 791.6
      - 14.1
      - fail (4 DRC)
-   * - ``bk_lock``, fourth run
+   * - ``bk_lock``, fifth run
      - product
-     - 66,604
-     - 8,491
+     - 66,170
+     - 8,461
      - 19
-     - 48.6
-     - 18.1
-     - 473.6
-     - 8.5
-     - fail (36 DRC)
+     - 55.3
+     - 10.9
+     - 472.2
+     - 8.4
+     - fail (38 DRC)
 
 
 Eight units close: ``bk_fe``, ``bk_host_dma``, ``bk_host_regs``,
@@ -432,7 +432,9 @@ came out with fewer cells (87,129 against 94,706) and less setup slack at WC
        and east core edges and was stopped in detailed routing with 2,548
        violations after its sixth iteration, nearly all on M4 at the pin
        faces of 13 of the 19 macros. The fourth run added the pin strips,
-       met timing and left 36 violations at the clock pins of six macros.
+       met timing (WC setup 48.6 ps, hold 18.1 ps, BC setup 473.6 ps, hold
+       8.5 ps) and left 36 violations at the clock pins of six macros. The
+       fifth run, with the deeper strip, left 38 at the same clock pins.
    * - ``bk_integ``
      - Timing met at both corners in the first run (25% utilization, 6 µm
        halos), but the router left 324 violations on M4, every one at the
@@ -499,17 +501,19 @@ pin, the via's M4 landing pad reached into the end-of-line spacing of the
 rails. ``syn/macro_pin_keepout.tcl`` now blocks M5 over the pin column of
 every macro in these three units, from 60 nm outside the face to well inside
 the macro, so each pin is reached by a short M4 stub with its via outside.
-The strip of the third ``bk_loop`` and the fourth ``bk_lock`` run reached
-only 76 nm into the macro, and the router then ran the clock pins' stubs
-inward to a via over the macro, which left the violations in the table. The
-strip now reaches 0.5 µm into the macro. With it the fourth ``bk_acqq`` run
-still left three violations at one clock pin, where a clock wire ends 4 nm
-past the pin's inner edge, in the rails' end-of-line spacing. The two clock
-pins of a macro are neighbours at the end of its pin column and share one
-net, and this case is still open. In ``bk_lock`` the macros are also
-placed by ``syn/macro_edges.tcl`` in columns at the west and east core edges
-with their pin faces toward the core, and the ports keep to the north and
-south edges.
+Every violation left since then is at a clock pin. In the third
+``bk_loop`` run the strip reached only 76 nm into the macro, and the router
+ran a clock pin's M4 stub inward to a via over the macro. The strip now
+reaches 0.5 µm into the macro. With it the fourth ``bk_acqq`` run still left
+three violations at one clock pin, where a clock wire ends 4 nm past the
+pin's inner edge, in the rails' end-of-line spacing, and the fifth
+``bk_lock`` run left 38 at the clock pins of six macros (36 in its fourth
+run, with the narrower strip). The two clock pins of a macro are neighbours
+at the end of its pin column and share one net. This case is still open.
+
+In ``bk_lock`` the macros are also placed by ``syn/macro_edges.tcl`` in
+columns at the west and east core edges with their pin faces toward the
+core, and the ports keep to the north and south edges.
 
 
 Equivalence
@@ -545,11 +549,11 @@ unchecked. The synchronizer wrappers cover those crossings.
      - equal
    * - ``bk_meas``
      - equal
-   * - ``bk_acqq``, second run
+   * - ``bk_acqq``, fourth run
      - equal (the layout left router violations)
    * - ``bk_loop``, third run
      - equal (the layout left router violations)
-   * - ``bk_lock``, fourth run
+   * - ``bk_lock``, fifth run
      - equal (the layout left router violations)
    * - ``bk_integ``
      - not proved (the second run, which stopped in routing, replaced the
