@@ -563,7 +563,8 @@ A layout that the router left with violations still has a routed netlist,
 and it is proved like the others. A run that was stopped before the end of
 routing has none. The proofs of ``bk_fe``, ``bk_host_dma``,
 ``bk_host_regs``, ``bk_snap``, ``bk_corr_lane`` and ``bk_acq`` ran with
-``golden_x: dont_care`` because each of their references has at least one x.
+``golden_x: dont_care`` because each of their references has at least one x,
+and so did those of ``bk_meas``, ``bk_acqq``, ``bk_loop`` and ``bk_lock``.
 The reference of ``bk_code`` has none, so there the netlist had to match the
 RTL on every value.
 
