@@ -11,7 +11,7 @@ from acq_top import (BIN_STEP_HZ, GOLD_ENTRY, IF_HZ, MEMORY_CODE, NUM_PE, PERIOD
                      ordered, pair_configs, push_job, search_job, state_changes, tail_events, write_result)
 from bk_model import acq, integ, lane, records
 from bk_model.signal import GOLD_PAIRS
-from chain_env import report
+from chain_env import report, short_code_thresholds
 
 BENCH = "top_acq"
 MASTER = 2
@@ -333,6 +333,7 @@ async def acq_tie_lowest(dut):
 # Recovery without software
 
 SHADE_LINES = 5_800
+SEC_LENGTH = 20
 REACQ_DELAY = 8_000
 SETTLE_SAMPLES = 36_000
 RECOVER_SAMPLES = 56_000
@@ -629,15 +630,21 @@ async def recovery_setting_satellite(dut):
     assert not errors, report(errors + summary)
 
 
-def long_dump_errors(top, log, sat, slot, periods, label, begin, end, summary):
+def long_dump_errors(top, log, sat, slot, periods, label, begin, end, summary, events):
     """After a restart at `begin`, one-period dumps only, then dumps of `periods` periods, the first
-    ending at a secondary-code epoch of the signal."""
+    ending at a secondary-code epoch of the signal, and at the first such epoch after the switching
+    update that the TRACK dump sends."""
     dumps = sorted((dump["index"], dump["periods"]) for dump in log.dumps if dump["slot"] == slot
                    and dump["index"] > begin and (end is None or dump["index"] < end))
     long_dumps = [item for item in dumps if item[1] == periods]
     if not long_dumps:
         return [f"after the {label} no dump of {periods} periods: {dumps[:4]} ... {dumps[-4:]}"]
     errors = []
+    tracked = [change[0] for change in state_changes(events, slot)
+               if change[2] == integ.CH_TRACK and begin < change[0] < long_dumps[0][0]]
+    if not tracked or long_dumps[0][0] - tracked[0] > (periods + 1) * PERIOD:
+        errors.append(f"after the {label} the first long dump ends at {long_dumps[0][0]}, not within "
+                      f"{periods + 1} periods of the TRACK dump ({tracked})")
     first_long = dumps.index(long_dumps[0])
     others = [item for item in dumps[:first_long] if item[1] != 1]
     if others:
@@ -696,31 +703,33 @@ async def acq_handoff_long_integration(dut):
     if state != (integ.CH_TRACK, 1):
         errors.append(f"(state, valid) at the end {state}")
     summary = [f"handoff restart {restart}", f"state changes {state_changes(events, single)}"]
-    errors += long_dump_errors(top, log, sat, single, sec_length, "handoff", restart.apply_index, None, summary)
+    errors += long_dump_errors(top, log, sat, single, sec_length, "handoff", restart.apply_index, None, summary,
+                               events)
     write_result(top.tb, "acq_handoff_long_integration.txt", summary)
     assert not errors, report(errors + summary)
 
 
-@cocotb.test()
-async def recovery_long_integration(dut):
-    """A single set for 20 periods is lost and reacquired: it dumps every period until frequency lock and
-    secondary sync, reaches TRACK and returns to 20 periods at a secondary-code epoch."""
-    single = 6
-    sec_length = 20
-    long_dump = sec_length * PERIOD
-    start_lead = 2_000
-    shade_from = start_lead + 4_000 + 50_000
-    shade_lines = 2 * long_dump + 2_500
-    lines = shade_from + shade_lines + 70_000
-    top = AcqTop(dut, BENCH, lines + 10_000, "recovery_long_integration")
+async def long_recovery_run(dut, name, lines, shade_at, shade_lines):
+    """A single set for 20 periods, shaded on antenna 0 from the line `shade_at` gives for the signal."""
+    top = AcqTop(dut, BENCH, lines + 10_000, name)
     rng = top.rng
     chips = memory_chips(rng)
-    secondary = rng.integers(0, 2, sec_length)
+    secondary = rng.integers(0, 2, SEC_LENGTH)
     sat = Satellite(chips, 0, start=int(rng.integers(0, PERIOD)), doppler_hz=1.0, amplitude=amplitude_for(CN0),
-                    secondary=secondary, shades=[(0, shade_from, shade_from + shade_lines)])
+                    secondary=secondary)
+    shade_from = shade_at(sat)
+    sat.shades = [(0, shade_from, shade_from + shade_lines)]
+    single = 6
+    sec_length = SEC_LENGTH
     settings = acq_top.reacq_settings(bins=1, threshold=SECONDARY_THRESHOLD, ratio=RATIO, coherent=1,
                                       noncoherent=16)
-    await top.start(make_streams(lines, [sat], rng), loss_dumps=2, reacq=settings, reacq_delay=REACQ_DELAY)
+    # The power tests start again when the slot switches to 20 periods and wait for 2**DEV_SHIFT long
+    # dumps, 410,000 samples at the default of 5. A shift of 1 arms them after two long dumps.
+    thresholds = short_code_thresholds(10 ** (CN0 / 10) * PERIOD / acq_top.SAMPLE_RATE)
+    thresholds.loss_dumps = 2
+    thresholds.dev_shift = 1
+    await top.start(make_streams(lines, [sat], rng), thresholds=thresholds, reacq=settings,
+                    reacq_delay=REACQ_DELAY)
     firmware = top.tb.firmware
     await firmware.load_memory_code(single // 4, MEMORY_CODE, 1 - 2 * chips)
     await acq_top.load_secondary(top, 1, secondary)
@@ -750,11 +759,35 @@ async def recovery_long_integration(dut):
     summary = [f"shade from sample {shade_from + top.lag} for {shade_lines} samples",
                f"state changes (sample, old, new, reason) {state_changes(events, single)}"]
     errors += long_dump_errors(top, log, sat, single, sec_length, "start", apply_index, shade_from + top.lag,
-                               summary)
+                               summary, events)
     if restarts:
         errors += long_dump_errors(top, log, sat, single, sec_length, "handoff", restarts[-1].apply_index, None,
-                                   summary)
+                                   summary, events)
     else:
         errors.append("no handoff restart, so no recovery to check")
-    write_result(top.tb, "recovery_long_integration.txt", summary + [f"job record {r}" for r in found])
+    write_result(top.tb, f"{name}.txt", summary + [f"job record {r}" for r in found])
     assert not errors, report(errors + summary)
+
+
+@cocotb.test()
+async def recovery_long_integration(dut):
+    """A single set for 20 periods is lost and reacquired: it dumps every period until frequency lock and
+    secondary sync, reaches TRACK and returns to 20 periods at a secondary-code epoch."""
+    shade_from = 2_000 + 4_000 + 50_000
+    shade_lines = 2 * SEC_LENGTH * PERIOD + 2_500
+    await long_recovery_run(dut, "recovery_long_integration", shade_from + shade_lines + 70_000,
+                            lambda sat: shade_from, shade_lines)
+
+
+@cocotb.test()
+async def recovery_long_integration_short(dut):
+    """The same loss and recovery with the shade over exactly two 20-period dumps, the first that start
+    after line 43,000, which are the first two that the power tests judge at seed 1."""
+    long_dump = SEC_LENGTH * PERIOD
+    first = 43_000
+
+    def shade_at(sat):
+        return sat.start + long_dump * -(-(first - sat.start) // long_dump)
+
+    await long_recovery_run(dut, "recovery_long_integration_short", first + 3 * long_dump + 56_000, shade_at,
+                            2 * long_dump)
