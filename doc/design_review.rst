@@ -79,7 +79,8 @@ review and the last five from the second. Each test named below runs in
        captures again and says so in its result.
      - bk_acqq bench, ``acqq_reuse``, at the unit level, and top-level
        ``acq_no_signal_reuse`` (reuse, and recapture after a capture of
-       another stream).
+       another stream) and ``recovery_setting_satellite`` (recapture after a
+       reacquisition capture).
    * - A pair commit lands in the master's dump cycle. The master keeps its old
        config (set wins over clear), but the slave, visited one cycle later,
        takes the new one, so a MASTER sits beside a SINGLE for an integration
@@ -139,9 +140,9 @@ review and the last five from the second. Each test named below runs in
      - Top-level ``acq_handoff_long_integration``: a 20-period single
        started by a handoff dumps every period until TRACK with secondary
        sync, then 20 periods from a secondary-code epoch. The same after a
-       loss and reacquisition in ``recovery_long_integration``, a long test
-       (``make test-long``), which fails for a second reacquisition after
-       the first one handed off (listed in ``dv/known_issues.txt``).
+       loss and reacquisition in ``recovery_long_integration_short``, and in
+       ``recovery_long_integration``, a long test (``make test-long``) whose
+       handoff lands 4 chips late (listed in ``dv/known_issues.txt``).
    * - The L5 slave coasts or re-seeds while the L1 slave tracks cleanly. The
        between-band check sees the L5 phase jump against L1 and flags a slip on
        both, including the healthy band.

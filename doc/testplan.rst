@@ -49,6 +49,12 @@ and compared with the model's, in order.
        used), and a reuse job after a capture of another stream captures again (``RECAPTURED``).
        ``ACQ_STATUS`` capture fields and counters.
      - ``top_acq``
+   * - ``acq_tie_lowest``
+     - A code whose two halves are equal, at 0 Hz, in a stream whose noise repeats every half
+       period, searched in three bins with a zero bin step. Every bin then holds two equal peaks 32
+       hypotheses apart. The record, the restart and the result register file equal the model, the
+       lower hypothesis in bin 0 wins and the equal peak is the runner-up.
+     - ``top_acq``
    * - ``acq_handoff_cancel``
      - A commit without start and a commit with start, each written after the push of a job that
        targets the slot, cancel the handoffs: ``CANCELLED`` records equal to the model,
@@ -58,25 +64,101 @@ and compared with the model's, in order.
      - Antenna 0 shaded while antenna 1 keeps the signal. The master goes DEGRADED and LOST, its
        slave goes to WAIT_MASTER with reason master lost in the same job, the reacquisition job is
        built from the slot and the reacquisition registers and hands off, and the pair returns to
-       TRACK with no register write. Records, restarts, events and their order against the models.
+       TRACK. The correlator takes no commit after the pair tracks. Records, restarts and events
+       against the models, and the path's events in order from the master leaving TRACK to the
+       slave's return.
      - ``top_acq``
    * - ``recovery_setting_satellite``
      - The tracked satellite sets. Its reacquisition fails and is asked again after
-       ``REACQ_DELAY``, six software jobs queued meanwhile run in turn with the reacquisition jobs
-       (checked against the choice rule at every job start), and the reuse jobs capture again after
-       each reacquisition capture. The slot stays LOST.
+       ``REACQ_DELAY``, each reacquisition capture following a request of its own, and six software
+       jobs queued meanwhile run in turn with the reacquisition jobs (checked against the choice
+       rule at every job start). The run lasts until all six have written their records. Reuse jobs
+       run on a software capture, and a reuse job right after a reacquisition capture captures
+       again. The slot stays LOST.
+     - ``top_acq``
+   * - ``recovery_slave_blockage``
+     - Antenna 1 blocked for 16 code periods under a tracking pair, from a code epoch so that no
+       dump is partly blocked, with ``LOSS_DUMPS`` of 8. The slave leaves TRACK at its first
+       blocked dump and its records are invalid, it goes LOST, the master never changes state, and
+       the slave is back in TRACK within 30 dumps of the first clear one. Dumps, updates, records
+       and events against the chain model.
      - ``top_acq``
    * - ``acq_handoff_long_integration``
      - A single set for 20 periods with a 20-chip secondary code, started by a handoff. It dumps
        every period until it is in TRACK with secondary sync, then dumps 20 periods, the first
-       ending at a secondary-code epoch of the signal. Dumps and records bit exact.
+       ending at a secondary-code epoch of the signal within 21 periods of the TRACK dump. Dumps
+       and records bit exact.
+     - ``top_acq``
+   * - ``recovery_long_integration_short``
+     - A single set for 20 periods with a 20-chip secondary code is shaded on exactly two of its
+       20-period dumps, goes LOST at the second and is reacquired. After the start and after the
+       handoff it dumps every period until it is in TRACK, then dumps 20 periods from a
+       secondary-code epoch. Records, restarts, dumps and events against the models.
      - ``top_acq``
    * - ``recovery_long_integration``
-     - A single set for 20 periods with a 20-chip secondary code is shaded to LOST and reacquired.
-       After the start and after the handoff it dumps every period until it is in TRACK, then dumps
-       20 periods from a secondary-code epoch. A long test (``make test-long``), listed as a known
-       issue: a second reacquisition request after a passing handoff restarts the slot again.
+     - The same with a shade that starts at no particular epoch and a longer run. A long test
+       (``make test-long``) and a known issue: the handoff after the loss lands 4 chips late.
      - ``top_acq``
+
+Both 20-period recovery tests load a ``DEV_SHIFT`` of 1. The power statistics start again when a
+slot switches to 20 periods, and the power tests wait for ``2**DEV_SHIFT`` dumps, which at the
+default of 5 is 32 dumps of 20 periods, or 410,000 samples of the short code. With the default
+words a shade of two long dumps takes the slot nowhere. At seed 1 it reached TRACK at sample
+25,966, dumped 20 periods from sample 38,767 on and stayed in TRACK through the shade, and the
+chain model agreed. With a shift of 1 the tests judge the third long dump, so the shade starts
+there. The shorter test is still about 137,000 samples long, because the slot needs two long dumps
+before the shade and a pull-in and a long dump after the handoff.
+
+The long test shows a fault of the reacquisition handoff. Its slot's code rate had drifted just
+below nominal, so the job's ``period_samples``, the ceiling of 128.00001, is 129 and ``P`` is 645
+samples against a true period of 640.0. Each of the 19 periods added to the apply index adds 5
+samples, and the restart lands about 85 samples (4.2 chips) after the code epoch, so the slot never
+leaves PULL_IN. The model follows the same formula and agrees with the design. The shorter test's
+slot drifted the other way, so its handoff lands on the epoch.
+
+Each acquisition and recovery rule is asserted at the top level by these tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Rule
+     - Test
+     - Note
+   * - A job pushed through the registers (code, Doppler window, coherent and noncoherent counts,
+       target) writes the exhaustive model's winner and runner-up, and the target master pulls in
+       to TRACK and its slave seeds and tracks with no further write
+     - ``acq_handoff_memory``, ``acq_handoff_gold``
+     - one test per code source
+   * - Ties go to the lowest hypothesis and bin
+     - ``acq_tie_lowest``
+     - random stimuli almost never tie, so this one is built to tie
+   * - A job on a stream with no signal fails, writes its record and hands nothing off
+     - ``acq_no_signal_reuse``
+     -
+   * - A reuse job runs on a software capture, and captures again after a capture of another
+       stream or a reacquisition capture
+     - ``acq_no_signal_reuse``, ``recovery_setting_satellite``
+     - the second gives the reacquisition case
+   * - A commit and a restart to the target after the push cancel the handoff with an event
+     - ``acq_handoff_cancel``
+     -
+   * - A master LOST while its slave has signal is reacquired and the pair returns to TRACK
+       with no register write, events in order
+     - ``recovery_master_lost``
+     -
+   * - A failed reacquisition is retried after ``REACQ_DELAY`` while queued software jobs
+       alternate with it
+     - ``recovery_setting_satellite``
+     - starts within 64 samples of a request are not judged and are counted
+   * - A 20-period slot dumps every period until TRACK and returns to 20 periods at an aligned
+       epoch
+     - ``acq_handoff_long_integration``, ``recovery_long_integration_short``
+     - ``recovery_long_integration`` too, a long test and a known issue
+   * - After a secondary-antenna blockage the slave is invalid from its first blocked dump and
+       re-locks within 30 dumps
+     - ``recovery_slave_blockage``, ``slave_relock`` (``top_chain``)
+     - the 50 ms blockage of the target only in the long test, which has no result
 
 Measured on seed 1 (samples at 20.46 Msps):
 
@@ -94,8 +176,8 @@ Measured on seed 1 (samples at 20.46 Msps):
      - master in TRACK 12,800 samples (20 dumps) after the restart applied, slave 20,480
      - ``acq_handoff_gold``
    * - Recovery of a shaded master
-     - DEGRADED at the first shaded dump, LOST 4,480 samples later, reacquisition capture 11
-       samples after that, restart applied 14,081 samples after LOST, master in TRACK 12,799 and
+     - DEGRADED at the first shaded dump, LOST 4,480 samples later, reacquisition capture 12
+       samples after that, restart applied 14,082 samples after LOST, master in TRACK 12,799 and
        slave 17,279 samples after the restart
      - ``recovery_master_lost``
    * - 20-period single started by a handoff
@@ -104,11 +186,30 @@ Measured on seed 1 (samples at 20.46 Msps):
      - ``acq_handoff_long_integration``
    * - Retry and alternation after a satellite sets
      - LOST 4,755 samples after the satellite set, requests every 8,320 samples (``REACQ_DELAY``
-       of 8,000 rounded up to the next dump), jobs in the order S R S S R S S R before the run
-       ends, one software job short (a known issue)
+       of 8,000 rounded up to the next dump), jobs in the order S R S S R S S R S, every
+       reacquisition failed, the software jobs after a reacquisition captured again
      - ``recovery_setting_satellite``
+   * - 20-period single lost and recovered
+     - DEGRADED at the first shaded 20-period dump (64,366), LOST at the second (77,166), handoff
+       restart applied at 89,968, TRACK 12,799 samples (20 dumps) later, first 20-period dump
+       ending at a secondary-code epoch 12,800 samples after that
+     - ``recovery_long_integration_short``
+   * - Ties
+     - two peaks of power 74,048 at hypotheses 28 and 60 in each of three bins, winner 28 in
+       bin 0, runner-up 60
+     - ``acq_tie_lowest``
+   * - Secondary-antenna blockage of 16 periods, ``LOSS_DUMPS`` 8
+     - slave DEGRADED at the first blocked dump, LOST 7 dumps later, SEED at the 5th clear dump and
+       TRACK at the 12th (limit 30), master in TRACK throughout
+     - ``recovery_slave_blockage``
 
-Each runs with ``make test BENCH=top_acq TESTCASE=<test>``.
+Each runs with ``make test BENCH=top_acq TESTCASE=<test>``. Under a load of about 30 on the
+8-core machine, ``recovery_slave_blockage`` took 476 s of wall-clock time.
+
+``slave_relock`` (``top_chain``), the 50 ms blockage of the target, still has no result on the
+present design. On the same loaded machine it ran at about 130 samples per second, so its 1.17
+million samples would need about 2.5 hours, beyond the bench's limit of an hour.
+``recovery_slave_blockage`` checks the same rules, through slave LOST, within CI.
 
 The acquisition chain is also run at its product size, 512 PEs, in the bk_acq bench harness, with
 every bin compared with the exhaustive model.
