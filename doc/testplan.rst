@@ -393,8 +393,9 @@ cycles each).
        what checks it
      - 185,536
 
-``slip_sizes``, ``slip_limit`` and ``band_check_step`` were run on the current RTL and gave the
-figures above. The other rows come from runs on the RTL before the change that stops a LOST job's
+``slip_sizes``, ``slip_limit``, ``slip_master_antenna`` and ``band_check_step`` were run on the
+current RTL and gave the figures above, and there ``half_cycle_wrap`` and ``nav_bit_sync`` pass and
+``blockage_short`` still fails as listed. The other rows come from runs on the RTL before the change that stops a LOST job's
 reacquisition request once a restart is written to its slot, and its model. The tests of the
 first table that have no row here were not run for this table.
 
