@@ -60,6 +60,7 @@ module bk_integ_band
     BAND_DIFF,
     BAND_SELECT,
     BAND_PRODUCT,
+    BAND_SHIFT,
     BAND_ADD_LOW,
     BAND_ADD_HIGH,
     BAND_COMPARE,
@@ -189,7 +190,7 @@ module bk_integ_band
   logic signed [31:0] band_one;
   logic [2:0] product_index;
   logic [23:0] partial;
-  logic [31:0] addend_high;
+  logic [63:0] addend;
   logic [63:0] product;
   logic low_carry;
   logic signed [35:0] difference;
@@ -221,7 +222,7 @@ module bk_integ_band
       band_one      <= '0;
       product_index <= '0;
       partial       <= '0;
-      addend_high   <= '0;
+      addend        <= '0;
       product       <= '0;
       low_carry     <= 1'b0;
       difference    <= '0;
@@ -317,20 +318,23 @@ module bk_integ_band
           chunk = product_index[2] ? magnitude[31:16] : magnitude[15:0];
           ratio_byte = band_ratio[8*product_index[1:0]+:8];
           partial <= chunk * ratio_byte;
-          state   <= BAND_ADD_LOW;
+          state   <= BAND_SHIFT;
+        end
+        // The shifted partial is registered before the low add, which missed the clock with the
+        // shift in front of it
+        BAND_SHIFT: begin
+          addend <= {40'b0, partial} << (16 * product_index[2] + 8 * product_index[1:0]);
+          state  <= BAND_ADD_LOW;
         end
         BAND_ADD_LOW: begin
           logic [32:0] low_sum;
-          logic [63:0] shifted;
-          shifted = {40'b0, partial} << (16 * product_index[2] + 8 * product_index[1:0]);
-          addend_high <= shifted[63:32];
-          low_sum = {1'b0, product[31:0]} + {1'b0, shifted[31:0]};
+          low_sum = {1'b0, product[31:0]} + {1'b0, addend[31:0]};
           product[31:0] <= low_sum[31:0];
           low_carry <= low_sum[32];
           state <= BAND_ADD_HIGH;
         end
         BAND_ADD_HIGH: begin
-          product[63:32] <= product[63:32] + addend_high + 32'(low_carry);
+          product[63:32] <= product[63:32] + addend[63:32] + 32'(low_carry);
           product_index <= product_index + 3'd1;
           state <= product_index == 3'(PRODUCTS - 1) ? BAND_COMPARE : BAND_PRODUCT;
         end
