@@ -65,14 +65,14 @@ inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
      - Area (µm²)
      - Macros
    * - ``bk_fe``
-     - 5,717
-     - 1,472
-     - 928
+     - 28,787
+     - 8,795
+     - 5,459
      - none
    * - ``bk_snap``
-     - 7,458
+     - 7,470
      - 1,790
-     - 23,117
+     - 23,118
      - 8 fakeram7_256x256
    * - ``bk_acq`` (512 PEs)
      - 474,097
@@ -80,59 +80,59 @@ inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
      - 69,007
      - 2 fakeregfile_64x64
    * - ``bk_acqq``
-     - 20,264
-     - 4,652
-     - 3,464
+     - 20,523
+     - 4,687
+     - 3,493
      - 2 fakeregfile_128x64
    * - ``bk_code``
-     - 16,714
+     - 16,709
      - 4,291
      - 12,701
      - 28 fakeram7_256x34
    * - ``bk_corr`` (4 lanes of 28 slots)
-     - 244,088
+     - 243,175
      - 75,703
-     - 50,994
+     - 50,931
      - 124 fakeregfile_32x46
    * - ``bk_loop``
-     - 34,194
+     - 34,228
      - 7,676
-     - 7,803
+     - 7,808
      - 10 fakeregfile_128x64
    * - ``bk_lock``
-     - 41,138
-     - 13,098
-     - 11,771
+     - 41,475
+     - 13,178
+     - 11,823
      - 19 fakeregfile_128x64
    * - ``bk_integ``
-     - 42,400
-     - 9,825
-     - 9,742
+     - 42,886
+     - 9,858
+     - 9,800
      - 9 fakeregfile_128x64, 4 fakeregfile_32x46
    * - ``bk_meas``
-     - 8,820
+     - 8,753
      - 2,222
-     - 3,029
+     - 3,025
      - 20 fakeregfile_32x46
    * - ``bk_host_dma``
-     - 4,722
+     - 4,729
      - 1,125
      - 752
      - none
    * - ``bk_host_regs``
-     - 34,708
-     - 9,126
-     - 5,832
+     - 36,228
+     - 9,245
+     - 6,050
      - none
    * - ``bk_top`` glue
-     - 240
+     - 229
      - 5
-     - 29
+     - 28
      - none
    * - Total
-     - 934,560
-     - 233,656
-     - 199,170
+     - 959,289
+     - 241,246
+     - 203,997
      - 226
 
 
@@ -151,44 +151,78 @@ figure; that is the routed timing of each unit below.
    * - Figure
      - Value
    * - Slack by the estimate of the layout, ``clk``
-     - -23 ps (missed)
+     - -22 ps (missed)
    * - Worst slack before repair
-     - -1,462.6 ps
+     - -1,506.2 ps
    * - Total negative slack before repair
-     - -576,809 ps
-
-These figures are stale for ``bk_fe``, ``bk_host_regs``, ``bk_integ``,
-``bk_lock`` and ``bk_loop``, whose RTL changed after this run, and the
-run has not been repeated since.
+     - -568,110 ps
 
 ``make synth`` fails on its own check, because the estimate misses the clock
-by 23 ps. The latest path of the estimate runs through the divider of the
-reacquisition job builder in ``bk_acqq`` (``u_build.state`` to
-``u_build.remainder``). The same unit laid out alone meets WC setup with
-129 ps to spare, so we have left it as it is. The other register paths that
-the estimate puts behind the clock miss by 3 to 24 ps and cross a unit
-boundary (``bk_integ`` parity counts into the register block's unit counters,
-the event queue's push and drop flags into the interrupt bits, and the code
-parity flags of ``bk_code`` into the lanes), or sit in the PE sum of
-``bk_acq`` (3 ps). With the units kept apart, the estimate splits such a path
-between two port budgets, so these figures are rougher than the flat run's.
+by 22 ps. We made two attempts at the current design. The first run, with
+the period division of ``bk_acqq`` split, missed by 38 ps, and its latest path
+ran through the between-band check of ``bk_integ``. The second run, with that
+check fixed as well (both fixes are listed below), gave the figures above.
+Its latest path is the new trial subtraction of the ``bk_acqq`` divider
+(``u_build.remainder`` to ``u_build.difference``), a 34-bit subtract between
+two registers. It has not been split further, and the miss stands.
+
+The estimate of the whole design reads worse than the figures that the same
+run gives each unit. The trial subtraction has 4.8 ps to spare in its unit's
+figures, and the band check missed by 9.9 ps there and by 38 ps in the whole.
+The register paths with negative slack in the units' figures are these:
+
+.. list-table:: Register paths behind the clock in the units' estimates (``make synth``)
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Path
+     - Slack (ps)
+   * - ``u_corr`` ``commit_ready`` into the queue's ``commit_taken`` (``bk_top`` glue)
+     - -25.6
+   * - Event queue push flag of ``bk_integ`` into the interrupt bits of ``bk_host_regs``
+     - -25.3
+   * - Parity count of ``bk_integ`` into the unit counters of ``bk_host_regs``
+     - -21.4
+   * - Event queue drop flag of ``bk_integ`` into the interrupt bits
+     - -10.8
+   * - ``bk_lock`` row RAM read into lock stage 2
+     - -7.7
+   * - ``bk_corr`` lane stage 5 into stage 6
+     - -6.0
+   * - Code parity flags of ``bk_code`` into the lanes
+     - -5.0
+   * - ``bk_acq`` PE coherent sum
+     - -3.1
+   * - Event ready of ``bk_host_dma`` into its held events
+     - -2.5
+   * - Event ready of ``bk_fe`` into its event register
+     - -0.3
+
+Where such a path crosses a unit boundary, the estimate splits it between two
+port budgets, so these figures are rougher than those inside a unit. Several
+registered outputs also miss their port budget, by up to 43 ps (the event
+outputs of ``bk_corr``), and each is the first half of one such crossing path.
+None of these has been fixed yet. The parity count, for example, is the sum
+of two counters formed at the output of ``bk_integ``, and registering that sum
+would cut its path at the unit boundary.
 
 The path report before repair is led by one bit of lane 0's stage 9 visit
-register, which also reaches the event merge and another lane's retire
-FIFO, so synthesis has merged equal registers of the lanes. One small
-inverter then drives 49 loads (262 fF). Layout
-buffers such a net, and within one lane it is timed below. The full-size
-design as a whole has not been laid out, so this net has not been seen
-buffered at full size.
+register, which also reaches the event merge (``u_events.drop_step``) and
+another lane's retire FIFO, so synthesis has merged equal registers of the
+lanes. One small inverter then drives 49 loads (262 fF). Layout buffers such
+a net, and within one lane it is timed below. The full-size design as a whole
+has not been laid out, so this net has not been seen buffered at full size.
 
 
 Paths fixed in the RTL
 ----------------------
 
-Each fix below keeps the cycle behaviour that the benches and the model
-check. The before-repair figures are from the earlier full-size report,
-which did not yet contain ``bk_snap`` and ``bk_acq``. The estimate figures
-are from the run with every unit before these fixes.
+The first four fixes below keep the cycle behaviour that the benches and the
+model check. The last two add cycles to a multi-cycle step, and the
+specification gives no figure for the length of either step. The before-repair
+figures of the first two rows are from the earlier full-size report, which
+did not yet contain ``bk_snap`` and ``bk_acq``. The other estimate figures
+are from full-size runs with every unit, each before its fix.
 
 .. list-table::
    :header-rows: 1
@@ -218,15 +252,26 @@ are from the run with every unit before these fixes.
        three-input 32-bit sum.
      - Both halves of the sum are formed in stage 7, and stage 8 only adds
        the low carry.
+   * - ``bk_acqq``
+     - Period division of a reacquisition job (``u_build.state`` to
+       ``u_build.remainder``), the latest path of the estimate (-23 ps). A
+       33-bit compare and subtract and the remainder select in one cycle.
+     - The trial subtraction is registered and its borrow selects the new
+       remainder in the next cycle. Each of the 16 steps takes two cycles, so
+       building a reacquisition job takes 16 cycles more.
+   * - ``bk_integ``
+     - Between-band check, the latest path of the estimate (-38 ps,
+       ``u_band.product_index`` to ``u_band.low_carry``). A byte shift of
+       the partial product in front of the 32-bit low add.
+     - The shifted partial product is registered in a state of its own, so
+       each checked entry takes 8 cycles more.
 
 The remaining groups of the earlier before-repair report had buffering as
 their planned fix. The stage 9 select of a lane is timed in the lane's
 layout below, where it closes. The stale update flags of the configuration
 block and the dump FIFO pop sit in the blocks that ``bk_corr`` shares between
 the lanes, and the CORDIC sign in ``bk_loop``, and none of these has a
-closed layout yet. The band check of ``bk_integ`` (-65 ps
-before repair in the earlier report) now has 6 ps to spare by the estimate,
-so its operands were not moved.
+closed layout yet.
 
 
 Layout
@@ -573,8 +618,14 @@ Gate level
 ----------
 
 ``make gate`` synthesizes ``bk_top`` at the test size (4 slots per lane, 16
-PEs) and runs the netlist on the four-state simulator with the kit's cell
-models and our macro models, without timing.
+PEs) with the units kept under their own ports, as ``make synth`` does. The
+netlist then runs with the kit's cell models and our macro models, without
+timing, in two simulators. The reset check runs on the four-state simulator,
+from unknown state. The pair test runs in Verilator in place of the RTL, with
+the same cocotb test and lane model as ``make test BENCH=top_pair``. Like every
+bench, it starts each register and memory from a random value. Only the top's
+signals and the ports of ``u_corr`` that the test watches are made visible to
+it.
 
 .. list-table:: Gate-level runs (``make gate``)
    :header-rows: 1
@@ -583,20 +634,35 @@ models and our macro models, without timing.
    * - Run
      - Result
    * - Synthesis at the test size
-     - 500,060 cells (60 of them macros), 149,021 registers, 117,258 µm²,
-       from the RTL before the latest lock detector and integrity changes
+     - 501,979 cells (60 of them macros), 149,169 registers, 117,467 µm²
    * - Reset from unknown state (``dv/gate/bk_reset_x_tb.sv``): both
        resets held for 64 core cycles from time zero, then 2,000 core cycles
        watched with idle ports
      - pass, no control output (the AXI4-Lite ready and valid outputs, the
        AXI4 master's valid, last and ready, and ``irq``) unknown in any
        watched cycle
-   * - ``top_pair::top_pair_dumps`` on the netlist
-     - not passed. The only run stopped at the 600 s wall-clock
-       limit (the bench's own, used before the netlist got a limit of its
-       own) with its last logged bus write at 97 ns of simulated time. The
-       test runs for tens of thousands of core cycles (its watchdog allows
-       104,000), and the netlist with the test's per-cycle port monitor runs
-       far too slowly for that. A rerun with a longer limit has not
-       been made.
+   * - ``top_pair::top_pair_dumps`` on the netlist in Verilator
+     - not passed, no result. The only run had not finished converting the
+       netlist in Verilator after 55 minutes (6.7 GB in use, on a machine
+       shared with other runs), so its model was never compiled and the
+       test has not run on the netlist
 
+The pair test is not run in four states. It takes over 100,000 core cycles
+(its watchdog allows 104,000), and an earlier run of it on the netlist in the
+four-state simulator had reached 97 ns of simulated time when its 600 s
+wall-clock limit stopped it.
+
+The test-size netlist is half the size of the product's, although it has one
+seventh of the slots and a thirty-second of the PEs, because most of the
+design does not scale with the slot count. The four lanes of ``bk_corr`` keep
+their full pipelines, and ``bk_fe``, ``bk_host_regs``, ``bk_lock`` and
+``bk_loop`` are within 20% of their product size. Only the depths of the
+per-slot tables shrink, and at 4 slots per lane most of these tables hold
+under 4,096 bits, so the RAM wrapper builds them from flops rather than
+macros. That is why ``bk_integ`` is larger at the test size than in the
+product. By the synthesis tool's rough count, a fifth of the gates are
+these flop tables (37 copies of up to 4 by 534 bits, most of them in
+``bk_corr_tables``). ``bk_corr`` alone is 223,837 cells with 74,000
+registers, 45% of the netlist, against 243,175 cells and 124 macros at the
+product size. ``bk_acq`` is the one unit that shrinks a lot, from 474,097
+cells with 512 PEs to 20,062 with 16.
