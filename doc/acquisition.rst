@@ -395,17 +395,44 @@ frequency ``f_w = (center_freq + w x bin_step) mod 2^32`` (w the winning
 bin), the code rate ``floor((code_rate + 2) / 5)`` (for a reacquisition job
 this gives back the slot's own rate) and the apply index::
 
-    A = S0 + 10h + k x P
-    P = 5 x period_samples          (the code period in input samples)
+    A = S0 + 10h + floor((k x Pq + 2048) / 4096)
     k = the smallest k >= 0 with A - (F + 1024) >= 0
 
 where h is the winner's absolute hypothesis, F the job's finish index (the
 sample index in the cycle the last bin result reaches bk_acqq) and the
-difference is taken as a signed 48-bit number. With D the distance from
-``S0 + 10h`` to ``F + 1024``, A equals ``F + 1024 + P - 1 - ((D - 1) mod P)``
-when D is positive, and the remainder comes from a shift-and-subtract loop, so
-no divider is needed. The restart's generation field is 0, because
-bk_corr supplies it.
+difference is taken as a signed 48-bit number. Pq is the code period in input
+samples with 12 fraction bits, so A is ``S0 + 10h`` plus k periods rounded to
+the nearest sample, halves up. For a software job Pq is
+``5 x period_samples x 4096``. For a reacquisition job it is ``5 x ceil(code_length
+x 2^44 / code_rate)``, taken from the same division as ``period_samples`` run
+12 steps further. It falls back to the whole period when ``period_samples`` is
+clamped (a ``code_rate`` of 0, a period above 65,535 samples or a
+``code_length`` of 0).
+
+We need the fraction because the whole period is rounded up. A 32-chip code at a
+job ``code_rate`` of 1,073,741,705, just below 2^30, has a true period of
+640.00007 input samples, but ``period_samples`` is 129, and stepping by 645
+samples puts a restart 19 periods out 95 samples late. With 12 fraction bits Pq
+is at most 5/4096 of a sample long per period, and rounding adds half a sample.
+For a 1,023-chip product code (Pq about 20,460 samples) a reacquisition job of
+64 bins over a full capture (``C x K`` = 15, 256 passes) finishes about 44
+periods after ``S0`` (16 for the capture and 28 for the passes), so its restart lands within 0.6 sample of the epoch. The
+error reaches a chip (20 input samples) only after about 16,000 periods.
+
+With D the distance from ``S0 + 10h`` to ``F + 1024``, A equals ``S0 + 10h``
+when D is not positive. Otherwise A equals::
+
+    F + 1024 + floor((Pq - 1 - R) / 4096)
+    R = (4096 x D - 2049) mod Pq
+
+so only a remainder is needed, and no divider or multiplier. bk_acqq finds R
+with a shift-and-subtract loop, one dividend bit per two cycles (a registered
+trial subtraction, then a select), and divides the code rate by 5 alongside.
+The 59 dividend bits take 118 cycles, and the handoff words are ready 127
+cycles after the handoff starts. The restart is offered about 135 cycles after
+the cycle of F, which is under 5 samples at 28 cycles a sample, well inside the
+1,024-sample lead. The restart's generation field is 0, because bk_corr
+supplies it.
 
 A handoff is cancelled by any commit or restart to the target slot taken
 after the job was queued and before bk_acqq offers its restart. bk_corr takes

@@ -19,6 +19,9 @@ package bk_acq_pkg;
   localparam int unsigned MAX_BINS = 64;
   localparam int unsigned BIN_W = 7;
 
+  // Fraction bits of the code period that a reacquisition handoff steps by
+  localparam int unsigned PERIOD_FRACTION_W = 12;
+
   // Cycles from a PE's last sample of a pass to the token reading its power
   localparam int unsigned TOKEN_READ_DELAY = 68;
   /* verilator lint_on UNUSEDPARAM */

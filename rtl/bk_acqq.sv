@@ -193,6 +193,7 @@ module bk_acqq
   logic [LENGTH_W-1:0] built_total;
   logic [16:0] built_capture_length;
   logic built_cyclic;
+  logic [PERIOD_FRACTION_W-1:0] built_excess;
   acq_job_t software_job;
 
   always_ff @(posedge clk) begin
@@ -220,7 +221,8 @@ module bk_acqq
       .coherent_length(built_coherent),
       .total_length   (built_total),
       .capture_length (built_capture_length),
-      .cyclic         (built_cyclic)
+      .cyclic         (built_cyclic),
+      .period_excess  (built_excess)
   );
 
   // Last capture
@@ -325,17 +327,18 @@ module bk_acqq
   assign handoff_start = state == QUEUE_HANDOFF && handing_off;
 
   bk_acqq_handoff u_handoff (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (handoff_start),
-      .first_sample(first_sample),
-      .hypothesis  (winner.best_hyp),
-      .period      (built_job.period_samples),
-      .finish      (finish),
-      .code_rate   (built_job.code_rate),
-      .done        (handoff_done),
-      .apply_index (apply_index),
-      .lane_rate   (lane_rate)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (handoff_start),
+      .first_sample (first_sample),
+      .hypothesis   (winner.best_hyp),
+      .period       (built_job.period_samples),
+      .period_excess(built_excess),
+      .finish       (finish),
+      .code_rate    (built_job.code_rate),
+      .done         (handoff_done),
+      .apply_index  (apply_index),
+      .lane_rate    (lane_rate)
   );
 
   assign restart_valid = state == QUEUE_RESTART;

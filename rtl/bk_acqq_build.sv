@@ -2,9 +2,10 @@
 //
 // Software jobs only have their zero and out-of-range fields replaced. A reacquisition job is put
 // together from the request, the slot's kept config and the reacquisition settings; its code
-// period comes from a 16-step shift-and-subtract division of two cycles a step and its bins are
-// centred by repeated subtraction. The coherent and total lengths are then built by repeated
-// addition, one add per cycle, which takes at most 510 cycles a job.
+// period comes from a shift-and-subtract division of two cycles a step and its bins are centred
+// by repeated subtraction. The division runs 12 steps past the whole period, so the handoff also
+// gets the fraction by which the rounded-up period overshoots. The coherent and total lengths are
+// then built by repeated addition, one add per cycle, which takes at most 510 cycles a job.
 module bk_acqq_build
   import bk_pkg::*;
   import bk_acq_pkg::*;
@@ -25,16 +26,18 @@ module bk_acqq_build
     input logic         [CODE_RATE_W-1:0] code_rate,
     input bk_slot_cfg_t                   slot_config,
 
-    output logic                    done,
-    output acq_job_t                job,
-    output logic     [LENGTH_W-1:0] coherent_length,
-    output logic     [LENGTH_W-1:0] total_length,
-    output logic     [        16:0] capture_length,
-    output logic                    cyclic
+    output logic                             done,
+    output acq_job_t                         job,
+    output logic     [         LENGTH_W-1:0] coherent_length,
+    output logic     [         LENGTH_W-1:0] total_length,
+    output logic     [                 16:0] capture_length,
+    output logic                             cyclic,
+    output logic     [PERIOD_FRACTION_W-1:0] period_excess
 );
 
   localparam int unsigned PERIOD_W = 16;
-  localparam int unsigned DIVIDE_STEPS = 16;
+  localparam int unsigned QUOTIENT_W = PERIOD_W + PERIOD_FRACTION_W;
+  localparam int unsigned DIVIDE_STEPS = QUOTIENT_W;
   localparam int unsigned REMAINDER_W = CODE_RATE_W + 1;
   localparam logic [PERIOD_W-1:0] PERIOD_MAX = '1;
   localparam logic [BIN_W-1:0] BINS_MAX = BIN_W'(MAX_BINS);
@@ -58,7 +61,8 @@ module bk_acqq_build
   build_e state;
   logic [7:0] count;
   logic [REMAINDER_W-1:0] remainder;
-  logic [PERIOD_W-1:0] quotient;
+  logic [QUOTIENT_W-1:0] quotient;
+  logic [PERIOD_W-1:0] quotient_whole;
   logic [4:0] divide_step;
   logic divide_select;
   logic [CODE_RATE_W-1:0] divisor;
@@ -181,14 +185,16 @@ module bk_acqq_build
     end
   end
 
-  // Period of a reacquisition job: ceil(length x 2^32 / rate), found as floor((length x 2^32 - 1)
-  // / rate) + 1. The top 30 bits of the dividend are checked first, so a quotient that needs more
-  // than 16 bits clamps.
+  // Period of a reacquisition job: ceil(length x 2^44 / rate), found as floor((length x 2^44 - 1)
+  // / rate) + 1. Its top 16 bits plus one are period_samples, and the inverted low bits are the
+  // excess of period_samples over the finer period. The top 30 bits of the dividend are checked
+  // first, so a whole period that needs more than 16 bits clamps.
   logic overflow;
   logic [REMAINDER_W-1:0] shifted;
   logic [REMAINDER_W:0] difference;
 
   assign shifted = {remainder[REMAINDER_W-2:0], 1'b1};
+  assign quotient_whole = quotient[QUOTIENT_W-1:PERIOD_FRACTION_W];
 
   // The trial subtraction of a step is registered and its borrow picks the new remainder in the
   // next cycle. Subtract and select in one cycle missed the clock at the slow corner.
@@ -200,8 +206,12 @@ module bk_acqq_build
     case (state)
       BUILD_IDLE: begin
         if (start) begin
-          job <= reacq ? assemble(effective(settings), slot, carr_freq, code_rate, slot_config) :
-              from_software(software_job);
+          if (reacq) begin
+            job <= assemble(effective(settings), slot, carr_freq, code_rate, slot_config);
+          end else begin
+            job <= from_software(software_job);
+          end
+          period_excess <= '0;
         end
       end
       BUILD_LOAD: begin
@@ -223,10 +233,10 @@ module bk_acqq_build
           divide_step <= divide_step - 1'b1;
           if (!difference[REMAINDER_W]) begin
             remainder <= difference[REMAINDER_W-1:0];
-            quotient  <= {quotient[PERIOD_W-2:0], 1'b1};
+            quotient  <= {quotient[QUOTIENT_W-2:0], 1'b1};
           end else begin
             remainder <= shifted;
-            quotient  <= {quotient[PERIOD_W-2:0], 1'b0};
+            quotient  <= {quotient[QUOTIENT_W-2:0], 1'b0};
           end
         end
       end
@@ -234,12 +244,13 @@ module bk_acqq_build
         if (job.code_length == '0) begin
           job.period_samples <= 16'd1;
           job.hyp_count      <= 16'd1;
-        end else if (overflow || quotient == PERIOD_MAX) begin
+        end else if (overflow || quotient_whole == PERIOD_MAX) begin
           job.period_samples <= PERIOD_MAX;
           job.hyp_count      <= 16'h8000;
         end else begin
-          job.period_samples <= quotient + 1'b1;
-          job.hyp_count      <= 16'(({1'b0, quotient} + 17'd2) >> 1);
+          job.period_samples <= quotient_whole + 1'b1;
+          job.hyp_count      <= 16'(({1'b0, quotient_whole} + 17'd2) >> 1);
+          period_excess      <= ~quotient[PERIOD_FRACTION_W-1:0];
         end
         count <= 8'((job.bin_count - 1'b1) >> 1);
       end

@@ -1,21 +1,25 @@
 // Handoff restart words: apply index and code rate in input samples
 //
-// The apply index is S0 + 10h + kP with the smallest k that reaches F + 1024. With D the distance
-// from S0 + 10h to F + 1024, that index is F + 1024 + P - 1 - ((D - 1) mod P), so only a
-// remainder is needed; a shift-and-subtract loop finds it one bit of D per cycle. The code rate is
-// divided by 5 in the same loop. Wide adds go in 24-bit halves to keep one add per cycle.
+// The apply index is S0 + 10h + round(kP) with the smallest k that reaches F + 1024, where P is
+// the code period in input samples with 12 fraction bits. With D the distance from S0 + 10h to
+// F + 1024, that index is F + 1024 + floor((P - 1 - R) / 2^12) with R = (D x 2^12 - 2^11 - 1)
+// mod P, so only a remainder is needed. A shift-and-subtract loop finds it one dividend bit per
+// two cycles, and the code rate is divided by 5 alongside. Wide adds go in 24-bit halves to keep
+// one add per cycle.
 module bk_acqq_handoff
   import bk_pkg::*;
+  import bk_acq_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    input logic                      start,
-    input logic [SAMPLE_INDEX_W-1:0] first_sample,
-    input logic [              15:0] hypothesis,
-    input logic [              15:0] period,
-    input logic [SAMPLE_INDEX_W-1:0] finish,
-    input logic [   CODE_RATE_W-1:0] code_rate,
+    input logic                         start,
+    input logic [   SAMPLE_INDEX_W-1:0] first_sample,
+    input logic [                 15:0] hypothesis,
+    input logic [                 15:0] period,
+    input logic [PERIOD_FRACTION_W-1:0] period_excess,
+    input logic [   SAMPLE_INDEX_W-1:0] finish,
+    input logic [      CODE_RATE_W-1:0] code_rate,
 
     output logic                      done,
     output logic [SAMPLE_INDEX_W-1:0] apply_index,
@@ -23,8 +27,12 @@ module bk_acqq_handoff
 );
 
   localparam int unsigned HALF_W = SAMPLE_INDEX_W / 2;
-  localparam int unsigned STEP_W = 20;
-  localparam int unsigned DISTANCE_BITS = SAMPLE_INDEX_W - 1;
+  localparam int unsigned FINE_W = 16 + PERIOD_FRACTION_W;
+  localparam int unsigned STEP_W = FINE_W + 3;
+  localparam int unsigned WHOLE_W = STEP_W - PERIOD_FRACTION_W;
+  localparam int unsigned OFFSET_W = 20;
+  localparam int unsigned DIVIDEND_W = SAMPLE_INDEX_W - 1 + PERIOD_FRACTION_W;
+  localparam int unsigned DISTANCE_BITS = DIVIDEND_W;
   localparam int unsigned RATE_BITS = CODE_RATE_W + 1;
   localparam int unsigned LEFT_W = 6;
   localparam logic [HALF_W-1:0] LEAD = 24'd1024;
@@ -43,22 +51,27 @@ module bk_acqq_handoff
   } handoff_e;
 
   handoff_e state;
+  logic [15:0] period_whole;
+  logic [PERIOD_FRACTION_W-1:0] excess;
+  logic [FINE_W-1:0] fine_period;
   logic [STEP_W-1:0] samples_per_period;
-  logic [STEP_W-1:0] offset;
+  logic [OFFSET_W-1:0] offset;
   logic [HALF_W:0] base_low;
   logic [HALF_W:0] target_low;
   logic [SAMPLE_INDEX_W-1:0] base;
   logic [SAMPLE_INDEX_W-1:0] target;
   logic [HALF_W:0] distance_low;
-  logic [SAMPLE_INDEX_W-1:0] distance_bits;
+  logic [DIVIDEND_W-1:0] distance_bits;
   logic behind;
   logic [STEP_W-1:0] remainder;
+  logic [STEP_W+1:0] trial;
+  logic distance_select;
   logic [LEFT_W-1:0] distance_left;
   logic [RATE_BITS-1:0] rate_dividend;
   logic [2:0] rate_remainder;
   logic [CODE_RATE_W-1:0] rate_quotient;
   logic [LEFT_W-1:0] rate_left;
-  logic [STEP_W-1:0] step_up;
+  logic [WHOLE_W-1:0] step_up;
   logic [HALF_W:0] sum_low;
 
   // High half of D - 1, whose top bit says that F + 1024 is not ahead of S0 + 10h
@@ -67,12 +80,12 @@ module bk_acqq_handoff
   assign distance_high = target[SAMPLE_INDEX_W-1:HALF_W] - base[SAMPLE_INDEX_W-1:HALF_W] -
       HALF_W'(distance_low[HALF_W]);
 
-  // One bit of each dividend per cycle, most significant first
-  logic [STEP_W-1:0] remainder_shifted;
+  // Dividend bits most significant first, the rate's one per cycle and the distance's one per two
+  logic [STEP_W:0] remainder_shifted;
   logic [3:0] rate_shifted;
   logic looping;
 
-  assign remainder_shifted = {remainder[STEP_W-2:0], distance_bits[SAMPLE_INDEX_W-2]};
+  assign remainder_shifted = {remainder, distance_bits[DIVIDEND_W-1]};
   assign rate_shifted = {rate_remainder, rate_dividend[RATE_BITS-1]};
   assign looping = distance_left != '0 || rate_left != '0;
 
@@ -111,20 +124,23 @@ module bk_acqq_handoff
     case (state)
       HANDOFF_IDLE: begin
         if (start) begin
-          samples_per_period <= (STEP_W'(period) << 2) + STEP_W'(period);
-          offset             <= (STEP_W'(hypothesis) << 3) + (STEP_W'(hypothesis) << 1);
-          base               <= first_sample;
-          target             <= finish;
-          rate_dividend      <= RATE_BITS'(code_rate) + RATE_BITS'(2);
+          period_whole  <= period;
+          excess        <= period_excess;
+          offset        <= (OFFSET_W'(hypothesis) << 3) + (OFFSET_W'(hypothesis) << 1);
+          base          <= first_sample;
+          target        <= finish;
+          rate_dividend <= RATE_BITS'(code_rate) + RATE_BITS'(2);
         end
       end
 
-      // S0 + 10h and F + 1024
+      // S0 + 10h and F + 1024, and the period in input samples
       HANDOFF_LOW: begin
-        base_low   <= (HALF_W + 1)'(base[HALF_W-1:0]) + (HALF_W + 1)'(offset);
-        target_low <= (HALF_W + 1)'(target[HALF_W-1:0]) + (HALF_W + 1)'(LEAD);
+        base_low    <= (HALF_W + 1)'(base[HALF_W-1:0]) + (HALF_W + 1)'(offset);
+        target_low  <= (HALF_W + 1)'(target[HALF_W-1:0]) + (HALF_W + 1)'(LEAD);
+        fine_period <= {period_whole, PERIOD_FRACTION_W'(0)} - FINE_W'(excess);
       end
       HANDOFF_HIGH: begin
+        samples_per_period <= (STEP_W'(fine_period) << 2) + STEP_W'(fine_period);
         base <= {base[SAMPLE_INDEX_W-1:HALF_W] + HALF_W'(base_low[HALF_W]), base_low[HALF_W-1:0]};
         target <= {
           target[SAMPLE_INDEX_W-1:HALF_W] + HALF_W'(target_low[HALF_W]), target_low[HALF_W-1:0]
@@ -136,10 +152,17 @@ module bk_acqq_handoff
         distance_low <= (HALF_W + 1)'(target[HALF_W-1:0]) - (HALF_W + 1)'(base[HALF_W-1:0]) -
             (HALF_W + 1)'(1);
       end
+      // D x 2^12 - 2^11 - 1 is D - 1 followed by a zero and eleven ones
       HANDOFF_DIFF_HIGH: begin
-        distance_bits <= {distance_high, distance_low[HALF_W-1:0]};
+        distance_bits <= {
+          distance_high[HALF_W-2:0],
+          distance_low[HALF_W-1:0],
+          1'b0,
+          {(PERIOD_FRACTION_W - 1) {1'b1}}
+        };
         behind <= distance_high[HALF_W-1];
         remainder <= '0;
+        distance_select <= 1'b0;
         distance_left <= LEFT_W'(DISTANCE_BITS);
         rate_remainder <= '0;
         rate_left <= LEFT_W'(RATE_BITS);
@@ -147,10 +170,12 @@ module bk_acqq_handoff
 
       HANDOFF_MODULO: begin
         if (distance_left != '0) begin
+          distance_select <= !distance_select;
+        end
+        if (distance_left != '0 && distance_select) begin
           distance_left <= distance_left - 1'b1;
           distance_bits <= distance_bits << 1;
-          remainder <= remainder_shifted >= samples_per_period ?
-              remainder_shifted - samples_per_period : remainder_shifted;
+          remainder <= trial[STEP_W+1] ? remainder_shifted[STEP_W-1:0] : trial[STEP_W-1:0];
         end
         if (rate_left != '0) begin
           rate_left <= rate_left - 1'b1;
@@ -165,7 +190,8 @@ module bk_acqq_handoff
         end
       end
 
-      HANDOFF_STEP: step_up <= samples_per_period - STEP_W'(1) - remainder;
+      // Whole samples of P - 1 - R, taken as P plus the inverted remainder
+      HANDOFF_STEP: step_up <= WHOLE_W'((samples_per_period + ~remainder) >> PERIOD_FRACTION_W);
 
       HANDOFF_APPLY_LOW: sum_low <= (HALF_W + 1)'(target[HALF_W-1:0]) + (HALF_W + 1)'(step_up);
 
@@ -173,7 +199,14 @@ module bk_acqq_handoff
     endcase
   end
 
-  // F + 1024 + P - 1 - remainder, or S0 + 10h itself when F + 1024 is not ahead of it
+  // The trial subtraction of a distance step is registered and its borrow picks the new
+  // remainder in the next cycle. This keeps the 32-bit step to one add per cycle, as in the
+  // period division.
+  always_ff @(posedge clk) begin
+    trial <= {1'b0, remainder_shifted} - {2'b0, samples_per_period};
+  end
+
+  // F + 1024 + floor((P - 1 - R) / 2^12), or S0 + 10h itself when F + 1024 is not ahead of it
   always_ff @(posedge clk) begin
     if (state == HANDOFF_APPLY_HIGH) begin
       apply_index <= behind ? base :

@@ -17,6 +17,7 @@ JOB_DEPTH = 8
 DECIMATION = 5
 EXCLUSION = 2
 HANDOFF_LEAD = 1024
+PERIOD_FRACTION_BITS = 12
 NO_HYP = 0xFFFF
 COHERENT_BITS = 20
 MAGNITUDE_MAX = 32767
@@ -216,6 +217,28 @@ def period_of(code_length, code_rate):
     return min(65535, -(-(code_length << 32) // code_rate))
 
 
+def fine_period(code_length, code_rate):
+    """Code period in decimated samples x 2^PERIOD_FRACTION_BITS, rounded up.
+
+    A clamped period, and the period of a code of length 0, have no fraction.
+    """
+    whole = period_of(code_length, code_rate) or 1
+    if code_length == 0 or code_rate == 0 or -(-(code_length << 32) // code_rate) > 65535:
+        return whole << PERIOD_FRACTION_BITS
+    return -(-(code_length << (32 + PERIOD_FRACTION_BITS)) // code_rate)
+
+
+def handoff_period(job):
+    """The handoff's code period in input samples x 2^PERIOD_FRACTION_BITS.
+
+    A software job's period is whole. A reacquisition job's comes from its code length and rate.
+    """
+    job = job.effective()
+    if not job.reacq:
+        return DECIMATION * job.period_samples << PERIOD_FRACTION_BITS
+    return DECIMATION * fine_period(job.code_length, job.code_rate)
+
+
 # Powers
 
 def pass_powers(memory, segment, code, coherent_length, noncoherent):
@@ -324,13 +347,19 @@ def passes_tests(winner_power, second_power, threshold, ratio):
     return winner_power >= threshold and winner_power * 256 >= ratio * second_power
 
 
-def handoff_index(s0, hypothesis, period_samples, finish):
-    """A = S0 + 10h + kP with the smallest k >= 0 that is at least HANDOFF_LEAD after `finish`."""
-    period = DECIMATION * period_samples
-    apply = (s0 + 10 * hypothesis) & INDEX_MASK
-    while index_diff(apply, (finish + HANDOFF_LEAD) & INDEX_MASK) < 0:
-        apply = (apply + period) & INDEX_MASK
-    return apply
+def handoff_index(s0, hypothesis, period, finish):
+    """A = S0 + 10h + round(k x period / 2^PERIOD_FRACTION_BITS), k the smallest that reaches F + 1024.
+
+    `period` is in input samples x 2^PERIOD_FRACTION_BITS, and halves round up.
+    """
+    base = (s0 + 10 * hypothesis) & INDEX_MASK
+    distance = index_diff((finish + HANDOFF_LEAD) & INDEX_MASK, base)
+    half = 1 << (PERIOD_FRACTION_BITS - 1)
+    k = 0
+    if distance > 0:
+        # round(k P) >= D exactly when k P >= D x 2^FRAC - half
+        k = -(-((distance << PERIOD_FRACTION_BITS) - half) // period)
+    return (base + ((k * period + half) >> PERIOD_FRACTION_BITS)) & INDEX_MASK
 
 
 def handoff_code_rate(code_rate):
@@ -480,7 +509,7 @@ def outcome(job, bins, s0, finish, number, reused, recaptured, cancelled):
     target = job.target_slot if job.target_valid else 0
     if passed and job.target_valid and not cancelled:
         record.handoff = 1
-        record.apply_index = handoff_index(s0, winner.best_hyp, job.period_samples, finish)
+        record.apply_index = handoff_index(s0, winner.best_hyp, handoff_period(job), finish)
         restart = Restart(job.target_slot, record.apply_index, record.winner_freq,
                           handoff_code_rate(job.code_rate))
         events.append((EV_HANDOFF, target, number))
