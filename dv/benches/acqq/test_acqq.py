@@ -1,6 +1,7 @@
 """Job queue, capture reuse, tests and handoff of the acquisition path against the model."""
 
 from dataclasses import replace
+from fractions import Fraction
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
@@ -200,6 +201,47 @@ async def acqq_handoff(dut):
             bench.expect(acq.index_diff(record.apply_index, record.s0 + 10 * record.winner_hyp) % period == 0,
                          f"apply index {record.apply_index} is not S0 + 10h + kP")
     dut._log.info(f"handoffs {[(r['slot'], r['apply_index']) for r in logs['restart']]}")
+    bench.verdict()
+
+
+@cocotb.test()
+async def acqq_handoff_fine_period(dut):
+    """Reacquisitions at code rates just below and just above nominal hand off on a code epoch.
+
+    A rate a hair below nominal rounds the whole decimated period up from 128 to 129, so a handoff
+    that steps by whole periods drifts 5 input samples per period. Long jobs make k large.
+    """
+    bench = await start_bench(dut, 1_500_000)
+    nominal = (1 << 30) // 5
+    rates = {4: 214_748_341, 7: 214_748_538, 9: nominal - 1}
+    for slot, rate in rates.items():
+        await bench.commit(slot, slot_config(bench.rng, code_src=acq.CODE_SRC_MEMORY, code_rate=rate))
+    bench.set_settings(reacq_settings(bin_count=16, coherent=4, noncoherent=4, threshold=0))
+    await bench.set_lost(sum(1 << slot for slot in rates))
+    for slot, rate in rates.items():
+        await bench.request(slot, 0x0040_0000 * slot, rate)
+    await bench.wait_records(len(rates))
+
+    logs = bench.logs()
+    records = bench.check(logs, bench.replay(logs), "fine period")
+    bench.expect([(r.target_slot, r.handoff) for r in records] == [(slot, 1) for slot in rates],
+                 f"(slot, handoff) {[(r.target_slot, r.handoff) for r in records]}")
+
+    # Against exact code epochs, S0 + 10h + k x 32 x 2^32 / r, independently of the model
+    for record in records:
+        length = 32
+        true_period = Fraction(length << 32, rates[record.target_slot])
+        base = record.s0 + 10 * record.winner_hyp
+        k = round(Fraction(record.apply_index - base) / true_period)
+        miss = record.apply_index - base - k * true_period
+        lead = record.apply_index - (record.finish + acq.HANDOFF_LEAD)
+        dut._log.info(f"slot {record.target_slot}: period {float(true_period):.5f}, k {k}, "
+                      f"apply index {record.apply_index}, {float(miss):+.4f} samples from the epoch")
+        bench.expect(abs(miss) <= 1, f"slot {record.target_slot}: apply index {record.apply_index} is "
+                                     f"{float(miss):+.3f} samples from code epoch {k}")
+        bench.expect(0 <= lead < true_period + 1, f"slot {record.target_slot}: apply index is {lead} "
+                                                  f"samples past the finish plus the lead")
+        bench.expect(k >= 25, f"slot {record.target_slot}: k is only {k}")
     bench.verdict()
 
 
