@@ -141,8 +141,7 @@ review and the last five from the second. Each test named below runs in
        started by a handoff dumps every period until TRACK with secondary
        sync, then 20 periods from a secondary-code epoch. The same after a
        loss and reacquisition in ``recovery_long_integration_short``, and in
-       ``recovery_long_integration``, a long test (``make test-long``) whose
-       handoff lands 4 chips late (listed in ``dv/known_issues.txt``).
+       ``recovery_long_integration``, a long test (``make test-long``).
    * - The L5 slave coasts or re-seeds while the L1 slave tracks cleanly. The
        between-band check sees the L5 phase jump against L1 and flags a slip on
        both, including the healthy band.

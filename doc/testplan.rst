@@ -97,7 +97,7 @@ and compared with the model's, in order.
      - ``top_acq``
    * - ``recovery_long_integration``
      - The same with a shade that starts at no particular epoch and a longer run. A long test
-       (``make test-long``) and a known issue: the handoff after the loss lands 4 chips late.
+       (``make test-long``), whose handoff once landed 4 chips late (below).
      - ``top_acq``
 
 Both 20-period recovery tests load a ``DEV_SHIFT`` of 1. The power statistics start again when a
@@ -109,12 +109,14 @@ chain model agreed. With a shift of 1 the tests judge the third long dump, so th
 there. The shorter test is still about 137,000 samples long, because the slot needs two long dumps
 before the shade and a pull-in and a long dump after the handoff.
 
-The long test shows a fault of the reacquisition handoff. Its slot's code rate had drifted just
-below nominal, so the job's ``period_samples``, the ceiling of 128.00001, is 129 and ``P`` is 645
-samples against a true period of 640.0. Each of the 19 periods added to the apply index adds 5
-samples, and the restart lands about 85 samples (4.2 chips) after the code epoch, so the slot never
-leaves PULL_IN. The model follows the same formula and agrees with the design. The shorter test's
-slot drifted the other way, so its handoff lands on the epoch.
+The long test found a fault of the reacquisition handoff. Its slot's code rate had drifted just
+below nominal, so the job's ``period_samples``, the ceiling of 128.00001, was 129 and the handoff
+stepped by 645 samples against a true period of 640.0. Each of the 19 periods added to the apply
+index added 5 samples, and the restart landed about 85 samples (4.2 chips) after the code epoch,
+so the slot never left PULL_IN. The handoff now steps by the code period with 12 fraction bits
+(``doc/acquisition.rst``, Handoff), and the test passes (``make test-long BENCH=top_acq
+TESTCASE=recovery_long_integration``, 686 s). ``acqq_handoff_fine_period`` in the bk_acqq bench
+holds the rule at rates just below and just above nominal against the exact code epochs.
 
 Each acquisition and recovery rule is asserted at the top level by these tests:
 
@@ -154,7 +156,7 @@ Each acquisition and recovery rule is asserted at the top level by these tests:
    * - A 20-period slot dumps every period until TRACK and returns to 20 periods at an aligned
        epoch
      - ``acq_handoff_long_integration``, ``recovery_long_integration_short``
-     - ``recovery_long_integration`` too, a long test and a known issue
+     - ``recovery_long_integration`` too, a long test
    * - After a secondary-antenna blockage the slave is invalid from its first blocked dump and
        re-locks within 30 dumps
      - ``recovery_slave_blockage``, ``slave_relock`` (``top_chain``)
