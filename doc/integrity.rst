@@ -1020,6 +1020,7 @@ chain tail         5, 6, 7                 the list of the tail's job, up to 6
 bk_acqq            9, 10, 11               its valid and ready port
 bk_meas            12                      its valid and ready port
 bk_host_dma        13                      its valid and ready port
+bk_fe              2, 14, 15               its valid and ready port
 =================  ======================  =====================================
 
 In every cycle the queue takes the held event with the lowest type number, and

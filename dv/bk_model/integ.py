@@ -974,7 +974,7 @@ class EventQueue:
     with the lowest type, and the earlier source in SOURCES between equal types.
     """
 
-    SOURCES = ("fe_underflow", "fe_overflow", "corr", "tail", "acq", "meas", "dma")
+    SOURCES = ("fe_underflow", "fe_overflow", "corr", "tail", "acq", "meas", "dma", "fe")
 
     def __init__(self, depth=EVENT_DEPTH):
         self.depth = depth
@@ -998,7 +998,7 @@ class EventQueue:
         return None if best is None else best[1]
 
     def cycle(self, ports, underflow=False, overflow=False, index=0, pop=False):
-        """ports maps corr, acq, meas and dma to a held event or None. Returns (taken source,
+        """ports maps corr, acq, meas, dma and fe to a held event or None. Returns (taken source,
         pushed, dropped)."""
         held = dict(ports)
         held.update({name: value for name, value in self.fe.items() if value is not None})
