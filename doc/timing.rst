@@ -80,9 +80,9 @@ inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
      - 69,007
      - 2 fakeregfile_64x64
    * - ``bk_acqq``
-     - 20,523
-     - 4,687
-     - 3,493
+     - 21,107
+     - 4,834
+     - 3,567
      - 2 fakeregfile_128x64
    * - ``bk_code``
      - 16,709
@@ -90,9 +90,9 @@ inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
      - 12,701
      - 28 fakeram7_256x34
    * - ``bk_corr`` (4 lanes of 28 slots)
-     - 243,175
+     - 243,205
      - 75,703
-     - 50,931
+     - 50,944
      - 124 fakeregfile_32x46
    * - ``bk_loop``
      - 34,228
@@ -110,9 +110,9 @@ inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
      - 9,800
      - 9 fakeregfile_128x64, 4 fakeregfile_32x46
    * - ``bk_meas``
-     - 8,753
-     - 2,222
-     - 3,025
+     - 10,608
+     - 3,142
+     - 3,337
      - 20 fakeregfile_32x46
    * - ``bk_host_dma``
      - 4,729
@@ -130,9 +130,9 @@ inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
      - 28
      - none
    * - Total
-     - 959,289
-     - 241,246
-     - 203,997
+     - 961,758
+     - 242,313
+     - 204,396
      - 226
 
 
@@ -151,27 +151,36 @@ figure; that is the routed timing of each unit below.
    * - Figure
      - Value
    * - Slack by the estimate of the layout, ``clk``
-     - -22 ps (missed)
+     - -28 ps (missed)
    * - Worst slack before repair
-     - -1,506.2 ps
+     - -1,489.8 ps
    * - Total negative slack before repair
-     - -568,110 ps
+     - -909,101 ps
 
 ``make synth`` fails on its own check, because the estimate misses the clock
-by 22 ps. We made two attempts at the current design. The first run, with
+by 28 ps. These figures come from a run at the current RTL, after the
+handoff began to step by the code period with 12 fraction bits. Its latest
+path is that handoff's remainder loop in ``bk_acqq``
+(``u_handoff.samples_per_period`` to ``u_handoff.trial``), a registered
+trial subtraction of 33 bits, the same shape as the builder's. Before that
+change we made two attempts. The first run, with
 the period division of ``bk_acqq`` split, missed by 38 ps, and its latest path
 ran through the between-band check of ``bk_integ``. The second run, with that
 check fixed as well (both fixes are listed below), gave the figures above.
 Its latest path is the new trial subtraction of the ``bk_acqq`` divider
 (``u_build.remainder`` to ``u_build.difference``), a 34-bit subtract between
-two registers. It has not been split further, and the miss stands.
+two registers, and it missed by 22 ps (959,289 cells, 241,246 registers,
+worst slack before repair -1,506.2 ps). Neither trial subtraction has been
+split further, and the miss stands. The test-size run of ``make gate`` at the
+current RTL puts the builder's subtraction 62 ps behind the clock by its
+estimate.
 
 The estimate of the whole design reads worse than the figures that the same
 run gives each unit. The trial subtraction has 4.8 ps to spare in its unit's
 figures, and the band check missed by 9.9 ps there and by 38 ps in the whole.
 The register paths with negative slack in the units' figures are these:
 
-.. list-table:: Register paths behind the clock in the units' estimates (``make synth``)
+.. list-table:: Register paths behind the clock in the units' estimates (``make synth``, second attempt)
    :header-rows: 1
    :widths: 60 20
 
@@ -634,7 +643,7 @@ it.
    * - Run
      - Result
    * - Synthesis at the test size
-     - 501,979 cells (60 of them macros), 149,169 registers, 117,467 µm²
+     - 498,526 cells (60 of them macros), 150,224 registers, 117,701 µm²
    * - Reset from unknown state (``dv/gate/bk_reset_x_tb.sv``): both
        resets held for 64 core cycles from time zero, then 2,000 core cycles
        watched with idle ports
@@ -642,10 +651,11 @@ it.
        AXI4 master's valid, last and ready, and ``irq``) unknown in any
        watched cycle
    * - ``top_pair::top_pair_dumps`` on the netlist in Verilator
-     - not passed, no result. The only run had not finished converting the
-       netlist in Verilator after 55 minutes (6.7 GB in use, on a machine
-       shared with other runs), so its model was never compiled and the
-       test has not run on the netlist
+     - not passed, no result. Neither of two runs finished converting the
+       netlist in Verilator: the first was stopped after 55 minutes on a
+       machine shared with other runs, the second after over 60 minutes
+       (6.5 GB in use), so the model was never compiled and the test has not
+       run on the netlist
 
 The pair test is not run in four states. It takes over 100,000 core cycles
 (its watchdog allows 104,000), and an earlier run of it on the netlist in the

@@ -77,11 +77,14 @@ make coverage     # line, branch and cover-point coverage of every bench
 ```
 
 CI runs `.ci/run`, which installs its packages and calls `make lint`, `make elab`,
-`make test COVERAGE=1` (every bench once, built with coverage), `make formal`, `make mutants` and
-`make coverage-report`. On 8 cores the steps took about 70 minutes in all, against an aim of half
-an hour: the test step 48 minutes (measured before idle workers could take waiting tests), the
-proofs 4 and the planted faults 14 (those two side by side), lint, elaboration and the report a
-minute.
+`make test COVERAGE=1` (every bench once, built with coverage), then `make formal` and
+`make mutants` side by side, and `make coverage-report`. Benches whose builds are identical share
+one model, and the tests start longest first, by the times of `dv/test_times.tsv` (rewritten by
+`make test-times` from a coverage run). On 8 cores the whole run took 2,800 s (47 minutes)
+against an aim of half an hour: lint 24 s, elaboration 3 s, the test step 2,169 s, the proofs
+(310 s) and planted faults (589 s) side by side, and the report 8 s. A gate-level simulation
+shared the machine during that run. The tests alone hold 15,310 s of simulation, 32 minutes on 8
+cores, so the aim cannot be met without shorter top-level tests.
 The tools behind each target are listed in `tools/README.rst`.
 
 A release also passes these, which run outside CI (`doc/timing.rst`):
@@ -101,84 +104,110 @@ PYTHONPATH=dv python -m bk_model scenario --baseline 2.0 --yaw-rate 30 --cn0 45 
 
 ## Measured results
 
-Figures from seed 1 on the test build (4 slots per lane) unless the row says otherwise. Every row
-was measured on the present design unless it says otherwise.
+Figures from seed 1 on the test build (4 slots per lane) unless the row says otherwise. A row marked
+"earlier RTL" was measured before the last changes to the integrity tail, the between-band check,
+the measurement snapshot register or the acquisition handoff, and its test has since passed again
+in CI without its figure being read again.
 
 | Target | Figure | Measured by |
 | --- | --- | --- |
 | Relative phase within 0.02 cycle RMS (45 dB-Hz, 2 m baseline at 30 degrees per second, 1 ms, 1,000 dumps), loop processor bench | 0.0059 cycle RMS | `make test BENCH=loop TESTCASE=loop_rel_phase_accuracy` |
-| The same end to end at the top level, short code, records from the ring | 0.0058 cycle RMS over 129 records (fewer than the 1,000 dumps of the target) | `make test BENCH=top_chain TESTCASE=pair_track` |
+| The same end to end at the top level, short code, records from the ring | 0.0058 cycle RMS over 129 records (fewer than the 1,000 dumps of the target), earlier RTL | `make test BENCH=top_chain TESTCASE=pair_track` |
 | CORDIC phase error within 1/4096 cycle (16 units of 2^-16 cycle) | worst 1.94 units | `make test BENCH=loop TESTCASE=loop_cordic_accuracy` |
-| Every NCO update within 256 samples of its dump, all 112 slots dumping on one sample (product size) | worst chain latency 1,892 cycles, 5,301 of 7,168 cycles to spare, no late update; the short run in CI gives the same worst case from 112 updates | `make test-long BENCH=top_full TESTCASE=update_latency`, `make test BENCH=top_full TESTCASE=update_latency_short` |
-| The same at the test size (16 slots) | worst 356 cycles of 4,096, no late update | `make test BENCH=top_chain TESTCASE=update_latency` |
+| Every NCO update within 256 samples of its dump, all 112 slots dumping on one sample (product size) | worst chain latency 1,892 cycles, 5,301 of 7,168 cycles to spare, no late update, earlier RTL; the short run in CI gives the same worst case from 112 updates | `make test-long BENCH=top_full TESTCASE=update_latency`, `make test BENCH=top_full TESTCASE=update_latency_short` |
+| The same at the test size (16 slots) | worst 356 cycles of 4,096, no late update, earlier RTL | `make test BENCH=top_chain TESTCASE=update_latency` |
 | At least 99% of slips of one cycle or more flagged within two epochs, 40 dB-Hz, default threshold words | 149 of 149 (100%) | `make test BENCH=integ TESTCASE=integ_slip_rate` |
 | Fewer than one false flag per 10,000 clean dumps at 40 dB-Hz, default threshold words | 0 in 10,527 dumps | `make test BENCH=integ TESTCASE=integ_slip_rate` |
-| The same at 45 dB-Hz (for information) | 0 in 10,861 dumps | `make test-long BENCH=integ TESTCASE=integ_false_flags_45` |
+| The same at 45 dB-Hz (for information) | 0 in 10,861 dumps, earlier RTL | `make test-long BENCH=integ TESTCASE=integ_false_flags_45` |
 | After a 50 ms blockage at 45 dB-Hz the slave is invalid at its first degraded dump and re-locks within 30 dumps, default threshold words | 55 of 56 slaves invalid at once (slot 47 one dump late), re-locked after 12 to 16 dumps | `make test BENCH=integ TESTCASE=integ_blockage` |
-| The same at 40 dB-Hz (for information) | 33 of 56 invalid at once (2 not valid before it), re-locked after 4 to 58 dumps | `make test-long BENCH=integ TESTCASE=integ_blockage_40` |
-| The blockage end to end at the top level (1 ms blockage, short code) | invalid one dump late, back in TRACK at the 11th clear dump | `make test BENCH=top_track TESTCASE=blockage_short` |
+| The same at 40 dB-Hz (for information) | 33 of 56 invalid at once (2 not valid before it), re-locked after 4 to 58 dumps, earlier RTL | `make test-long BENCH=integ TESTCASE=integ_blockage_40` |
+| Blockage end to end at the top level, partly blocked first dump (1 ms blockage, short code) | invalid one dump late, back in TRACK at the 11th clear dump | `make test BENCH=top_track TESTCASE=blockage_short` |
+| Blockage end to end at the top level, blockage from a code epoch, `LOSS_DUMPS` 8 | slave DEGRADED at the first blocked dump, LOST 7 dumps later, SEED at the 5th clear dump and TRACK at the 12th, master in TRACK throughout | `make test BENCH=top_acq TESTCASE=recovery_slave_blockage` |
 | Slips end to end at the top level (0.5, 1, 2 and 3 cycles on a tracking pair, 65 dB-Hz) | 4 of 4 flagged within two epochs, no flag in 11 clean epochs | `make test BENCH=top_track TESTCASE=slip_sizes` |
+| Slips at the one-cycle limit, and on the master's antenna | +1, +1.25 and -1.25 cycles each flagged in the first epoch, no flag in 14 clean epochs; on the master's antenna +1 flagged in the second epoch and -2 in the first, no flag in 38 clean epochs | `make test BENCH=top_track TESTCASE=slip_limit` (and `slip_master_antenna`) |
+| Between-band check with an L1 and an L5 pair of one satellite | a step on one band flags both slaves in the next epoch with one `SLIP` event each; a slipped, coasting or re-seeded L5 slave never flags the L1 slave (earlier RTL for the last two) | `make test BENCH=top_track TESTCASE=band_check_step` (and `band_check_slip`, `band_check_coast`) |
+| Symbol packets against the generator and the model | 23 data symbols with bit sync, 10 symbols of a 10-bit secondary code and one symbol of a 128-bit secondary code, every packet equal to the model's (earlier RTL for the last two) | `make test BENCH=top_track TESTCASE=nav_bit_sync` (and `nav_secondary_10`, `nav_secondary_128_short`) |
 | C/N0 estimate, 30 to 50 dB-Hz at 1 and 20 periods | mean error within 0.84 dB at 1 ms and 0.31 dB at 20 periods | `make test BENCH=integ TESTCASE=integ_cn0_accuracy` |
 | Each acquisition pass within 1,024 cycles beyond its replayed samples (512 PEs) | 590 cycles after a 510-hypothesis pass, 592 after a 512-hypothesis pass | `make test BENCH=acq_product TESTCASE=acq_product_pass` |
 | 2,046 hypotheses, 21 bins, 4 ms under 1.5 million cycles (512 PEs, Gold code) | 1,461,269 cycles, every bin equal to the exhaustive model | `make test-long BENCH=acq_product TESTCASE=acq_target_search` |
 | Acquisition and handoff end to end (memory and Gold codes) | master in TRACK 12,799 and 12,800 samples after the restart, slave 17,279 and 20,480 | `make test BENCH=top_acq TESTCASE=acq_handoff_memory` (and `acq_handoff_gold`) |
-| Recovery without software (master shaded to LOST while its slave has signal) | master back in TRACK 12,799 samples after the reacquisition's restart, slave 17,279, no register write | `make test BENCH=top_acq TESTCASE=recovery_master_lost` |
-| Clock 572.88 MHz at the slow corner, full size, every unit | missed by 23 ps on the synthesis estimate of the layout (a divider step in the job queue's builder); before buffering the worst path misses by 1,462 ps; figures of five units are from older RTL | `make synth` |
-| Layout of each unit alone at 572.88 MHz, WC and BC | `bk_fe`, `bk_host_dma`, `bk_host_regs`, `bk_snap`, one full `bk_corr` lane and a 64-PE `bk_acq` segment routed with no DRC and no negative slack, each proved equal to its RTL; `bk_acqq`, `bk_meas`, `bk_loop` and `bk_lock` do not close; `bk_integ`, `bk_code` and `bk_top` not laid out (`doc/timing.rst`) | `make pnr`, `make equiv` |
-| Line and branch coverage, 90% each, over every bench that CI runs | lines 6,026 of 6,089 (99.0%), branches 2,412 of 2,483 (97.1%); 5 of the test plan's cover points not reached | `make coverage` |
+| Ties in the acquisition result | equal peaks at hypotheses 28 and 60 in three equal bins: winner 28 in bin 0, runner-up 60 | `make test BENCH=top_acq TESTCASE=acq_tie_lowest` |
+| Reacquisition handoff on a drifted code rate | apply index within 0.0025, 0.0002 and 0.016 sample of the exact code epoch at k = 35, 35 and 31 periods (rates just below and just above nominal) | `make test BENCH=acqq TESTCASE=acqq_handoff_fine_period` |
+| Recovery without software (master shaded to LOST while its slave has signal) | master back in TRACK 12,799 samples after the reacquisition's restart, slave 17,279, no commit taken | `make test BENCH=top_acq TESTCASE=recovery_master_lost` |
+| A 20-period single lost and recovered | LOST at the second shaded long dump, back in TRACK 12,799 samples after the handoff restart, first 20-period dump at a secondary-code epoch 12,800 samples later | `make test BENCH=top_acq TESTCASE=recovery_long_integration_short` |
+| A satellite that sets | requests every 8,320 samples, jobs in the order S R S S R S S R S, every reacquisition failed, all six software records written | `make test BENCH=top_acq TESTCASE=recovery_setting_satellite` |
+| Invariants at the top (one sample index per epoch, slave code phase equal to its master's, carrier phase equal to the sum of increments) | checked on every record of the mixed-mode, FIFO-gap, commit, restart and parity runs: 352 records and 325 carrier phases in `mixed_modes`, 21 carrier phases across 13 restarts in `restart_at_visit` | `make test BENCH=top_events` |
+| Clock 572.88 MHz at the slow corner, full size, every unit | missed by 28 ps on the synthesis estimate (a trial subtraction in the handoff's remainder loop; 22 ps after the second of two attempts, before the handoff change); 961,758 cells, 242,313 registers, 226 macros; before buffering the worst path misses by 1,490 ps | `make synth` |
+| Layout of each unit alone at 572.88 MHz, WC and BC | `bk_fe`, `bk_host_dma`, `bk_host_regs`, `bk_snap`, `bk_code`, `bk_meas`, one full `bk_corr` lane and a 64-PE `bk_acq` segment routed with no DRC and no negative slack, each proved equal to its RTL; `bk_acqq`, `bk_loop` and `bk_lock` meet timing at both corners and are proved equal but end with 3, 4 and 38 router violations; `bk_integ` meets timing but ends with 324; the whole `bk_corr` and `bk_top` not laid out (`doc/timing.rst`) | `make pnr`, `make equiv` |
+| Gate level, test-size netlist | reset from unknown state passes (498,526 cells at the current RTL, 2,000 cycles watched, no unknown control output); the pair test on the netlist has no result, because the two-state simulator had not finished reading the netlist when the run was stopped | `make gate` |
+| Line and branch coverage, 90% each, over every bench that CI runs | lines 6,059 of 6,120 (99.0%), branches 2,424 of 2,494 (97.2%); every cover point of the test plan reached | `make coverage` |
 
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_issues.txt`, where `make test` reports
-them as expected failures. This is not yet release 1.0: the layout runs, the clock at full size, five
-unreached cover points and the reacquisition re-request below stand in the way.
+them as expected failures. This is not yet release 1.0: the layouts of `bk_acqq`, `bk_loop`,
+`bk_lock` and `bk_integ`, the clock at full size, the gate-level pair test and the partly blocked
+dump below stand in the way.
 
-- A passing reacquisition hands off, but the slot stays LOST until the restart applies, and a LOST
-  dump in that window can ask again once `REACQ_DELAY` has passed. The second job's handoff then
-  restarts the slot during its pull-in. `doc/interface.rst` says a slot is asked for again only
-  after a failed or cancelled job, while `doc/integrity.rst`, the model and the RTL ask again on any
-  LOST dump. `top_acq recovery_long_integration` (a long test) fails on it, and
-  `recovery_master_lost` passes only because its window did not open.
-- The blockage target is missed by one slave of 56 at 45 dB-Hz (`integ_blockage`, slot 47 valid at
-  its first blocked dump). At the top level `blockage_short` goes invalid one dump late, because a
-  partly blocked dump just under `POWER_DROP` enters the running means and hides the fully blocked
-  dump after it (`doc/integrity.rst`, Limits).
-- `top_acq recovery_setting_satellite` ends its run before the sixth software job has written its
-  record, since the master now goes LOST 640 samples earlier. Every record, choice and retry up to
-  that point matches the model. The run is too short, not the design.
-- `slave_relock` (a long test) reached its one-hour limit on a loaded machine with no result, and
-  `nav_secondary_128` (long) has never run to completion. `blockage_short` and `nav_secondary_10`
-  cover the same rules in CI.
-- The between-band check flagging both slaves of a satellite is tested in the integ bench only. At
-  the top level the check is shown not to flag a healthy band (`band_check_slip`,
-  `band_check_coast`).
+- A partly blocked dump that lies just under `POWER_DROP` enters the running means and raises the
+  mean deviation, which can hide the fully blocked dump after it. `top_track blockage_short` goes
+  invalid one dump late for this reason, and `integ_blockage` misses slot 47 of 56 by one dump.
+  Two changes to the rule were tried in the model (the deviation sample clipped at twice the mean
+  deviation, and the mean deviation held on a suspect dump with two suspect dumps in a row counted
+  as a drop); both gave 1.4 to 2.2 false flags per 10,000 clean dumps at 40 dB-Hz, against the
+  target of under 1, so neither was adopted (`doc/integrity.rst`, Limits).
+- The power tests start again at every change of integration and wait `2**DEV_SHIFT` dumps, so a
+  slot that has just switched to 20 periods is judged by the phase-lock average alone for 32 long
+  dumps (640 ms on a 1 ms code). The 20-period recovery tests load a `DEV_SHIFT` of 1 to reach
+  LOST within CI.
+- A LOST slot is no longer asked for again once a restart has been written to it, but the
+  generation is read four cycles before the request is offered, so a handoff restart taken in those
+  cycles is not seen and one extra reacquisition job can follow (`doc/integrity.rst`).
 - A replaced restart keeps the pending restart's generation, so restart writes no longer alias.
   Sixteen restarts of one slot that are all applied within 256 samples would still alias, which
   the interface specification forbids software to do but the hardware does not refuse. This
   change to the restart rule has not been through a design review of its own.
-- Five of the test plan's cover points are not reached: no test takes a slave to LOST (a
-  secondary-antenna blockage of over 100 dumps while its master tracks), nor degrades a slave while
-  it is in SEED with its master in TRACK. `make coverage` lists them as known issues.
-- Layout: `bk_acqq` ends with 2 router DRC violations, `bk_meas` misses hold (ports that feed
-  macros), and `bk_loop` and `bk_lock` end with over 1,000 DRC violations from congestion whose
-  cause is not found. `bk_integ` and `bk_code` have not been laid out, nor the shared blocks of
-  `bk_corr` or `bk_top` whole. The synthesis figures of `bk_fe`, `bk_host_regs`, `bk_integ`,
-  `bk_lock` and `bk_loop` and the layouts of `bk_fe`, `bk_host_dma` and `bk_host_regs` predate
-  their last RTL changes.
-- At full size the clock misses by 23 ps on the synthesis estimate, and the plain path report
-  before buffering misses by up to 1,462 ps on high-fanout nets.
-- The test-size netlist leaves reset with every control output known, but its pair test reached
-  the wall-clock limit with no result.
-- The job queue proof proves 7 of 12 properties completely and holds the other 5 to depth 56. The
-  lane entry proof is bounded (depth 40 for restarts and updates, 25 for commits), and the pair
-  commit property runs in simulation only.
+- `slave_relock` (the 50 ms blockage of the target, a long test) has no result on the present
+  design: it simulates 1.17 million samples and needs about 2.5 hours on a loaded machine, beyond
+  its limit. `nav_secondary_128` (long) has none either. `recovery_slave_blockage` and
+  `nav_secondary_128_short` check the same rules in CI.
+- On one scenario (a Doppler of 2.46 kHz on band 1) a master held a Costas error of about 30
+  degrees for 73,000 samples and never reached phase lock, with the RTL and the model in agreement.
+  The specification gives no figure to test this against, and `slip_limit` runs on another
+  satellite.
+- Layout: `bk_acqq`, `bk_loop` and `bk_lock` meet timing at both corners but end with 3, 4 and 38
+  router violations, all at the clock pins of register-file macros, where a clock wire ends a few
+  nanometres past the pin. `bk_integ` ends with 324 violations at one macro's pin face (its best
+  run, from the RTL before the latest change to its tail), and the macro pin strips that fixed the
+  other units have not been tried on it. The whole `bk_corr` (the only way to lay out its shared
+  blocks) was stopped in its clock tree step, and `bk_top` has not been laid out. Port-fed paths
+  need thousands of hold buffers in every unit (about 10,000 in `bk_meas`).
+- At full size the clock misses by 28 ps on the synthesis estimate, on the trial subtraction of
+  the handoff's remainder loop (22 ps on the builder's after two attempts, before the handoff
+  change), and by up to 26 ps on paths that cross unit boundaries (commit handshake, event push
+  and drop flags into the interrupt bits, parity counts into the unit counters), listed in
+  `doc/timing.rst`. Before buffering the worst path misses by 1,490 ps on high-fanout nets.
+- The test-size netlist leaves reset with every control output known, but no top-level test has
+  passed on it. The pair test now runs on the netlist in Verilator, whose conversion of the
+  500,000-cell netlist did not finish in either of two runs (55 and over 60 minutes), so the test
+  never started. Flop tables, which the test size builds in place of macros, make up about a fifth
+  of that netlist (`doc/timing.rst`).
+- The job queue proof proves 7 of 12 properties completely and holds the other 5 to depth 56,
+  which is shorter than one handoff (127 cycles). The lane entry proof is bounded (depth 40 for
+  restarts and updates, 25 for commits), and the pair commit property runs in simulation only.
 - A master that finds secondary-code sync on the short test code loses most of its next dump,
   because the update that turns the wipe on applies 256 samples into a 635-sample dump. On a 1 ms
   code this is 1.3% of the dump.
 - Gap and blank events that start while the previous one of their source still waits are merged
-  without a count, and the event-queue proof ties the ingress source off (`doc/ingress.rst`).
-- The top-level event checks compare events per type, not their order across sources, and a
-  master's state-word parity error is tested in the integ bench only.
+  without a count, as `doc/interface.rst` specifies, and no top-level test makes a merge. The
+  event-queue proof ties the ingress source off.
+- The top-level event order across sources is checked by sample index with a slack of 3 samples,
+  or 258 for the chain tail, because the specification orders only events offered in the same
+  cycle. Parity flips at the top cover the code RAM and the active and shadow configuration
+  tables; the state, update and restart tables are flipped in the bk_corr bench only.
+- The format check covers `rtl/` only; four testbench and proof files are not Verible-formatted.
+- The loop coefficient format cannot hold PLL bandwidths above about 110 Hz at a 31 us
+  integration, and the capture decimates without mixing, so a signal at 2.5 MHz loses 6 dB.
 - The named test of planted faults M003, M014, M017, M019, M020, M022, M023 and M025 was changed
   after their first run, because the broad test drawn with them did not reach their line. M022 was
   changed again when commits that a visit holds made the pair test miss it. M007 and M015 are
