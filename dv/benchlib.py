@@ -226,12 +226,8 @@ def build_settings(bench: Bench, rtl_dir: Path | None = None, coverage: bool = F
     return sources, build_args
 
 
-def model_key(bench: Bench, sources: list[Path], build_args: list[str], waves: bool) -> str:
-    """Names a model by everything that goes into its build except file contents.
-
-    Benches with the same toplevel, sources, parameters, defines, timescale and options (the
-    top-level benches in the chain harness, for example) get the same key and share one model.
-    """
+def _settings_json(bench: Bench, sources: list[Path], build_args: list[str], waves: bool) -> bytes:
+    """Everything that goes into a build except file contents, as canonical JSON."""
     settings = {
         "toplevel": bench.toplevel,
         "parameters": bench.parameters,
@@ -241,7 +237,16 @@ def model_key(bench: Bench, sources: list[Path], build_args: list[str], waves: b
         "waves": waves,
         "sources": [str(source) for source in sources],
     }
-    digest = hashlib.sha256(json.dumps(settings, sort_keys=True, default=str).encode()).hexdigest()
+    return json.dumps(settings, sort_keys=True, default=str).encode()
+
+
+def model_key(bench: Bench, sources: list[Path], build_args: list[str], waves: bool) -> str:
+    """Names a model by everything that goes into its build except file contents.
+
+    Benches with the same toplevel, sources, parameters, defines, timescale and options (the
+    top-level benches in the chain harness, for example) get the same key and share one model.
+    """
+    digest = hashlib.sha256(_settings_json(bench, sources, build_args, waves)).hexdigest()
     return f"{bench.toplevel}-{digest[:12]}"
 
 
@@ -273,16 +278,7 @@ def _stamp(bench: Bench, sources: list[Path], build_args: list[str], waves: bool
     digest = hashlib.sha256()
     version = subprocess.run(["verilator", "--version"], capture_output=True, text=True, check=True)
     digest.update(version.stdout.encode())
-    settings = {
-        "toplevel": bench.toplevel,
-        "parameters": bench.parameters,
-        "defines": bench.defines,
-        "timescale": bench.timescale,
-        "build_args": build_args,
-        "waves": waves,
-        "sources": [str(source) for source in sources],
-    }
-    digest.update(json.dumps(settings, sort_keys=True, default=str).encode())
+    digest.update(_settings_json(bench, sources, build_args, waves))
     for source in sources:
         digest.update(source.read_bytes())
     return digest.hexdigest()
