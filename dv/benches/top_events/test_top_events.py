@@ -1425,6 +1425,16 @@ class IrqTrace:
                 return cycle
         return None
 
+    async def wait_first(self, tb, value, start, samples, step=16):
+        """The first cycle from `start` with irq at `value`, looked for every `step` samples for at
+        most `samples` samples, or None."""
+        for _ in range(samples // step):
+            await tb.wait_samples(step)
+            found = self.first(value, start)
+            if found is not None:
+                return found
+        return None
+
     def span(self, start, end):
         return [self.values.get(cycle) for cycle in range(start, end)]
 
@@ -1475,12 +1485,7 @@ async def irq_set_meets_clear(dut):
     watch_from = tb.cycle()
 
     # The first window end sets the bit at cycle 4 of the window's last frame and irq follows one later
-    rise = None
-    for _ in range(3 * MEET_WINDOW // 16):
-        await tb.wait_samples(16)
-        rise = trace.first(1, watch_from)
-        if rise is not None:
-            break
+    rise = await trace.wait_first(tb, 1, watch_from, 3 * MEET_WINDOW)
     assert rise is not None, "no window end raised irq"
     set_edge = rise - 1
     low = await firmware.read("WINDOW_END_LO")
@@ -1570,12 +1575,7 @@ async def event_pop_meets_push(dut):
     watch_from = tb.cycle()
 
     # The cycle in which the first window's event enters the queue, from IRQ_STATUS.EVENT on irq
-    rise = None
-    for _ in range(3 * MEET_WINDOW // 16):
-        await tb.wait_samples(16)
-        rise = trace.first(1, watch_from)
-        if rise is not None:
-            break
+    rise = await trace.wait_first(tb, 1, watch_from, 3 * MEET_WINDOW)
     assert rise is not None, "no window end queued an event"
     entered = rise - 1
     await firmware.write("IRQ_ENABLE", 0)
