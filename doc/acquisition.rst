@@ -79,6 +79,7 @@ Field                                 Meaning and effective value
 ``coherent``                          code periods per coherent interval, ``C``; 0 is taken as 1
 ``noncoherent``                       coherent intervals per power, ``K``; 0 is taken as 1
 ``shift``                             decimation shift, 0 to 7
+``capture_freq``                      carrier word of the capture wipe, same unit as ``center_freq``, signed
 ``threshold``                         minimum winner power
 ``ratio``                             minimum winner to runner-up ratio, unsigned 8.8
 ``target_valid``, ``target_slot``     slot that gets the handoff
@@ -107,19 +108,40 @@ chip at 1.023 Mcps and 4.092 Msps.
 Capture
 -------
 
-bk_snap takes the frame that the lanes take, after DC removal, and sums 5
-input samples of the selected stream into one decimated sample. Frames are
-taken one after another, every frame, blank or not. A frame
-with ``blank`` or ``blanked`` set counts as a sample of zero. The first input
-sample, with index ``S0``, is the sample of the first ``frame_start`` strictly
-after the cycle in which the capture request is taken. Decimated sample m
-(m = 0 to ``LCAP - 1``) sums input samples ``S0 + 5m`` to ``S0 + 5m + 4``::
+bk_snap takes the frame that the lanes take, after DC removal, wipes the
+selected stream with the capture carrier at the input rate, and sums 5 wiped
+input samples into one decimated sample. The wipe moves the signal that sits at
+``capture_freq`` to zero frequency before the sum, which is a low-pass filter
+whose first null is at 4.092 MHz. Without it a satellite 2.5 MHz from the
+centre of the stream would lose about 6 dB and one near 4 MHz nearly all of its
+power. Frames are taken one after another, every frame, blank or not. A frame
+with ``blank`` or ``blanked`` set counts as a sample of zero, and the capture
+NCO advances on it as on any other. The first input sample, with index ``S0``,
+is the sample of the first ``frame_start`` strictly after the cycle in which
+the capture request is taken.
 
-    sum_i = I(S0+5m) + ... + I(S0+5m+4)              range -40 to 35
-    d_i   = sat(sum_i, -8, 7)                        if shift = 0
-    d_i   = sat((sum_i + 2**(shift-1)) >> shift, -8, 7)   if shift > 0
+The capture NCO starts at phase 0 on sample ``S0``. Input sample ``S0 + n``
+(n = 0 to ``5 x LCAP - 1``) is wiped with the lanes' 64-entry table (``COS``
+and ``SIN`` of amplitude 31, see the tracking document, Carrier wipe), in the
+lanes' sense, a multiplication by ``exp(-j phase)``::
 
-where ``>>`` is an arithmetic shift (rounding half up), and the same for Q.
+    phase(n) = (n x capture_freq) mod 2**32
+    c        = phase(n)[31:26]
+    wi(n)    = I(S0+n) x COS[c] + Q(S0+n) x SIN[c]      at most 352 in magnitude
+    wq(n)    = Q(S0+n) x COS[c] - I(S0+n) x SIN[c]
+
+Decimated sample m (m = 0 to ``LCAP - 1``) sums the wiped input samples
+``5m`` to ``5m + 4`` and drops the table's gain of 32 together with the
+job's shift::
+
+    sum_i = wi(5m) + ... + wi(5m+4)                      at most 1,760 in magnitude
+    d_i   = sat((sum_i + 2**(shift+4)) >> (shift+5), -8, 7)
+
+where ``>>`` is an arithmetic shift, so halves round up, and the same for Q
+with ``wq``. With ``capture_freq`` at 0 every sample is rotated by the table's
+first entry (31, 2), which is 3.7 degrees and a gain of 31/32, and the
+decimated samples are close to those of a plain 5-sample sum.
+
 Decimated sample m is stored at capture address m. The capture RAM holds
 65,536 samples of 8 bits (I in the upper nibble, Q in the lower) in 2,048
 words of 256 bits, sample m in bits ``8(m mod 32) + 7`` to ``8(m mod 32)`` of
@@ -158,9 +180,12 @@ about 2.6::
 
 This is the same sense as the lanes, a multiplication by ``exp(-j phase)``.
 The wiped sample goes out on ``replay_sample`` as two signed 4-bit values. For
-bin b of a job the word is ``w = (5 x f_b) mod 2^32`` with
+bin b of a job the word is ``w = (5 x (f_b - F_cap)) mod 2^32`` with
 ``f_b = (center_freq + b x bin_step) mod 2^32``, because the capture holds one
-sample for every 5 input samples.
+sample for every 5 input samples and has already been wiped at ``F_cap``.
+``F_cap`` is the ``capture_freq`` of the capture that the job runs on: the
+job's own when it captures, and the word recorded with the earlier capture
+when it reuses one.
 
 The search chain
 ----------------
@@ -335,6 +360,8 @@ Field                 Value
 ``coherent``          from ``reacq_settings``, with the effective values of software jobs
 ``noncoherent``       from ``reacq_settings``, with the effective values of software jobs
 ``shift``             from ``reacq_settings``
+``capture_freq``      f, so the capture is wiped at the slot's own carrier and the bins sit
+                      around zero in the replay
 ``threshold``         from ``reacq_settings``
 ``ratio``             from ``reacq_settings``
 ``center_freq``       ``(f - floor((B - 1) / 2) x bin_step) mod 2^32``, with B the effective
@@ -366,13 +393,14 @@ Capture reuse
 ~~~~~~~~~~~~~
 
 bk_acqq records, for the last capture, its stream, its length ``LCAP``, its
-``S0`` and whether a reacquisition job made it. The capture is valid from its
+``S0``, its ``capture_freq`` and whether a reacquisition job made it. The capture is valid from its
 ``capture_done`` until the next capture starts. A software job with ``reuse``
 set runs on the last capture if it is valid, was made by a software job, is of
 the same stream and is at least as long as the job's ``LCAP``. Otherwise the
 job captures, and if it had asked for reuse its record has ``RECAPTURED`` set.
-A reuse job takes the stored samples as they are, so its own ``shift`` is not
-used. Reacquisition jobs always capture.
+A reuse job takes the stored samples as they are, so its own ``shift`` and
+``capture_freq`` are not used, and its replay words are taken against the
+recorded ``capture_freq``. Reacquisition jobs always capture.
 
 Winner and tests
 ~~~~~~~~~~~~~~~~

@@ -211,8 +211,10 @@ epoch is skipped and counted.
 Acquisition
 -----------
 
-bk_snap sums the chosen stream over 5 samples, rounds and saturates the sum
-back to 4 bits, and captures up to 65,536 complex samples (16 ms at
+bk_snap wipes the chosen stream at the input rate with the job's capture
+carrier word, so the search window sits near zero frequency before the
+filter, sums it over 5 samples, rounds and saturates the sum back to 4 bits,
+and captures up to 65,536 complex samples (16 ms at
 4.092 Msps). It records the sample index S0 of the first input sample. For a
 job it replays the capture in passes, back to back at one sample per cycle,
 each wiped by a carrier NCO that starts at the pass's Doppler bin.

@@ -1055,6 +1055,7 @@ Offset   Name                    Type  Reset     Fields
 0x528    ``JOB_THRESHOLD``       RW    0         [31:0] minimum winner power
 0x52C    ``JOB_RATIO``           RW    0         [15:0] minimum winner to runner-up ratio, unsigned 8.8
 0x530    ``JOB_TARGET``          RW    0         [6:0] target slot, [31] target valid
+0x534    ``JOB_CAPTURE_FREQ``    RW    0         [31:0] signed carrier word of the capture wipe, as ``JOB_CENTER_FREQ``
 0x540    ``JOB_PUSH``            WO    0         Any value pushes the staged job
 0x544    ``ACQ_STATUS``          mix   0         [3:0] queue level (RO), [8] BUSY (RO), [9] FULL (RO),
                                                  [16] PUSH_ERROR (W1C), [24] CAPTURE_VALID (RO),
@@ -1070,8 +1071,12 @@ Offset   Name                    Type  Reset     Fields
 The job searches ``JOB_BINS`` Doppler bins of ``JOB_HYP`` hypotheses, half a
 chip apart. Each coherent interval is ``coherent`` code periods long and
 ``noncoherent`` intervals are summed, both counted from 1 (0 is taken as 1).
-The capture sums 5 input samples and shifts the sum right by ``decim_shift``
-before rounding and saturating it to 4 bits. ``reuse`` asks to run on the last
+The capture wipes the stream at ``JOB_CAPTURE_FREQ`` at the input rate, sums 5
+wiped samples and shifts the sum right by ``decim_shift`` (after the table's
+own gain of 32) before rounding and saturating it to 4 bits. Software normally
+sets ``JOB_CAPTURE_FREQ`` to the centre of the job's Doppler window, and the
+bins are then searched relative to it. A reacquisition job captures at the
+lost slot's carrier frequency. ``reuse`` asks to run on the last
 capture, and ``code_lane`` names the lane whose code RAM supplies a memory
 code.
 

@@ -207,6 +207,7 @@
 #define BK_JOB_THRESHOLD          0x00528u
 #define BK_JOB_RATIO              0x0052Cu
 #define BK_JOB_TARGET             0x00530u
+#define BK_JOB_CAPTURE_FREQ       0x00534u
 #define BK_JOB_PUSH               0x00540u
 #define BK_ACQ_STATUS             0x00544u
 #define BK_REACQ_DELAY            0x00548u
