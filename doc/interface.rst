@@ -301,6 +301,9 @@ Offset   Name                  Type  Reset  Fields
 0x074    ``BLANK_COUNT1``      RO    0      [31:0] blanked samples of stream 1
 0x078    ``BLANK_COUNT2``      RO    0      [31:0] blanked samples of stream 2
 0x07C    ``BLANK_COUNT3``      RO    0      [31:0] blanked samples of stream 3
+0x090    ``GAP_RUN_COUNT``     RO    0      [31:0] gap runs, each popped gap entry that starts one
+0x094    ``BLANK_RUN_COUNT``   RO    0      [31:0] pulse runs, each stream's blanked sample that
+                                            starts one, summed over the four streams
 0x200    ``HISTOGRAM``         RO    0      128 words to 0x3FF, [23:0] count of one bin
 =======  ====================  ====  =====  ==================================================
 
@@ -426,7 +429,14 @@ blank events can be turned off with ``INGRESS_CTRL.GAP_EVENT_OFF`` and
 ingress event source holds one event until the queue takes it. A gap or
 blank event that arises while the previous one of the same source still
 waits is merged into it, which can only happen while many sources compete for
-the queue in the same few cycles.
+the queue in the same few cycles. The merged event keeps the index and detail
+of the one that waited. Merging never loses a count: ``GAP_RUN_COUNT`` and
+``BLANK_RUN_COUNT`` count every run start, exactly the conditions of the
+``FE_GAP`` and ``FE_BLANK`` events above, whether the event was queued,
+merged, dropped by a full queue or turned off. They are 32-bit, wrap, are
+cleared by core reset only, and are visible from the cycle after the
+``frame_start`` of the frame that starts the run. Four streams that start a
+pulse in one frame add 4 to ``BLANK_RUN_COUNT``.
 
 Resets and the ingress state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -509,7 +519,12 @@ When the queue is empty the four words read 0 (``VALID`` is 0), and a write of
 until the queue accepts it. Two sources in one cycle are taken in a fixed
 order (lower type number first) and the other holds. A source whose event
 finds the queue full drops it, counts it in ``EVENT_DROP_COUNT`` and sets
-``IRQ_STATUS.EVENT_DROP``.
+``IRQ_STATUS.EVENT_DROP``. The events of one source enter the queue in the
+order in which they occurred. Between sources the order is free beyond the
+same-cycle rule: each source offers its event when its own pipeline reaches
+it, so an event of the chain tail can follow an ingress event whose sample
+index is up to 256 samples later, and software orders events across sources
+by their sample index.
 
 ==  ======================  ============================================================
 #   Type                    Slot and detail

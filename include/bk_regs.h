@@ -45,6 +45,8 @@
 #define BK_WINDOW_END_HI          0x00068u
 #define BK_STUCK_LEVEL            0x0006Cu
 #define BK_BLANK_COUNT(s)         (0x00070u + 4u * (unsigned)(s))
+#define BK_GAP_RUN_COUNT          0x00090u
+#define BK_BLANK_RUN_COUNT        0x00094u
 #define BK_HISTOGRAM_BASE         0x00200u
 #define BK_HIST_BIN(s, c, b)      (BK_HISTOGRAM_BASE + 0x80u * (unsigned)(s) + 0x40u * (unsigned)(c) + 4u * (unsigned)(b))
 
