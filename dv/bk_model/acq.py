@@ -7,6 +7,9 @@ from dataclasses import dataclass, fields, replace
 
 import numpy as np
 
+from .lane import COS as CARRIER_COS
+from .lane import SIN as CARRIER_SIN
+
 INDEX_BITS = 48
 INDEX_MASK = (1 << INDEX_BITS) - 1
 WORD_MASK = (1 << 32) - 1
@@ -68,6 +71,7 @@ class Job:
     coherent: int = 0
     noncoherent: int = 0
     shift: int = 0
+    capture_freq: int = 0
     threshold: int = 0
     ratio: int = 0
     target_valid: int = 0
@@ -118,8 +122,11 @@ def bin_freq(job, bin_number):
     return (job.center_freq + bin_number * job.bin_step) & WORD_MASK
 
 
-def wipe_word(job, bin_number):
-    return (DECIMATION * bin_freq(job, bin_number)) & WORD_MASK
+def wipe_word(job, bin_number, capture_freq=None):
+    """Replay word of a bin, taken against the word the capture was wiped at (the job's own if None)."""
+    if capture_freq is None:
+        capture_freq = job.capture_freq
+    return (DECIMATION * (bin_freq(job, bin_number) - capture_freq)) & WORD_MASK
 
 
 @dataclass(frozen=True)
@@ -130,7 +137,7 @@ class Segment:
     hyps: int
 
 
-def segments(job, num_pe):
+def segments(job, num_pe, capture_freq=None):
     """Every segment of a job in the order bk_acq asks for them."""
     job = job.effective()
     shape = plan(job, num_pe)
@@ -141,7 +148,7 @@ def segments(job, num_pe):
             out.append(Segment(
                 start=(2 * (job.hyp_start + number * num_pe)) % CAPTURE_SAMPLES,
                 length=shape.total + 2 * (hyps - 1),
-                freq=wipe_word(job, bin_number),
+                freq=wipe_word(job, bin_number, capture_freq),
                 hyps=hyps,
             ))
     return out
@@ -153,17 +160,31 @@ def min_segment_cycles(num_pe):
 
 # Capture
 
-def decimate(input_i, input_q, shift):
-    """Decimated I and Q from 5 input samples each; blank input samples must already be zero."""
+def capture_wipe(input_i, input_q, capture_freq):
+    """Input samples times exp(-j phase) from the 64-entry table, the NCO at 0 on the first sample."""
+    count = len(input_i)
+    step = np.uint64(capture_freq & WORD_MASK)
+    phase = (np.arange(count, dtype=np.uint64) * step) & np.uint64(WORD_MASK)
+    entry = (phase >> np.uint64(26)).astype(np.int64)
+    cos = np.asarray(CARRIER_COS, dtype=np.int64)[entry]
+    sin = np.asarray(CARRIER_SIN, dtype=np.int64)[entry]
+    input_i = np.asarray(input_i, dtype=np.int64)
+    input_q = np.asarray(input_q, dtype=np.int64)
+    return input_i * cos + input_q * sin, input_q * cos - input_i * sin
+
+
+def decimate(input_i, input_q, shift, capture_freq=0):
+    """Decimated I and Q from input samples starting at S0; blank input samples must already be zero.
+
+    Blank samples still take their place, so the capture NCO advances on them.
+    """
     count = len(input_i) // DECIMATION
-    sums = []
-    for component in (input_i, input_q):
-        values = np.asarray(component[:DECIMATION * count], dtype=np.int64).reshape(count, DECIMATION)
-        total = values.sum(axis=1)
-        if shift:
-            total = (total + (1 << (shift - 1))) >> shift
-        sums.append(np.clip(total, -8, 7))
-    return sums[0], sums[1]
+    wiped = capture_wipe(input_i[:DECIMATION * count], input_q[:DECIMATION * count], capture_freq)
+    out = []
+    for component in wiped:
+        total = component.reshape(count, DECIMATION).sum(axis=1)
+        out.append(np.clip((total + (1 << (shift + 4))) >> (shift + 5), -8, 7))
+    return out[0], out[1]
 
 
 class CaptureMemory:
@@ -261,7 +282,7 @@ def pass_powers(memory, segment, code, coherent_length, noncoherent):
     return powers
 
 
-def bin_powers(memory, job, chips, bin_number, num_pe):
+def bin_powers(memory, job, chips, bin_number, num_pe, capture_freq=None):
     """Every hypothesis's power in one bin, j = 0 first."""
     job = job.effective()
     shape = plan(job, num_pe)
@@ -272,7 +293,7 @@ def bin_powers(memory, job, chips, bin_number, num_pe):
         segment = Segment(
             start=(2 * (job.hyp_start + number * num_pe)) % CAPTURE_SAMPLES,
             length=shape.total + 2 * (hyps - 1),
-            freq=wipe_word(job, bin_number),
+            freq=wipe_word(job, bin_number, capture_freq),
             hyps=hyps,
         )
         powers += pass_powers(memory, segment, code, shape.coherent_length, job.noncoherent)
@@ -326,11 +347,16 @@ def search_bin(powers, hyp_start=0, cyclic=False, bin_number=0):
                      powers[second])
 
 
-def search(memory, job, chips, num_pe):
-    """Bin results of a whole job, bin 0 first."""
+def search(memory, job, chips, num_pe, capture_freq=None):
+    """Bin results of a whole job, bin 0 first.
+
+    `capture_freq` is the word the capture was wiped at, the job's own if None. A reuse job passes
+    the word recorded with the capture it runs on.
+    """
     job = job.effective()
     cyclic = plan(job, num_pe).cyclic
-    return [search_bin(bin_powers(memory, job, chips, number, num_pe), job.hyp_start, cyclic, number)
+    return [search_bin(bin_powers(memory, job, chips, number, num_pe, capture_freq), job.hyp_start, cyclic,
+                       number)
             for number in range(job.bin_count)]
 
 
@@ -408,6 +434,7 @@ def reacq_job(request_slot, carr_freq, code_rate, slot, lane, settings):
         coherent=settings.coherent,
         noncoherent=settings.noncoherent,
         shift=settings.shift,
+        capture_freq=carr_freq & WORD_MASK,
         threshold=settings.threshold,
         ratio=settings.ratio,
         target_valid=1,
@@ -544,6 +571,7 @@ class CaptureRecord:
     length: int = 0
     s0: int = 0
     reacq: bool = False
+    capture_freq: int = 0
 
 
 @dataclass
@@ -555,6 +583,7 @@ class Started:
     capture: bool
     reused: bool
     recaptured: bool
+    capture_freq: int = 0
 
 
 class JobQueue:
@@ -660,7 +689,8 @@ class JobQueue:
         self.running = entry
         if started.capture:
             self.capture = CaptureRecord(valid=False, stream=job.stream, length=length,
-                                         reacq=bool(job.reacq))
+                                         reacq=bool(job.reacq), capture_freq=job.capture_freq & WORD_MASK)
+        started.capture_freq = self.capture.capture_freq
         return started
 
     def capture_done(self, s0):
