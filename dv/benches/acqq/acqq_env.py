@@ -398,7 +398,7 @@ class AcqqBench:
                 expectation["errors"].append(f"capture_index {done['index']}, expected {s0}")
             d_i, d_q = stream_samples(s0, acq.DECIMATION * shape.capture_length, job.stream,
                                       self.sample_seed, self.blank_enable)
-            d_i, d_q = acq.decimate(d_i, d_q, job.shift)
+            d_i, d_q = acq.decimate(d_i, d_q, job.shift, job.capture_freq)
             memory.store(d_i, d_q)
             queue.capture_done(s0)
         else:
@@ -407,7 +407,7 @@ class AcqqBench:
         expectation["search"] = search
         job_bins = [bins.pop(0) for _ in range(min(job.bin_count, len(bins)))]
         expectation["bins"] = job_bins
-        expected_bins = acq.search(memory, job, self.chips[:job.code_length], NUM_PE)
+        expected_bins = acq.search(memory, job, self.chips[:job.code_length], NUM_PE, started.capture_freq)
         expectation["expected_bins"] = expected_bins
         finish = job_bins[-1]["sample"] if job_bins else 0
         record, restart, events = acq.outcome(job, expected_bins, expectation["s0"], finish, started.number,

@@ -25,8 +25,7 @@ DECIMATED_PERIOD = PERIOD // acq.DECIMATION
 ACQ_CODE_RATE = 1 << 30
 SLOT_CODE_RATE = int(round(CHIP_RATE / SAMPLE_RATE * 2 ** 32))
 # Carriers of a whole number of cycles per code period, so every code epoch has the same carrier
-# phase and a restart at an epoch starts in phase. They sit near 0 Hz because the capture sums 5
-# samples with no mixing, which costs 6 dB at 2.5 MHz.
+# phase and a restart at an epoch starts in phase
 EPOCH_RATE_HZ = SAMPLE_RATE / 640
 IF_HZ = (2 * EPOCH_RATE_HZ, -3 * EPOCH_RATE_HZ)
 BIN_STEP_HZ = 1000.0
@@ -130,8 +129,12 @@ def pair_configs(band, code_src, carr_hz, init1=0, init2=0, periods=1):
 
 
 def search_job(config, slot, center_hz, bins=5, threshold=0, ratio=0, coherent=1, noncoherent=2, shift=1,
-               reuse=0, stream=None, target=True):
-    """A whole-period search for the code of `config`, bins centred on center_hz."""
+               reuse=0, stream=None, target=True, capture_hz=None):
+    """A whole-period search for the code of `config`, bins centred on center_hz.
+
+    The capture is wiped at the centre of the window, as software would do, unless capture_hz is given.
+    """
+    capture_hz = center_hz if capture_hz is None else capture_hz
     return acq.Job(
         stream=(2 * config.antenna + config.band) if stream is None else stream,
         reuse=reuse, code_src=config.code_src, code_lane=slot // SLOTS_PER_LANE, code_index=config.code_index,
@@ -139,8 +142,8 @@ def search_job(config, slot, center_hz, bins=5, threshold=0, ratio=0, coherent=1
         period_samples=DECIMATED_PERIOD, code_rate=ACQ_CODE_RATE,
         center_freq=(hz_word(center_hz) - (bins - 1) // 2 * hz_word(BIN_STEP_HZ)) & 0xFFFF_FFFF,
         bin_step=hz_word(BIN_STEP_HZ), bin_count=bins, hyp_start=0, hyp_count=DECIMATED_PERIOD // 2,
-        coherent=coherent, noncoherent=noncoherent, shift=shift, threshold=threshold, ratio=ratio,
-        target_valid=int(target), target_slot=slot if target else 0)
+        coherent=coherent, noncoherent=noncoherent, shift=shift, capture_freq=hz_word(capture_hz),
+        threshold=threshold, ratio=ratio, target_valid=int(target), target_slot=slot if target else 0)
 
 
 def reacq_settings(bins=3, threshold=0, ratio=0, coherent=1, noncoherent=2, shift=1):
@@ -173,6 +176,7 @@ async def push_job(tb, job):
     await firmware.write("JOB_THRESHOLD", job.threshold)
     await firmware.write("JOB_RATIO", job.ratio)
     await firmware.write("JOB_TARGET", job.target_slot | job.target_valid << 31)
+    await firmware.write("JOB_CAPTURE_FREQ", job.capture_freq & 0xFFFF_FFFF)
     before = int(tb.dut.frame_index.value)
     response = await tb.axil.write(reg("JOB_PUSH"), (0).to_bytes(4, "little"))
     assert int(response.resp) == 0, f"job push refused with response {int(response.resp)}"
@@ -286,7 +290,7 @@ class AcqTop:
         job = job.effective()
         length = acq.plan(job, NUM_PE).capture_length
         values_i, values_q = self.stream_samples(job.stream, s0, acq.DECIMATION * length)
-        d_i, d_q = acq.decimate(values_i, values_q, job.shift)
+        d_i, d_q = acq.decimate(values_i, values_q, job.shift, job.capture_freq)
         memory = acq.CaptureMemory()
         memory.store(d_i, d_q)
         return memory
@@ -378,9 +382,10 @@ def check_jobs(top, found, model, reacq_slots, settings, software):
             recaptured = bool(job.reuse) and not reusable
         if reused and record.s0 != capture.s0:
             errors.append(f"record {position} reused the capture at {record.s0}, the last one was at {capture.s0}")
-        # A reused capture keeps the shift of the job that made it
-        memory = top.capture(capture.job if reused else job, capture.s0 if reused else record.s0)
-        bins = acq.search(memory, job, chips, NUM_PE)
+        # A reused capture keeps the shift and the wipe of the job that made it
+        made_by = capture.job if reused else job
+        memory = top.capture(made_by, capture.s0 if reused else record.s0)
+        bins = acq.search(memory, job, chips, NUM_PE, made_by.capture_freq)
         wanted, restart, events = acq.outcome(job, bins, record.s0, record.finish, position, reused, recaptured,
                                               False)
         errors += compare_acq(record, wanted, f"job {position}")

@@ -175,9 +175,10 @@ async def acq_no_signal_reuse(dut):
     wanted, _, _ = top.expected(first, chips, first_record, number=0)
     errors += compare_acq(first_record, wanted, "first job")
     check_truth(top, sat, first_record, None, errors, "stimulus")
-    # The reused capture keeps the first job's shift, so the model reads it with that shift
+    # The reused capture keeps the first job's shift and wipe, and the replay words are taken against
+    # the first job's capture word rather than the reuse job's own
     memory = top.capture(first, first_record.s0)
-    bins = acq.search(memory, reuse, chips, 16)
+    bins = acq.search(memory, reuse, chips, 16, first.capture_freq)
     wanted, _, _ = acq.outcome(reuse, bins, reuse_record.s0, reuse_record.finish, 1, True, False, False)
     errors += compare_acq(reuse_record, wanted, "reuse job")
     if reuse_record.s0 != first_record.s0:
