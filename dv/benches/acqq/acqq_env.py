@@ -443,9 +443,10 @@ class AcqqBench:
             if search is None:
                 errors.append(f"job {number}: no search request")
             else:
+                # A reuse job searches against the word its capture was made with
                 fields = dict(search["job"])
-                wanted = job.as_dict()
-                for name in ("center_freq", "bin_step"):
+                wanted = replace(job, capture_freq=want["started"].capture_freq).as_dict()
+                for name in ("center_freq", "bin_step", "capture_freq"):
                     fields[name] &= MASK32
                     wanted[name] &= MASK32
                 fields.pop("shift")

@@ -8,18 +8,23 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from acqq_env import (
     JOB,
+    MASK32,
     NUM_PE,
+    PACKAGE,
     RESET_LOW,
     ROLE_MASTER,
     AcqqBench,
     slot_config,
+    mix,
     small_job,
+    stream_samples,
     to_int,
 )
 from bk_model import acq
 from tbutil import watchdog
 
 FAIL_ALL = 0xFFFF_FFFF
+IQ = PACKAGE["bk_iq_t"]
 
 
 async def start_bench(dut, cycles):
@@ -538,4 +543,134 @@ async def acqq_short_segments(dut):
                  f"{len(watch.replays)} segments replayed, expected {done + wanted}")
     bench.expect(not watch.errors, f"replay gaps: {watch.errors[:4]}")
     dut._log.info(f"segment starts of the short passes: {[r['first'] for r in watch.replays[done:done + 6]]}")
+    bench.verdict()
+
+
+class ReplaySamples:
+    """Every replay sample bk_snap sends, one list per segment."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.segments = []
+        self.freqs = []
+        self.errors = []
+        self.running = True
+
+    async def run(self):
+        dut = self.dut
+        while self.running:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if dut.segment_valid.value == 1 and dut.segment_ready.value == 1:
+                self.freqs.append(to_int(dut.segment_freq))
+            if dut.replay_valid.value != 1:
+                continue
+            sample = IQ.unpack(to_int(dut.replay_sample))
+            if dut.replay_first.value == 1:
+                self.segments.append([])
+            elif not self.segments:
+                self.errors.append(f"replay sample in cycle {to_int(dut.cycle)} before any replay_first")
+                continue
+            self.segments[-1].append((sample["i"], sample["q"]))
+
+
+def blank_frame(index, seed):
+    """The harness's blank or blanked flag of a frame."""
+    hashed = mix(index & MASK32, seed)
+    return ((hashed >> 3) & 63) == 0 or ((hashed >> 9) & 63) == 1
+
+
+def model_replays(bench, expectations):
+    """The model's replay samples of every job's segments, with the capture each job runs on."""
+    memory = acq.CaptureMemory()
+    freqs = []
+    samples = []
+    wiped_against = []
+    for want in expectations:
+        job = want["job"]
+        started = want["started"]
+        if started.capture:
+            length = acq.DECIMATION * want["shape"].capture_length
+            values_i, values_q = stream_samples(want["s0"], length, job.stream, bench.sample_seed,
+                                                bench.blank_enable)
+            memory.store(*acq.decimate(values_i, values_q, job.shift, job.capture_freq))
+        wiped_against.append(started.capture_freq)
+        for segment in acq.segments(job, NUM_PE, started.capture_freq):
+            out_i, out_q = acq.wipe(*memory.read(segment.start, segment.length), segment.freq)
+            freqs.append(segment.freq)
+            samples.append(list(zip(out_i.tolist(), out_q.tolist())))
+    return freqs, samples, wiped_against
+
+
+@cocotb.test()
+async def acqq_capture_wipe(dut):
+    """Captures wiped at non-zero words over blank and blanked frames with shifts of 0 to 7: every
+    replay sample equals the model's, a reuse job replays against its capture's word, and a
+    reacquisition job captures at the slot's carrier."""
+    bench = await start_bench(dut, 600_000)
+    watch = ReplaySamples(dut)
+    watcher = cocotb.start_soon(watch.run())
+    rng = bench.rng
+
+    def word():
+        return rng.randrange(1 << 32)
+
+    # Four software captures and a reuse of the last one with a word of its own
+    jobs = []
+    for stream, shift in ((1, 0), (2, 3), (3, 5), (0, 7)):
+        capture_freq = word()
+        jobs.append(small_job(stream=stream, shift=shift, coherent=4, bin_count=2, capture_freq=capture_freq,
+                              center_freq=(capture_freq + rng.randrange(-1 << 24, 1 << 24)) & MASK32,
+                              bin_step=rng.randrange(1 << 25)))
+    jobs.append(small_job(stream=0, reuse=1, shift=2, coherent=4, hyp_count=6, bin_count=3, capture_freq=word(),
+                          center_freq=word(), bin_step=rng.randrange(1 << 25)))
+    for job in jobs:
+        await bench.push(job)
+    await bench.wait_records(len(jobs))
+
+    # A reacquisition job, which captures at the request's carrier word
+    slot = 6
+    await lost_slots(bench, (slot,), reacq_settings(bin_count=3, bin_step=1 << 23, shift=4))
+    carrier = (-0x0765_4321) & MASK32
+    await bench.request(slot, carrier, (1 << 30) // 5)
+    await bench.wait_records(len(jobs) + 1)
+    await bench.quiet(2 * acq.min_segment_cycles(NUM_PE))
+    watch.running = False
+    await watcher
+
+    logs = bench.logs()
+    expectations = bench.replay(logs)
+    records = bench.check(logs, expectations, "capture wipe")
+    flags = [(r.reacq, r.reused, r.recaptured) for r in records]
+    bench.expect(flags == [(0, 0, 0)] * 4 + [(0, 1, 0), (1, 0, 0)], f"record (reacq, reused, recaptured) {flags}")
+
+    freqs, wanted, wiped_against = model_replays(bench, expectations)
+    bench.expect(wiped_against[4] == jobs[3].capture_freq and wiped_against[5] == carrier,
+                 f"model capture words {wiped_against}: the reuse job must take job 3's, the "
+                 f"reacquisition job the carrier 0x{carrier:08x}")
+    bench.expect(watch.freqs == freqs, f"segment words {[hex(f) for f in watch.freqs[:6]]}, model "
+                                       f"{[hex(f) for f in freqs[:6]]}")
+    bench.expect(len(watch.segments) == len(wanted),
+                 f"{len(watch.segments)} segments replayed, the model has {len(wanted)}")
+    for number, (seen, want) in enumerate(zip(watch.segments, wanted)):
+        if seen != want:
+            first = next((n for n, (a, b) in enumerate(zip(seen, want)) if a != b), min(len(seen), len(want)))
+            bench.expect(False, f"segment {number}: {len(seen)} samples (model {len(want)}), first difference at "
+                                f"sample {first}: {seen[first:first + 3]}, model {want[first:first + 3]}")
+            break
+    bench.expect(not watch.errors, f"replay errors: {watch.errors[:4]}")
+
+    # The stimulus must make the word matter: the same frames without the wipe give other samples
+    first = expectations[0]
+    values_i, values_q = stream_samples(first["s0"], acq.DECIMATION * first["shape"].capture_length,
+                                        jobs[0].stream, bench.sample_seed, bench.blank_enable)
+    plain = acq.decimate(values_i, values_q, jobs[0].shift)
+    wiped = acq.decimate(values_i, values_q, jobs[0].shift, jobs[0].capture_freq)
+    differ = int((plain[0] != wiped[0]).sum() + (plain[1] != wiped[1]).sum())
+    bench.expect(differ > first["shape"].capture_length // 2, f"only {differ} components change with the wipe")
+    blanks = sum(1 for offset in range(acq.DECIMATION * first["shape"].capture_length)
+                 if blank_frame(first["s0"] + offset, bench.sample_seed))
+    bench.expect(blanks > 0, "the first capture took no blank or blanked frame")
+    dut._log.info(f"{len(wanted)} segments, {sum(map(len, wanted))} replay samples compared; {blanks} zero "
+                  f"input samples in the first capture, {differ} components changed by its wipe")
     bench.verdict()
