@@ -44,6 +44,7 @@ module bk_host_regs_acq
   localparam logic [5:0] W_JOB_THRESHOLD = 6'h0A;
   localparam logic [5:0] W_JOB_RATIO = 6'h0B;
   localparam logic [5:0] W_JOB_TARGET = 6'h0C;
+  localparam logic [5:0] W_JOB_CAPTURE_FREQ = 6'h0D;
   localparam logic [5:0] W_JOB_PUSH = 6'h10;
   localparam logic [5:0] W_ACQ_STATUS = 6'h11;
   localparam logic [5:0] W_REACQ_DELAY = 6'h12;
@@ -66,16 +67,16 @@ module bk_host_regs_acq
         next.code_lane  = data[13:12];
         next.code_index = data[19:16];
       end
-      W_JOB_CODE_LENGTH: next.code_length = data[CHIP_W-1:0];
+      W_JOB_CODE_LENGTH:  next.code_length = data[CHIP_W-1:0];
       W_JOB_LFSR: begin
         next.lfsr1_init = data[13:0];
         next.lfsr2_init = data[29:16];
       end
-      W_JOB_PERIOD:      next.period_samples = data[15:0];
-      W_JOB_CODE_RATE:   next.code_rate = data;
-      W_JOB_CENTER_FREQ: next.center_freq = $signed(data);
-      W_JOB_BIN_STEP:    next.bin_step = $signed(data);
-      W_JOB_BINS:        next.bin_count = data[6:0];
+      W_JOB_PERIOD:       next.period_samples = data[15:0];
+      W_JOB_CODE_RATE:    next.code_rate = data;
+      W_JOB_CENTER_FREQ:  next.center_freq = $signed(data);
+      W_JOB_BIN_STEP:     next.bin_step = $signed(data);
+      W_JOB_BINS:         next.bin_count = data[6:0];
       W_JOB_HYP: begin
         next.hyp_start = data[15:0];
         next.hyp_count = data[31:16];
@@ -85,13 +86,14 @@ module bk_host_regs_acq
         next.noncoherent = data[15:8];
         next.shift       = data[18:16];
       end
-      W_JOB_THRESHOLD:   next.threshold = data;
-      W_JOB_RATIO:       next.ratio = data[15:0];
+      W_JOB_THRESHOLD:    next.threshold = data;
+      W_JOB_RATIO:        next.ratio = data[15:0];
       W_JOB_TARGET: begin
         next.target_slot  = data[SLOT_W-1:0];
         next.target_valid = data[31];
       end
-      default:           next = staged;
+      W_JOB_CAPTURE_FREQ: next.capture_freq = $signed(data);
+      default:            next = staged;
     endcase
     return next;
   endfunction
@@ -109,29 +111,30 @@ module bk_host_regs_acq
         data[13:12] = staged.code_lane;
         data[19:16] = staged.code_index;
       end
-      W_JOB_CODE_LENGTH: data[CHIP_W-1:0] = staged.code_length;
+      W_JOB_CODE_LENGTH:  data[CHIP_W-1:0] = staged.code_length;
       W_JOB_LFSR: begin
         data[13:0]  = staged.lfsr1_init;
         data[29:16] = staged.lfsr2_init;
       end
-      W_JOB_PERIOD:      data[15:0] = staged.period_samples;
-      W_JOB_CODE_RATE:   data = staged.code_rate;
-      W_JOB_CENTER_FREQ: data = $unsigned(staged.center_freq);
-      W_JOB_BIN_STEP:    data = $unsigned(staged.bin_step);
-      W_JOB_BINS:        data[6:0] = staged.bin_count;
-      W_JOB_HYP:         data = {staged.hyp_count, staged.hyp_start};
+      W_JOB_PERIOD:       data[15:0] = staged.period_samples;
+      W_JOB_CODE_RATE:    data = staged.code_rate;
+      W_JOB_CENTER_FREQ:  data = $unsigned(staged.center_freq);
+      W_JOB_BIN_STEP:     data = $unsigned(staged.bin_step);
+      W_JOB_BINS:         data[6:0] = staged.bin_count;
+      W_JOB_HYP:          data = {staged.hyp_count, staged.hyp_start};
       W_JOB_INTEGRATION: begin
         data[7:0]   = staged.coherent;
         data[15:8]  = staged.noncoherent;
         data[18:16] = staged.shift;
       end
-      W_JOB_THRESHOLD:   data = staged.threshold;
-      W_JOB_RATIO:       data[15:0] = staged.ratio;
+      W_JOB_THRESHOLD:    data = staged.threshold;
+      W_JOB_RATIO:        data[15:0] = staged.ratio;
       W_JOB_TARGET: begin
         data[SLOT_W-1:0] = staged.target_slot;
         data[31]         = staged.target_valid;
       end
-      default:           data = '0;
+      W_JOB_CAPTURE_FREQ: data = $unsigned(staged.capture_freq);
+      default:            data = '0;
     endcase
     return data;
   endfunction
@@ -159,7 +162,7 @@ module bk_host_regs_acq
     mapped = 1'b1;
     read_data = '0;
     refuse = 1'b0;
-    if (acq_word <= W_JOB_TARGET) begin
+    if (acq_word <= W_JOB_CAPTURE_FREQ) begin
       read_data = job_read(staged_job, acq_word);
     end else if (push_word) begin
       refuse = op_write && job_queue_full;
@@ -189,7 +192,7 @@ module bk_host_regs_acq
       reacq_settings <= '0;
     end else begin
       if (write_en) begin
-        if (acq_word <= W_JOB_TARGET) begin
+        if (acq_word <= W_JOB_CAPTURE_FREQ) begin
           staged_job <= job_write(staged_job, acq_word, write_data);
         end
         if (acq_word == W_REACQ_DELAY) begin
@@ -227,6 +230,15 @@ module bk_host_regs_acq
 
   a_push_error_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) push_refused |=> push_error);
+
+  property p_capture_freq_staged;
+    @(posedge clk) disable iff (!rst_n) write_en && acq_word == W_JOB_CAPTURE_FREQ |=>
+        staged_job.capture_freq == $past(
+        write_data
+    );
+  endproperty
+  a_capture_freq_staged :
+  assert property (p_capture_freq_staged);
 `endif
 
 endmodule

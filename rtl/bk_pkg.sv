@@ -319,6 +319,7 @@ package bk_pkg;
     logic [7:0] coherent;
     logic [7:0] noncoherent;
     logic [2:0] shift;
+    logic signed [CARR_FREQ_W-1:0] capture_freq;
     logic [31:0] threshold;
     logic [15:0] ratio;
     logic target_valid;
