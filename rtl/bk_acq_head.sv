@@ -189,7 +189,7 @@ module bk_acq_head
       plan_bin       <= '0;
       plan_left      <= search_job.hyp_count;
       plan_address   <= CAPTURE_ADDR_W'({search_job.hyp_start, 1'b0});
-      plan_freq      <= search_job.center_freq;
+      plan_freq      <= search_job.center_freq - search_job.capture_freq;
       plan_bin_first <= 1'b1;
     end else if (state == HEAD_PLAN) begin
       plan_active <= plan_left > PASS_HYPS ? PASS_HYPS : plan_left;
@@ -352,6 +352,16 @@ module bk_acq_head
   endproperty
   a_segment_held :
   assert property (p_segment_held);
+
+  // The wipe word of bin b is 5 x (f_b - capture word), as the capture was already wiped
+  property p_segment_word;
+    @(posedge clk) disable iff (!rst_n) state == HEAD_PLAN |=>
+        segment_freq == CARR_FREQ_W'(5 * (job.center_freq + $past(
+        plan_bin
+    ) * job.bin_step - job.capture_freq));
+  endproperty
+  a_segment_word :
+  assert property (p_segment_word);
 
   property p_pop_has_pass;
     @(posedge clk) disable iff (!rst_n) queue_pop |-> queue_level != '0;

@@ -64,6 +64,7 @@ module bk_acqq
     output logic [               1:0] capture_req_stream,
     output logic [               2:0] capture_req_shift,
     output logic [              16:0] capture_req_length,
+    output logic [   CARR_FREQ_W-1:0] capture_req_freq,
     input  logic                      capture_done,
     input  logic [SAMPLE_INDEX_W-1:0] capture_index,
 
@@ -228,6 +229,7 @@ module bk_acqq
   // Last capture
   logic [16:0] capture_length;
   logic [SAMPLE_INDEX_W-1:0] capture_first;
+  logic [CARR_FREQ_W-1:0] capture_freq;
   logic reuse;
   logic recaptured;
   logic [SAMPLE_INDEX_W-1:0] first_sample;
@@ -239,9 +241,16 @@ module bk_acqq
   assign capture_req_stream = built_job.stream;
   assign capture_req_shift = built_job.shift;
   assign capture_req_length = built_capture_length;
+  assign capture_req_freq = built_job.capture_freq;
+
+  // The search runs on the last capture, its own or the one it reuses, so its replay words are
+  // taken against that capture's word.
+  always_comb begin
+    search_job              = built_job;
+    search_job.capture_freq = capture_freq;
+  end
 
   assign search_valid = state == QUEUE_SEARCH;
-  assign search_job = built_job;
   assign search_coherent = built_coherent;
   assign search_total = built_total;
   assign search_cyclic = built_cyclic;
@@ -433,6 +442,7 @@ module bk_acqq
       capture_stream <= '0;
       capture_length <= '0;
       capture_first  <= '0;
+      capture_freq   <= '0;
       first_sample   <= '0;
       acq_done       <= 1'b0;
       job_count      <= '0;
@@ -495,6 +505,7 @@ module bk_acqq
             capture_stream <= built_job.stream;
             capture_length <= built_capture_length;
             capture_first  <= capture_index;
+            capture_freq   <= built_job.capture_freq;
             first_sample   <= capture_index;
             state          <= QUEUE_SEARCH;
           end
@@ -600,10 +611,20 @@ module bk_acqq
     @(posedge clk) disable iff (!rst_n) capture_req_valid && !capture_req_ready |=>
         capture_req_valid && $stable(
         capture_req_length
+    ) && $stable(
+        capture_req_freq
     );
   endproperty
   a_capture_held :
   assert property (p_capture_held);
+
+  // A job that captured searches against its own capture word
+  property p_search_capture_freq;
+    @(posedge clk) disable iff (!rst_n) search_valid && !reuse_used |->
+        search_job.capture_freq == built_job.capture_freq;
+  endproperty
+  a_search_capture_freq :
+  assert property (p_search_capture_freq);
 
   // A software job is taken only if one waits, and the queue never loses one
   property p_pop_only_waiting;

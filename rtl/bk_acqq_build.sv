@@ -119,6 +119,7 @@ module bk_acqq_build
     result.lfsr2_init     = kept.lfsr2_init;
     result.code_rate      = (rate << 2) + rate;
     result.center_freq    = freq;
+    result.capture_freq   = freq;
     result.hyp_start      = '0;
     result.target_valid   = 1'b1;
     result.target_slot    = target;
@@ -295,6 +296,14 @@ module bk_acqq_build
   endproperty
   a_lengths_positive :
   assert property (p_lengths_positive);
+
+  // A reacquisition job captures at the slot's carrier, the centre before the bins are spread
+  property p_reacq_capture_freq;
+    @(posedge clk) disable iff (!rst_n) state == BUILD_LOAD && reacq |->
+        job.capture_freq == job.center_freq;
+  endproperty
+  a_reacq_capture_freq :
+  assert property (p_reacq_capture_freq);
 `endif
 
 endmodule

@@ -1,8 +1,10 @@
 // Capture and replay of one decimated stream
 //
-// A capture sums five frames of the chosen stream, rounds and saturates the sum to 4 bits with
-// the job's shift, and packs 32 such samples into each word of the capture RAM. A replay reads
-// the same RAM back in segments. The two never run together, so they share the RAM's one port.
+// A capture wipes the chosen stream with its own carrier NCO at the input rate, sums five wiped
+// samples, rounds and saturates the sum to 4 bits with the job's shift, and packs 32 such samples
+// into each word of the capture RAM. One input sample arrives per frame, so the wipe and the sum
+// run as a short pipeline behind each frame start. A replay reads the same RAM back in segments.
+// The two never run together, so they share the RAM's one port.
 module bk_snap
   import bk_pkg::*;
   import bk_acq_pkg::*;
@@ -21,6 +23,7 @@ module bk_snap
     input  logic [               1:0] capture_req_stream,
     input  logic [               2:0] capture_req_shift,
     input  logic [              16:0] capture_req_length,
+    input  logic [   CARR_FREQ_W-1:0] capture_req_freq,
     output logic                      capture_done,
     output logic [SAMPLE_INDEX_W-1:0] capture_index,
 
@@ -39,11 +42,23 @@ module bk_snap
 
   localparam int unsigned WORD_ADDR_W = $clog2(CAPTURE_WORDS);
   localparam int unsigned WORD_LANE_W = $clog2(CAPTURE_WORD_SAMPLES);
-  localparam int unsigned SUM_W = 7;
-  localparam int unsigned ROUND_W = 8;
   localparam int unsigned DECIMATION = 5;
+  localparam int unsigned TABLE_INDEX_W = bk_corr_pkg::PHASE_INDEX_W;
+  localparam int unsigned TABLE_W = bk_corr_pkg::TRIG_W;
+  localparam int unsigned PRODUCT_W = bk_corr_pkg::PRODUCT_W;
+  localparam int unsigned WIPED_W = bk_corr_pkg::WIPE_W;
+  localparam int unsigned SUM_W = 12;
+  localparam int unsigned ROUND_W = 13;
+  localparam int unsigned TABLE_GAIN_SHIFT = 5;
   localparam logic signed [ROUND_W-1:0] SAMPLE_MAX = 7;
   localparam logic signed [ROUND_W-1:0] SAMPLE_MIN = -8;
+
+  // Where an input sample sits in the capture
+  typedef struct packed {
+    logic group_first;
+    logic group_last;
+    logic capture_last;
+  } marks_t;
 
   logic alive;
 
@@ -58,19 +73,31 @@ module bk_snap
   // Capture control
   logic armed;
   logic taking;
+  logic take;
   logic capturing;
   logic [1:0] stream;
   logic [2:0] shift;
   logic [16:0] left;
-  logic [2:0] phase;
-  logic decimate;
+  logic [2:0] position;
+  logic group_last;
+  logic took;
+  logic looked_up;
+  logic multiplied;
+  logic wiped;
+  logic summed;
+  logic rounded;
+  marks_t wiped_marks;
+  logic rounded_last;
   logic store;
   logic store_last;
   logic [WORD_LANE_W-1:0] lane;
   logic [WORD_ADDR_W-1:0] word_addr;
   logic replay_busy;
 
-  assign capturing = armed || taking || decimate || store;
+  assign take = frame_start && (armed || taking);
+  assign group_last = position == 3'(DECIMATION - 1);
+  assign capturing = armed || taking || took || looked_up || multiplied || wiped || summed ||
+      rounded || store;
   assign capture_req_ready = alive && !capturing && !replay_busy && !segment_valid;
   assign busy = capturing || replay_busy;
 
@@ -78,38 +105,48 @@ module bk_snap
     if (!rst_n) begin
       armed        <= 1'b0;
       taking       <= 1'b0;
-      decimate     <= 1'b0;
+      position     <= '0;
+      left         <= '0;
+      took         <= 1'b0;
+      looked_up    <= 1'b0;
+      multiplied   <= 1'b0;
+      wiped        <= 1'b0;
+      summed       <= 1'b0;
+      rounded      <= 1'b0;
       store        <= 1'b0;
       store_last   <= 1'b0;
       capture_done <= 1'b0;
-      phase        <= '0;
       lane         <= '0;
       word_addr    <= '0;
-      left         <= '0;
     end else begin
-      capture_done <= store && store_last;
-      decimate     <= 1'b0;
+      took         <= take;
+      looked_up    <= took;
+      multiplied   <= looked_up;
+      wiped        <= multiplied;
+      summed       <= wiped && wiped_marks.group_last;
+      rounded      <= summed;
       store        <= 1'b0;
+      capture_done <= store && store_last;
+
       if (capture_req_valid && capture_req_ready) begin
         armed     <= 1'b1;
-        phase     <= '0;
+        position  <= '0;
+        left      <= capture_req_length;
         lane      <= '0;
         word_addr <= '0;
-        left      <= capture_req_length;
-      end else if (frame_start && (armed || taking)) begin
+      end else if (take) begin
         armed    <= 1'b0;
-        taking   <= 1'b1;
-        decimate <= phase == 3'(DECIMATION - 1);
-        phase    <= phase == 3'(DECIMATION - 1) ? '0 : phase + 1'b1;
-      end
-      if (decimate) begin
-        lane       <= lane + 1'b1;
-        left       <= left - 1'b1;
-        store      <= lane == '1 || left == 17'd1;
-        store_last <= left == 17'd1;
-        if (left == 17'd1) begin
-          taking <= 1'b0;
+        taking   <= !(group_last && left == 17'd1);
+        position <= group_last ? '0 : position + 1'b1;
+        if (group_last) begin
+          left <= left - 1'b1;
         end
+      end
+
+      if (rounded) begin
+        lane       <= lane + 1'b1;
+        store      <= lane == '1 || rounded_last;
+        store_last <= rounded_last;
       end
       if (store) begin
         word_addr <= word_addr + 1'b1;
@@ -127,30 +164,106 @@ module bk_snap
     end
   end
 
-  // Five-sample sums
-  logic signed [SUM_W-1:0] sum_i;
-  logic signed [SUM_W-1:0] sum_q;
-  iq_t input_sample;
-
-  assign input_sample = frame.blank || frame.blanked ? '0 : frame.stream[stream];
+  // Capture NCO, at phase 0 on the first input sample
+  logic [CARR_FREQ_W-1:0] capture_freq;
+  logic [CARR_FREQ_W-1:0] capture_phase;
+  logic [TABLE_INDEX_W-1:0] table_index;
+  iq_t taken_sample;
+  marks_t taken_marks;
 
   always_ff @(posedge clk) begin
-    if (frame_start && (armed || taking)) begin
-      sum_i <= (phase == '0 ? '0 : sum_i) + SUM_W'(input_sample.i);
-      sum_q <= (phase == '0 ? '0 : sum_q) + SUM_W'(input_sample.q);
+    if (capture_req_valid && capture_req_ready) begin
+      capture_freq  <= capture_req_freq;
+      capture_phase <= '0;
+    end else if (take) begin
+      capture_phase <= capture_phase + capture_freq;
+    end
+    if (take) begin
+      table_index              <= capture_phase[CARR_FREQ_W-1-:TABLE_INDEX_W];
+      taken_sample             <= frame.blank || frame.blanked ? '0 : frame.stream[stream];
+      taken_marks.group_first  <= position == '0;
+      taken_marks.group_last   <= group_last;
+      taken_marks.capture_last <= group_last && left == 17'd1;
     end
   end
 
-  // Rounding and saturation
-  function automatic logic [SAMPLE_W-1:0] round_sample(input logic signed [SUM_W-1:0] sum,
-                                                       input logic [2:0] amount);
-    logic signed [ROUND_W-1:0] widened;
-    logic signed [ROUND_W-1:0] shifted;
-    widened = ROUND_W'(sum);
-    if (amount != '0) begin
-      widened = widened + (ROUND_W'(1) <<< (amount - 1'b1));
+  // Carrier lookup
+  logic signed [TABLE_W-1:0] table_cos;
+  logic signed [TABLE_W-1:0] table_sin;
+  iq_t looked_up_sample;
+  marks_t looked_up_marks;
+
+  always_ff @(posedge clk) begin
+    if (took) begin
+      table_cos        <= bk_corr_pkg::carrier_cos(table_index);
+      table_sin        <= bk_corr_pkg::carrier_sin(table_index);
+      looked_up_sample <= taken_sample;
+      looked_up_marks  <= taken_marks;
     end
-    shifted = widened >>> amount;
+  end
+
+  // Wipe products
+  logic signed [PRODUCT_W-1:0] product_ic;
+  logic signed [PRODUCT_W-1:0] product_qs;
+  logic signed [PRODUCT_W-1:0] product_qc;
+  logic signed [PRODUCT_W-1:0] product_is;
+  marks_t multiplied_marks;
+
+  always_ff @(posedge clk) begin
+    if (looked_up) begin
+      product_ic       <= PRODUCT_W'(looked_up_sample.i) * PRODUCT_W'(table_cos);
+      product_qs       <= PRODUCT_W'(looked_up_sample.q) * PRODUCT_W'(table_sin);
+      product_qc       <= PRODUCT_W'(looked_up_sample.q) * PRODUCT_W'(table_cos);
+      product_is       <= PRODUCT_W'(looked_up_sample.i) * PRODUCT_W'(table_sin);
+      multiplied_marks <= looked_up_marks;
+    end
+  end
+
+  // Wipe sums, a multiplication by exp(-j phase)
+  logic signed [WIPED_W-1:0] wiped_i;
+  logic signed [WIPED_W-1:0] wiped_q;
+
+  always_ff @(posedge clk) begin
+    if (multiplied) begin
+      wiped_i     <= WIPED_W'(product_ic) + WIPED_W'(product_qs);
+      wiped_q     <= WIPED_W'(product_qc) - WIPED_W'(product_is);
+      wiped_marks <= multiplied_marks;
+    end
+  end
+
+  // Five-sample sums
+  logic signed [SUM_W-1:0] sum_i;
+  logic signed [SUM_W-1:0] sum_q;
+  logic summed_last;
+
+  always_ff @(posedge clk) begin
+    if (wiped) begin
+      sum_i       <= (wiped_marks.group_first ? '0 : sum_i) + SUM_W'(wiped_i);
+      sum_q       <= (wiped_marks.group_first ? '0 : sum_q) + SUM_W'(wiped_q);
+      summed_last <= wiped_marks.capture_last;
+    end
+  end
+
+  // Rounding: the half of the table's gain and the shift together
+  logic signed [ROUND_W-1:0] round_i;
+  logic signed [ROUND_W-1:0] round_q;
+  logic [ROUND_W-1:0] half;
+
+  assign half = ROUND_W'(1) << (4'(shift) + 4'(TABLE_GAIN_SHIFT - 1));
+
+  always_ff @(posedge clk) begin
+    if (summed) begin
+      round_i      <= ROUND_W'(sum_i) + $signed(half);
+      round_q      <= ROUND_W'(sum_q) + $signed(half);
+      rounded_last <= summed_last;
+    end
+  end
+
+  // Shift and saturation
+  function automatic logic [SAMPLE_W-1:0] saturate(input logic signed [ROUND_W-1:0] value,
+                                                   input logic [2:0] amount);
+    logic signed [ROUND_W-1:0] shifted;
+    shifted = value >>> (4'(amount) + 4'(TABLE_GAIN_SHIFT));
     if (shifted > SAMPLE_MAX) begin
       shifted = SAMPLE_MAX;
     end else if (shifted < SAMPLE_MIN) begin
@@ -162,8 +275,8 @@ module bk_snap
   logic [CAPTURE_WORD_W-1:0] buffer;
 
   always_ff @(posedge clk) begin
-    if (decimate) begin
-      buffer[8*lane+:8] <= {round_sample(sum_i, shift), round_sample(sum_q, shift)};
+    if (rounded) begin
+      buffer[8*lane+:8] <= {saturate(round_i, shift), saturate(round_q, shift)};
     end
   end
 
@@ -220,13 +333,6 @@ module bk_snap
   a_capture_length :
   assert property (p_capture_length);
 
-  // The pipeline needs three cycles between frames
-  property p_frame_spacing;
-    @(posedge clk) disable iff (!rst_n) frame_start |=> !frame_start ##1 !frame_start;
-  endproperty
-  a_frame_spacing :
-  assert property (p_frame_spacing);
-
   property p_capture_held;
     @(posedge clk) disable iff (!rst_n)
         capture_req_valid && !capture_req_ready |=> capture_req_valid &&
@@ -236,10 +342,40 @@ module bk_snap
         capture_req_shift
     ) && $stable(
         capture_req_length
+    ) && $stable(
+        capture_req_freq
     );
   endproperty
   a_capture_held :
   assert property (p_capture_held);
+
+  // Every group of five ends in one decimated sample, and the last one in a store
+  property p_group_sum;
+    @(posedge clk) disable iff (!rst_n) wiped && wiped_marks.group_last |=> summed;
+  endproperty
+  a_group_sum :
+  assert property (p_group_sum);
+
+  property p_last_stored;
+    @(posedge clk) disable iff (!rst_n) rounded && rounded_last |=> store ##1 capture_done;
+  endproperty
+  a_last_stored :
+  assert property (p_last_stored);
+
+  // The pipeline drains before a replay may read the RAM
+  property p_no_read_while_capturing;
+    @(posedge clk) disable iff (!rst_n) capturing |-> !read_en;
+  endproperty
+  a_no_read_while_capturing :
+  assert property (p_no_read_while_capturing);
+
+  // The wiped sum stays inside its register
+  property p_sum_range;
+    @(posedge clk) disable iff (!rst_n) summed |-> sum_i <= 12'sd1760 && sum_i >= -12'sd1760 &&
+        sum_q <= 12'sd1760 && sum_q >= -12'sd1760;
+  endproperty
+  a_sum_range :
+  assert property (p_sum_range);
 `endif
 
 endmodule

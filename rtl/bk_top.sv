@@ -828,6 +828,7 @@ module bk_top
   logic [1:0] capture_req_stream;
   logic [2:0] capture_req_shift;
   logic [16:0] capture_req_length;
+  logic [CARR_FREQ_W-1:0] capture_req_freq;
   logic capture_done;
   logic [SAMPLE_INDEX_W-1:0] capture_index;
   logic segment_valid;
@@ -864,6 +865,7 @@ module bk_top
       .capture_req_stream(capture_req_stream),
       .capture_req_shift (capture_req_shift),
       .capture_req_length(capture_req_length),
+      .capture_req_freq  (capture_req_freq),
       .capture_done      (capture_done),
       .capture_index     (capture_index),
       .segment_valid     (segment_valid),
@@ -971,6 +973,7 @@ module bk_top
       .capture_req_stream(capture_req_stream),
       .capture_req_shift (capture_req_shift),
       .capture_req_length(capture_req_length),
+      .capture_req_freq  (capture_req_freq),
       .capture_done      (capture_done),
       .capture_index     (capture_index),
       .search_valid      (search_valid),
