@@ -122,7 +122,7 @@ the capture request is taken.
 
 The capture NCO starts at phase 0 on sample ``S0``. Input sample ``S0 + n``
 (n = 0 to ``5 x LCAP - 1``) is wiped with the lanes' 64-entry table (``COS``
-and ``SIN`` of amplitude 31, see the tracking document, Carrier wipe), in the
+and ``SIN`` of amplitude 31, see the tracking document, Carrier NCO), in the
 lanes' sense, a multiplication by ``exp(-j phase)``::
 
     phase(n) = (n x capture_freq) mod 2**32
@@ -589,6 +589,7 @@ Port                        Dir  Width or type    Meaning
 ``capture_req_stream``      in   2                stream
 ``capture_req_shift``       in   3                decimation shift
 ``capture_req_length``      in   17               ``LCAP``, 1 to 65,536
+``capture_req_freq``        in   32               ``capture_freq``, the capture NCO's word
 ``capture_done``            out  1                pulse, the last word is written
 ``capture_index``           out  48               ``S0`` of the last capture, valid from its
                                                   ``capture_done`` until the next request
@@ -650,7 +651,10 @@ Port                        Dir  Width or type    Meaning
 ==========================  ===  ===============  ====================================================
 
 ``search_job`` carries the effective ``bin_count``, ``hyp_count``,
-``period_samples``, ``coherent`` and ``noncoherent``.
+``period_samples``, ``coherent`` and ``noncoherent``. Its ``capture_freq`` is
+``F_cap``, the word of the capture that the search runs on, so bk_acq forms
+every replay word from ``search_job`` alone. For a reuse job bk_acqq puts the
+recorded word in place of the job's own.
 
 bk_acqq
 ~~~~~~~
