@@ -1,5 +1,6 @@
 rtl/bk_pkg.sv
 rtl/bk_acq_pkg.sv
+rtl/bk_corr_pkg.sv
 rtl/bk_ram_1rw_macros.sv
 rtl/bk_ram_1rw.sv
 rtl/bk_ram_1r1w_macros.sv

@@ -1,6 +1,7 @@
 // The acquisition path bench with the job queue proof's properties bound in
 rtl/bk_pkg.sv
 rtl/bk_acq_pkg.sv
+rtl/bk_corr_pkg.sv
 rtl/bk_ram_1rw_macros.sv
 rtl/bk_ram_1rw.sv
 rtl/bk_ram_1r1w_macros.sv
