@@ -4,8 +4,9 @@ Design review
 The architecture plan went through two reviews. Every fault that was shown
 with a failing case is listed below, with the fix that went into the plan and
 the test or run that covers it. The first nine rows come from the first
-review and the last five from the second. Each test named below runs in
-``make test``.
+review and the next five from the second. The last row is a later finding in
+the capture, and its fix changed the acquisition specification. Each test
+named below runs in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -163,3 +164,14 @@ review and the last five from the second. Each test named below runs in
        reloaded from its shadow or turning the slot OFF. Top-level
        ``parity_state_reload`` runs both cases on a tracking pair and a
        single.
+   * - A satellite 2.5 MHz from the centre of its stream loses 6 dB in the
+       capture, and one near 4.1 MHz is lost. The capture sums 5 input samples
+       with no mixing, and that sum is a low-pass filter whose first null is at
+       4.092 MHz.
+     - medium
+     - bk_snap wipes the stream at the input rate with the job's capture word
+       (``JOB_CAPTURE_FREQ``, or the lost slot's carrier for a reacquisition
+       job) before the sum, and each bin's replay word is taken against the
+       word of the capture the job runs on.
+     - Top-level acquisition with the satellite at an IF of 0, +2.5, -2.5 and
+       +4.5 MHz, and bk_acqq bench, ``acqq_capture_wipe``.
