@@ -88,7 +88,8 @@ bk_lock     lock indicators, C/N0, bit and secondary-code sync, symbols     lock
 bk_integ    slip detection, channel state machines, recovery, parity        status table with epoch copy,
             handling, update writer, event queue                            event FIFO
 bk_meas     epoch timing, snapshot buffer, record building                  one snapshot bank per lane
-bk_snap     decimation by 5, 16 ms capture, replay with Doppler wipe        524,288-bit capture RAM
+bk_snap     capture wipe, decimation by 5, 16 ms capture, replay with       524,288-bit capture RAM
+            Doppler wipe
 bk_acq      systolic chain of PEs, running best and runner-up               PE registers, result file
 bk_acqq     job queue, reacquisition requests, pass tests, handoff          8-entry job FIFO, request bitmap
 bk_host     AXI4-Lite registers, staging and commit, DMA rings, interrupt   registers and tables
@@ -215,9 +216,13 @@ bk_snap wipes the chosen stream at the input rate with the job's capture
 carrier word, so the search window sits near zero frequency before the
 filter, sums it over 5 samples, rounds and saturates the sum back to 4 bits,
 and captures up to 65,536 complex samples (16 ms at
-4.092 Msps). It records the sample index S0 of the first input sample. For a
-job it replays the capture in passes, back to back at one sample per cycle,
-each wiped by a carrier NCO that starts at the pass's Doppler bin.
+4.092 Msps). It records the sample index S0 of the first input sample. Only
+one input sample arrives per frame, so the wipe and the sum are spread over a
+short pipeline (table lookup, products, wipe sums, 5-sample sum, rounding,
+then shift and saturation), one step per cycle. For a job it
+replays the capture in passes, back to back at one sample per cycle, each
+wiped by a carrier NCO that starts at the pass's Doppler bin less the
+capture's word.
 
 bk_acq is a chain of 512 PEs. Wiped samples move one register per PE and the
 code moves three, so PE k correlates against the code delayed by 2k samples
@@ -245,9 +250,10 @@ its threshold and at least the ratio times the runner-up, tested by
 multiplication. A passing job with a target slot hands off a restart at
 S0 + 10h + kP, with the smallest k that puts it at least 1,024 samples ahead.
 A commit or restart written to the slot after the job was queued cancels the
-handoff. A capture records its stream and who made it, so a software job that
-asks to reuse the capture runs on it only if the last capture was a software
-one of the same stream, and otherwise captures again and says so.
+handoff. A capture records its stream, its carrier word and who made it, so a
+software job that asks to reuse the capture runs on it only if the last
+capture was a software one of the same stream, and otherwise captures again
+and says so. A reacquisition job captures at the lost slot's own carrier.
 
 Integrity and recovery
 ----------------------
