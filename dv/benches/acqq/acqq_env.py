@@ -269,7 +269,8 @@ class AcqqBench:
             "capture": [{
                 "cycle": to_int(dut.log_capture_cycle[n]),
                 "sample": to_int(dut.log_capture_sample[n]),
-                "stream": to_int(dut.log_capture_request[n]) >> 20,
+                "freq": to_int(dut.log_capture_request[n]) >> 22,
+                "stream": (to_int(dut.log_capture_request[n]) >> 20) & 3,
                 "shift": (to_int(dut.log_capture_request[n]) >> 17) & 7,
                 "length": to_int(dut.log_capture_request[n]) & 0x1FFFF,
             } for n in range(count["capture"])],
@@ -461,8 +462,8 @@ class AcqqBench:
                     errors.append(f"job {number}: search shape {shape_seen}")
             if "capture" in want:
                 capture = want["capture"]
-                wanted = (job.stream, job.shift, want["shape"].capture_length)
-                if (capture["stream"], capture["shift"], capture["length"]) != wanted:
+                wanted = (job.stream, job.shift, want["shape"].capture_length, job.capture_freq & MASK32)
+                if (capture["stream"], capture["shift"], capture["length"], capture["freq"]) != wanted:
                     errors.append(f"job {number}: capture request {capture}, expected {wanted}")
             seen_bins = [entry["result"] for entry in want.get("bins", [])]
             if seen_bins != want.get("expected_bins"):

@@ -139,6 +139,7 @@ module bk_acqq_tb
   logic [1:0] capture_req_stream;
   logic [2:0] capture_req_shift;
   logic [16:0] capture_req_length;
+  logic [31:0] capture_req_freq;
   logic capture_done;
   logic [SAMPLE_INDEX_W-1:0] capture_index;
   bk_acq_job_t search_job;
@@ -195,6 +196,7 @@ module bk_acqq_tb
       .capture_req_stream(capture_req_stream),
       .capture_req_shift (capture_req_shift),
       .capture_req_length(capture_req_length),
+      .capture_req_freq  (capture_req_freq),
       .capture_done      (capture_done),
       .capture_index     (capture_index),
       .search_valid      (search_valid),
@@ -218,6 +220,7 @@ module bk_acqq_tb
       .capture_req_stream(capture_req_stream),
       .capture_req_shift (capture_req_shift),
       .capture_req_length(capture_req_length),
+      .capture_req_freq  (capture_req_freq),
       .capture_done      (capture_done),
       .capture_index     (capture_index),
       .segment_valid     (segment_valid),
@@ -335,7 +338,7 @@ module bk_acqq_tb
   logic [$bits(bk_restart_t)-1:0] held_restart;
   logic [$bits(bk_event_t)-1:0] held_event;
   logic [$bits(bk_record_t)-1:0] held_record;
-  logic [21:0] held_capture;
+  logic [53:0] held_capture;
   logic [$bits(bk_acq_job_t)+64:0] held_search;
 
   assign offered = {search_valid, capture_req_valid, record_valid, event_valid, restart_valid};
@@ -368,13 +371,13 @@ module bk_acqq_tb
       held_restart <= restart;
       held_event <= event_out;
       held_record <= record;
-      held_capture <= {capture_req_stream, capture_req_shift, capture_req_length};
+      held_capture <= {capture_req_freq, capture_req_stream, capture_req_shift, capture_req_length};
       held_search <= {search_job, search_coherent, search_total, search_cyclic};
       if (held[1] && (!restart_valid || held_restart != restart)) protocol_errors[1] <= 1'b1;
       if (held[2] && (!event_valid || held_event != event_out)) protocol_errors[2] <= 1'b1;
       if (held[3] && (!record_valid || held_record != record)) protocol_errors[3] <= 1'b1;
       if (held[4] && (!capture_req_valid
-          || held_capture != {capture_req_stream, capture_req_shift, capture_req_length}))
+          || held_capture != {capture_req_freq, capture_req_stream, capture_req_shift, capture_req_length}))
         protocol_errors[4] <= 1'b1;
       if (held[5] && (!search_valid
           || held_search != {search_job, search_coherent, search_total, search_cyclic}))
@@ -392,7 +395,7 @@ module bk_acqq_tb
   logic [31:0] log_reacq_cycle[LOG_DEPTH];
   logic [31:0] log_capture_cycle[LOG_DEPTH];
   logic [SAMPLE_INDEX_W-1:0] log_capture_sample[LOG_DEPTH];
-  logic [21:0] log_capture_request[LOG_DEPTH];
+  logic [53:0] log_capture_request[LOG_DEPTH];
   logic [31:0] log_done_cycle[LOG_DEPTH];
   logic [SAMPLE_INDEX_W-1:0] log_done_index[LOG_DEPTH];
   logic [31:0] log_search_cycle[LOG_DEPTH];
@@ -436,7 +439,7 @@ module bk_acqq_tb
         log_capture_cycle[capture_count] <= cycle;
         log_capture_sample[capture_count] <= sample_index;
         log_capture_request[capture_count] <= {
-          capture_req_stream, capture_req_shift, capture_req_length
+          capture_req_freq, capture_req_stream, capture_req_shift, capture_req_length
         };
         capture_count <= capture_count + 1;
       end
