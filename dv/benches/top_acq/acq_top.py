@@ -4,6 +4,7 @@ from dataclasses import dataclass, field, replace
 
 import cocotb
 import numpy as np
+from cocotb.triggers import RisingEdge
 
 from bk_model import acq, ingress, integ, lane, records
 from bk_model.signal import GOLD_PAIRS, gold_bits
@@ -103,6 +104,20 @@ def make_streams(count, satellites, rng):
     return ingress.pack_streams(iq)
 
 
+def if_streams(count, chips, start, amplitude, stream_hz, rng):
+    """One satellite on all four streams with the same code timing, each stream at its own carrier."""
+    lines = np.arange(count)
+    iq = rng.normal(0.0, NOISE_SIGMA, (4, count, 2))
+    chip = np.floor((lines - start) * (CHIP_RATE / SAMPLE_RATE)).astype(np.int64) % CODE_LENGTH
+    code = 1.0 - 2.0 * np.asarray(chips, dtype=np.float64)[chip]
+    for stream, hz in enumerate(stream_hz):
+        value = amplitude * code * np.exp(2j * np.pi * hz * (lines - start) / SAMPLE_RATE)
+        iq[stream, :, 0] += value.real
+        iq[stream, :, 1] += value.imag
+    iq = np.clip(np.rint(iq), -8, 7).astype(np.int64)
+    return ingress.pack_streams(iq)
+
+
 def memory_chips(rng):
     return rng.integers(0, 2, CODE_LENGTH)
 
@@ -159,8 +174,12 @@ async def write_reacq_settings(firmware, settings):
     await firmware.write("REACQ_RATIO", settings.ratio)
 
 
-async def push_job(tb, job):
-    """Stages and pushes one job; returns the sample index just before the push."""
+async def push_job(tb, job, at_index=None):
+    """Stages and pushes one job; returns the sample index just before the push.
+
+    With at_index the push is written in the first cycle of that sample, so that pushes at equal sample
+    phases give equal capture phases.
+    """
     firmware = tb.firmware
     source = job.stream | job.reuse << 4 | job.code_src << 8 | job.code_lane << 12 | job.code_index << 16
     await firmware.write("JOB_SOURCE", source)
@@ -177,6 +196,10 @@ async def push_job(tb, job):
     await firmware.write("JOB_RATIO", job.ratio)
     await firmware.write("JOB_TARGET", job.target_slot | job.target_valid << 31)
     await firmware.write("JOB_CAPTURE_FREQ", job.capture_freq & 0xFFFF_FFFF)
+    if at_index is not None:
+        await tb.wait_until(at_index - 2)
+        while int(tb.dut.frame_index.value) < at_index:
+            await RisingEdge(tb.dut.clk)
     before = int(tb.dut.frame_index.value)
     response = await tb.axil.write(reg("JOB_PUSH"), (0).to_bytes(4, "little"))
     assert int(response.resp) == 0, f"job push refused with response {int(response.resp)}"

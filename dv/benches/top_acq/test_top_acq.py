@@ -331,6 +331,115 @@ async def acq_tie_lowest(dut):
     assert not errors, report(errors + summary)
 
 
+# Capture wipe at the stream's IF
+
+# The satellite sits at these carriers on streams 0 to 3, one hertz off each
+STREAM_IF_HZ = (0.0, 2.5e6, -2.5e6, 4.5e6)
+IF_SLOTS = (0, 4, 8, 12)
+IF_POWER_DB = 1.0
+# A 5-sample sum passes a tone at 2.5 MHz with a gain of |sin(5 pi x) / sin(pi x)| / 5, x = 2.5 / 20.46,
+# which is 6.0 dB down, so the model's loss must fall near that
+WORD_ZERO_LOSS_DB = (5.0, 7.0)
+JOB_SAMPLES = 14_000
+
+
+def power_db(power, reference):
+    return 10 * np.log10(max(power, 1) / max(reference, 1))
+
+
+@cocotb.test()
+async def acq_capture_if(dut):
+    """One satellite at IF 0, +2.5, -2.5 and +4.5 MHz on the four streams, each job capturing at its
+    stream's IF as software would: the same winner hypothesis, peak powers within 1 dB of the 0 Hz one
+    and handoffs at the absolute carrier. A job at +2.5 MHz capturing at word 0 loses about 6 dB."""
+    lines = 3_000 + 6 * JOB_SAMPLES
+    top = AcqTop(dut, BENCH, lines + 10_000, "acq_capture_if")
+    rng = top.rng
+    chips = memory_chips(rng)
+    doppler_hz = 1.0
+    start = int(rng.integers(0, PERIOD))
+    words = acq_top.if_streams(lines, chips, start, amplitude_for(CN0),
+                               [hz + doppler_hz for hz in STREAM_IF_HZ], rng)
+    await top.start(words, epochs=False)
+    firmware = top.tb.firmware
+    configs = []
+    for stream, slot in enumerate(IF_SLOTS):
+        await firmware.load_memory_code(slot // 4, MEMORY_CODE, 1 - 2 * chips)
+        config, _ = pair_configs(stream & 1, lane.CODE_SRC_MEMORY, STREAM_IF_HZ[stream])
+        config = replace(config, role=lane.ROLE_SINGLE, antenna=stream >> 1)
+        await firmware.commit(slot, config, None, start=False)
+        configs.append(config)
+    errors = []
+
+    # A one-period job measures the push-to-S0 delay, so the real jobs can capture from a code epoch
+    probe = replace(search_job(configs[0], 0, 0.0, bins=1, target=False), hyp_count=1)
+    pushed = await push_job(top.tb, probe, top.now() + 8)
+    probe_record = (await top.wait_acq_records(1, 4_000))[0]
+    delay = probe_record.s0 - pushed
+    epoch = top.lag + start
+
+    jobs = [search_job(configs[stream], IF_SLOTS[stream], STREAM_IF_HZ[stream], bins=3, threshold=LONG_THRESHOLD,
+                       ratio=RATIO, coherent=16, noncoherent=1) for stream in range(4)]
+    jobs.append(search_job(configs[1], 0, STREAM_IF_HZ[1], bins=3, coherent=16, noncoherent=1, target=False,
+                           capture_hz=0.0))
+    records = [probe_record]
+    for number, job in enumerate(jobs, start=1):
+        at = epoch - delay + PERIOD * -(-(top.now() + 64 - epoch + delay) // PERIOD)
+        await push_job(top.tb, job, at)
+        records = await top.wait_acq_records(number + 1, JOB_SAMPLES)
+    log = await top.tb.read_log()
+
+    wanted_records = []
+    restarts = []
+    for number, (job, record) in enumerate(zip([probe] + jobs, records)):
+        wanted, restart, _ = top.expected(job, chips, record, number=number)
+        errors += compare_acq(record, wanted, f"job {number}")
+        wanted_records.append(wanted)
+        if restart is not None:
+            restarts.append(restart)
+    offsets = [(record.s0 - epoch) % PERIOD for record in records[1:]]
+    if any(offsets):
+        errors.append(f"captures start {offsets} samples after a code epoch, the pushes aimed at 0 "
+                      f"(push to S0 delay {delay})")
+
+    # The wipe keeps the peak where it is and as strong as at 0 Hz
+    reference = wanted_records[1]
+    figures = []
+    for stream in range(4):
+        record = records[1 + stream]
+        level = power_db(record.winner_power, reference.winner_power)
+        figures.append(f"IF {STREAM_IF_HZ[stream] / 1e6:+.1f} MHz: winner hypothesis {record.winner_hyp} bin "
+                       f"{record.winner_bin}, power {record.winner_power} ({level:+.2f} dB)")
+        if (record.winner_hyp, record.winner_bin) != (0, 1):
+            errors.append(f"stream {stream}: winner hypothesis {record.winner_hyp} in bin {record.winner_bin}, the "
+                          f"signal is at hypothesis 0 in bin 1")
+        if abs(level) > IF_POWER_DB:
+            errors.append(f"stream {stream} at {STREAM_IF_HZ[stream] / 1e6:+.1f} MHz: peak {level:+.2f} dB from "
+                          f"the 0 Hz one, more than {IF_POWER_DB} dB")
+
+    # Captured at word 0, the same signal at +2.5 MHz loses what the 5-sample sum takes away
+    loss = -power_db(wanted_records[5].winner_power, wanted_records[2].winner_power)
+    figures.append(f"IF +2.5 MHz captured at word 0: model power {wanted_records[5].winner_power}, {loss:.2f} dB "
+                   f"below the capture at the IF")
+    if not WORD_ZERO_LOSS_DB[0] <= loss <= WORD_ZERO_LOSS_DB[1]:
+        errors.append(f"the model loses {loss:.2f} dB at +2.5 MHz without the wipe, not "
+                      f"{WORD_ZERO_LOSS_DB[0]} to {WORD_ZERO_LOSS_DB[1]} dB")
+
+    # Handoffs carry the absolute carrier of the winning bin
+    seen = [acq.Restart(item["slot"], item["apply_index"], item["carr_freq"] & 0xFFFF_FFFF,
+                        item["code_rate"] & 0xFFFF_FFFF) for item in log.restarts]
+    if seen != restarts:
+        errors.append(f"handoff restarts taken by u_corr {seen}, the model's {restarts}")
+    for restart, stream in zip(restarts, range(4)):
+        error_hz = acq.wrap_signed(restart.carr_freq - acq_top.hz_word(STREAM_IF_HZ[stream] + doppler_hz), 32) \
+            / 2 ** 32 * acq_top.SAMPLE_RATE
+        if restart.slot != IF_SLOTS[stream] or abs(error_hz) > BIN_STEP_HZ / 2:
+            errors.append(f"stream {stream}: restart {restart} is {error_hz:.0f} Hz from the signal's carrier")
+    summary = figures + [f"restarts {seen}"]
+    write_result(top.tb, "acq_capture_if.txt", summary)
+    assert not errors, report(errors + summary)
+
+
 # Recovery without software
 
 SHADE_LINES = 5_800
