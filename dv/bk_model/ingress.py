@@ -251,7 +251,7 @@ def fe_bit(stream, component, bit):
     return 8 * stream + (4 if component == 0 else 0) + bit
 
 
-def stuck_event_detail(sequence, newly_stuck):
+def window_event_detail(sequence, newly_stuck):
     detail = sequence & ((1 << SEQUENCE_BITS) - 1)
     if newly_stuck:
         lowest = (newly_stuck & -newly_stuck).bit_length() - 1
@@ -297,6 +297,8 @@ class IngressCore:
         self.previous_gap = False
         self.blank_counts = [0] * NUM_STREAMS
         self.gap_count = 0
+        self.gap_run_count = 0
+        self.blank_run_count = 0
         self.events = []
         self.windows = []
         self.sequence = 0
@@ -342,12 +344,11 @@ class IngressCore:
                 self.hold_counters[stream] -= 1
             if blanked[stream]:
                 self.blank_counts[stream] = (self.blank_counts[stream] + 1) % (1 << BLANK_COUNT_BITS)
-                if self.blank_events and not self.previous_blanked[stream]:
-                    self.events.append((EV_FE_BLANK, stream, index))
+                if not self.previous_blanked[stream]:
+                    self.blank_run_count = (self.blank_run_count + 1) % (1 << COUNTER_BITS)
+                    if self.blank_events:
+                        self.events.append((EV_FE_BLANK, stream, index))
             self.previous_blanked[stream] = blanked[stream]
-
-        # Gap runs, counted only for popped gap entries
-        # The caller marks a popped gap entry with blank=True and gap=True through step_entry.
 
         # DC removal of the samples that are neither blank nor blanked
         out = np.zeros((NUM_STREAMS, 2), dtype=np.int64)
@@ -389,8 +390,10 @@ class IngressCore:
         if popped is not None:
             if blank:
                 self.gap_count = (self.gap_count + 1) % (1 << COUNTER_BITS)
-                if self.gap_events and not self.previous_gap:
-                    self.events.append((EV_FE_GAP, 0, index))
+                if not self.previous_gap:
+                    self.gap_run_count = (self.gap_run_count + 1) % (1 << COUNTER_BITS)
+                    if self.gap_events:
+                        self.events.append((EV_FE_GAP, 0, index))
             self.previous_gap = bool(blank)
         return self.step(index, blank, word)
 
@@ -408,8 +411,44 @@ class IngressCore:
         self.published = self.counting
         self.windows.append(WindowResult(self.sequence, index, self.counting, self.entries, stuck,
                                          level, newly_stuck))
-        self.events.append((EV_FE_WINDOW, stuck_event_detail(self.sequence, newly_stuck), index))
+        self.events.append((EV_FE_WINDOW, window_event_detail(self.sequence, newly_stuck), index))
         self._restart_counts()
+
+
+def event_source(event):
+    """The holding register an ingress event waits in: one per type, and one per stream for FE_BLANK."""
+    kind, detail, _ = event
+    return (kind, detail) if kind == EV_FE_BLANK else (kind, 0)
+
+
+def merge_held(events, held):
+    """The events the queue takes when the event port is held not ready over sample ranges.
+
+    `held` lists (first, last) sample indices, both included, over which no event is taken, with no
+    event within a few frames of either end. A gap or blank event that arises while an earlier one of
+    its source still waits is merged into it and keeps nothing of its own. Returns the events taken,
+    in occurrence order per source, and the merges of each type.
+    """
+    taken = []
+    merges = {EV_FE_GAP: 0, EV_FE_BLANK: 0}
+    waiting = {}
+    spans = sorted(held)
+    for event in events:
+        index = event[2]
+        span = next((span for span in spans if span[0] <= index <= span[1]), None)
+        if span is None:
+            taken.append(event)
+            continue
+        source = (span, event_source(event))
+        if source not in waiting:
+            waiting[source] = event
+            taken.append(event)
+        elif event[0] in merges:
+            merges[event[0]] += 1
+        else:
+            raise ValueError(f"event {event} arises while {waiting[source]} waits, and only gap and blank "
+                             f"events merge")
+    return taken, merges
 
 
 def histogram_words(histogram):
