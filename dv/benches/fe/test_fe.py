@@ -894,10 +894,117 @@ async def core_reset_mid_window(dut):
     await ReadOnly()
     cleared = {name: int(getattr(dut, name).value) for name in
                ("window_sequence", "window_valid", "window_end", "stuck_status", "stuck_level",
-                "blank_count", "gap_count", "hist_read_data")}
+                "blank_count", "gap_count", "gap_run_count", "blank_run_count", "hist_read_data")}
     await run_frames(dut, 20)
     await bench.restart_window(window)
     await run_frames(dut, 2 * window + 10)
     model = feature_model(thresholds, holds)
     await finish_features(bench, model)
     assert all(value == 0 for value in cleared.values()), f"after core reset: {cleared}"
+
+
+# Run counters with the event port held back
+
+PULSE_SAMPLE = (7, -8)
+PULSE_THRESHOLD = 64
+BURST_LENGTH = 120
+BURST_MARGIN = 20
+
+
+def quiet_word(rng):
+    """A port word whose four samples stay well below the pulse threshold."""
+    return ingress.pack_word([[rng.randrange(-3, 4), rng.randrange(-3, 4)] for _ in range(NUM_STREAMS)])
+
+
+def pulse_word(word, streams):
+    values = ingress.unpack_word(word)
+    for stream in streams:
+        values[stream] = PULSE_SAMPLE
+    return ingress.pack_word(values)
+
+
+def burst_plan(count, bursts, rng):
+    """Quiet samples with runs of gaps and of pulses. Each burst (first sample, stream) alternates gap
+    runs of 1 to 3 samples with pulse runs of 1 or 2 samples on its stream, 10 samples apart. Returns
+    the plan and the runs it holds: gap runs and pulse runs per stream."""
+    plan = [(1, quiet_word(rng)) for _ in range(count)]
+    gap_runs = 0
+    pulse_runs = [0] * NUM_STREAMS
+    for first, stream in bursts:
+        for step in range(BURST_LENGTH // 10):
+            start = first + 10 * step
+            if step % 2 == 0:
+                for number in range(start, start + 1 + step % 3):
+                    plan[number] = (0, 0)
+                gap_runs += 1
+            else:
+                for number in range(start, start + 1 + (step // 2) % 2):
+                    plan[number] = (1, pulse_word(plan[number][1], (stream,)))
+                pulse_runs[stream] += 1
+    return plan, gap_runs, pulse_runs
+
+
+async def hold_ready(bench, spans):
+    """Holds the event port not ready over the frame spans, and ready in every other frame."""
+    dut = bench.dut
+    while True:
+        await RisingEdge(dut.frame_start)
+        await ReadOnly()
+        index = int(dut.frame_index.value)
+        bench.event_ready_chance = 0.0 if any(first <= index <= last for first, last in spans) else 1.0
+
+
+@cocotb.test()
+async def run_counts_merged(dut):
+    """Bursts of short gaps and pulses while the event port is held not ready, so their events merge:
+    GAP_RUN_COUNT and BLANK_RUN_COUNT equal the runs of the stimulus and the model, and the events
+    taken plus the merges the model predicts equal the counts."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    # Each hold has pulses on one stream only, so the result does not depend on whether the four
+    # streams' pulse events wait in one holding register or in four
+    bursts = [(400, 0), (700, 2), (1000, 1), (1300, 3)]
+    plan, gap_runs, pulse_runs = burst_plan(1700, bursts, rng)
+
+    # With the port ready: a pulse starting on all four streams in one frame, and a lone gap
+    plan[580] = (1, pulse_word(plan[580][1], range(NUM_STREAMS)))
+    pulse_runs = [runs + 1 for runs in pulse_runs]
+    plan[880:882] = [(0, 0), (0, 0)]
+    gap_runs += 1
+
+    thresholds = (PULSE_THRESHOLD,) * NUM_STREAMS
+    holds = (0,) * NUM_STREAMS
+    bench = FeatureBench(dut, plan, 60_000)
+    await bench.start(thresholds, holds)
+    spans = []
+    cocotb.start_soon(hold_ready(bench, spans))
+    await run_frames(dut, 300)
+    offset = bench.frame_offset()
+    assert offset is not None, "no unique frame to place the holds with"
+    spans += [(first - BURST_MARGIN - offset, first + BURST_LENGTH + BURST_MARGIN - offset)
+              for first, _ in bursts]
+    await run_frames(dut, 1500)
+
+    await bench.drain_events()
+    model = feature_model(thresholds, holds)
+    bench.replay(model)
+    taken, merges = ingress.merge_held(bench.model_events, spans)
+    bench.model_events = taken
+    bench.check_model(model)
+
+    seen = {"gap": int(dut.gap_run_count.value), "blank": int(dut.blank_run_count.value)}
+    stimulus = {"gap": gap_runs, "blank": sum(pulse_runs)}
+    modelled = {"gap": model.gap_run_count, "blank": model.blank_run_count}
+    events = {"gap": sum(1 for kind, *_ in bench.events if kind == ingress.EV_FE_GAP),
+              "blank": sum(1 for kind, *_ in bench.events if kind == ingress.EV_FE_BLANK)}
+    merged = {"gap": merges[ingress.EV_FE_GAP], "blank": merges[ingress.EV_FE_BLANK]}
+    if seen != stimulus or seen != modelled:
+        bench.fail(f"run counts (gap, blank) {seen}, stimulus {stimulus}, model {modelled}")
+    for name in seen:
+        if events[name] + merged[name] != seen[name]:
+            bench.fail(f"{name} runs: {events[name]} events taken and {merged[name]} merges, count {seen[name]}")
+        if not merged[name]:
+            bench.fail(f"the model merges no {name} event, so the holds show nothing")
+    for message in bench.errors[:20]:
+        dut._log.error(message)
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+    dut._log.info(f"runs {seen}, events taken {events}, merges {merged}, holds over frames {spans}")
