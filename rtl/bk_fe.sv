@@ -48,6 +48,8 @@ module bk_fe
     output logic   [    FE_COUNT_W-1:0]                 overflow_count,
     output logic   [    FE_COUNT_W-1:0]                 gap_count,
     output logic   [   NUM_STREAMS-1:0][FE_COUNT_W-1:0] blank_count,
+    output logic   [    FE_COUNT_W-1:0]                 gap_run_count,
+    output logic   [    FE_COUNT_W-1:0]                 blank_run_count,
     output logic   [    SEQUENCE_W-1:0]                 window_sequence,
     output logic                                        window_valid,
     output logic   [SAMPLE_INDEX_W-1:0]                 window_end,
@@ -195,7 +197,8 @@ module bk_fe
       .gap_start      (gap_start),
       .underflow_count(underflow_count),
       .overflow_count (overflow_count),
-      .gap_count      (gap_count)
+      .gap_count      (gap_count),
+      .gap_run_count  (gap_run_count)
   );
 
   // Pulse blanking, decided in the last cycle of the frame
@@ -211,6 +214,7 @@ module bk_fe
       .frame_blanked(frame_blanked),
       .run_start    (blank_start),
       .blank_count  (blank_count),
+      .run_count    (blank_run_count),
       .blank_pulse  (blank_pulse)
   );
 

@@ -8,7 +8,8 @@ module bk_fe_blank
   import bk_pkg::*;
 #(
     localparam int unsigned POWER_W = 8,
-    localparam int unsigned COUNT_W = 32
+    localparam int unsigned COUNT_W = 32,
+    localparam int unsigned STEP_W  = $clog2(NUM_STREAMS + 1)
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
@@ -21,6 +22,7 @@ module bk_fe_blank
     output logic                                  frame_blanked,
     output logic   [NUM_STREAMS-1:0]              run_start,
     output logic   [NUM_STREAMS-1:0][COUNT_W-1:0] blank_count,
+    output logic   [    COUNT_W-1:0]              run_count,
     output logic                                  blank_pulse
 );
 
@@ -29,6 +31,7 @@ module bk_fe_blank
   logic [NUM_STREAMS-1:0][POWER_W-1:0] hold_count;
   logic [NUM_STREAMS-1:0] blanked_q;
   logic [NUM_STREAMS-1:0] count_q;
+  logic [STEP_W-1:0] run_step;
 
   function automatic logic [POWER_W-1:0] power(input bk_iq_t sample);
     logic signed [POWER_W-1:0] i_wide;
@@ -57,6 +60,14 @@ module bk_fe_blank
     end
   end
 
+  // Runs started in the frame, from the registered run starts
+  always_comb begin
+    run_step = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      run_step = run_step + STEP_W'(run_start[s]);
+    end
+  end
+
   // Run starts, flag and counts
   // blanked_q keeps the previous frame's decision, so a run starts where it was clear.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -67,6 +78,7 @@ module bk_fe_blank
       count_q       <= '0;
       blank_pulse   <= 1'b0;
       blank_count   <= '0;
+      run_count     <= '0;
     end else begin
       run_start <= '0;
       count_q   <= '0;
@@ -81,6 +93,9 @@ module bk_fe_blank
         if (count_q[s]) begin
           blank_count[s] <= blank_count[s] + 1'b1;
         end
+      end
+      if (run_start != '0) begin
+        run_count <= run_count + COUNT_W'(run_step);
       end
     end
   end
@@ -111,6 +126,32 @@ module bk_fe_blank
   endproperty
   a_run_start_is_blanked :
   assert property (p_run_start_is_blanked);
+
+  property p_run_counted;
+    @(posedge clk) disable iff (!rst_n) run_start != '0 |=> run_count == $past(
+        run_count
+    ) + COUNT_W'($countones(
+        $past(run_start)
+    ));
+  endproperty
+  a_run_counted :
+  assert property (p_run_counted);
+
+  property p_run_count_holds;
+    @(posedge clk) disable iff (!rst_n) run_start == '0 |=> $stable(
+        run_count
+    );
+  endproperty
+  a_run_count_holds :
+  assert property (p_run_count_holds);
+
+  property p_run_start_in_frame_start;
+    @(posedge clk) disable iff (!rst_n) run_start != '0 |-> $past(
+        load
+    );
+  endproperty
+  a_run_start_in_frame_start :
+  assert property (p_run_start_in_frame_start);
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_count_checks
     property p_count_steps;

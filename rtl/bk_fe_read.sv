@@ -31,7 +31,8 @@ module bk_fe_read
     output logic                     gap_start,
     output logic   [    COUNT_W-1:0] underflow_count,
     output logic   [    COUNT_W-1:0] overflow_count,
-    output logic   [    COUNT_W-1:0] gap_count
+    output logic   [    COUNT_W-1:0] gap_count,
+    output logic   [    COUNT_W-1:0] gap_run_count
 );
 
   logic underflow;
@@ -126,6 +127,7 @@ module bk_fe_read
       underflow_count <= '0;
       overflow_count  <= '0;
       gap_count       <= '0;
+      gap_run_count   <= '0;
     end else begin
       underflow_q     <= underflow;
       gap_q           <= gap;
@@ -143,6 +145,9 @@ module bk_fe_read
       end
       if (gap_q) begin
         gap_count <= gap_count + 1'b1;
+      end
+      if (gap_start) begin
+        gap_run_count <= gap_run_count + 1'b1;
       end
     end
   end
@@ -233,6 +238,22 @@ module bk_fe_read
   endproperty
   a_underflow_count_holds :
   assert property (p_underflow_count_holds);
+
+  property p_gap_run_counted;
+    @(posedge clk) disable iff (!rst_n) gap_start |=> gap_run_count == $past(
+        gap_run_count
+    ) + 1'b1;
+  endproperty
+  a_gap_run_counted :
+  assert property (p_gap_run_counted);
+
+  property p_gap_run_count_holds;
+    @(posedge clk) disable iff (!rst_n) !gap_start |=> $stable(
+        gap_run_count
+    );
+  endproperty
+  a_gap_run_count_holds :
+  assert property (p_gap_run_count_holds);
 `endif
 
 endmodule

@@ -43,6 +43,8 @@ module bk_host_regs_global
     output logic [      WINDOW_W-1:0]       window_length,
     output logic                            window_restart,
     input  logic [   NUM_STREAMS-1:0][31:0] blank_count,
+    input  logic [              31:0]       gap_run_count,
+    input  logic [              31:0]       blank_run_count,
     input  logic [              15:0]       window_sequence,
     input  logic                            window_valid,
     input  logic [SAMPLE_INDEX_W-1:0]       window_end,
@@ -112,6 +114,8 @@ module bk_host_regs_global
   localparam logic [7:0] W_IRQ_STATUS = 8'h20;
   localparam logic [7:0] W_IRQ_ENABLE = 8'h21;
   localparam logic [7:0] W_IRQ_PENDING = 8'h22;
+  localparam logic [7:0] W_GAP_RUN = 8'h24;
+  localparam logic [7:0] W_BLANK_RUN = 8'h25;
   localparam logic [7:0] W_EVENT0 = 8'h28;
   localparam logic [7:0] W_EVENT1 = 8'h29;
   localparam logic [7:0] W_EVENT2 = 8'h2A;
@@ -188,6 +192,8 @@ module bk_host_regs_global
       W_IRQ_STATUS: read_data = irq_status;
       W_IRQ_ENABLE: read_data = irq_enable;
       W_IRQ_PENDING: read_data = irq_status & irq_enable;
+      W_GAP_RUN: read_data = gap_run_count;
+      W_BLANK_RUN: read_data = blank_run_count;
       W_EVENT0: begin
         read_data[31]   = event_valid;
         read_data[14:8] = event_valid ? event_head.slot : '0;

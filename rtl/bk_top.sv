@@ -111,6 +111,8 @@ module bk_top
   logic fe_event_ready;
   bk_event_t fe_event;
   logic [NUM_STREAMS-1:0][31:0] blank_count;
+  logic [31:0] gap_run_count;
+  logic [31:0] blank_run_count;
   logic [15:0] window_sequence;
   logic window_valid;
   logic [SAMPLE_INDEX_W-1:0] window_end;
@@ -152,6 +154,8 @@ module bk_top
       .overflow_count (overflow_count),
       .gap_count      (gap_count),
       .blank_count    (blank_count),
+      .gap_run_count  (gap_run_count),
+      .blank_run_count(blank_run_count),
       .window_sequence(window_sequence),
       .window_valid   (window_valid),
       .window_end     (window_end),
@@ -299,6 +303,8 @@ module bk_top
       .window_length   (window_length),
       .window_restart  (window_restart),
       .blank_count     (blank_count),
+      .gap_run_count   (gap_run_count),
+      .blank_run_count (blank_run_count),
       .window_sequence (window_sequence),
       .window_valid    (window_valid),
       .window_end      (window_end),
