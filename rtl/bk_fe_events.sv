@@ -2,8 +2,9 @@
 //
 // Window ends, gap runs and blanking runs each have a holding register, and the held event with the
 // lowest type moves to the output register first, window before gap before blank streams 0 to 3.
-// The output register keeps its event until the queue takes it. A run that starts while the
-// previous event of its source still waits is merged into it.
+// The output register keeps its event until the queue takes it and loads only while empty, so a
+// taken event is followed by one idle cycle. A run that starts while the previous event of its source
+// still waits is merged into it.
 module bk_fe_events
   import bk_pkg::*;
 #(
@@ -49,8 +50,11 @@ module bk_fe_events
     end
   end
 
-  // The lowest held source moves to the output register whenever it is free
-  assign out_load = !event_valid || event_ready;
+  // Output register
+  // Only an empty output register loads, and the queue's ready just clears event_valid. The ready
+  // comes late out of the queue's priority pick, and loading on it would put it on the enables of
+  // every holding and output flop.
+  assign out_load = !event_valid;
 
   always_comb begin
     take   = '0;
@@ -82,6 +86,8 @@ module bk_fe_events
       if (out_load) begin
         event_valid <= held != '0;
         event_out   <= picked;
+      end else if (event_ready) begin
+        event_valid <= 1'b0;
       end
     end
   end
@@ -108,6 +114,18 @@ module bk_fe_events
   endproperty
   a_event_stable :
   assert property (p_event_stable);
+
+  property p_idle_after_take;
+    @(posedge clk) disable iff (!rst_n) event_valid && event_ready |=> !event_valid;
+  endproperty
+  a_idle_after_take :
+  assert property (p_idle_after_take);
+
+  property p_take_into_empty;
+    @(posedge clk) disable iff (!rst_n) take != '0 |-> !event_valid;
+  endproperty
+  a_take_into_empty :
+  assert property (p_take_into_empty);
 
   property p_take_held;
     @(posedge clk) disable iff (!rst_n) (take & ~held) == '0;
