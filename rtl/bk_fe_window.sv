@@ -140,14 +140,31 @@ module bk_fe_window
     end
   end
 
+  // Bank clears and copies
+  // Each bank has its own clear and copy flops, loaded a cycle early with what restart || publish_q
+  // and publish_q && !restart will be. The 6,144 bank flops then hang off flops of their own rather
+  // than off the restart, which was the latest path of the ingress.
+  logic [COMPONENTS-1:0] clear_bank;
+  logic [COMPONENTS-1:0] publish_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_bank   <= '0;
+      publish_bank <= '0;
+    end else begin
+      clear_bank   <= {COMPONENTS{window_restart || (settle_q && !restart)}};
+      publish_bank <= {COMPONENTS{settle_q && !restart && !window_restart}};
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counting <= '0;
-    end else if (restart || publish_q) begin
-      counting <= '0;
     end else begin
       for (int c = 0; c < COMPONENTS; c++) begin
-        if (write_en_q[c]) begin
+        if (clear_bank[c]) begin
+          counting[c] <= '0;
+        end else if (write_en_q[c]) begin
           counting[c][bin_q[c]] <= read_q[c] + 1'b1;
         end
       end
@@ -206,7 +223,18 @@ module bk_fe_window
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      published       <= '0;
+      published <= '0;
+    end else begin
+      for (int c = 0; c < COMPONENTS; c++) begin
+        if (publish_bank[c]) begin
+          published[c] <= counting[c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       window_sequence <= '0;
       valid           <= 1'b0;
       end_index       <= '0;
@@ -221,7 +249,6 @@ module bk_fe_window
       stuck_pulse  <= 1'b0;
       event_valid  <= 1'b0;
       if (publish_q && !restart) begin
-        published                                        <= counting;
         window_sequence                                  <= window_sequence + 1'b1;
         valid                                            <= 1'b1;
         end_index                                        <= index;
@@ -288,6 +315,20 @@ module bk_fe_window
   endproperty
   a_published_stable :
   assert property (p_published_stable);
+
+  for (genvar c = 0; c < COMPONENTS; c++) begin : g_bank_checks
+    property p_clear_bank;
+      @(posedge clk) disable iff (!rst_n) clear_bank[c] == (restart || publish_q);
+    endproperty
+    a_clear_bank :
+    assert property (p_clear_bank);
+
+    property p_publish_bank;
+      @(posedge clk) disable iff (!rst_n) publish_bank[c] == (publish_q && !restart);
+    endproperty
+    a_publish_bank :
+    assert property (p_publish_bank);
+  end
 
   property p_write_after_read;
     @(posedge clk) disable iff (!rst_n) write_en_q != '0 |-> $past(
