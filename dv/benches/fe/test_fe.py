@@ -963,7 +963,8 @@ async def run_counts_merged(dut):
     # Each hold has pulses on one stream only, so the result does not depend on whether the four
     # streams' pulse events wait in one holding register or in four
     bursts = [(400, 0), (700, 2), (1000, 1), (1300, 3)]
-    plan, gap_runs, pulse_runs = burst_plan(1700, bursts, rng)
+    # The plan outlasts the run, as the bench presents loud random words after its end
+    plan, gap_runs, pulse_runs = burst_plan(2400, bursts, rng)
 
     # With the port ready: a pulse starting on all four streams in one frame, and a lone gap
     plan[580] = (1, pulse_word(plan[580][1], range(NUM_STREAMS)))
@@ -1004,7 +1005,5 @@ async def run_counts_merged(dut):
             bench.fail(f"{name} runs: {events[name]} events taken and {merged[name]} merges, count {seen[name]}")
         if not merged[name]:
             bench.fail(f"the model merges no {name} event, so the holds show nothing")
-    for message in bench.errors[:20]:
-        dut._log.error(message)
     assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
     dut._log.info(f"runs {seen}, events taken {events}, merges {merged}, holds over frames {spans}")
