@@ -7,9 +7,9 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from bk_model import ingress, records
 from chain_env import Firmware, compare_records, record_invariants, reg, report, word_streams
-from events_env import (EPOCH_PERIOD, MEAS_BASE, PAIR_SLAVE, build_parity_model, check_frames, gap_frames, irq_check,
-                        model_errors, ring_contents, scenario_for, start_bench, start_scenario_pair, start_traffic,
-                        wait_valid)
+from events_env import (EPOCH_PERIOD, MEAS_BASE, PAIR_SLAVE, build_parity_model, check_frames, event_source,
+                        gap_frames, ingress_lane_frames, irq_check, model_errors, ring_contents, scenario_for,
+                        start_bench, start_scenario_pair, start_traffic, wait_valid)
 
 BENCH = "top_ingress"
 BLANK_THRESHOLD = 80
@@ -351,7 +351,8 @@ async def ingress_reset_core_mid_window(dut):
 
     tb.firmware = firmware = Firmware(tb.axil)
     names = ("INGRESS_CTRL", "BLANK_CTRL", "BLANK_HOLD", "INGRESS_WINDOW", "STUCK_STATUS", "STUCK_LEVEL",
-             "WINDOW_STATUS", "WINDOW_END_LO", "WINDOW_END_HI", "GAP_COUNT", "UNDERFLOW_COUNT")
+             "WINDOW_STATUS", "WINDOW_END_LO", "WINDOW_END_HI", "GAP_COUNT", "UNDERFLOW_COUNT", "GAP_RUN_COUNT",
+             "BLANK_RUN_COUNT")
     values = {name: await firmware.read(name) for name in names}
     values.update({f"BLANK_COUNT{stream}": await firmware.read("BLANK_COUNT", stream) for stream in range(4)})
     bins = [await firmware.axil.read_dword(ingress.histogram_address(stream, component, bin_index))
@@ -380,4 +381,108 @@ async def ingress_reset_core_mid_window(dut):
         start = window_start_from(first_end, WINDOW, written, errors)
         run_ingress(core, frames, window_settings(start, WINDOW))
         compare_windows(read, core, errors)
+    assert not errors, report(errors)
+
+
+# Run counters
+
+RUN_THRESHOLD = 100
+RUN_PULSE_BYTE = 0x88
+RUN_SPACING = 6
+QUEUE_DEPTH = 64
+
+
+def run_burst(first_line, items, rng):
+    """Gap runs of 1 to 3 lines and pulse runs of 1 or 2 lines on one to four streams, taking turns
+    RUN_SPACING lines apart. Returns the gaps (line, length) and the pulses (line, length, streams)."""
+    gaps = []
+    pulses = []
+    for number in range(items):
+        line = first_line + RUN_SPACING * number
+        if number % 2 == 0:
+            gaps.append((line, 1 + int(rng.integers(3))))
+        else:
+            streams = sorted(int(stream) for stream in rng.choice(4, 1 + int(rng.integers(4)), replace=False))
+            pulses.append((line, 1 + int(rng.integers(2)), streams))
+    return gaps, pulses
+
+
+def per_source(events):
+    found = {}
+    for key in events:
+        found.setdefault(event_source(key), []).append(key)
+    return found
+
+
+@cocotb.test()
+async def ingress_run_counts(dut):
+    """Bursts of short gaps and pulses on all four streams, read over AXI4-Lite: GAP_RUN_COUNT and
+    BLANK_RUN_COUNT equal the runs of the stimulus and the model while events are queued, dropped by the
+    full queue and turned off, and the events taken plus the drops equal the runs of the first burst."""
+    samples = 6_000
+    tb = await start_bench(dut, samples + 2000, "ingress_run_counts", BENCH)
+    firmware = tb.firmware
+    errors = []
+    rng = np.random.default_rng(cocotb.RANDOM_SEED)
+
+    # The first burst makes more events than the queue holds, the second comes with events off
+    first_gaps, first_pulses = run_burst(3_000, 100, rng)
+    second_gaps, second_pulses = run_burst(4_200, 30, rng)
+    tb.noise_stream(samples, cocotb.RANDOM_SEED, sigma=1.5, gaps=first_gaps + second_gaps)
+    for line, length, streams in first_pulses + second_pulses:
+        for number in range(line, line + length):
+            word = int(tb.words[number])
+            for stream in streams:
+                word = (word & ~(0xFF << (8 * stream))) | (RUN_PULSE_BYTE << (8 * stream))
+            tb.words[number] = word
+    tb.write_stream(tb.valid, tb.words)
+    await tb.load_tables()
+    await firmware.write("BLANK_CTRL", every_stream(RUN_THRESHOLD))
+    await tb.play()
+    lag, live = await tb.find_lag(tb.words)
+    stimulus = {"gap": len(first_gaps) + len(second_gaps),
+                "blank": sum(len(streams) for _, _, streams in first_pulses + second_pulses)}
+    first_runs = len(first_gaps) + sum(len(streams) for _, _, streams in first_pulses)
+
+    # Counts before the bursts, which hold the gap that the port showed before the player started
+    names = ("GAP_RUN_COUNT", "BLANK_RUN_COUNT", "EVENT_DROP_COUNT")
+    assert int(dut.frame_index.value) < 3_000 + lag - 200, "the first burst began before the counts were read"
+    await firmware.pop_events(limit=70)
+    before = {name: await firmware.read(name) for name in names}
+    await tb.wait_until(3_000 + RUN_SPACING * 100 + lag + 100)
+    await firmware.write("INGRESS_CTRL", reg("INGRESS_GAP_EVENT_OFF") | reg("INGRESS_BLANK_EVENT_OFF"))
+    events_off = int(dut.frame_index.value)
+    await tb.wait_until(4_200 + RUN_SPACING * 30 + lag + 100)
+    after = {name: await firmware.read(name) for name in names}
+    events = await firmware.pop_events(limit=QUEUE_DEPTH + 8)
+    counts = {name: (after[name] - before[name]) & 0xFFFF_FFFF for name in names}
+
+    log = await tb.read_log()
+    core = ingress.IngressCore(thresholds=[RUN_THRESHOLD] * 4)
+    lane_frames = ingress_lane_frames(core, tb.words, tb.valid, lag, live, min(log.frames), max(log.frames))
+    mismatch = check_frames(log, lane_frames)
+    if mismatch is not None:
+        errors.append(f"frames taken by u_corr against the ingress model: {mismatch}")
+    seen = {"gap": counts["GAP_RUN_COUNT"], "blank": counts["BLANK_RUN_COUNT"]}
+    modelled = {"gap": core.gap_run_count, "blank": core.blank_run_count}
+    if seen != stimulus or seen != modelled:
+        errors.append(f"run counts over the bursts {seen}, stimulus {stimulus}, model {modelled}")
+
+    # The queue takes events until it is full and drops the rest, so each source's events read are the
+    # first of the model's. Nothing after the write that turned events off may be queued.
+    taken = [(item["kind"], item["slot"], item["detail"], item["index"]) for item in events]
+    wanted = [(kind, 0, detail, index) for kind, detail, index in core.events if index < events_off]
+    if len(wanted) != first_runs:
+        errors.append(f"the model makes {len(wanted)} events in the first burst for {first_runs} runs")
+    for source, got in per_source(taken).items():
+        want = per_source(wanted).get(source, [])
+        if got != want[:len(got)]:
+            errors.append(f"{source} events read {got[:4]}, the model's first {want[:4]}")
+    if len(taken) + counts["EVENT_DROP_COUNT"] != first_runs:
+        errors.append(f"{len(taken)} events read and {counts['EVENT_DROP_COUNT']} dropped for {first_runs} runs")
+    if len(taken) != QUEUE_DEPTH or not counts["EVENT_DROP_COUNT"]:
+        errors.append(f"{len(taken)} events read, {counts['EVENT_DROP_COUNT']} dropped: the queue never filled")
+    tb.write_result("ingress_run_counts.txt",
+                    f"runs {seen}, events read {len(taken)}, dropped {counts['EVENT_DROP_COUNT']}, events off "
+                    f"from sample {events_off}\n")
     assert not errors, report(errors)
