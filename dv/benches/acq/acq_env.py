@@ -320,5 +320,6 @@ def random_job(rng, hyp_limit=48, span_limit=3000):
         coherent=coherent,
         noncoherent=noncoherent,
         shift=rng.randrange(8),
+        capture_freq=rng.randrange(1 << 32),
     )
     return job, chips

@@ -65,7 +65,8 @@ def rising_job(code_length, hyp_count, hyp_start=0):
 
 @cocotb.test()
 async def acq_winner_random(dut):
-    """Random jobs on noise and planted signals, every bin against the exhaustive model."""
+    """Random jobs on noise and planted signals, with random capture words that the replay words are taken
+    against, every bin and segment against the exhaustive model."""
     bench = await start_bench(dut, 900_000)
     rng = bench.np_rng
 
