@@ -55,6 +55,15 @@ and compared with the model's, in order.
        hypotheses apart. The record, the restart and the result register file equal the model, the
        lower hypothesis in bin 0 wins and the equal peak is the runner-up.
      - ``top_acq``
+   * - ``acq_capture_if``
+     - One satellite with the same code timing on the four streams at IF 0, +2.5, -2.5 and +4.5 MHz,
+       each job capturing at its stream's IF (``JOB_CAPTURE_FREQ`` and ``JOB_CENTER_FREQ`` set from
+       the IF) and pushed so that every capture starts at a code epoch. Records equal to the model,
+       the same winner hypothesis and bin on every stream, each peak within 1 dB of the 0 Hz one,
+       and handoff restarts equal to the model's and within half a bin of the absolute carrier. A
+       fifth job at +2.5 MHz captured at word 0 matches the model, which loses 5 to 7 dB against
+       the capture at the IF, so a design that ignored the word would fail the 1 dB check.
+     - ``top_acq``
    * - ``acq_handoff_cancel``
      - A commit without start and a commit with start, each written after the push of a job that
        targets the slot, cancel the handoffs: ``CANCELLED`` records equal to the model,
@@ -145,6 +154,14 @@ Each acquisition and recovery rule is asserted at the top level by these tests:
    * - A commit and a restart to the target after the push cancel the handoff with an event
      - ``acq_handoff_cancel``
      -
+   * - The capture is wiped at ``JOB_CAPTURE_FREQ`` before the 5-sample sum, so a satellite away
+       from the stream's centre keeps its power, and the handoff carries the absolute carrier of the
+       winning bin
+     - ``acq_capture_if``
+     - IF up to 4.5 MHz, and the loss without the wipe
+   * - A reuse job's replay words are taken against the word its capture was made with
+     - ``acq_no_signal_reuse``
+     - the reuse job has a capture word of its own, 3 kHz away
    * - A master LOST while its slave has signal is reacquired and the pair returns to TRACK
        with no register write, events in order
      - ``recovery_master_lost``
@@ -212,6 +229,31 @@ Each runs with ``make test BENCH=top_acq TESTCASE=<test>``. Under a load of abou
 present design. On the same loaded machine it ran at about 130 samples per second, so its 1.17
 million samples would need about 2.5 hours, beyond the bench's limit of an hour.
 ``recovery_slave_blockage`` checks the same rules, through slave LOST, within CI.
+
+The capture itself is checked at the unit level in the acquisition path bench (bk_acqq with bk_snap
+and bk_acq), whose frames carry random samples with about 3% blank or blanked frames. There every
+replay sample bk_snap sends is compared with the model's replay of the model's capture, so a capture
+fault shows sample for sample wherever the replay wipe does not hide it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - What it checks
+     - Bench
+   * - ``acqq_capture_wipe``
+     - Four software captures at random capture words with shifts of 0, 3, 5 and 7, a reuse job with
+       a word of its own, and a reacquisition job. Every replay sample and segment word equal to the
+       model, the capture word of each capture request, the search job's word (the recorded one
+       for the reuse job, the request's carrier for the reacquisition job), records and bins. The
+       capture NCO runs on over blank frames, and the wipe changes most decimated samples of the
+       first capture.
+     - ``acqq``
+   * - ``acq_winner_random``
+     - Random jobs with random capture words in the bk_acq bench, where the capture is loaded
+       directly, so the segment words are checked against ``5 x (f_b - F_cap)``.
+     - ``acq``
 
 The acquisition chain is also run at its product size, 512 PEs, in the bk_acq bench harness, with
 every bin compared with the exhaustive model.
@@ -491,12 +533,13 @@ carrier phase must equal its master's plus its own relative phase.
      - Within about 50 samples: gap runs of 1, 1, 2 and 5 samples, pulses on one, two and four
        streams, a window end, code parity errors of a memory-code single, a restart job, an epoch
        skipped behind a stalled write address channel, and an acquisition job whose record is
-       dropped by the disabled ring. The events of each source (ingress, correlator, chain tail,
-       acquisition, measurement, DMA), read through the event words, equal that source's model in
-       order. Across sources an event may stand ahead of a later one only if its sample index is at
-       most 3 samples past the later one's (258 for a chain tail event, whose index is its dump's).
-       Gap, blank and code parity counts, no dropped event, the interrupt bits, dumps against the
-       model and the invariants on every record.
+       dropped by the disabled ring. The events of each source, read through the event words, equal
+       that source's model in the order they occurred. The sources are the event queue's, with each
+       ingress condition (underflow, overflow, window, gap) and each stream's pulses as a source of
+       its own. The order across sources is left free by the interface and is not checked, and the
+       result file counts the pairs taken against their sample order. Gap, blank and code parity
+       counts, no dropped event, the interrupt bits, dumps against the model and the invariants on
+       every record.
      - ``top_events``
    * - ``irq_set_meets_clear``
      - ``FE_WINDOW`` set by a window end (cycle 4 of the window's last frame) while a write of 1 to
@@ -698,18 +741,20 @@ test below.
      - ``ingress_histograms`` (``top_ingress``), and ``irq_set_meets_clear`` for a set meeting a
        clear or an enable
 
-The interface gives a total order only between sources whose events are offered in the same cycle
-(lower type first). The cycle in which each source offers its event is not visible at the top, so
-``event_order_sources`` checks the order within each source exactly and the order across sources
-through the sample indices, with the slack given in its row.
+The interface gives an order across sources only for events offered in the same cycle (lower type
+first), and that cycle is not visible at the top. So ``event_order_sources`` checks the order within
+each source exactly and nothing across sources. Software orders events across sources by their
+sample indices, and those are checked in the comparison of each source with its model.
 
 A gap or blank event that arises while the previous one of its source still waits for the queue is
-merged into it, and the interface gives software nothing that counts the merges. Software learns
-the gaps and blanked samples from ``GAP_COUNT`` and ``BLANK_COUNT``, which count every one, and from
-the interrupt bits. A merge needs the queue to pass over the ingress events for a whole frame, which
-no top-level test reaches, because no source at the top offers lower-type events every cycle for 16
-cycles. ``event_order_sources`` checks the counts against the model next to one event per gap run
-and per blanked run.
+merged into it. ``GAP_RUN_COUNT`` and ``BLANK_RUN_COUNT`` count every run start whatever became of
+its event, so the events taken plus those merged, dropped or turned off add up to the counts. A
+merge needs the queue to pass over the ingress events for a whole frame, which no source at the top
+makes, so merges are made in the fe bench by ``run_counts_merged``. It holds the event port not
+ready over four bursts of gap runs and pulse runs, one stream's pulses to a burst, and checks the
+counters against the runs of the stimulus and the model, and the events taken against the model's
+prediction of the merges. At the top, ``ingress_run_counts`` fills the queue so that events are
+dropped and turns the events off for a second burst.
 
 Top level: ingress
 ------------------
@@ -743,6 +788,14 @@ the chain model, so blanking is checked in every dump as well as in the counts.
    * - ``ingress_reset_fe_mid_window``
      - fe reset in the middle of a window. The window ends on time and its histogram, which counts
        nothing for the blank frames, matches the model.
+     - ``top_ingress``
+   * - ``ingress_run_counts``
+     - Gap runs of 1 to 3 samples and pulse runs of 1 or 2 samples on one to four streams, 100 runs
+       in a first burst and 30 in a second with ``GAP_EVENT_OFF`` and ``BLANK_EVENT_OFF`` set.
+       ``GAP_RUN_COUNT`` and ``BLANK_RUN_COUNT`` read over AXI4-Lite equal the runs of the stimulus
+       and the model, the first burst fills the queue, the events read are each source's first
+       events of the model, and the events read plus ``EVENT_DROP_COUNT`` equal the first burst's
+       runs. Frames against the model.
      - ``top_ingress``
    * - ``ingress_reset_core_mid_window``
      - Core reset in the middle of a window with blanking on. Every ingress register and histogram word
