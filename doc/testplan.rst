@@ -217,13 +217,19 @@ Measured on seed 1 (samples at 20.46 Msps):
      - two peaks of power 74,048 at hypotheses 28 and 60 in each of three bins, winner 28 in
        bin 0, runner-up 60
      - ``acq_tie_lowest``
+   * - Capture at the stream's IF
+     - peaks +0.26, -0.01 and +0.45 dB from the 0 Hz one at +2.5, -2.5 and +4.5 MHz (limit 1 dB),
+       winner hypothesis 0 in bin 1 on all four streams. Captured at word 0, the +2.5 MHz peak of
+       the model is 6.03 dB down, and the design's record equals it
+     - ``acq_capture_if``
    * - Secondary-antenna blockage of 16 periods, ``LOSS_DUMPS`` 8
      - slave DEGRADED at the first blocked dump, LOST 7 dumps later, SEED at the 5th clear dump and
        TRACK at the 12th (limit 30), master in TRACK throughout
      - ``recovery_slave_blockage``
 
 Each runs with ``make test BENCH=top_acq TESTCASE=<test>``. Under a load of about 30 on the
-8-core machine, ``recovery_slave_blockage`` took 476 s of wall-clock time.
+8-core machine, ``recovery_slave_blockage`` took 476 s of wall-clock time. ``acq_capture_if`` took
+288 s under a load of about 14.
 
 ``slave_relock`` (``top_chain``), the 50 ms blockage of the target, still has no result on the
 present design. On the same loaded machine it ran at about 130 samples per second, so its 1.17
@@ -248,7 +254,8 @@ fault shows sample for sample wherever the replay wipe does not hide it.
        model, the capture word of each capture request, the search job's word (the recorded one
        for the reuse job, the request's carrier for the reacquisition job), records and bins. The
        capture NCO runs on over blank frames, and the wipe changes most decimated samples of the
-       first capture.
+       first capture. At seed 1, 8,069 replay samples in 26 segments, 86 blank or blanked frames in
+       the first capture and 883 of its 1,052 decimated components changed by the wipe.
      - ``acqq``
    * - ``acq_winner_random``
      - Random jobs with random capture words in the bk_acq bench, where the capture is loaded
