@@ -173,5 +173,8 @@ named below runs in ``make test``.
        (``JOB_CAPTURE_FREQ``, or the lost slot's carrier for a reacquisition
        job) before the sum, and each bin's replay word is taken against the
        word of the capture the job runs on.
-     - Top-level acquisition with the satellite at an IF of 0, +2.5, -2.5 and
-       +4.5 MHz, and bk_acqq bench, ``acqq_capture_wipe``.
+     - Top-level ``acq_capture_if``: one satellite at an IF of 0, +2.5, -2.5
+       and +4.5 MHz on the four streams, each job capturing at its stream's
+       IF, finds the same winner within 1 dB of the 0 Hz power and hands off
+       at the absolute carrier. bk_acqq bench, ``acqq_capture_wipe``, checks
+       wiped captures, a reuse and a reacquisition capture sample by sample.
