@@ -50,6 +50,7 @@ module bk_snap
   localparam int unsigned SUM_W = 12;
   localparam int unsigned ROUND_W = 13;
   localparam int unsigned TABLE_GAIN_SHIFT = 5;
+  localparam int unsigned PHASE_HALF_W = CARR_FREQ_W / 2;
   localparam logic signed [ROUND_W-1:0] SAMPLE_MAX = 7;
   localparam logic signed [ROUND_W-1:0] SAMPLE_MIN = -8;
 
@@ -165,8 +166,11 @@ module bk_snap
   end
 
   // Capture NCO, at phase 0 on the first input sample
+  // We add the high half in the cycle after the take, with a registered carry, because the whole
+  // add and its select barely met the clock. The next take is a frame later.
   logic [CARR_FREQ_W-1:0] capture_freq;
   logic [CARR_FREQ_W-1:0] capture_phase;
+  logic phase_carry;
   logic [TABLE_INDEX_W-1:0] table_index;
   iq_t taken_sample;
   marks_t taken_marks;
@@ -176,7 +180,11 @@ module bk_snap
       capture_freq  <= capture_req_freq;
       capture_phase <= '0;
     end else if (take) begin
-      capture_phase <= capture_phase + capture_freq;
+      {phase_carry, capture_phase[PHASE_HALF_W-1:0]} <= {1'b0, capture_phase[PHASE_HALF_W-1:0]} +
+          {1'b0, capture_freq[PHASE_HALF_W-1:0]};
+    end else if (took) begin
+      capture_phase[CARR_FREQ_W-1:PHASE_HALF_W] <= capture_phase[CARR_FREQ_W-1:PHASE_HALF_W] +
+          capture_freq[CARR_FREQ_W-1:PHASE_HALF_W] + PHASE_HALF_W'(phase_carry);
     end
     if (take) begin
       table_index              <= capture_phase[CARR_FREQ_W-1-:TABLE_INDEX_W];
@@ -348,6 +356,13 @@ module bk_snap
   endproperty
   a_capture_held :
   assert property (p_capture_held);
+
+  // The high half of the NCO add needs the cycle after each frame start
+  property p_frame_spacing;
+    @(posedge clk) disable iff (!rst_n) frame_start |=> !frame_start;
+  endproperty
+  a_frame_spacing :
+  assert property (p_frame_spacing);
 
   // Every group of five ends in one decimated sample, and the last one in a store
   property p_group_sum;
