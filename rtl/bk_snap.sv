@@ -177,15 +177,23 @@ module bk_snap
 
   always_ff @(posedge clk) begin
     if (capture_req_valid && capture_req_ready) begin
-      capture_freq  <= capture_req_freq;
-      capture_phase <= '0;
+      capture_freq <= capture_req_freq;
+    end
+
+    if (capture_req_valid && capture_req_ready) begin
+      capture_phase[PHASE_HALF_W-1:0] <= '0;
     end else if (take) begin
       {phase_carry, capture_phase[PHASE_HALF_W-1:0]} <= {1'b0, capture_phase[PHASE_HALF_W-1:0]} +
           {1'b0, capture_freq[PHASE_HALF_W-1:0]};
+    end
+
+    if (capture_req_valid && capture_req_ready) begin
+      capture_phase[CARR_FREQ_W-1:PHASE_HALF_W] <= '0;
     end else if (took) begin
       capture_phase[CARR_FREQ_W-1:PHASE_HALF_W] <= capture_phase[CARR_FREQ_W-1:PHASE_HALF_W] +
           capture_freq[CARR_FREQ_W-1:PHASE_HALF_W] + PHASE_HALF_W'(phase_carry);
     end
+
     if (take) begin
       table_index              <= capture_phase[CARR_FREQ_W-1-:TABLE_INDEX_W];
       taken_sample             <= frame.blank || frame.blanked ? '0 : frame.stream[stream];
