@@ -333,8 +333,8 @@ Blockage                               slave invalid at its first degraded dump,
                                        within 30 dumps after 50 ms
 =====================================  ========================================================
 
-These are the targets of the specification. None of them has been measured
-yet.
+These are the targets of the specification. The figures measured against them,
+each with the make target that measured it, are in the README.
 
 Physical
 --------
@@ -345,25 +345,3 @@ macros of 256 x 34 per lane) and the capture RAM (8 of 256 x 256). The
 acquisition chain is replicated 512 times, so every PE register counts. The
 full design is synthesized and timed at 572.88 MHz at the slow corner, and
 layout runs at the reduced size or unit by unit.
-
-Build status
-------------
-
-=========================  =================================================================
-Unit                       Status
-=========================  =================================================================
-bk_fe                      built and wired in bk_top (FIFO, timer, DC removal, counters);
-                           pulse blanking, histograms and stuck-bit detection not built yet
-bk_host registers          built and wired in bk_top
-bk_host DMA engine         not built yet; bk_top holds the AXI4 master idle
-bk_loop                    being written, not yet wired in bk_top
-bk_corr with bk_code       not built yet
-bk_lock, bk_integ          not built yet
-bk_meas                    not built yet
-bk_snap, bk_acq, bk_acqq   not built yet
-=========================  =================================================================
-
-Until the correlator lands, bk_top accepts commits, job pushes and code RAM
-accesses and answers reads of code RAM words, slot status and acquisition
-results with zero data. These answers only keep the register interface usable
-for its own tests. They are not models of the missing units.
