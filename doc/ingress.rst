@@ -36,7 +36,8 @@ Structure
    * - ``bk_fe_read``
      - clk
      - The primed flag, the pop decision, the entry register, the overflow
-       synchronizer and the three counters with their pulses.
+       synchronizer, the three counters with their pulses and the gap run
+       counter.
    * - ``bk_fe_timer``
      - clk
      - ``frame_cycle``, ``frame_start``, the decoded pop and last-cycle
@@ -48,8 +49,8 @@ Structure
        each copy is that component's sample in the frame register.
    * - ``bk_fe_blank``
      - clk
-     - The power compare, hold counters, blanked decisions, run starts and
-       the four blank counters.
+     - The power compare, hold counters, blanked decisions, run starts, the
+       four blank counters and the pulse run counter.
    * - ``bk_fe_window``
      - clk
      - Window position, the counting and published histogram banks, the
@@ -57,7 +58,9 @@ Structure
    * - ``bk_fe_events``
      - clk
      - Holding registers of the window, gap and blank events and the output
-       register towards the event queue.
+       register towards the event queue. The output register loads only
+       while it is empty, so a taken event leaves the port idle for one
+       cycle before the next.
 
 A frame, cycle by cycle
 -----------------------
@@ -92,8 +95,8 @@ decided at cycle 14, and in the product at cycle 26.
      - The accumulator update runs in three registered steps (difference,
        shift, add) and the new value is in place from cycle 2, well before the
        next sample arrives at ``FRAME_CYCLES - 1``. The histogram bin read in
-       cycle 0 is written back incremented in cycle 1, and a blank count
-       changes in cycle 1.
+       cycle 0 is written back incremented in cycle 1, and the blank counts
+       and both run counts change in cycle 1.
    * - 1 to 3, last frame of a window
      - Cycle 1 settles the stuck bits, cycle 2 copies the counting bank into
        the published bank and clears it, and from cycle 3 the window status,
@@ -122,6 +125,16 @@ copies, which gives the zero output and keeps the accumulators still in one
 move. The blank counters are incremented a cycle later from a registered
 copy of the decision, to keep the 32-bit increments off the compare path.
 
+The run counters take their counts where the events are made, from the
+registered run starts in the ``frame_start`` cycle, before
+``GAP_EVENT_OFF``, ``BLANK_EVENT_OFF`` and the holding registers of the
+events. That is why an event that is merged, dropped or turned off still
+counts. The pulse run counter adds the number of streams that start a run in
+the frame, 0 to 4, which a small adder forms from the four run-start flops
+ahead of the 32-bit add. For example, with a hold of 3 a pulse hit at
+sample 100 and a gap at samples 101 and 102 blank samples 100 and 103, which
+are two runs, two ``FE_BLANK`` events and two counts.
+
 The histograms have eight banks of 16 counters of 24 bits, for the counting
 window and again for the published one, 6,144 flops in all. That is below
 the size at which arrays go into RAM macros, and flops let the whole bank be
@@ -142,6 +155,13 @@ A write of ``INGRESS_WINDOW`` reaches the ingress as the new length and a
 restart pulse in the same cycle. The window acts on the restart one cycle
 later, because the compare that ends a window uses a registered copy of the
 length minus one and must not meet a stale copy at a frame boundary.
+
+The two banks are cleared and copied through flops of their own, one clear
+and one copy flop per component. They are loaded a cycle early, from the
+port's restart pulse and the settle step, with the values that the restart
+and the publish step will have. The 3,072 flops of each bank then hang off
+these flops and not off the restart, which also steers the window position
+and the stuck-bit flags.
 
 Latency
 -------
@@ -237,11 +257,23 @@ What the counters count
      - a write dropped because the FIFO was full
      - three to four core cycles after the ``fe_clk`` edge, with
        ``overflow_pulse``
+   * - ``gap_run_count``
+     - a popped gap entry whose previous popped entry was not one, or the
+       first popped since core reset
+     - from cycle 1 of that frame
+   * - ``blank_run_count``
+     - each stream blanked in a frame whose previous frame did not blank it,
+       so up to 4 per frame
+     - from cycle 1 of that frame
+   * - ``blank_count``
+     - a blanked sample of its stream
+     - from cycle 1 of that frame
 
 A blank frame while not primed counts nothing, so after an underflow the
 frames that wait for 8 entries add to none of the counters. A gap entry is
 counted only when it is popped. An entry that an fe reset flushes is never
-counted.
+counted. Frames that pop nothing neither start nor end a gap run, so a gap
+entry, an underflow and another gap entry make one run.
 
 Known weaknesses
 ~~~~~~~~~~~~~~~~
@@ -254,13 +286,15 @@ Known weaknesses
   (about 0.8 s), which no simulation reaches. The step-by-one rule is
   asserted but is only exercised on the lower half.
 * A gap or blank run that starts while the previous event of its source still
-  waits for the queue is merged into that event and is counted nowhere, not
-  in ``EVENT_DROP_COUNT`` either. The counters and interrupt bits still see it.
+  waits for the queue is merged into that event, and ``EVENT_DROP_COUNT``
+  does not count it. The index of the merged run is lost, but ``GAP_RUN_COUNT`` and
+  ``BLANK_RUN_COUNT`` count it, and so do the interrupt bits.
 * The event queue's formal proof ties the ingress event source off, so that
   source is checked in simulation only.
-* The window restart fans out to all 3,072 counting flops, and it is the
-  latest path of a synthesis of ``bk_fe`` on its own. That run met the clock,
-  but the full design has not been synthesized with the window yet.
+* The eight clear flops of the histogram banks are equal, as are the eight
+  copy flops, and synthesis may merge each set into one flop with 3,072
+  loads, as it has merged equal lane registers elsewhere. No synthesis has
+  been run since they were added.
 
 Assertions
 ----------
@@ -272,8 +306,11 @@ only at a level of 8, ``frame_cycle`` steps by one and wraps at
 per frame and holds otherwise, the frame is stable outside ``frame_start``,
 blank entries and frames carry zero samples, no write is enabled into a full
 FIFO, the FIFO is empty while the sample side sees the core in reset, each
-counter steps with its pulse, and the DC accumulator stays within the range
-of the mean and is complete before the next sample.
+counter steps with its pulse, each run counter steps by the run starts of its
+frame, the event port is idle for a cycle after each taken event, the bank
+clear and copy flops equal the restart and publish steps, and the DC
+accumulator stays within the range of the mean and is complete before the
+next sample.
 
 Unit bench
 ----------
