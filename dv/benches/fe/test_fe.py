@@ -901,3 +901,23 @@ async def core_reset_mid_window(dut):
     model = feature_model(thresholds, holds)
     await finish_features(bench, model)
     assert all(value == 0 for value in cleared.values()), f"after core reset: {cleared}"
+
+
+@cocotb.test()
+async def window_events_held_back(dut):
+    """The queue side takes no event for 40 frames while windows of 10 frames end: every window
+    still gives its FE_WINDOW event once the port is taken again."""
+    plan = random_plan(900)
+    bench = FeatureBench(dut, plan, 40_000)
+    await bench.start()
+    await run_frames(dut, 30)
+    await bench.restart_window(10)
+    await run_frames(dut, 25)
+    bench.event_ready_chance = 0.0
+    await run_frames(dut, 40)
+    bench.event_ready_chance = 1.0
+    await run_frames(dut, 40)
+    await bench.restart_window(0)
+    await run_frames(dut, 20)
+    model = feature_model()
+    await finish_features(bench, model)
