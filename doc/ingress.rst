@@ -289,6 +289,15 @@ Known weaknesses
   waits for the queue is merged into that event, and ``EVENT_DROP_COUNT``
   does not count it. The index of the merged run is lost, but ``GAP_RUN_COUNT`` and
   ``BLANK_RUN_COUNT`` count it, and so do the interrupt bits.
+* The window, gap and blank events share one port, so a gap or blank event
+  in the output register that the queue does not take holds back a waiting
+  window event of lower type. The queue does not take it while other sources
+  offer lower types, for example a long run of ``LATE_UPDATE`` events. If
+  that lasts beyond the next window end, the new window event merges into
+  the waiting one and is lost without a count, which the interface
+  specification allows only for gap and blank events. It needs windows of a
+  few frames. ``window_events_held_back`` shows it at the port and is listed
+  as a known issue.
 * The event queue's formal proof ties the ingress event source off, so that
   source is checked in simulation only.
 * The eight clear flops of the histogram banks are equal, as are the eight
@@ -394,9 +403,13 @@ back at random, the blank and gap counts, and the interrupt pulses.
    * - ``core_reset_mid_window``
      - A core reset in mid-window clears every ingress status output in the
        first cycle out of reset, and windows start again after a restart.
+   * - ``window_events_held_back``
+     - No event is taken for 40 frames while windows of 10 frames end, and
+       every window's event must follow. It fails, as listed under the known
+       weaknesses.
 
-All pass with ``make test BENCH=fe`` at ``FRAME_CYCLES`` = 16 for seeds 1, 2
-and 3. The first eight also passed for seeds 1 to 6 before blanking and the window were
+All but ``window_events_held_back`` pass with ``make test BENCH=fe`` at
+``FRAME_CYCLES`` = 16 for seeds 1, 2 and 3. The first eight also passed for seeds 1 to 6 before blanking and the window were
 added. The product frame of 28 was run with the first eight by overriding the
 ``FRAME_CYCLES`` parameter outside the make flow, for seeds 1 to 3, also
 before blanking and the window were added.
