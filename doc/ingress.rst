@@ -302,8 +302,9 @@ Known weaknesses
   source is checked in simulation only.
 * The eight clear flops of the histogram banks are equal, as are the eight
   copy flops, and synthesis may merge each set into one flop with 3,072
-  loads, as it has merged equal lane registers elsewhere. No synthesis has
-  been run since they were added.
+  loads, as it has merged equal lane registers elsewhere. A synthesis of
+  ``bk_fe`` alone at the product size kept all sixteen, and the full-size
+  synthesis has not been run since they were added.
 
 Assertions
 ----------
