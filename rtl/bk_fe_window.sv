@@ -84,10 +84,14 @@ module bk_fe_window
   assign frame_word = entry_stream;
 
   // Window position
-  // The host's restart pulse comes with the new length, and last_position follows the length one
-  // cycle later. We act on the restart one cycle late as well, so the compare never meets a stale
-  // length at a frame.
+  // The host's restart pulse comes with the new length, and a frame loaded in the pulse's cycle or
+  // later is in the new window. last_position still holds the old length in that cycle, so a frame
+  // loaded with the pulse ends its window only if the new length is 1. The restart flop, a cycle
+  // later, abandons the window ends in flight and clears the histogram banks.
   logic restart;
+  logic first_is_last;
+  logic loaded_end;
+  logic first_end_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,29 +102,40 @@ module bk_fe_window
   end
 
   assign at_last = window_length != '0 && position == last_position;
+  assign first_is_last = window_length == WINDOW_W'(1);
+  assign loaded_end = window_restart ? first_is_last : at_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_position <= '0;
       position      <= '0;
       end_q         <= 1'b0;
+      first_end_q   <= 1'b0;
     end else begin
       last_position <= window_length - 1'b1;
       end_q         <= 1'b0;
-      if (restart) begin
-        position <= '0;
-      end else if (load && window_length != '0) begin
-        if (at_last) begin
-          position <= '0;
-          end_q    <= 1'b1;
+      first_end_q   <= 1'b0;
+      if (load && window_length != '0) begin
+        if (loaded_end) begin
+          position    <= '0;
+          end_q       <= 1'b1;
+          first_end_q <= window_restart;
+        end else if (window_restart) begin
+          position <= WINDOW_W'(1);
         end else begin
           position <= position + 1'b1;
         end
+      end else if (window_restart) begin
+        position <= '0;
       end
     end
   end
 
   // Counting, read in cycle 0 and written back in cycle 1
+  // A frame loaded with the restart pulse reads its bin while the bank clears, so it reads 0.
+  logic [COMPONENTS-1:0] clear_bank;
+  logic [COMPONENTS-1:0] publish_bank;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bin_q      <= '0;
@@ -129,24 +144,21 @@ module bk_fe_window
       read_q     <= '0;
     end else begin
       count_en_q <= '0;
-      if (load && !restart && window_length != '0) begin
+      if (load && window_length != '0) begin
         bin_q      <= frame_value;
         count_en_q <= frame_counted;
       end
-      write_en_q <= restart ? '0 : count_en_q;
+      write_en_q <= count_en_q;
       for (int c = 0; c < COMPONENTS; c++) begin
-        read_q[c] <= counting[c][bin_q[c]];
+        read_q[c] <= clear_bank[c] ? '0 : counting[c][bin_q[c]];
       end
     end
   end
 
   // Bank clears and copies
   // Each bank has its own clear and copy flops, loaded a cycle early with what restart || publish_q
-  // and publish_q && !restart will be. The 6,144 bank flops then hang off flops of their own rather
-  // than off the restart, which was the latest path of the ingress.
-  logic [COMPONENTS-1:0] clear_bank;
-  logic [COMPONENTS-1:0] publish_bank;
-
+  // and publish_q && !restart will be, so the 6,144 bank flops hang off flops of their own rather
+  // than off the restart.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_bank   <= '0;
@@ -178,7 +190,12 @@ module bk_fe_window
       seen_zero <= '0;
       last_word <= '0;
       entries   <= '0;
-    end else if (restart || publish_q) begin
+    end else if (window_restart && load && !entry_blank && window_length != '0) begin
+      seen_one  <= frame_word;
+      seen_zero <= ~frame_word;
+      last_word <= frame_word;
+      entries   <= ENTRIES_W'(1);
+    end else if (window_restart || publish_q) begin
       seen_one  <= '0;
       seen_zero <= '0;
       entries   <= '0;
@@ -210,7 +227,7 @@ module bk_fe_window
       stuck_next  <= '0;
       newly_stuck <= '0;
     end else begin
-      settle_q  <= end_q && !restart;
+      settle_q  <= end_q && (!restart || first_end_q);
       publish_q <= settle_q && !restart;
       if (settle_q) begin
         enough_q <= entries == ENTRIES_W'(STUCK_MIN_ENTRIES);
@@ -281,10 +298,23 @@ module bk_fe_window
 
 `ifndef SYNTHESIS
   property p_window_wraps;
-    @(posedge clk) disable iff (!rst_n) load && at_last |=> position == '0;
+    @(posedge clk) disable iff (!rst_n) load && window_length != '0 && loaded_end |=> position == '0;
   endproperty
   a_window_wraps :
   assert property (p_window_wraps);
+
+  property p_restart_load_first;
+    @(posedge clk) disable iff (!rst_n)
+      load && window_restart && window_length > WINDOW_W'(1) |=> position == WINDOW_W'(1) && !end_q;
+  endproperty
+  a_restart_load_first :
+  assert property (p_restart_load_first);
+
+  property p_restart_clears_position;
+    @(posedge clk) disable iff (!rst_n) window_restart && !load |=> position == '0;
+  endproperty
+  a_restart_clears_position :
+  assert property (p_restart_clears_position);
 
   property p_publish_after_load;
     @(posedge clk) disable iff (!rst_n) publish_q |-> $past(
