@@ -904,6 +904,27 @@ async def core_reset_mid_window(dut):
 
 
 @cocotb.test()
+async def window_restart_late_in_frame(dut):
+    """Restarts whose pulse falls in the last two cycles of a frame, the second in the cycle that
+    loads the next frame: that next frame is the first of the new window."""
+    window = 20
+    bench = FeatureBench(dut, random_plan(900), 40_000)
+    await bench.start()
+    await run_frames(dut, 30)
+    cycles = frame_cycles(dut)
+    first = await bench.restart_window(window, cycle=cycles - 3)
+    await run_frames(dut, 2 * window + 5)
+    second = await bench.restart_window(window, cycle=cycles - 2)
+    await run_frames(dut, 2 * window + 5)
+    model = feature_model()
+    await finish_features(bench, model)
+    ends = [w.end_index for w in bench.windows]
+    assert first + window in ends and second + window in ends, (
+        f"restarts in frames {first} and {second}, windows ended at {ends}")
+
+
+
+@cocotb.test()
 async def window_events_held_back(dut):
     """The queue side takes no event for 40 frames while windows of 10 frames end: every window
     still gives its FE_WINDOW event once the port is taken again."""
