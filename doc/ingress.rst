@@ -152,9 +152,15 @@ clear. The lowest newly stuck bit for the event is found with a 32-bit
 priority encoder in the settle cycle, which is off every frame path.
 
 A write of ``INGRESS_WINDOW`` reaches the ingress as the new length and a
-restart pulse in the same cycle. The window acts on the restart one cycle
-later, because the compare that ends a window uses a registered copy of the
-length minus one and must not meet a stale copy at a frame boundary.
+restart pulse in the same cycle, and every frame loaded from that cycle on
+belongs to the new window. The position and the stuck-bit flags restart with
+the pulse itself. The compare that ends a window uses a registered copy of
+the length minus one, which is still stale in the pulse's cycle, so a frame
+loaded in that cycle ends its window only if the new length is 1. A restart
+flop one cycle later abandons the window ends still in flight and clears the
+histogram banks. A frame loaded with the pulse reads its bin in that
+clearing cycle and takes 0 as the old count, and a window that ends with
+that frame is not abandoned.
 
 The two banks are cleared and copied through flops of their own, one clear
 and one copy flop per component. They are loaded a cycle early, from the
@@ -300,6 +306,10 @@ Known weaknesses
   as a known issue.
 * The event queue's formal proof ties the ingress event source off, so that
   source is checked in simulation only.
+* A window of length 1 that starts with a frame loaded in the cycle of its
+  restart pulse is not exercised, because the unit bench reads every
+  published histogram over 128 cycles, longer than such a window. An
+  assertion checks the position after a frame loaded with the pulse.
 * The eight clear flops of the histogram banks are equal, as are the eight
   copy flops, and synthesis may merge each set into one flop with 3,072
   loads, as it has merged equal lane registers elsewhere. A synthesis of
@@ -399,6 +409,10 @@ back at random, the blank and gap counts, and the interrupt pulses.
    * - ``window_restart_at_end``
      - A restart sampled in cycle 1 of a window's last frame abandons that
        window, and the next ends one window length later.
+   * - ``window_restart_late_in_frame``
+     - Restarts sampled in the last two cycles of a frame, the second in the
+       cycle that loads the next frame. The next frame is the first of the
+       new window.
    * - ``fe_reset_mid_window``
      - An fe reset in mid-window. The window runs on over the blank frames.
    * - ``core_reset_mid_window``
