@@ -293,17 +293,18 @@ Known weaknesses
   asserted but is only exercised on the lower half.
 * A gap or blank run that starts while the previous event of its source still
   waits for the queue is merged into that event, and ``EVENT_DROP_COUNT``
-  does not count it. The index of the merged run is lost, but ``GAP_RUN_COUNT`` and
-  ``BLANK_RUN_COUNT`` count it, and so do the interrupt bits.
+  does not count it. The index of the merged run is lost, but
+  ``GAP_RUN_COUNT`` and ``BLANK_RUN_COUNT`` count it, and so do the interrupt
+  bits.
 * The window, gap and blank events share one port, so a gap or blank event
-  in the output register that the queue does not take holds back a waiting
-  window event of lower type. The queue does not take it while other sources
-  offer lower types, for example a long run of ``LATE_UPDATE`` events. If
-  that lasts beyond the next window end, the new window event merges into
-  the waiting one and is lost without a count, which the interface
-  specification allows only for gap and blank events. It needs windows of a
-  few frames. ``window_events_held_back`` shows it at the port and is listed
-  as a known issue.
+  in the output register holds back a waiting window event, although the
+  window's type number is lower. The queue does not take the gap or blank
+  event while other sources offer lower types, for example in a long run of
+  ``LATE_UPDATE`` events. If that lasts beyond the next window end, the new
+  window event merges into the waiting one and is lost without a count,
+  which the interface specification allows only for gap and blank events.
+  It needs windows of a few frames. ``window_events_held_back`` shows it at
+  the port and is listed as a known issue.
 * The event queue's formal proof ties the ingress event source off, so that
   source is checked in simulation only.
 * A window of length 1 that starts with a frame loaded in the cycle of its
