@@ -428,4 +428,6 @@ All but ``window_events_held_back`` pass with ``make test BENCH=fe`` at
 ``FRAME_CYCLES`` = 16 for seeds 1, 2 and 3. The first eight also passed for seeds 1 to 6 before blanking and the window were
 added. The product frame of 28 was run with the first eight by overriding the
 ``FRAME_CYCLES`` parameter outside the make flow, for seeds 1 to 3, also
-before blanking and the window were added.
+before blanking and the window were added. At the present RTL every test was
+run the same way at 28 for seed 1, and all but ``window_events_held_back``
+passed.
