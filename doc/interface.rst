@@ -438,6 +438,16 @@ cleared by core reset only, and are visible from the cycle after the
 ``frame_start`` of the frame that starts the run. Four streams that start a
 pulse in one frame add 4 to ``BLANK_RUN_COUNT``.
 
+An ingress event waits from the cycle its condition occurs until the queue
+takes it, whether it sits in its source's holding register or in the port's
+output register, and a gap or blank run that starts in that time merges into
+it. An ``FE_WINDOW`` event whose window ends while the previous ``FE_WINDOW``
+event still waits merges in the same way, so the waiting event keeps its
+``SEQUENCE``, index and detail. ``WINDOW_STATUS``, ``STUCK_STATUS`` and
+``IRQ_STATUS.FE_STUCK`` still see every window, and software finds the merged
+windows from the step between the ``SEQUENCE`` of two events. The histograms
+it reads are those of the last finished window in any case.
+
 Resets and the ingress state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
