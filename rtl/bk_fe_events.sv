@@ -3,8 +3,9 @@
 // Window ends, gap runs and blanking runs each have a holding register, and the held event with the
 // lowest type moves to the output register first, window before gap before blank streams 0 to 3.
 // The output register keeps its event until the queue takes it and loads only while empty, so a
-// taken event is followed by one idle cycle. A run that starts while the previous event of its source
-// still waits is merged into it.
+// taken event is followed by one idle cycle. An event waits until the queue takes it, in its holding
+// register or in the output register, and a window end or run that starts while an event of its source
+// waits is merged into that event.
 module bk_fe_events
   import bk_pkg::*;
 #(
@@ -31,6 +32,8 @@ module bk_fe_events
   logic [SOURCES-1:0] held;
   event_t [SOURCES-1:0] held_event;
   logic [SOURCES-1:0] take;
+  logic [SOURCES-1:0] out_source;
+  logic [SOURCES-1:0] waiting;
   logic out_load;
   event_t picked;
 
@@ -68,15 +71,21 @@ module bk_fe_events
     end
   end
 
+  // Waiting events per source
+  // The output register's event still counts as waiting in the cycle the queue takes it, so a run
+  // starting in that cycle merges too. This keeps the queue's ready off the holding flops.
+  assign waiting = held | (out_source & {SOURCES{event_valid}});
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held        <= '0;
       held_event  <= '0;
       event_valid <= 1'b0;
       event_out   <= '0;
+      out_source  <= '0;
     end else begin
       for (int s = 0; s < SOURCES; s++) begin
-        if (arriving[s] && (!held[s] || take[s])) begin
+        if (arriving[s] && !waiting[s]) begin
           held[s]       <= 1'b1;
           held_event[s] <= arriving_event[s];
         end else if (take[s]) begin
@@ -86,6 +95,7 @@ module bk_fe_events
       if (out_load) begin
         event_valid <= held != '0;
         event_out   <= picked;
+        out_source  <= take;
       end else if (event_ready) begin
         event_valid <= 1'b0;
       end
@@ -132,6 +142,53 @@ module bk_fe_events
   endproperty
   a_take_held :
   assert property (p_take_held);
+
+  property p_one_waiting_per_source;
+    @(posedge clk) disable iff (!rst_n) (held & out_source & {SOURCES{event_valid}}) == '0;
+  endproperty
+  a_one_waiting_per_source :
+  assert property (p_one_waiting_per_source);
+
+  property p_out_source_valid;
+    @(posedge clk) disable iff (!rst_n) event_valid |-> $onehot(
+        out_source
+    );
+  endproperty
+  a_out_source_valid :
+  assert property (p_out_source_valid);
+
+  property p_out_source_kind;
+    @(posedge clk) disable iff (!rst_n) event_valid && out_source[0] |-> event_out.kind == EV_FE_WINDOW;
+  endproperty
+  a_out_source_kind :
+  assert property (p_out_source_kind);
+
+  genvar g;
+  for (g = 0; g < SOURCES; g++) begin : g_merge
+    property p_merge_keeps_held;
+      @(posedge clk) disable iff (!rst_n) held[g] |=> held[g] == !$past(
+          take[g]
+      ) && (!held[g] || $stable(
+          held_event[g]
+      ));
+    endproperty
+    a_merge_keeps_held :
+    assert property (p_merge_keeps_held);
+
+    property p_merge_into_output;
+      @(posedge clk) disable iff (!rst_n) event_valid && out_source[g] |=> !held[g];
+    endproperty
+    a_merge_into_output :
+    assert property (p_merge_into_output);
+
+    property p_arrival_held;
+      @(posedge clk) disable iff (!rst_n) arriving[g] && !waiting[g] |=> held[g] && held_event[g] == $past(
+          arriving_event[g]
+      );
+    endproperty
+    a_arrival_held :
+    assert property (p_arrival_held);
+  end
 `endif
 
 endmodule
