@@ -57,10 +57,9 @@ Structure
        bits seen at 0 and 1, the stuck registers and the window-end event.
    * - ``bk_fe_events``
      - clk
-     - Holding registers of the window, gap and blank events and the output
-       register towards the event queue. The output register loads only
-       while it is empty, so a taken event leaves the port idle for one
-       cycle before the next.
+     - Holding registers of the window, gap and blank events, the output
+       register towards the event queue and the flags that merge a new
+       event into one of its source that still waits.
 
 A frame, cycle by cycle
 -----------------------
@@ -168,6 +167,43 @@ port's restart pulse and the settle step, with the values that the restart
 and the publish step will have. The 3,072 flops of each bank then hang off
 these flops and not off the restart, which also steers the window position
 and the stuck-bit flags.
+
+The event port
+--------------
+
+The window, gap and blank events share one port to the event queue. Each
+of the six sources (window ends, gap runs and the pulse runs of each stream)
+has a holding register, and the output register takes the held event of the
+lowest type first, which puts the window ahead of gaps and gaps ahead of the
+blank events of streams 0 to 3. The output register loads only while it is
+empty, and the queue's ready only clears its valid flop. We keep the ready
+off the load because it comes late out of the queue's priority pick and
+would otherwise reach the enables of every holding and output flop. A taken
+event therefore leaves the port idle for one cycle before the next.
+
+An event waits from the cycle it reaches the port until the queue takes
+it, first in its holding register and then in the output register. A run
+start reaches the port in the ``frame_start`` cycle of its frame, and a
+window end in cycle 3 of the window's last frame, with the new window
+registers. Beside the output
+register a one-hot flag records which source its event came from, and a
+source waits while its holding register is full or its flag is set with
+the output valid. A new event of a waiting source does not load anything,
+so it merges into the waiting event, which keeps its index and detail. The
+run counters, the interrupt bits and the window registers all take their
+inputs ahead of the port and still see every run and every window.
+
+For example, while the queue takes nothing, the event of a first gap run
+waits in the holding register or the output register, and two more gap
+runs merge into it. Software then reads one ``FE_GAP`` event and 3 more in
+``GAP_RUN_COUNT``. In the same way, with windows of 10 frames and the port
+held for 40 frames, the event of the window that ended first waits and
+the next three windows merge into it, so the following ``FE_WINDOW``
+event has a ``SEQUENCE`` 4 higher.
+
+The flag is not cleared by the ready, so an event that reaches the port in
+the cycle the queue takes the waiting one of its source still merges. That
+keeps the ready off the holding registers as well.
 
 Latency
 -------
@@ -291,20 +327,14 @@ Known weaknesses
 * The upper half of the index increment first matters after 2^24 frames
   (about 0.8 s), which no simulation reaches. The step-by-one rule is
   asserted but is only exercised on the lower half.
-* A gap or blank run that starts while the previous event of its source still
-  waits for the queue is merged into that event, and ``EVENT_DROP_COUNT``
-  does not count it. The index of the merged run is lost, but
-  ``GAP_RUN_COUNT`` and ``BLANK_RUN_COUNT`` count it, and so do the interrupt
-  bits.
-* The window, gap and blank events share one port, so a gap or blank event
-  in the output register holds back a waiting window event, although the
-  window's type number is lower. The queue does not take the gap or blank
-  event while other sources offer lower types, for example in a long run of
-  ``LATE_UPDATE`` events. If that lasts beyond the next window end, the new
-  window event merges into the waiting one and is lost without a count,
-  which the interface specification allows only for gap and blank events.
-  It needs windows of a few frames. ``window_events_held_back`` shows it at
-  the port and is listed as a known issue.
+* A merged event is not counted in ``EVENT_DROP_COUNT``, and its index is
+  lost. The run counters count merged runs, ``SEQUENCE`` counts merged
+  windows, and the interrupt bits are set by both.
+* A gap or blank event in the output register holds back a waiting window
+  event, although the window's type number is lower. The queue does not
+  take it while other sources offer lower types, for example in a long run
+  of ``LATE_UPDATE`` events, and window ends in that time merge. With
+  windows of a few frames software then sees few ``FE_WINDOW`` events.
 * The event queue's formal proof ties the ingress event source off, so that
   source is checked in simulation only.
 * A window of length 1 that starts with a frame loaded in the cycle of its
@@ -328,10 +358,12 @@ per frame and holds otherwise, the frame is stable outside ``frame_start``,
 blank entries and frames carry zero samples, no write is enabled into a full
 FIFO, the FIFO is empty while the sample side sees the core in reset, each
 counter steps with its pulse, each run counter steps by the run starts of its
-frame, the event port is idle for a cycle after each taken event, the bank
-clear and copy flops equal the restart and publish steps, and the DC
-accumulator stays within the range of the mean and is complete before the
-next sample.
+frame, the event port is idle for a cycle after each taken event, no source
+has an event in its holding register and in the output register at once, a
+held event stays unchanged until it moves on, an event of a source that does
+not wait is held in the next cycle, the bank clear and copy flops equal the
+restart and publish steps, and the DC accumulator stays within the range of
+the mean and is complete before the next sample.
 
 Unit bench
 ----------
@@ -420,14 +452,16 @@ back at random, the blank and gap counts, and the interrupt pulses.
      - A core reset in mid-window clears every ingress status output in the
        first cycle out of reset, and windows start again after a restart.
    * - ``window_events_held_back``
-     - No event is taken for 40 frames while windows of 10 frames end, and
-       every window's event must follow. It fails, as listed under the known
-       weaknesses.
+     - No event is taken for 40 frames while windows of 10 frames end. The
+       test and its model still expect an event for every window, where the
+       interface specification merges window ends into the waiting
+       ``FE_WINDOW`` event, so it fails and is listed as a known issue.
 
 All but ``window_events_held_back`` pass with ``make test BENCH=fe`` at
-``FRAME_CYCLES`` = 16 for seeds 1, 2 and 3. The first eight also passed for seeds 1 to 6 before blanking and the window were
-added. The product frame of 28 was run with the first eight by overriding the
-``FRAME_CYCLES`` parameter outside the make flow, for seeds 1 to 3, also
-before blanking and the window were added. At the present RTL every test was
-run the same way at 28 for seed 1, and all but ``window_events_held_back``
-passed.
+``FRAME_CYCLES`` = 16 for seeds 1, 2 and 3. The first eight also passed for
+seeds 1 to 6 before blanking and the window were added. The product frame of
+28 was run by overriding the ``FRAME_CYCLES`` parameter outside the make
+flow, with the first eight for seeds 1 to 3 before blanking and the window
+were added, and with every test for seed 1 at the present RTL, where all but
+``window_events_held_back`` passed. At seed 1 that test misses the events of
+windows 4, 5 and 6, which end while the event of window 3 waits.
