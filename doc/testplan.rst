@@ -802,7 +802,8 @@ the chain model, so blanking is checked in every dump as well as in the counts.
        ``GAP_RUN_COUNT`` and ``BLANK_RUN_COUNT`` read over AXI4-Lite equal the runs of the stimulus
        and the model, the first burst fills the queue, the events read are each source's first
        events of the model, and the events read plus ``EVENT_DROP_COUNT`` equal the first burst's
-       runs. Frames against the model.
+       runs. Frames against the model. At seed 1, 65 gap runs and 163 pulse runs, 64 events read
+       and 120 dropped.
      - ``top_ingress``
    * - ``ingress_reset_core_mid_window``
      - Core reset in the middle of a window with blanking on. Every ingress register and histogram word
