@@ -650,7 +650,9 @@ Measured on seed 1, each with ``make test BENCH=top_events TESTCASE=<test>``:
      - 352 records over 22 epochs, 325 carrier phases (317 with the gap)
      - ``mixed_modes``, ``fifo_gap_all_slots``
    * - Events within the storm (from 64 samples before it to 128 after)
-     - 18 events from six sources (ingress, correlator, chain tail, acquisition, measurement, DMA)
+     - 18 events from six units (ingress, correlator, chain tail, acquisition, measurement, DMA), and
+       6 pairs of events of different sources taken against their sample order, such as a chain
+       tail event of sample 9,038 read after ingress events of samples 9,039 and 9,042
      - ``event_order_sources``
    * - Write offered to its action, ``IRQ_STATUS`` clear and ``IRQ_ENABLE``
      - 4 cycles each
