@@ -758,12 +758,15 @@ sample indices, and those are checked in the comparison of each source with its 
 A gap or blank event that arises while the previous one of its source still waits for the queue is
 merged into it. ``GAP_RUN_COUNT`` and ``BLANK_RUN_COUNT`` count every run start whatever became of
 its event, so the events taken plus those merged, dropped or turned off add up to the counts. A
-merge needs the queue to pass over the ingress events for a whole frame, which no source at the top
+merge needs the queue to pass over the ingress events for a whole frame, which no top-level test
 makes, so merges are made in the fe bench by ``run_counts_merged``. It holds the event port not
 ready over four bursts of gap runs and pulse runs, one stream's pulses to a burst, and checks the
 counters against the runs of the stimulus and the model, and the events taken against the model's
-prediction of the merges. At the top, ``ingress_run_counts`` fills the queue so that events are
-dropped and turns the events off for a second burst.
+prediction of the merges. The counters agree, but the test fails on the present design and is a
+known issue: a gap event that has moved into the port's output register no longer counts as
+waiting, so the next gap run of a held burst queues an event of its own. At the top,
+``ingress_run_counts`` fills the queue so that events are dropped and turns the events off for a
+second burst.
 
 Top level: ingress
 ------------------
