@@ -425,13 +425,14 @@ def merge_held(events, held):
     """The events the queue takes when the event port is held not ready over sample ranges.
 
     `held` lists (first, last) sample indices, both included, over which no event is taken, with no
-    event within a few frames of either end. A gap or blank event that arises while an earlier one of
-    its source still waits is merged into it and keeps nothing of its own. Returns the events taken,
-    in occurrence order per source, and the merges of each type.
+    event within a few frames of either end. An event waits from its frame until the queue takes it,
+    wherever it is held, and a later event of its source that arises meanwhile merges into it and keeps
+    nothing of its own. Returns the events taken, in occurrence order per source, and the merges of
+    each type.
     """
     taken = []
-    merges = {EV_FE_GAP: 0, EV_FE_BLANK: 0}
-    waiting = {}
+    merges = {EV_FE_WINDOW: 0, EV_FE_GAP: 0, EV_FE_BLANK: 0}
+    waiting = set()
     spans = sorted(held)
     for event in events:
         index = event[2]
@@ -440,14 +441,11 @@ def merge_held(events, held):
             taken.append(event)
             continue
         source = (span, event_source(event))
-        if source not in waiting:
-            waiting[source] = event
-            taken.append(event)
-        elif event[0] in merges:
+        if source in waiting:
             merges[event[0]] += 1
         else:
-            raise ValueError(f"event {event} arises while {waiting[source]} waits, and only gap and blank "
-                             f"events merge")
+            waiting.add(source)
+            taken.append(event)
     return taken, merges
 
 
