@@ -453,9 +453,16 @@ back at random, the blank and gap counts, and the interrupt pulses.
        first cycle out of reset, and windows start again after a restart.
    * - ``window_events_held_back``
      - No event is taken for 40 frames while windows of 10 frames end. The
-       test and its model still expect an event for every window, where the
-       interface specification merges window ends into the waiting
-       ``FE_WINDOW`` event, so it fails and is listed as a known issue.
+       test still expects an event for every window, where the interface
+       specification merges window ends into the waiting ``FE_WINDOW``
+       event, so it fails and is listed as a known issue.
+   * - ``run_counts_merged``
+     - Four bursts of short gap runs alternating with pulse runs, the
+       pulses of each burst on one stream, with the event port held over
+       each burst. The run counters match the stimulus
+       and the model, and the events taken plus the merges that the model
+       predicts give the counts (5 and 20 gap runs, 8 and 20 pulse runs at
+       seed 1).
 
 All but ``window_events_held_back`` pass with ``make test BENCH=fe`` at
 ``FRAME_CYCLES`` = 16 for seeds 1, 2 and 3. The first eight also passed for
