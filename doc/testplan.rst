@@ -650,7 +650,9 @@ Measured on seed 1, each with ``make test BENCH=top_events TESTCASE=<test>``:
      - 352 records over 22 epochs, 325 carrier phases (317 with the gap)
      - ``mixed_modes``, ``fifo_gap_all_slots``
    * - Events within the storm (from 64 samples before it to 128 after)
-     - 18 events from six sources (ingress, correlator, chain tail, acquisition, measurement, DMA)
+     - 18 events from six units (ingress, correlator, chain tail, acquisition, measurement, DMA), and
+       6 pairs of events of different sources taken against their sample order, such as a chain
+       tail event of sample 9,038 read after ingress events of samples 9,039 and 9,042
      - ``event_order_sources``
    * - Write offered to its action, ``IRQ_STATUS`` clear and ``IRQ_ENABLE``
      - 4 cycles each
@@ -756,12 +758,14 @@ sample indices, and those are checked in the comparison of each source with its 
 A gap or blank event that arises while the previous one of its source still waits for the queue is
 merged into it. ``GAP_RUN_COUNT`` and ``BLANK_RUN_COUNT`` count every run start whatever became of
 its event, so the events taken plus those merged, dropped or turned off add up to the counts. A
-merge needs the queue to pass over the ingress events for a whole frame, which no source at the top
+merge needs the queue to pass over the ingress events for a whole frame, which no top-level test
 makes, so merges are made in the fe bench by ``run_counts_merged``. It holds the event port not
 ready over four bursts of gap runs and pulse runs, one stream's pulses to a burst, and checks the
 counters against the runs of the stimulus and the model, and the events taken against the model's
-prediction of the merges. At the top, ``ingress_run_counts`` fills the queue so that events are
-dropped and turns the events off for a second burst.
+prediction of the merges. At seed 1 it saw 25 gap runs and 28 pulse runs, of which 5 and 8 came
+out as events and 20 and 20 merged. At the top,
+``ingress_run_counts`` fills the queue so that events are dropped and turns the events off for a
+second burst.
 
 Top level: ingress
 ------------------
@@ -802,7 +806,8 @@ the chain model, so blanking is checked in every dump as well as in the counts.
        ``GAP_RUN_COUNT`` and ``BLANK_RUN_COUNT`` read over AXI4-Lite equal the runs of the stimulus
        and the model, the first burst fills the queue, the events read are each source's first
        events of the model, and the events read plus ``EVENT_DROP_COUNT`` equal the first burst's
-       runs. Frames against the model.
+       runs. Frames against the model. At seed 1, 65 gap runs and 163 pulse runs, 64 events read
+       and 120 dropped.
      - ``top_ingress``
    * - ``ingress_reset_core_mid_window``
      - Core reset in the middle of a window with blanking on. Every ingress register and histogram word
