@@ -923,26 +923,6 @@ async def window_restart_late_in_frame(dut):
         f"restarts in frames {first} and {second}, windows ended at {ends}")
 
 
-@cocotb.test()
-async def window_events_held_back(dut):
-    """The queue side takes no event for 40 frames while windows of 10 frames end: every window
-    still gives its FE_WINDOW event once the port is taken again."""
-    plan = random_plan(900)
-    bench = FeatureBench(dut, plan, 40_000)
-    await bench.start()
-    await run_frames(dut, 30)
-    await bench.restart_window(10)
-    await run_frames(dut, 25)
-    bench.event_ready_chance = 0.0
-    await run_frames(dut, 40)
-    bench.event_ready_chance = 1.0
-    await run_frames(dut, 40)
-    await bench.restart_window(0)
-    await run_frames(dut, 20)
-    model = feature_model()
-    await finish_features(bench, model)
-
-
 # Run counters with the event port held back
 
 PULSE_SAMPLE = (7, -8)
@@ -1047,3 +1027,86 @@ async def run_counts_merged(dut):
             bench.fail(f"the model merges no {name} event, so the holds show nothing")
     assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
     dut._log.info(f"runs {seen}, events taken {events}, merges {merged}, holds over frames {spans}")
+
+
+# Window events with the event port held back
+
+
+def window_sequences(events):
+    mask = (1 << ingress.SEQUENCE_BITS) - 1
+    return [detail & mask for kind, detail, _ in events if kind == ingress.EV_FE_WINDOW]
+
+
+@cocotb.test()
+async def window_events_held_back(dut):
+    """Windows that end while the event port is held not ready: windows of 10 frames under a hold of
+    40 frames, then windows of 64 frames under a hold over four of them, with one bit held at one
+    level in every other window. The FE_WINDOW events taken are those of the model's merge, each
+    SEQUENCE step is one plus the windows merged in between, and the window status, the stuck
+    registers and the FE_STUCK pulses follow every window."""
+    bit = 1 << ingress.fe_bit(1, 1, 2)
+    bench = FeatureBench(dut, random_plan(1200), 60_000)
+    await bench.start()
+    spans = []
+    cocotb.start_soon(hold_ready(bench, spans))
+    await run_frames(dut, 30)
+
+    # Short windows
+    short = 10
+    first = await bench.restart_window(short)
+    spans.append((first + 15, first + 54))
+    await run_frames(dut, 75)
+
+    # Windows long enough for the stuck check
+    long = ingress.STUCK_MIN_ENTRIES
+    first = await bench.restart_window(long)
+    offset = bench.frame_offset()
+    assert offset is not None, "no unique frame to place the stuck bit with"
+    for number, level in ((3, bit), (5, 0), (7, bit)):
+        for frame in range(first + (number - 1) * long + 1, first + number * long + 1):
+            valid, word = bench.sample(frame + offset)
+            bench.overrides[frame + offset] = (valid, (word & ~bit) | level)
+    spans.append((first + long + long // 2, first + 5 * long + long // 2))
+    await run_frames(dut, 8 * long + 10)
+    await bench.restart_window(0)
+    await run_frames(dut, 20)
+
+    await bench.drain_events()
+    model = feature_model()
+    bench.replay(model)
+    taken, merges = ingress.merge_held(bench.model_events, spans)
+    bench.model_events = taken
+    bench.check_model(model)
+
+    # Events in the order taken, and the merged windows as SEQUENCE steps
+    mask = (1 << ingress.SEQUENCE_BITS) - 1
+    seen = window_sequences(bench.events)
+    expected = window_sequences(taken)
+    windows = [window.sequence & mask for window in bench.model_windows]
+    merged = [sequence for sequence in windows if sequence not in expected]
+    seen_steps = [(later - earlier) & mask for earlier, later in zip(seen, seen[1:])]
+    expected_steps = [1 + sum(1 for sequence in merged if earlier < sequence < later)
+                      for earlier, later in zip(expected, expected[1:])]
+    if seen != expected:
+        bench.fail(f"FE_WINDOW events with SEQUENCE {seen}, model {expected}")
+    if seen_steps != expected_steps:
+        bench.fail(f"SEQUENCE steps {seen_steps}, model {expected_steps}")
+    if len(bench.windows) != len(seen) + merges[ingress.EV_FE_WINDOW]:
+        bench.fail(f"{len(bench.windows)} windows published, {len(seen)} events taken and "
+                   f"{merges[ingress.EV_FE_WINDOW]} merges")
+
+    # The stimulus must make the merges it is meant to
+    for first_frame, last_frame in spans:
+        if not any(first_frame <= window.end_index <= last_frame and window.sequence & mask in merged
+                   for window in bench.model_windows):
+            bench.fail(f"the model merges no window over frames {first_frame} to {last_frame}")
+    stuck_merged = [window.sequence for window in bench.model_windows
+                    if window.newly_stuck and window.sequence & mask in merged]
+    stuck_taken = [detail & mask for kind, detail, _ in taken
+                   if kind == ingress.EV_FE_WINDOW and detail & ingress.WINDOW_NEW_STUCK]
+    if not stuck_merged or not stuck_taken:
+        bench.fail(f"newly stuck windows merged {stuck_merged} and with an event {stuck_taken}, "
+                   f"want some of each")
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+    dut._log.info(f"{len(windows)} windows, events of {seen}, merged {merged}, newly stuck "
+                  f"without an event {stuck_merged} and with one {stuck_taken}, holds over {spans}")
