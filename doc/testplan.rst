@@ -767,6 +767,32 @@ out as events and 20 and 20 merged. At the top,
 ``ingress_run_counts`` fills the queue so that events are dropped and turns the events off for a
 second burst.
 
+A window end merges in the same way into the ``FE_WINDOW`` event that still waits, and
+``SEQUENCE`` then steps over the merged windows. The fe bench holds its event port not ready for
+both kinds of merge and predicts the events taken with the ingress model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - What it checks
+     - Bench
+   * - ``run_counts_merged``
+     - Gap runs and pulse runs in four held bursts, as above. Run counters against the stimulus and
+       the model, events taken and merges against the counts.
+     - ``fe``
+   * - ``window_events_held_back``
+     - Windows of 10 frames under a hold of 40 frames, then windows of 64 frames under a hold over
+       four of them, with one bit held at one level in the third, fifth and seventh. The
+       ``FE_WINDOW`` events taken equal the model's merge in order, each ``SEQUENCE`` step is one
+       plus the windows merged in between, and every window is published with its status, stuck
+       registers, histogram and the pulse that sets ``FE_STUCK``. At seeds 1, 2 and 3
+       (``make test BENCH=fe TESTCASE=window_events_held_back SEED=1``), 15 windows gave events for
+       windows 1, 2, 6 to 9 and 13 to 15, the others merged, and two newly stuck windows (10 and 12)
+       merged while a third (14) set ``NEW_STUCK`` in its event.
+     - ``fe``
+
 Top level: ingress
 ------------------
 
