@@ -452,10 +452,11 @@ back at random, the blank and gap counts, and the interrupt pulses.
      - A core reset in mid-window clears every ingress status output in the
        first cycle out of reset, and windows start again after a restart.
    * - ``window_events_held_back``
-     - No event is taken for 40 frames while windows of 10 frames end. The
-       test still expects an event for every window, where the interface
-       specification merges window ends into the waiting ``FE_WINDOW``
-       event, so it fails and is listed as a known issue.
+     - The event port is held for 40 frames while windows of 10 frames end,
+       and then over four ends of 64-frame windows with a stuck bit in three
+       of them. The events taken, their ``SEQUENCE`` steps and the windows
+       published (status, stuck registers and histograms) match the merges
+       that the model predicts.
    * - ``run_counts_merged``
      - Four bursts of short gap runs alternating with pulse runs, the
        pulses of each burst on one stream, with the event port held over
@@ -464,11 +465,10 @@ back at random, the blank and gap counts, and the interrupt pulses.
        predicts give the counts (5 and 20 gap runs, 8 and 20 pulse runs at
        seed 1).
 
-All but ``window_events_held_back`` pass with ``make test BENCH=fe`` at
-``FRAME_CYCLES`` = 16 for seeds 1, 2 and 3. The first eight also passed for
-seeds 1 to 6 before blanking and the window were added. The product frame of
-28 was run by overriding the ``FRAME_CYCLES`` parameter outside the make
-flow, with the first eight for seeds 1 to 3 before blanking and the window
-were added, and with every test for seed 1 at the present RTL, where all but
-``window_events_held_back`` passed. At seed 1 that test misses the events of
-windows 4, 5 and 6, which end while the event of window 3 waits.
+Every test passes with ``make test BENCH=fe`` at ``FRAME_CYCLES`` = 16 for
+seeds 1, 2 and 3. The first eight also passed for seeds 1 to 6 before
+blanking and the window were added. The product frame of 28 was run by
+overriding the ``FRAME_CYCLES`` parameter outside the make flow, with the
+first eight for seeds 1 to 3 before blanking and the window were added, and
+with every test but the rewritten ``window_events_held_back`` for seed 1 at
+the present RTL.
