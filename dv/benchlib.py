@@ -24,7 +24,7 @@ TEST_TIMES = ROOT / "dv" / "test_times.tsv"
 
 REQUIRED_KEYS = {"toplevel", "filelist", "parameters", "test_module", "defines"}
 OPTIONAL_KEYS = {
-    "extra_sources", "timescale", "build_args", "timeout", "plusargs", "python_paths", "long_tests"
+    "extra_sources", "timescale", "build_args", "timeout", "plusargs", "python_paths", "long_tests", "public"
 }
 
 DEFAULT_TIMEOUT = 600
@@ -33,8 +33,12 @@ TIMEOUT_EXIT_CODES = {124, 137}
 # Every bench starts from random register and memory contents, so nothing can lean on initial values
 RANDOM_STATE_ARGS = ["--x-assign", "unique", "--x-initial", "unique"]
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+# A bench that names its public signals is a large model, so its C++ is compiled for speed, not size
+NAMED_PUBLIC_ARGS = ["-CFLAGS", "-O2"]
 COVER_POINTS = ROOT / "dv" / "cover"
 HIDDEN_FROM_SIMULATOR = ("PYTEST_CURRENT_TEST", "COVERAGE")
+# NumPy's BLAS threads spin on idle cores in every simulator process that imports it
+SIMULATOR_THREADS = {"OPENBLAS_NUM_THREADS": "1", "OMP_NUM_THREADS": "1", "MKL_NUM_THREADS": "1"}
 
 
 class BenchError(Exception):
@@ -61,6 +65,7 @@ class Bench:
     plusargs: list = field(default_factory=list)
     python_paths: list = field(default_factory=list)
     long_tests: list = field(default_factory=list)
+    public: str = ""
 
     def tests(self) -> list[str]:
         return cocotb_tests(self.folder / f"{self.test_module}.py")
@@ -155,7 +160,7 @@ def read_filelist(path: Path, rtl_dir: Path | None = None) -> list[Path]:
 
 def bench_sources(bench: Bench, rtl_dir: Path | None = None) -> list[Path]:
     sources = read_filelist(ROOT / bench.filelist, rtl_dir)
-    for extra in bench.extra_sources:
+    for extra in [*bench.extra_sources, *([bench.public] if bench.public else [])]:
         source = bench.folder / extra
         if not source.exists():
             raise BenchError(f"bench {bench.name} names {extra}, which does not exist")
@@ -220,6 +225,8 @@ def build_settings(bench: Bench, rtl_dir: Path | None = None, coverage: bool = F
     """Sources and Verilator options of a bench's model."""
     sources = [source.resolve() for source in bench_sources(bench, rtl_dir)]
     build_args = ["--assert", "-Wno-fatal", *RANDOM_STATE_ARGS, *bench.build_args]
+    if bench.public:
+        build_args += NAMED_PUBLIC_ARGS
     if coverage:
         build_args += COVERAGE_ARGS
         sources += cover_point_sources(sources)
@@ -237,6 +244,8 @@ def _settings_json(bench: Bench, sources: list[Path], build_args: list[str], wav
         "waves": waves,
         "sources": [str(source) for source in sources],
     }
+    if bench.public:
+        settings["named_public"] = True
     return json.dumps(settings, sort_keys=True, default=str).encode()
 
 
@@ -272,6 +281,23 @@ def _verilator_runner(timeout: int):
                     raise subprocess.CalledProcessError(result.returncode, cmd)
 
     return TimedVerilator()
+
+
+def _named_public_only(runner):
+    """Drops the stock runner's --public-flat-rw, so only the signals of the bench's control file are public.
+
+    Every signal public keeps the simulator from inlining and folding, which made the top-level model
+    several times slower.
+    """
+    stock_build_command = runner._build_command
+
+    def build_command():
+        commands = stock_build_command()
+        commands[0] = [word for word in commands[0] if word != "--public-flat-rw"]
+        return commands
+
+    runner._build_command = build_command
+    return runner
 
 
 def _stamp(bench: Bench, sources: list[Path], build_args: list[str], waves: bool) -> str:
@@ -324,6 +350,8 @@ def build(
         shutil.rmtree(model_dir / "obj", ignore_errors=True)
 
         runner = _verilator_runner(bench.timeout)
+        if bench.public:
+            _named_public_only(runner)
         # Every bench compiles the same simulator runtime, so a compiler cache pays off where one exists
         if shutil.which("ccache") and "OBJCACHE" not in os.environ:
             os.environ["OBJCACHE"] = "ccache"
@@ -374,7 +402,8 @@ def run_test(
     saved_path = list(sys.path)
     extra_paths = [str((bench.folder / folder).resolve()) for folder in bench.python_paths]
     sys.path[:0] = [str(bench.folder), *extra_paths, str(ROOT / "dv")]
-    saved = {name: os.environ.pop(name, None) for name in HIDDEN_FROM_SIMULATOR}
+    saved = {name: os.environ.pop(name, None) for name in (*HIDDEN_FROM_SIMULATOR, *SIMULATOR_THREADS)}
+    os.environ.update({name: saved[name] or value for name, value in SIMULATOR_THREADS.items()})
     try:
         with _locked(model_dir, fcntl.LOCK_SH):
             runner.test(
@@ -394,6 +423,8 @@ def run_test(
         exit_code = error.code if isinstance(error.code, int) else 1
     finally:
         sys.path[:] = saved_path
+        for name in SIMULATOR_THREADS:
+            os.environ.pop(name, None)
         os.environ.update({name: value for name, value in saved.items() if value is not None})
 
     if exit_code in TIMEOUT_EXIT_CODES:

@@ -7,6 +7,7 @@ BENCH = {
     "parameters": {"SLOTS_PER_LANE": 4},
     "test_module": "test_top_chain",
     "defines": {},
+    "public": "bk_chain_tb.vlt",
     "long_tests": ["slave_relock"],
     "timeout": 3600,
 }

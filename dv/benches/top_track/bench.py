@@ -7,6 +7,7 @@ BENCH = {
     "parameters": {"SLOTS_PER_LANE": 4},
     "test_module": "test_top_track",
     "defines": {},
+    "public": "../top_chain/bk_chain_tb.vlt",
     "python_paths": ["../top_chain"],
     "long_tests": ["nav_secondary_128"],
     "timeout": 5400,
