@@ -9,6 +9,6 @@ BENCH = {
     "defines": {},
     "public": "../top_chain/bk_chain_tb.vlt",
     "python_paths": ["../top_chain"],
-    "long_tests": ["nav_secondary_128"],
+    "long_tests": ["nav_secondary_128", "relative_phase_long"],
     "timeout": 5400,
 }

@@ -579,3 +579,56 @@ async def data_edge_in_integration(dut):
     tb.write_result("data_edge_in_integration.txt", "\n".join(lines) + "\n")
     assert not errors, report(errors + lines)
 
+
+
+# Relative phase accuracy
+
+RELATIVE_RMS_LIMIT = 0.02
+ACCURACY_DUMPS = 1000
+
+
+@cocotb.test()
+async def relative_phase_long(dut):
+    """The slave's relative phase within 0.02 cycle RMS of truth over 1,000 dumps after it first reaches TRACK."""
+    lock_allowance = 60_000
+    samples = lock_allowance + (ACCURACY_DUMPS + 4) * PERIOD + 3000
+    tb = await start_bench(dut, samples + 30_000, "relative_phase_long")
+    scenario = make_scenario("relative_phase_long", CN0_BLOCKAGE_RUN, samples + 4000)
+    # The relative loop keeps the 50 Hz of the other tests. At this dump period a gain word holds
+    # no more than about 58 Hz, far narrower per dump than a loop at 1 ms.
+    run = await start_pairs(tb, scenario, [1], CN0_BLOCKAGE_RUN, default_thresholds())
+    errors, events, decoded, model, log, last = await finish_run(tb, run, run.lag + samples)
+    master, slave = run.pairs[0].master, run.pairs[0].slave
+
+    changes = state_changes(events, slave)
+    settled = first_track(changes)
+    lines = [f"slave state changes (sample, old, new, reason): {changes}"]
+    if settled is None:
+        errors.append("the slave never reached TRACK")
+        tb.write_result("relative_phase_long.txt", "\n".join(lines) + "\n")
+        assert not errors, report(errors + lines)
+
+    # Every slave record after lock, with one whole-cycle offset for the run, so a slip counts
+    after = [record for record in decoded if record.slot == slave and record.index > settled]
+    dumps_after = sum(1 for dump in log.dumps if dump["slot"] == master and dump["index"] > settled)
+    left = [change for change in changes if change[0] > settled]
+    lost = [record.index for record in after if not record.valid or record.slip]
+    if left or lost:
+        errors.append(f"after TRACK at {settled}: state changes {left}, invalid or flagged epochs {lost}")
+    if dumps_after < ACCURACY_DUMPS:
+        errors.append(f"only {dumps_after} pair dumps after lock, {ACCURACY_DUMPS} wanted")
+    if after:
+        indices = np.array([record.index for record in after])
+        relative = np.array([record.rel_phase for record in after], dtype=float) / 2 ** 32
+        error = relative - run.scenario.relative_phase(indices - run.lag, 1)
+        error -= np.round(np.mean(error))
+        rms = float(np.sqrt(np.mean(error ** 2)))
+        lines.append(f"relative phase error {rms:.4f} cycle RMS, largest {np.max(np.abs(error)):.4f} cycle, "
+                     f"over {len(after)} epochs and {dumps_after} pair dumps after TRACK at sample {settled}, "
+                     f"limit {RELATIVE_RMS_LIMIT} cycle RMS")
+        if rms > RELATIVE_RMS_LIMIT:
+            errors.append(f"relative phase error {rms:.4f} cycle RMS, limit {RELATIVE_RMS_LIMIT}")
+    else:
+        errors.append("no slave record after lock")
+    tb.write_result("relative_phase_long.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors + lines)
