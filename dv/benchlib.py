@@ -340,6 +340,10 @@ def build(
     failed_file = model_dir / "build.failed"
     log = model_dir / "build.log"
 
+    # A current model is taken under a shared lock, so a bench can start while others run on it
+    with _locked(model_dir, fcntl.LOCK_SH):
+        if stamp_file.exists() and stamp_file.read_text() == stamp:
+            return model_dir
     with _locked(model_dir):
         if stamp_file.exists() and stamp_file.read_text() == stamp:
             return model_dir
