@@ -35,6 +35,8 @@ module bk_acqq_handoff
   localparam int unsigned DISTANCE_BITS = DIVIDEND_W;
   localparam int unsigned RATE_BITS = CODE_RATE_W + 1;
   localparam int unsigned LEFT_W = 6;
+  localparam int unsigned TRIAL_LOW_W = 16;
+  localparam int unsigned TRIAL_HIGH_W = STEP_W + 1 - TRIAL_LOW_W;
   localparam logic [HALF_W-1:0] LEAD = 24'd1024;
   localparam logic [3:0] FIVE = 4'd5;
 
@@ -64,7 +66,7 @@ module bk_acqq_handoff
   logic [DIVIDEND_W-1:0] distance_bits;
   logic behind;
   logic [STEP_W-1:0] remainder;
-  logic [STEP_W+1:0] trial;
+  logic [TRIAL_LOW_W:0] trial_low;
   logic distance_select;
   logic [LEFT_W-1:0] distance_left;
   logic [RATE_BITS-1:0] rate_dividend;
@@ -84,8 +86,16 @@ module bk_acqq_handoff
   logic [STEP_W:0] remainder_shifted;
   logic [3:0] rate_shifted;
   logic looping;
+  logic [TRIAL_HIGH_W:0] trial_high;
+  logic [STEP_W-1:0] trial;
 
   assign remainder_shifted = {remainder, distance_bits[DIVIDEND_W-1]};
+
+  // High half of the trial, borrowing from the low half registered in the step's first cycle. Its
+  // top bit is set when the shifted remainder is below the period.
+  assign trial_high = {1'b0, remainder_shifted[STEP_W:TRIAL_LOW_W]} -
+      {1'b0, samples_per_period[STEP_W-1:TRIAL_LOW_W]} - (TRIAL_HIGH_W + 1)'(trial_low[TRIAL_LOW_W]);
+  assign trial = STEP_W'({trial_high[TRIAL_HIGH_W-1:0], trial_low[TRIAL_LOW_W-1:0]});
   assign rate_shifted = {rate_remainder, rate_dividend[RATE_BITS-1]};
   assign looping = distance_left != '0 || rate_left != '0;
 
@@ -175,7 +185,7 @@ module bk_acqq_handoff
         if (distance_left != '0 && distance_select) begin
           distance_left <= distance_left - 1'b1;
           distance_bits <= distance_bits << 1;
-          remainder <= trial[STEP_W+1] ? remainder_shifted[STEP_W-1:0] : trial[STEP_W-1:0];
+          remainder <= trial_high[TRIAL_HIGH_W] ? remainder_shifted[STEP_W-1:0] : trial;
         end
         if (rate_left != '0) begin
           rate_left <= rate_left - 1'b1;
@@ -199,11 +209,12 @@ module bk_acqq_handoff
     endcase
   end
 
-  // The trial subtraction of a distance step is registered and its borrow picks the new
-  // remainder in the next cycle. This keeps the 32-bit step to one add per cycle, as in the
-  // period division.
+  // A distance step takes two cycles. The first registers the low half of the trial subtraction
+  // with its borrow, and the second forms the high half and picks the new remainder, because the
+  // whole 33-bit subtraction in one cycle missed the clock.
   always_ff @(posedge clk) begin
-    trial <= {1'b0, remainder_shifted} - {2'b0, samples_per_period};
+    trial_low <= {1'b0, remainder_shifted[TRIAL_LOW_W-1:0]} -
+        {1'b0, samples_per_period[TRIAL_LOW_W-1:0]};
   end
 
   // F + 1024 + floor((P - 1 - R) / 2^12), or S0 + 10h itself when F + 1024 is not ahead of it
