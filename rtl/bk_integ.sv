@@ -502,7 +502,14 @@ module bk_integ
     end
   end
 
-  assign parity_count = tail_parity_count + read_parity_count;
+  // The sum is registered here, so the host's counter path starts at a register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_count <= '0;
+    end else begin
+      parity_count <= tail_parity_count + read_parity_count;
+    end
+  end
 
   // Per-slot late counts
   logic late_valid;
@@ -617,6 +624,9 @@ module bk_integ
   end
 
   // Event queue
+  logic queue_pushed;
+  logic queue_dropped;
+
   bk_integ_events #(
       .CFG    (CFG),
       .event_t(event_t)
@@ -647,12 +657,24 @@ module bk_integ
       .event_valid  (event_valid),
       .event_head   (event_head),
       .event_pop    (event_pop),
-      .event_pushed (event_pushed),
-      .event_dropped(event_dropped),
+      .event_pushed (queue_pushed),
+      .event_dropped(queue_dropped),
       .late_valid   (late_valid),
       .late_slot    (late_slot),
       .drop_count   (event_drop_count)
   );
+
+  // The push and drop flags reach the host's interrupt bits one cycle late. The queue's grant
+  // comes late in the cycle, so they are registered here instead of crossing to the host.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_pushed  <= 1'b0;
+      event_dropped <= 1'b0;
+    end else begin
+      event_pushed  <= queue_pushed;
+      event_dropped <= queue_dropped;
+    end
+  end
 
   // Fields and inputs used by no integrity step
   logic unused_inputs;

@@ -52,7 +52,6 @@ module bk_integ_events
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned LEVEL_W = PTR_W + 1;
   localparam int unsigned SOURCES = 8;
-  localparam int unsigned SOURCE_W = 3;
 
   // Front-end pulses wait in holding registers
   logic underflow_held;
@@ -89,21 +88,28 @@ module bk_integ_events
     underflow_event
   };
 
-  // Lowest type wins, then the lower source
+  // Lowest type wins, then the lower source. Every pair of sources is compared at once rather
+  // than in a chain, because the grant goes back to the sources in other units as their ready.
   always_comb begin
-    logic [SOURCE_W-1:0] best;
-    logic found;
-    best  = '0;
-    found = 1'b0;
     for (int s = 0; s < SOURCES; s++) begin
-      if (held[s] && (!found || source_event[s].kind < source_event[best].kind)) begin
-        best  = SOURCE_W'(s);
-        found = 1'b1;
+      logic wins;
+      wins = held[s];
+      for (int t = 0; t < SOURCES; t++) begin
+        if (t < s) begin
+          wins = wins && (!held[t] || source_event[s].kind < source_event[t].kind);
+        end else if (t > s) begin
+          wins = wins && (!held[t] || source_event[s].kind <= source_event[t].kind);
+        end
+      end
+      grant[s] = wins && rst_n;
+    end
+    take  = held != '0 && rst_n;
+    taken = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      if (grant[s]) begin
+        taken = event_t'(taken | source_event[s]);
       end
     end
-    grant = found && rst_n ? SOURCES'(1) << best : '0;
-    take  = found && rst_n;
-    taken = source_event[best];
   end
 
   assign corr_ready = grant[2];
