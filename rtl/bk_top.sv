@@ -703,6 +703,18 @@ module bk_top
 
   assign status_rsp = SLOT_STATUS_W'(host_status_rsp);
 
+  // Parity errors of the three units, summed into a register so that the sum does not cross to
+  // the host registers in the same cycle
+  logic [31:0] parity_total;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      parity_total <= '0;
+    end else begin
+      parity_total <= 32'(state_parity_count) + lock_parity_count + integ_parity_count;
+    end
+  end
+
   // Unit counters, in the order of the counter registers
   always_comb begin
     unit_counters = '0;
@@ -711,7 +723,7 @@ module bk_top
     unit_counters[2] = epoch_skip_count;
     unit_counters[3] = event_drop_count;
     unit_counters[4] = slip_count;
-    unit_counters[5] = 32'(state_parity_count) + lock_parity_count + integ_parity_count;
+    unit_counters[5] = parity_total;
     unit_counters[6] = 32'(code_parity_count);
     unit_counters[7] = handoff_count;
     unit_counters[8] = cancel_count;
