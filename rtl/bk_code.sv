@@ -191,7 +191,16 @@ module bk_code
         ram_rdata[l][CODE_WORD_CHIPS-1:0]
     ) != ram_rdata[l][CODE_RAM_W-1:CODE_WORD_CHIPS];
     assign lane_chips[l] = ram_rdata[l][CODE_WORD_CHIPS-1:0];
-    assign lane_parity_error[l] = ram_parity_error[l];
+
+    // The lane's parity flag is registered here and read by the lane in S7, one cycle after the
+    // chips, because the parity tree behind the macro read is too late to cross into the lanes
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_parity_error[l] <= 1'b0;
+      end else begin
+        lane_parity_error[l] <= ram_parity_error[l];
+      end
+    end
   end
 
   // Copy returns

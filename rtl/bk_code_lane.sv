@@ -46,8 +46,9 @@ module bk_code_lane
     output logic                               ram_read,
     output logic         [    CODE_ADDR_W-1:0] ram_addr,
     input  logic         [CODE_WORD_CHIPS-1:0] ram_chips,
+    // Parity flag of that read, in S7
     input  logic                               ram_parity_error,
-    // S7 outputs, registered at the end of S6
+    // S7 outputs, registered at the end of S6 but for the parity flag
     output logic                               s7_early,
     output logic                               s7_prompt,
     output logic                               s7_late,
@@ -317,13 +318,18 @@ module bk_code_lane
   assign early_chip = s6_early_carry ? window_used[2] : window_used[1];
   assign late_chip  = s6_late_borrow ? window_used[0] : window_used[1];
 
+  // The RAM's parity flag arrives registered, in step with S7
+  logic s7_read;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s7_parity_error <= 1'b0;
+      s7_read <= 1'b0;
     end else begin
-      s7_parity_error <= s6_read && ram_parity_error;
+      s7_read <= s6_read;
     end
   end
+
+  assign s7_parity_error = s7_read && ram_parity_error;
 
   always_ff @(posedge clk) begin
     s7_early <= early_chip ^ (s6_boc && s6_early_top) ^ s6_sec_chip;
