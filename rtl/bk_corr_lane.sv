@@ -339,7 +339,20 @@ module bk_corr_lane
 
   assign carr_high5 = r5.st.carr_phase[63:32] + {32{r5.st.carr_freq[CARR_FREQ_W-1]}} +
       32'(r5_carr_low[CARR_FREQ_W]);
-  assign rel_low5 = {1'b0, r5.st.rel_phase[31:0]} + {1'b0, r5_rel_inc[31:0]};
+
+  // Relative low word by carry select, because a 32-bit ripple here missed the clock
+  logic [16:0] rel_low_bottom5;
+  logic [16:0] rel_low_top5;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [17:0] rel_low_top_carry5;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rel_low_bottom5 = {1'b0, r5.st.rel_phase[15:0]} + {1'b0, r5_rel_inc[15:0]};
+  assign rel_low_top5 = {1'b0, r5.st.rel_phase[31:16]} + {1'b0, r5_rel_inc[31:16]};
+  assign rel_low_top_carry5 = {1'b0, r5.st.rel_phase[31:16], 1'b1} + {1'b0, r5_rel_inc[31:16], 1'b1};
+  assign rel_low5 = {
+    rel_low_bottom5[16] ? rel_low_top_carry5[17:1] : rel_low_top5, rel_low_bottom5[15:0]
+  };
   assign periods_next5 = {1'b0, r5.st.periods_done} + 1'b1;
   assign periods_target5 = r5.st.full_periods ? {1'b0, r5.cfg.periods} : (PERIODS_W + 1)'(1);
   assign sec_next5 = {1'b0, r5.st.sec_count} + 1'b1;
