@@ -107,6 +107,7 @@ module bk_lock_part
     logic signed [16:0] pli_step;
     logic signed [32:0] mag_step;
     logic first_means;
+    logic [16:0] below_low;
     logic [31:0] below;
     logic [4:0] lead_below;
     logic [4:0] lead_old_n;
@@ -270,16 +271,21 @@ module bk_lock_part
     end
     w.lead_old_n = lead_one(w.row.dev);
 
-    // Taken from the row as read, beside the parity tree. A reset row has count 0, so its power
-    // test is off whatever this holds.
-    w.below = read_row.row.mag > w.in.mag ? read_row.row.mag - w.in.mag : '0;
+    // The amount by which the magnitude fell below its mean is split over two stages, because
+    // the whole subtraction behind the row RAM read missed the clock. This half is taken from the
+    // row as read, beside the parity tree. A reset row has count 0, so its power test is off
+    // whatever the subtraction gives.
+    w.below_low = {1'b0, read_row.row.mag[15:0]} - {1'b0, w.in.mag[15:0]};
     next[2] = w;
   end
 
   // Differences and power test levels
   always_comb begin
     work_t w;
+    logic [16:0] below_high;
     w = stage[2];
+    below_high = {1'b0, w.row.mag[31:16]} - {1'b0, w.in.mag[31:16]} - 17'(w.below_low[16]);
+    w.below = below_high[16] ? '0 : {below_high[15:0], w.below_low[15:0]};
     w.pli_diff = 17'(w.pli) - 17'(w.row.pli_avg);
     w.mag_diff = $signed({1'b0, w.in.mag}) - $signed({1'b0, w.row.mag});
     w.first_means = w.row.count == '0 || w.in.periods != w.row.avg_periods;
