@@ -19,7 +19,6 @@ module bk_acq_pe
     output logic  [POWER_W-1:0] power
 );
 
-  localparam int unsigned TERM_W = SAMPLE_W + 1;
   localparam int unsigned PARTIAL_W = MAGNITUDE_W;
   localparam int unsigned STEP_W = 6;
   localparam int unsigned HALF_STEPS = 32;
@@ -47,19 +46,27 @@ module bk_acq_pe
   // Coherent sums
   logic signed [COHERENT_W-1:0] sum_i;
   logic signed [COHERENT_W-1:0] sum_q;
-  logic signed [TERM_W-1:0] term_i;
-  logic signed [TERM_W-1:0] term_q;
+  logic [COHERENT_W-1:0] flip;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [COHERENT_W:0] step_i;
+  logic [COHERENT_W:0] step_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic fresh;
   logic latch;
   logic latch_last;
 
-  assign term_i = code_q[0].chip ? -TERM_W'(sample_q.i) : TERM_W'(sample_q.i);
-  assign term_q = code_q[0].chip ? -TERM_W'(sample_q.q) : TERM_W'(sample_q.q);
+  // A chip of 1 negates the sample as its complement plus one. The one rides in below the sum's
+  // lowest bit, so each step is a single add rather than a negation followed by an add.
+  assign flip = {COHERENT_W{code_q[0].chip}};
+  assign step_i = {fresh ? COHERENT_W'(0) : sum_i, 1'b1} +
+      {COHERENT_W'(sample_q.i) ^ flip, code_q[0].chip};
+  assign step_q = {fresh ? COHERENT_W'(0) : sum_q, 1'b1} +
+      {COHERENT_W'(sample_q.q) ^ flip, code_q[0].chip};
 
   always_ff @(posedge clk) begin
     if (code_q[0].valid) begin
-      sum_i <= (fresh ? '0 : sum_i) + COHERENT_W'(term_i);
-      sum_q <= (fresh ? '0 : sum_q) + COHERENT_W'(term_q);
+      sum_i <= step_i[COHERENT_W:1];
+      sum_q <= step_q[COHERENT_W:1];
     end
   end
 
