@@ -287,16 +287,24 @@ module bk_host_dma
     end
   end
 
+  // The valid flag is a register of its own, so the queue's grant sees no gate in front of it.
+  // Both of its next values are formed ahead of the queue's ready, which only picks one.
+  logic [NUM_RINGS-1:0] held_if_taken;
+  logic [NUM_RINGS-1:0] held_if_waiting;
+
+  assign held_if_taken   = (event_held & ~event_pick) | (~event_held & ring_dropped);
+  assign held_if_waiting = event_held | ring_dropped;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_held  <= '0;
+      event_valid <= 1'b0;
       event_index <= '0;
     end else begin
+      event_held  <= event_ready ? held_if_taken : held_if_waiting;
+      event_valid <= event_ready ? held_if_taken != '0 : held_if_waiting != '0;
       for (int unsigned r = 0; r < NUM_RINGS; r++) begin
-        if (event_held[r] && event_pick[r] && event_ready) begin
-          event_held[r] <= 1'b0;
-        end else if (!event_held[r] && ring_dropped[r]) begin
-          event_held[r]  <= 1'b1;
+        if (!event_held[r] && ring_dropped[r]) begin
           event_index[r] <= sample_index;
         end
       end
@@ -314,7 +322,6 @@ module bk_host_dma
     end
   end
 
-  assign event_valid = event_held != '0;
 
 `ifndef SYNTHESIS
   // AXI handshakes hold valid and payload until ready
