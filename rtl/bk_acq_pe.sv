@@ -44,29 +44,41 @@ module bk_acq_pe
   assign code_out   = code_q[2];
 
   // Coherent sums
+  // A step moves a sum by at most 8, so the sample is added into the low five bits alone and the
+  // high part moves by one at most. Both neighbours of the high part are formed from the register
+  // beside the low add, which keeps the sample's path to one short add and a select. A chip of 1
+  // negates the sample as its complement plus one, the one carried in below the low add.
+  localparam int unsigned LOW_W = SAMPLE_W + 1;
+  localparam int unsigned HIGH_W = COHERENT_W - LOW_W;
+
+  function automatic logic [COHERENT_W-1:0] coherent_step(input logic [COHERENT_W-1:0] base,
+                                                          input logic signed [SAMPLE_W-1:0] sample,
+                                                          input logic chip);
+    logic [ LOW_W-1:0] flipped;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [ LOW_W+2:0] low;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [HIGH_W-1:0] high;
+    flipped = LOW_W'(sample) ^ {LOW_W{chip}};
+    low = {2'b00, base[LOW_W-1:0], 1'b1} + {{2{flipped[LOW_W-1]}}, flipped, chip};
+    case (low[LOW_W+2:LOW_W+1])
+      2'b01:   high = base[COHERENT_W-1:LOW_W] + 1'b1;
+      2'b11:   high = base[COHERENT_W-1:LOW_W] - 1'b1;
+      default: high = base[COHERENT_W-1:LOW_W];
+    endcase
+    return {high, low[LOW_W:1]};
+  endfunction
+
   logic signed [COHERENT_W-1:0] sum_i;
   logic signed [COHERENT_W-1:0] sum_q;
-  logic [COHERENT_W-1:0] flip;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [COHERENT_W:0] step_i;
-  logic [COHERENT_W:0] step_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic fresh;
   logic latch;
   logic latch_last;
 
-  // A chip of 1 negates the sample as its complement plus one. The one rides in below the sum's
-  // lowest bit, so each step is a single add rather than a negation followed by an add.
-  assign flip = {COHERENT_W{code_q[0].chip}};
-  assign step_i = {fresh ? COHERENT_W'(0) : sum_i, 1'b1} +
-      {COHERENT_W'(sample_q.i) ^ flip, code_q[0].chip};
-  assign step_q = {fresh ? COHERENT_W'(0) : sum_q, 1'b1} +
-      {COHERENT_W'(sample_q.q) ^ flip, code_q[0].chip};
-
   always_ff @(posedge clk) begin
     if (code_q[0].valid) begin
-      sum_i <= step_i[COHERENT_W:1];
-      sum_q <= step_q[COHERENT_W:1];
+      sum_i <= coherent_step(fresh ? '0 : sum_i, sample_q.i, code_q[0].chip);
+      sum_q <= coherent_step(fresh ? '0 : sum_q, sample_q.q, code_q[0].chip);
     end
   end
 
