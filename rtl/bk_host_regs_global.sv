@@ -324,21 +324,22 @@ module bk_host_regs_global
   assign counter_words = {host_counters, unit_counters};
 
   // Host-side counters: commits, refused commits, pushes, refused pushes
+  // Each counts one cycle after its event. The handshakes come from other units late in the cycle,
+  // and synthesis folds an enable into the carry chain of the increment.
+  logic [3:0] host_counted;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      host_counted  <= '0;
       host_counters <= '0;
     end else begin
-      if (commit_taken) begin
-        host_counters[0] <= host_counters[0] + 32'd1;
-      end
-      if (irq_set[IRQ_COMMIT_ERROR]) begin
-        host_counters[1] <= host_counters[1] + 32'd1;
-      end
-      if (push_taken) begin
-        host_counters[2] <= host_counters[2] + 32'd1;
-      end
-      if (irq_set[IRQ_PUSH_ERROR]) begin
-        host_counters[3] <= host_counters[3] + 32'd1;
+      host_counted <= {
+        irq_set[IRQ_PUSH_ERROR], push_taken, irq_set[IRQ_COMMIT_ERROR], commit_taken
+      };
+      for (int unsigned c = 0; c < 4; c++) begin
+        if (host_counted[c]) begin
+          host_counters[c] <= host_counters[c] + 32'd1;
+        end
       end
     end
   end
