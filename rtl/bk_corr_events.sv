@@ -113,17 +113,11 @@ module bk_corr_events
       drop_count <= '0;
       drop_step <= '0;
       event_valid <= 1'b0;
-      event_out <= '0;
     end else begin
       drop_step  <= drops;
       drop_count <= drop_count + COUNT_W'(drop_step);
       if (load) begin
         event_valid <= 1'b1;
-        for (int unsigned i = 0; i < SOURCES; i++) begin
-          if (chosen == SOURCE_W'(i)) begin
-            event_out <= held_event[i];
-          end
-        end
       end else if (event_ready) begin
         event_valid <= 1'b0;
       end
@@ -134,6 +128,18 @@ module bk_corr_events
         if (arrive[i] && (!held[i] || (load && chosen == SOURCE_W'(i)))) begin
           held[i] <= 1'b1;
           held_event[i] <= arriving[i];
+        end
+      end
+    end
+  end
+
+  // The output event has no reset, because a flop with one is too slow for the port. The queue
+  // reads it only while event_valid is high.
+  always_ff @(posedge clk) begin
+    if (load) begin
+      for (int unsigned i = 0; i < SOURCES; i++) begin
+        if (chosen == SOURCE_W'(i)) begin
+          event_out <= held_event[i];
         end
       end
     end
