@@ -471,6 +471,7 @@ module bk_integ
 
   // Status as of the epoch for bk_meas
   logic [31:0] read_parity_count;
+  logic read_parity_bad;
 
   assign read_req[READER_MEAS]  = meas_status_req_valid;
   assign read_slot[READER_MEAS] = meas_status_req_slot;
@@ -495,10 +496,20 @@ module bk_integ
         meas_status_rsp.slip_count <= rsp_epoch.slip_count;
         meas_status_rsp.locked     <= rsp_epoch.locked;
         meas_status_rsp.lock_start <= rsp_epoch.lock_start;
-        if (rsp_epoch_bad) begin
-          read_parity_count <= read_parity_count + 32'd1;
-        end
       end
+      if (read_parity_bad) begin
+        read_parity_count <= read_parity_count + 32'd1;
+      end
+    end
+  end
+
+  // A failed check of an epoch copy is counted one cycle after the read, because the parity tree
+  // behind the RAM leaves no time for the count's carry chain
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_parity_bad <= 1'b0;
+    end else begin
+      read_parity_bad <= rsp_valid && rsp_reader == READER_MEAS && rsp_epoch_bad;
     end
   end
 
@@ -516,14 +527,25 @@ module bk_integ
   logic [SLOT_W-1:0] late_slot;
   logic [SLOTS-1:0][31:0] late_counts;
 
+  // The count follows its event one cycle later. The event comes from bk_corr's port and picking
+  // the slot's count behind it missed the clock.
+  logic late_counted;
   logic [SLOT_INDEX_W-1:0] late_index;
 
-  assign late_index = late_slot[SLOT_INDEX_W-1:0];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_counted <= 1'b0;
+      late_index   <= '0;
+    end else begin
+      late_counted <= late_valid && 32'(late_slot) < SLOTS;
+      late_index   <= late_slot[SLOT_INDEX_W-1:0];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_counts <= '0;
-    end else if (late_valid && 32'(late_slot) < SLOTS) begin
+    end else if (late_counted) begin
       late_counts[late_index] <= (32'(late_index) < SLOTS ? late_counts[late_index] : '0) + 32'd1;
     end
   end
