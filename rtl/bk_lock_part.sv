@@ -234,6 +234,20 @@ module bk_lock_part
     return p;
   endfunction
 
+  // A 16-bit difference with its borrow, by carry select over two bytes
+  function automatic logic [16:0] subtract_select(input logic [15:0] a, input logic [15:0] b,
+                                                  input logic borrow);
+    logic [8:0] low;
+    logic [8:0] high;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [9:0] high_borrow;
+    /* verilator lint_on UNUSEDSIGNAL */
+    low = {1'b0, a[7:0]} - {1'b0, b[7:0]} - 9'(borrow);
+    high = {1'b0, a[15:8]} - {1'b0, b[15:8]};
+    high_borrow = {1'b0, a[15:8], 1'b0} - {1'b0, b[15:8], 1'b1};
+    return low[8] ? {high_borrow[9:1], low[7:0]} : {high, low[7:0]};
+  endfunction
+
   // Discriminator index, PLI and the signs
   always_comb begin
     logic [16:0] abs_disc;
@@ -275,7 +289,7 @@ module bk_lock_part
     // the whole subtraction behind the row RAM read missed the clock. This half is taken from the
     // row as read, beside the parity tree. A reset row has count 0, so its power test is off
     // whatever the subtraction gives.
-    w.below_low = {1'b0, read_row.row.mag[15:0]} - {1'b0, w.in.mag[15:0]};
+    w.below_low = subtract_select(read_row.row.mag[15:0], w.in.mag[15:0], 1'b0);
     next[2] = w;
   end
 
@@ -284,7 +298,7 @@ module bk_lock_part
     work_t w;
     logic [16:0] below_high;
     w = stage[2];
-    below_high = {1'b0, w.row.mag[31:16]} - {1'b0, w.in.mag[31:16]} - 17'(w.below_low[16]);
+    below_high = subtract_select(w.row.mag[31:16], w.in.mag[31:16], w.below_low[16]);
     w.below = below_high[16] ? '0 : {below_high[15:0], w.below_low[15:0]};
     w.pli_diff = 17'(w.pli) - 17'(w.row.pli_avg);
     w.mag_diff = $signed({1'b0, w.in.mag}) - $signed({1'b0, w.row.mag});
