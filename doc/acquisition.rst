@@ -454,8 +454,9 @@ when D is not positive. Otherwise A equals::
     R = (4096 x D - 2049) mod Pq
 
 so only a remainder is needed, and no divider or multiplier. bk_acqq finds R
-with a shift-and-subtract loop, one dividend bit per two cycles (a registered
-trial subtraction, then a select), and divides the code rate by 5 alongside.
+with a shift-and-subtract loop, one dividend bit per two cycles (the low half
+of the trial subtraction is registered in the first, and the second forms the
+high half and selects), and divides the code rate by 5 alongside.
 The 59 dividend bits take 118 cycles, and the handoff words are ready 127
 cycles after the handoff starts. The restart is offered about 135 cycles after
 the cycle of F, which is under 5 samples at 28 cycles a sample, well inside the

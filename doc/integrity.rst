@@ -209,13 +209,16 @@ Port                               Dir   Width or type            Meaning
 ``event_valid``                    out   1                        the queue holds an entry
 ``event_head``                     out   ``event_t``              the head entry
 ``event_pop``                      in    1                        remove the head entry
-``event_pushed``                   out   1                        an entry entered the queue (pulse)
-``event_dropped``                  out   1                        an event was dropped (pulse)
+``event_pushed``                   out   1                        an entry entered the queue in the cycle before
+                                                                  (pulse)
+``event_dropped``                  out   1                        an event was dropped in the cycle before
+                                                                  (pulse)
 **counters**
 ``event_drop_count``               out   32                       events dropped
 ``slip_count``                     out   32                       slips flagged, all slots
 ``parity_count``                   out   32                       status entries, epoch copies and loop states
-                                                                  that failed their parity check
+                                                                  that failed their parity check, up to three
+                                                                  cycles behind the failed checks
 ``discard_count``                  out   32                       updates dropped by the writer
 =================================  ====  =======================  ==============================================
 
@@ -886,7 +889,8 @@ Late counters
 ~~~~~~~~~~~~~
 
 bk_integ counts, per slot, the ``LATE_UPDATE`` events that bk_corr offers and
-the queue takes or drops, which gives ``SLOT_STATUS_LATE``. An event lost inside
+the queue takes or drops, which gives ``SLOT_STATUS_LATE``. The count changes
+in the cycle after the one in which the event is taken. An event lost inside
 bk_corr (its own ``event_drop_count``) is missing from the per-slot count.
 
 Slips
@@ -1026,10 +1030,11 @@ bk_fe              2, 14, 15               its valid and ready port
 In every cycle the queue takes the held event with the lowest type number, and
 between equal types the source higher in this table. The others hold. A
 front-end pulse is held from the cycle after it arrives, so it competes from
-that cycle on. A taken event enters the queue, with ``event_pushed``, unless
-the queue holds 64 entries at the start of the cycle, in which case it is
-dropped, counted in ``event_drop_count`` and ``event_dropped`` pulses. A pop in
-the same cycle does not make room. A front-end pulse that arrives while its
+that cycle on. A taken event enters the queue, and ``event_pushed`` pulses in
+the next cycle, unless the queue holds 64 entries at the start of the cycle,
+in which case it is dropped, counted in ``event_drop_count`` and
+``event_dropped`` pulses in the next cycle. A pop in the same cycle does not
+make room. A front-end pulse that arrives while its
 register holds an event that the queue does not take in that cycle is dropped
 and counted the same way. If the queue takes the held event in that cycle, the
 pulse loads the freed register.

@@ -488,7 +488,10 @@ Bit  Name                Set when
 19   ``FE_WINDOW``       an ingress window ends
 ===  ==================  =================================================================
 
-Bits 0 to 15 and 19 are sticky and cleared by writing 1. Bits 16 to 18 follow the
+A source's bit is set in the cycle after the source signals it. The event
+queue signals one cycle after it takes or drops an event, so ``EVENT`` and
+``EVENT_DROP`` are set two cycles after that. Bits 0 to 15 and 19 are sticky
+and cleared by writing 1. Bits 16 to 18 follow the
 ring error bits and are cleared through the ring status registers. Other bits
 read 0, in ``IRQ_ENABLE`` as well. ``irq`` is a register that is updated every cycle to the OR of
 ``IRQ_STATUS & IRQ_ENABLE``, so it follows a change of either one ``clk``
@@ -580,6 +583,10 @@ i   Offset   Name                      Counts
 14  0x0F8    ``PUSH_COUNT``            job pushes accepted
 15  0x0FC    ``PUSH_REJECT_COUNT``     job pushes refused
 ==  =======  ========================  ==================================================
+
+The four host counters (``COMMIT_COUNT`` to ``PUSH_REJECT_COUNT``) change two
+cycles after their event. ``STATE_PARITY_COUNT`` is the sum of the counts of
+three units and shows a failed check up to four cycles after it.
 
 Measurement epochs
 ~~~~~~~~~~~~~~~~~~
