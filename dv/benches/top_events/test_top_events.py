@@ -1574,10 +1574,11 @@ async def event_pop_meets_push(dut):
     await firmware.write("INGRESS_WINDOW", MEET_WINDOW)
     watch_from = tb.cycle()
 
-    # The cycle in which the first window's event enters the queue, from IRQ_STATUS.EVENT on irq
+    # The cycle in which the first window's event enters the queue, from IRQ_STATUS.EVENT on irq: the
+    # bit is set two cycles after the queue takes the event and irq follows one cycle later
     rise = await trace.wait_first(tb, 1, watch_from, 3 * MEET_WINDOW)
     assert rise is not None, "no window end queued an event"
-    entered = rise - 1
+    entered = rise - 2
     await firmware.write("IRQ_ENABLE", 0)
 
     async def head():
