@@ -19,6 +19,7 @@ module bk_acq_pe
     output logic  [POWER_W-1:0] power
 );
 
+  localparam int unsigned TERM_W = SAMPLE_W + 1;
   localparam int unsigned PARTIAL_W = MAGNITUDE_W;
   localparam int unsigned STEP_W = 6;
   localparam int unsigned HALF_STEPS = 32;
@@ -44,41 +45,21 @@ module bk_acq_pe
   assign code_out   = code_q[2];
 
   // Coherent sums
-  // A step moves a sum by at most 8, so the sample is added into the low five bits alone and the
-  // high part moves by one at most. Both neighbours of the high part are formed from the register
-  // beside the low add, which keeps the sample's path to one short add and a select. A chip of 1
-  // negates the sample as its complement plus one, the one carried in below the low add.
-  localparam int unsigned LOW_W = SAMPLE_W + 1;
-  localparam int unsigned HIGH_W = COHERENT_W - LOW_W;
-
-  function automatic logic [COHERENT_W-1:0] coherent_step(input logic [COHERENT_W-1:0] base,
-                                                          input logic signed [SAMPLE_W-1:0] sample,
-                                                          input logic chip);
-    logic [ LOW_W-1:0] flipped;
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [ LOW_W+2:0] low;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [HIGH_W-1:0] high;
-    flipped = LOW_W'(sample) ^ {LOW_W{chip}};
-    low = {2'b00, base[LOW_W-1:0], 1'b1} + {{2{flipped[LOW_W-1]}}, flipped, chip};
-    case (low[LOW_W+2:LOW_W+1])
-      2'b01:   high = base[COHERENT_W-1:LOW_W] + 1'b1;
-      2'b11:   high = base[COHERENT_W-1:LOW_W] - 1'b1;
-      default: high = base[COHERENT_W-1:LOW_W];
-    endcase
-    return {high, low[LOW_W:1]};
-  endfunction
-
   logic signed [COHERENT_W-1:0] sum_i;
   logic signed [COHERENT_W-1:0] sum_q;
+  logic signed [TERM_W-1:0] term_i;
+  logic signed [TERM_W-1:0] term_q;
   logic fresh;
   logic latch;
   logic latch_last;
 
+  assign term_i = code_q[0].chip ? -TERM_W'(sample_q.i) : TERM_W'(sample_q.i);
+  assign term_q = code_q[0].chip ? -TERM_W'(sample_q.q) : TERM_W'(sample_q.q);
+
   always_ff @(posedge clk) begin
     if (code_q[0].valid) begin
-      sum_i <= coherent_step(fresh ? '0 : sum_i, sample_q.i, code_q[0].chip);
-      sum_q <= coherent_step(fresh ? '0 : sum_q, sample_q.q, code_q[0].chip);
+      sum_i <= (fresh ? '0 : sum_i) + COHERENT_W'(term_i);
+      sum_q <= (fresh ? '0 : sum_q) + COHERENT_W'(term_q);
     end
   end
 
