@@ -889,8 +889,8 @@ Late counters
 ~~~~~~~~~~~~~
 
 bk_integ counts, per slot, the ``LATE_UPDATE`` events that bk_corr offers and
-the queue takes or drops, which gives ``SLOT_STATUS_LATE``. The count changes
-in the cycle after the one in which the event is taken. An event lost inside
+the queue takes or drops, which gives ``SLOT_STATUS_LATE``. A count shows an
+event two cycles after the queue takes it. An event lost inside
 bk_corr (its own ``event_drop_count``) is missing from the per-slot count.
 
 Slips

@@ -55,7 +55,7 @@ with its own ports, so the run reports each one, and the netlist keeps the
 unit boundaries that the top-level benches watch. Note that ``bk_code`` sits
 inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
 
-.. list-table:: Full-size synthesis by unit (``make synth``; cells exclude macros)
+.. list-table:: Full-size synthesis by unit (``make synth`` at commit ``cd89380``; cells exclude macros)
    :header-rows: 1
    :widths: 22 14 14 14 36
 
@@ -65,34 +65,34 @@ inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
      - Area (µm²)
      - Macros
    * - ``bk_fe``
-     - 28,787
+     - 32,620
      - 8,795
-     - 5,459
+     - 5,494
      - none
    * - ``bk_snap``
-     - 7,470
+     - 7,471
      - 1,790
      - 23,118
      - 8 fakeram7_256x256
    * - ``bk_acq`` (512 PEs)
-     - 474,097
+     - 464,353
      - 102,671
-     - 69,007
+     - 68,503
      - 2 fakeregfile_64x64
    * - ``bk_acqq``
-     - 21,107
-     - 4,834
-     - 3,567
+     - 20,887
+     - 4,819
+     - 3,551
      - 2 fakeregfile_128x64
    * - ``bk_code``
-     - 16,709
-     - 4,291
-     - 12,701
+     - 16,736
+     - 4,295
+     - 12,705
      - 28 fakeram7_256x34
    * - ``bk_corr`` (4 lanes of 28 slots)
-     - 243,205
+     - 242,815
      - 75,703
-     - 50,944
+     - 50,890
      - 124 fakeregfile_32x46
    * - ``bk_loop``
      - 34,228
@@ -100,39 +100,39 @@ inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
      - 7,808
      - 10 fakeregfile_128x64
    * - ``bk_lock``
-     - 41,475
-     - 13,178
-     - 11,823
+     - 41,178
+     - 13,163
+     - 11,802
      - 19 fakeregfile_128x64
    * - ``bk_integ``
-     - 42,886
-     - 9,858
-     - 9,800
+     - 42,636
+     - 9,892
+     - 9,817
      - 9 fakeregfile_128x64, 4 fakeregfile_32x46
    * - ``bk_meas``
-     - 10,608
+     - 10,606
      - 3,142
-     - 3,337
+     - 3,338
      - 20 fakeregfile_32x46
    * - ``bk_host_dma``
-     - 4,729
-     - 1,125
-     - 752
+     - 4,685
+     - 1,126
+     - 750
      - none
    * - ``bk_host_regs``
-     - 36,228
+     - 36,373
      - 9,245
-     - 6,050
+     - 6,043
      - none
    * - ``bk_top`` glue
-     - 229
-     - 5
-     - 28
+     - 244
+     - 37
+     - 37
      - none
    * - Total
-     - 961,758
-     - 242,313
-     - 204,396
+     - 954,832
+     - 242,354
+     - 203,857
      - 226
 
 
@@ -146,79 +146,83 @@ figure; that is the routed timing of each unit below.
 
 .. list-table:: Full-size slack at WC (``make synth``)
    :header-rows: 1
-   :widths: 60 40
+   :widths: 50 25 25
 
    * - Figure
-     - Value
+     - At ``cd89380``
+     - At ``2b1b07f``
    * - Slack by the estimate of the layout, ``clk``
-     - -28 ps (missed)
+     - -35 ps (missed)
+     - -79 ps (missed)
    * - Worst slack before repair
-     - -1,489.8 ps
+     - -1,462.2 ps
+     - -1,536.5 ps
    * - Total negative slack before repair
-     - -909,101 ps
+     - -622,433 ps
+     - -437,980 ps
 
-``make synth`` fails on its own check, because the estimate misses the clock
-by 28 ps. These figures come from a run at the current RTL, after the
-handoff began to step by the code period with 12 fraction bits. Its latest
-path is that handoff's remainder loop in ``bk_acqq``
-(``u_handoff.samples_per_period`` to ``u_handoff.trial``), a registered
-trial subtraction of 33 bits, the same shape as the builder's. Before that
-change we made two attempts. The first run, with
-the period division of ``bk_acqq`` split, missed by 38 ps, and its latest path
-ran through the between-band check of ``bk_integ``. The second run, with that
-check fixed as well (both fixes are listed below), gave the figures above.
-Its latest path is the new trial subtraction of the ``bk_acqq`` divider
-(``u_build.remainder`` to ``u_build.difference``), a 34-bit subtract between
-two registers, and it missed by 22 ps (959,289 cells, 241,246 registers,
-worst slack before repair -1,506.2 ps). Neither trial subtraction has been
-split further, and the miss stands. The test-size run of ``make gate`` at the
-current RTL puts the builder's subtraction 62 ps behind the clock by its
-estimate.
+``make synth`` fails on its own check in both runs. The first was made with
+the fixes of the table below down to the row of ``bk_host_dma``, but for the
+carry select of the ``bk_lock`` row, and the second with all of them. Each
+also carried one of two rewrites of the PE's coherent sum, which are
+described after the table and have both been taken out again. Before these
+fixes the same check missed by 28 ps in the handoff's trial subtraction
+(``u_handoff.samples_per_period`` to ``u_handoff.trial``).
 
-The estimate of the whole design reads worse than the figures that the same
-run gives each unit. The trial subtraction has 4.8 ps to spare in its unit's
-figures, and the band check missed by 9.9 ps there and by 38 ps in the whole.
-The register paths with negative slack in the units' figures are these:
+The first run is the better of the two. Its latest path runs inside
+``bk_acqq`` from the read port of the reacquisition request words
+(``u_requests.u_request_words``) to the job register of the builder
+(``u_build.job``), and none of the fixes below touches it. The second run
+missed by 79 ps, with its latest path inside the head of ``bk_acq``
+(``u_head.plan_left`` to ``u_head.segment_length``). Its rewrite of the PE
+added 68,000 cells to ``bk_acq`` (532,309 against 464,353), and the wire load
+of the estimate grows with the placed area. The present RTL is the second
+run's without that rewrite, and it has not been synthesized at full size.
 
-.. list-table:: Register paths behind the clock in the units' estimates (``make synth``, second attempt)
+The estimate of the whole design reads about 30 ps worse than the figures
+that the same run gives each unit. In the earlier runs the handoff's trial
+subtraction had 4.8 ps to spare in its unit's figures and missed by 28 ps in
+the whole, and the between-band check missed by 9.9 ps and by 38 ps. A path
+therefore needs some 30 ps of slack in its unit's figures before the whole
+can pass, and in the second run several paths of ``bk_acqq``,
+``bk_host_dma``, ``bk_integ``, ``bk_lock``, ``bk_loop`` and ``bk_meas`` have
+less. The register paths with negative slack in the units' figures of the
+second run are these:
+
+.. list-table:: Register paths behind the clock in the units' estimates (``make synth`` at ``2b1b07f``)
    :header-rows: 1
    :widths: 60 20
 
    * - Path
      - Slack (ps)
    * - ``u_corr`` ``commit_ready`` into the queue's ``commit_taken`` (``bk_top`` glue)
-     - -25.6
-   * - Event queue push flag of ``bk_integ`` into the interrupt bits of ``bk_host_regs``
-     - -25.3
-   * - Parity count of ``bk_integ`` into the unit counters of ``bk_host_regs``
-     - -21.4
-   * - Event queue drop flag of ``bk_integ`` into the interrupt bits
-     - -10.8
-   * - ``bk_lock`` row RAM read into lock stage 2
-     - -7.7
-   * - ``bk_corr`` lane stage 5 into stage 6
-     - -6.0
-   * - Code parity flags of ``bk_code`` into the lanes
-     - -5.0
-   * - ``bk_acq`` PE coherent sum
-     - -3.1
-   * - Event ready of ``bk_host_dma`` into its held events
-     - -2.5
-   * - Event ready of ``bk_fe`` into its event register
-     - -0.3
+     - -28.9
+   * - Synchronized core reset into the ``rst_n`` port of ``bk_integ`` (``bk_top`` glue)
+     - -23.0
+   * - Stage 5 code index of lane 0 into the ``lane_addr`` port of ``bk_code``
+     - -1.7
+   * - ``bk_acq`` head state into ``u_head.plan_freq``
+     - -0.7
 
 Where such a path crosses a unit boundary, the estimate splits it between two
-port budgets, so these figures are rougher than those inside a unit. Several
-registered outputs also miss their port budget, by up to 43 ps (the event
-outputs of ``bk_corr``), and each is the first half of one such crossing path.
-None of these has been fixed yet. The parity count, for example, is the sum
-of two counters formed at the output of ``bk_integ``, and registering that sum
-would cut its path at the unit boundary.
+port budgets, so these figures are rougher than those inside a unit. The
+commit path has not been fixed. ``commit_ready`` is formed in
+``bk_corr_config`` from the offered restart and the commit's slot, and
+registering ``commit_taken`` in the glue would let a commit that is taken in
+the cycle before the queue decides on its handoff miss the cancel. The reset
+path is the fan-out of the synchronized reset to the units, which layout
+buffers.
+
+Registered outputs still miss their port budget in most units, by up to 37 ps
+(the event output of ``bk_corr``, 43 ps before it lost its reset). Each of
+these paths is a flop and the cell that drives the port, so no logic in
+front of the flop can shorten it, and each is the first half of a crossing
+path that the whole design times in one piece.
 
 The path report before repair is led by one bit of lane 0's stage 9 visit
 register, which also reaches the event merge (``u_events.drop_step``) and
 another lane's retire FIFO, so synthesis has merged equal registers of the
-lanes. One small inverter then drives 49 loads (262 fF). Layout buffers such
+lanes. One small inverter then drives 50 loads (263 fF). Layout buffers such
 a net, and within one lane it is timed below. The full-size design as a whole
 has not been laid out, so this net has not been seen buffered at full size.
 
@@ -226,12 +230,15 @@ has not been laid out, so this net has not been seen buffered at full size.
 Paths fixed in the RTL
 ----------------------
 
-The first four fixes below keep the cycle behaviour that the benches and the
-model check. The last two add cycles to a multi-cycle step, and the
-specification gives no figure for the length of either step. The before-repair
-figures of the first two rows are from the earlier full-size report, which
-did not yet contain ``bk_snap`` and ``bk_acq``. The other estimate figures
-are from full-size runs with every unit, each before its fix.
+Most fixes below keep the cycle behaviour that the benches and the model
+check. Two of the earlier ones add cycles to a multi-cycle step whose length
+the specification does not give. Those that move a visible signal by a cycle
+(an interrupt bit, a counter) come with the new timing in the interface and
+integrity specifications. The before-repair figures of the first two rows are
+from the earlier full-size report, which did not yet contain ``bk_snap`` and
+``bk_acq``. The other figures are from full-size runs of ``make synth`` with
+every unit, each before its fix, either by the estimate of the whole design
+or in the units' figures.
 
 .. list-table::
    :header-rows: 1
@@ -274,6 +281,80 @@ are from full-size runs with every unit, each before its fix.
        the partial product in front of the 32-bit low add.
      - The shifted partial product is registered in a state of its own, so
        each checked entry takes 8 cycles more.
+   * - ``bk_acqq``
+     - Handoff remainder loop (``u_handoff.samples_per_period`` to
+       ``u_handoff.trial``), the latest path of the estimate (-28 ps). A
+       33-bit trial subtraction between two registers.
+     - The step's first cycle registers the low 16 bits of the trial with
+       their borrow, and the second forms the high half and selects. A step
+       still takes two cycles.
+   * - ``bk_integ``, ``bk_top`` glue
+     - Parity count into the unit counters of ``bk_host_regs``, -21.4 ps in
+       the units' figures. The two counts of ``bk_integ`` were summed at its
+       output, and the glue added those of ``bk_corr`` and ``bk_lock``.
+     - Both sums are registered, so ``STATE_PARITY_COUNT`` shows a failed
+       check up to four cycles after it.
+   * - ``bk_integ``
+     - Event queue push and drop flags into the interrupt bits of
+       ``bk_host_regs``, -25.3 and -10.8 ps in the units' figures.
+     - The flags are registered at the output, so ``EVENT`` and
+       ``EVENT_DROP`` are set one cycle later than before.
+   * - ``bk_integ``
+     - Grant of the event queue, which is the ready of five other units
+       (``bk_host_dma`` missed by 2.5 ps into its held events). Each
+       source's type was compared with the best so far, in a chain of eight.
+     - Every pair of sources is compared at once. The grant is unchanged.
+   * - ``bk_code``
+     - Code parity flags into the lanes, -5.0 ps in the units' figures. The
+       parity tree behind the macro read crossed into ``bk_corr``.
+     - ``bk_code`` registers the flag, and the lane reads it in S7, where it
+       used to register it. No cycle changes.
+   * - ``bk_corr``
+     - Lane stage 5 into stage 6, -6.0 ps in the units' figures. The
+       relative low word is a 32-bit add with its carry.
+     - The upper half is formed for both carries of the lower half and
+       selected.
+   * - ``bk_lock``
+     - Row RAM read into lock stage 2, -7.7 ps in the units' figures. The
+       magnitude's distance below its mean was a 32-bit compare and
+       subtract behind the macro read.
+     - The low half is formed in stage 1 and the high half with the
+       compare in stage 2, each by carry select over two bytes. No cycle
+       changes.
+   * - ``bk_host_dma``
+     - Event ready into its held events, -2.5 ps in the units' figures.
+     - The event's valid flag is a register of its own, and both of its next
+       values are formed before the ready arrives.
+   * - ``bk_integ``
+     - Late-update events of ``bk_corr`` into the per-slot late counts. The
+       event's slot picked one of 112 counts, which was incremented in the
+       cycle the queue took the event.
+     - The event's slot is registered first, so a late count shows the event
+       two cycles after the queue takes it instead of one.
+   * - ``bk_integ``
+     - Failed check of an epoch copy into its count, 12.7 ps to spare in the
+       units' figures. The parity tree behind the RAM read drove the enable
+       of a 32-bit increment.
+     - The failed check is registered and counted in the next cycle.
+   * - ``bk_corr``
+     - Event output into ``bk_integ``, 43 ps behind its port budget.
+     - The output event register has no reset, which makes its flop faster
+       (37 ps behind after the fix). It is read only while ``event_valid``
+       is high.
+   * - ``bk_host_regs``
+     - The queue's push ready into the push count, -13.1 ps in the units'
+       figures of the first run above, and the decode of a refused push
+       into its count, -2.3 ps. Synthesis folded the count enable into the
+       increment's carry chain.
+     - The handshakes are registered in front of the four host counters, so
+       a count changes two cycles after its handshake instead of one.
+
+The PE coherent sum of ``bk_acq`` (-3.1 ps in the units' figures before
+these fixes) is not fixed. Adding the negated sample as its complement with
+the carry below the sum spread the code chip over every bit of both sums and
+put the path 28.3 ps behind in the first run, and forming the high part from
+precomputed neighbours cost the 68,000 cells that made the second run worse.
+Both were taken out.
 
 The remaining groups of the earlier before-repair report had buffering as
 their planned fix. The stage 9 select of a lane is timed in the lane's
