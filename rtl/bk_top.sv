@@ -111,6 +111,8 @@ module bk_top
   logic fe_event_ready;
   bk_event_t fe_event;
   logic [NUM_STREAMS-1:0][31:0] blank_count;
+  logic [31:0] gap_run_count;
+  logic [31:0] blank_run_count;
   logic [15:0] window_sequence;
   logic window_valid;
   logic [SAMPLE_INDEX_W-1:0] window_end;
@@ -152,6 +154,8 @@ module bk_top
       .overflow_count (overflow_count),
       .gap_count      (gap_count),
       .blank_count    (blank_count),
+      .gap_run_count  (gap_run_count),
+      .blank_run_count(blank_run_count),
       .window_sequence(window_sequence),
       .window_valid   (window_valid),
       .window_end     (window_end),
@@ -299,6 +303,8 @@ module bk_top
       .window_length   (window_length),
       .window_restart  (window_restart),
       .blank_count     (blank_count),
+      .gap_run_count   (gap_run_count),
+      .blank_run_count (blank_run_count),
       .window_sequence (window_sequence),
       .window_valid    (window_valid),
       .window_end      (window_end),
@@ -840,6 +846,7 @@ module bk_top
   logic [1:0] capture_req_stream;
   logic [2:0] capture_req_shift;
   logic [16:0] capture_req_length;
+  logic [CARR_FREQ_W-1:0] capture_req_freq;
   logic capture_done;
   logic [SAMPLE_INDEX_W-1:0] capture_index;
   logic segment_valid;
@@ -876,6 +883,7 @@ module bk_top
       .capture_req_stream(capture_req_stream),
       .capture_req_shift (capture_req_shift),
       .capture_req_length(capture_req_length),
+      .capture_req_freq  (capture_req_freq),
       .capture_done      (capture_done),
       .capture_index     (capture_index),
       .segment_valid     (segment_valid),
@@ -983,6 +991,7 @@ module bk_top
       .capture_req_stream(capture_req_stream),
       .capture_req_shift (capture_req_shift),
       .capture_req_length(capture_req_length),
+      .capture_req_freq  (capture_req_freq),
       .capture_done      (capture_done),
       .capture_index     (capture_index),
       .search_valid      (search_valid),
