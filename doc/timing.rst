@@ -177,7 +177,8 @@ missed by 79 ps, with its latest path inside the head of ``bk_acq``
 (``u_head.plan_left`` to ``u_head.segment_length``). Its rewrite of the PE
 added 68,000 cells to ``bk_acq`` (532,309 against 464,353), and the wire load
 of the estimate grows with the placed area. The present RTL is the second
-run's without that rewrite, and it has not been synthesized at full size.
+run's without that rewrite and with the ingress and capture changes merged
+since, and it has not been synthesized at full size.
 
 The estimate of the whole design reads about 30 ps worse than the figures
 that the same run gives each unit. In the earlier runs the handoff's trial
