@@ -471,6 +471,7 @@ module bk_integ
 
   // Status as of the epoch for bk_meas
   logic [31:0] read_parity_count;
+  logic read_parity_bad;
 
   assign read_req[READER_MEAS]  = meas_status_req_valid;
   assign read_slot[READER_MEAS] = meas_status_req_slot;
@@ -495,28 +496,56 @@ module bk_integ
         meas_status_rsp.slip_count <= rsp_epoch.slip_count;
         meas_status_rsp.locked     <= rsp_epoch.locked;
         meas_status_rsp.lock_start <= rsp_epoch.lock_start;
-        if (rsp_epoch_bad) begin
-          read_parity_count <= read_parity_count + 32'd1;
-        end
+      end
+      if (read_parity_bad) begin
+        read_parity_count <= read_parity_count + 32'd1;
       end
     end
   end
 
-  assign parity_count = tail_parity_count + read_parity_count;
+  // A failed check of an epoch copy is counted one cycle after the read, because the parity tree
+  // behind the RAM leaves no time for the count's carry chain
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_parity_bad <= 1'b0;
+    end else begin
+      read_parity_bad <= rsp_valid && rsp_reader == READER_MEAS && rsp_epoch_bad;
+    end
+  end
+
+  // The sum is registered here, so the host's counter path starts at a register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_count <= '0;
+    end else begin
+      parity_count <= tail_parity_count + read_parity_count;
+    end
+  end
 
   // Per-slot late counts
   logic late_valid;
   logic [SLOT_W-1:0] late_slot;
   logic [SLOTS-1:0][31:0] late_counts;
 
+  // The count follows its event one cycle later. The event comes from bk_corr's port and picking
+  // the slot's count behind it missed the clock.
+  logic late_counted;
   logic [SLOT_INDEX_W-1:0] late_index;
 
-  assign late_index = late_slot[SLOT_INDEX_W-1:0];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_counted <= 1'b0;
+      late_index   <= '0;
+    end else begin
+      late_counted <= late_valid && 32'(late_slot) < SLOTS;
+      late_index   <= late_slot[SLOT_INDEX_W-1:0];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_counts <= '0;
-    end else if (late_valid && 32'(late_slot) < SLOTS) begin
+    end else if (late_counted) begin
       late_counts[late_index] <= (32'(late_index) < SLOTS ? late_counts[late_index] : '0) + 32'd1;
     end
   end
@@ -617,6 +646,9 @@ module bk_integ
   end
 
   // Event queue
+  logic queue_pushed;
+  logic queue_dropped;
+
   bk_integ_events #(
       .CFG    (CFG),
       .event_t(event_t)
@@ -647,12 +679,24 @@ module bk_integ
       .event_valid  (event_valid),
       .event_head   (event_head),
       .event_pop    (event_pop),
-      .event_pushed (event_pushed),
-      .event_dropped(event_dropped),
+      .event_pushed (queue_pushed),
+      .event_dropped(queue_dropped),
       .late_valid   (late_valid),
       .late_slot    (late_slot),
       .drop_count   (event_drop_count)
   );
+
+  // The push and drop flags reach the host's interrupt bits one cycle late. The queue's grant
+  // comes late in the cycle, so they are registered here instead of crossing to the host.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_pushed  <= 1'b0;
+      event_dropped <= 1'b0;
+    end else begin
+      event_pushed  <= queue_pushed;
+      event_dropped <= queue_dropped;
+    end
+  end
 
   // Fields and inputs used by no integrity step
   logic unused_inputs;
