@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Gate-level runs of bk_top at the test size: the reset check from unknown state on Poppy, then the
-# top-level pair test on the netlist in Verilator
+# top-level pair test on the netlist in Verilator, with the cells as their Liberty functions
 #
 # Usage: tools/gate.sh WORK_DIR
 set -uo pipefail
@@ -11,9 +11,34 @@ repo=$(cd "$(dirname "$0")/.." && pwd)
 poppy=${POPPY:-poppy}
 command -v "$poppy" >/dev/null || { echo "$poppy is not on PATH" >&2; exit 1; }
 
-# Netlist at the test size, with the units kept under their own ports
-"$repo/tools/synth.sh" "$work/synth" bk_top test > "$work/synth_run.log" 2>&1
-tail -3 "$work/synth_run.log"
+orfs_var() {
+  make -s --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" \
+    UNIT=bk_top WORK_HOME="$repo/build/pnr" "print-$1" | sed -n "s/^$1: //p"
+}
+
+# Netlist at the test size. Besides the units, the modules that repeat (lanes, PEs, RAM wrappers and
+# loop sums) keep their ports, so that Verilator can build each one on its own. The clock check of
+# make synth is not repeated here.
+commit=$(git -C "$repo" rev-parse --short=12 HEAD)
+if [ -n "$(git -C "$repo" status --porcelain -- rtl)" ]; then
+  commit="$commit with local changes to rtl/"
+fi
+echo "$commit" > "$work/netlist_commit.txt"
+echo "netlist from commit $commit"
+units="bk_fe bk_code bk_corr bk_loop bk_lock bk_integ bk_meas bk_host_dma bk_host_regs bk_snap bk_acq bk_acqq"
+units="$units bk_corr_lane bk_code_lane bk_acq_pe bk_loop_sum bk_ram_1r1w bk_ram_1rw"
+(
+  cd "$repo" &&
+    DESIGN_NAME=bk_top \
+    SYNTH_LIBS=$(orfs_var LIB_FILES) \
+    SYNTH_DONT_USE=$(orfs_var DONT_USE_CELLS) \
+    SYNTH_SDC=$repo/syn/constraints.sdc \
+    SYNTH_PARAMS=SLOTS_PER_LANE=4 \
+    SYNTH_UNITS=$units \
+    SYNTH_THREADS=${THREADS:-$(nproc)} \
+    gatesyn tools/synth.tcl bk_top rtl/bk_top.f "$work/synth"
+) > "$work/synth_run.log" 2>&1
+grep -o "FLOW-040\].*" "$work/synth_run.log" | tail -1
 netlist=$work/synth/bk_top.v
 if [ ! -s "$netlist" ]; then
   echo "FAIL: synthesis wrote no netlist ($work/synth_run.log)" >&2
@@ -46,13 +71,45 @@ else
 fi
 
 # Top-level pair test on the netlist, in two states from random register contents. It runs for
-# over 100,000 core cycles, far more than Poppy gets through on this netlist.
+# over 100,000 core cycles, far more than cocotb on Poppy got through on this netlist. Verilator had
+# not finished converting the netlist with the kit's cell models after an hour, so Yosys first writes
+# each cell as its Liberty function.
+cells_netlist=$work/bk_top_cells.v
+GATE_LIBS=$(orfs_var LIB_FILES | tr ' ' '\n' | grep asap7sc7p5t | tr '\n' ' ') \
+GATE_MACROS=$repo/syn/asap7_macros.v \
+GATE_NETLIST_IN=$netlist \
+GATE_NETLIST_OUT=$cells_netlist \
+TMPDIR=/tmp \
+  yosys -q -l "$work/cells.log" -c "$repo/dv/gate/cells_from_liberty.tcl" > /dev/null 2>&1
+if [ ! -s "$cells_netlist" ] || ! grep -q "^End of script" "$work/cells.log"; then
+  echo "FAIL: the netlist was not rewritten with Liberty functions ($work/cells.log)" >&2
+  exit 1
+fi
+printf "%s\n" "$repo/rtl/bk_pkg.sv" "$repo/dv/models/asap7_macros.sv" "$cells_netlist" > "$work/cells.f"
+
+# Every module but the top and bk_corr, whose ports the test watches, is built on its own
+hier_blocks=()
+for module in $(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' "$cells_netlist"); do
+  case $module in
+    bk_top | bk_corr | fakeram* | fakeregfile*) ;;
+    *) hier_blocks+=(--hier-block "$module") ;;
+  esac
+done
+
 corr_ports=frame_start,frame,commit_valid,commit_ready,commit,restart_valid,restart_ready,restart
 corr_ports=$corr_ports,update_valid,update_ready,update,code_req_valid,code_req_ready,code_req
 corr_ports=$corr_ports,dump_valid,dump_ready,dump,tap_table,sec_table
-if ! python3 "$repo/dv/gate/run_netlist.py" --netlist-list "$work/netlist.f" --bench top_pair \
-  --test top_pair_dumps --public "bk_top:*" --public "bk_corr:$corr_ports" --work "$work/bench" \
-  --timeout "${GATE_TIMEOUT:-3600}"; then
+
+# GATE_MEMORY_GB caps the address space of the model's build and run, so that on a shared machine a
+# build that outgrows its share stops with an error
+if ! (
+  if [ -n "${GATE_MEMORY_GB:-}" ]; then
+    ulimit -v $((GATE_MEMORY_GB * 1024 * 1024))
+  fi
+  python3 "$repo/dv/gate/run_netlist.py" --netlist-list "$work/cells.f" --bench top_pair \
+    --test top_pair_dumps --public "bk_top:*" --public "bk_corr:$corr_ports" "${hier_blocks[@]}" \
+    --work "$work/bench" --timeout "${GATE_TIMEOUT:-3600}" --jobs "${GATE_JOBS:-2}"
+); then
   status=1
 fi
 exit $status
