@@ -627,40 +627,75 @@ Gate level
 ----------
 
 ``make gate`` synthesizes ``bk_top`` at the test size (4 slots per lane, 16
-PEs) with the units kept under their own ports, as ``make synth`` does. The
-netlist then runs with the kit's cell models and our macro models, without
-timing, in two simulators. The reset check runs on the four-state simulator,
-from unknown state. The pair test runs in Verilator in place of the RTL, with
-the same cocotb test and lane model as ``make test BENCH=top_pair``. Like every
-bench, it starts each register and memory from a random value. Only the top's
-signals and the ports of ``u_corr`` that the test watches are made visible to
-it.
+PEs). The units keep their own ports, as in ``make synth``, and so do the
+modules that repeat: the correlator and code lanes, the acquisition PEs, the
+loop's sum stages and the RAM wrappers. Synthesis writes one module for each
+parameter set, so the 16 PEs come out as one module and the RAM wrappers as
+18. The four correlator lanes stay four modules, because each has its own
+lane number. The netlist then runs without timing, in two simulators,
+and the run writes the commit it was made from to
+``build/gate/netlist_commit.txt``.
 
-.. list-table:: Gate-level runs (``make gate``)
+The reset check runs on the four-state simulator with the kit's cell models
+and our macro models, from unknown state. For the pair test, Yosys first
+rewrites every standard cell as the function that its Liberty file gives, so
+the kept modules hold plain expressions and registers. Verilator then builds
+that netlist in place of the RTL, with each kept module except ``bk_top`` and
+``bk_corr`` as a hierarchical block, and runs the same cocotb test and lane
+model as ``make test BENCH=top_pair``. Like every bench, it starts each
+register and memory from a random value. Only the top's signals and the ports
+of ``u_corr`` that the test watches are made visible to it.
+
+.. list-table:: Gate-level runs (``make gate THREADS=2 GATE_MEMORY_GB=8``,
+   netlist from commit ``b03ed4389834``, whose RTL is that of ``e9d276c``)
    :header-rows: 1
    :widths: 45 55
 
    * - Run
      - Result
    * - Synthesis at the test size
-     - 498,526 cells (60 of them macros), 150,224 registers, 117,701 µm²
+     - 519,583 cells, 152,201 registers, 119,005 µm²
    * - Reset from unknown state (``dv/gate/bk_reset_x_tb.sv``): both
        resets held for 64 core cycles from time zero, then 2,000 core cycles
        watched with idle ports
      - pass, no control output (the AXI4-Lite ready and valid outputs, the
        AXI4 master's valid, last and ready, and ``irq``) unknown in any
        watched cycle
+   * - Cells rewritten as their Liberty functions
+     - 258 s, 5.3 GB
    * - ``top_pair::top_pair_dumps`` on the netlist in Verilator
-     - not passed, no result. Neither of two runs finished converting the
-       netlist in Verilator: the first was stopped after 55 minutes on a
-       machine shared with other runs, the second after over 60 minutes
-       (6.5 GB in use), so the model was never compiled and the test has not
-       run on the netlist
+     - not passed, no result. Verilator's first pass, over the whole
+       netlist, ran out of its 8 GB after 116 s before it had written
+       anything, so no block was built and no simulated time was reached
 
-The pair test is not run in four states. It takes over 100,000 core cycles
-(its watchdog allows 104,000), and an earlier run of it on the netlist in the
-four-state simulator had reached 97 ns of simulated time when its 600 s
-wall-clock limit stopped it.
+The pair test has not passed on any netlist so far, and none of its runs got
+as far as compiling a model. The table below lists them, earliest first.
+Each was stopped, or stopped itself, while Verilator was still converting
+the netlist.
+
+.. list-table:: Runs of the pair test on the test-size netlist
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Netlist and build
+     - How far it got
+   * - Units kept, kit's cell models, one flat model (two runs)
+     - stopped after 55 minutes, and after over 60 minutes at 6.5 GB
+   * - Units kept, cells rewritten (2,815,790 gates after an 8.1 GB
+       rewrite), one flat model
+     - stopped after 223 s at 11.6 GB
+   * - Repeated modules kept as well, cells rewritten, hierarchical blocks
+     - first pass stopped after 126 s at 8.8 GB, and in ``make gate`` above
+       out of its 8 GB after 116 s
+
+The four-state simulator itself is fast on this netlist. Without cocotb it
+simulates the reset check's 2,072 core cycles in 26 s, elaboration
+included. An earlier run of the pair test through cocotb on the same
+simulator, on the netlist of that time, had reached only 97 ns of simulated
+time when its 600 s limit stopped it. The pair test takes over 100,000 core
+cycles (its watchdog allows 104,000), so a plain testbench that replays the
+test's port stimulus and records the ``u_corr`` ports for the lane model to
+check would be the next step. It is not written yet.
 
 The test-size netlist is half the size of the product's, although it has one
 seventh of the slots and a thirty-second of the PEs, because most of the
@@ -672,7 +707,7 @@ under 4,096 bits, so the RAM wrapper builds them from flops rather than
 macros. That is why ``bk_integ`` is larger at the test size than in the
 product. By the synthesis tool's rough count, a fifth of the gates are
 these flop tables (37 copies of up to 4 by 534 bits, most of them in
-``bk_corr_tables``). ``bk_corr`` alone is 223,837 cells with 74,000
-registers, 45% of the netlist, against 243,175 cells and 124 macros at the
-product size. ``bk_acq`` is the one unit that shrinks a lot, from 474,097
-cells with 512 PEs to 20,062 with 16.
+``bk_corr_tables``). With the units alone kept, ``bk_corr`` is 222,418 cells
+with 74,000 registers, 45% of the netlist, against 243,175 cells and 124
+macros at the product size. ``bk_acq`` is the one unit that shrinks a lot,
+from 474,097 cells with 512 PEs to 20,062 with 16.
