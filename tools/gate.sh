@@ -79,7 +79,6 @@ GATE_LIBS=$(orfs_var LIB_FILES | tr ' ' '\n' | grep asap7sc7p5t | tr '\n' ' ') \
 GATE_MACROS=$repo/syn/asap7_macros.v \
 GATE_NETLIST_IN=$netlist \
 GATE_NETLIST_OUT=$cells_netlist \
-TMPDIR=/tmp \
   yosys -q -l "$work/cells.log" -c "$repo/dv/gate/cells_from_liberty.tcl" > /dev/null 2>&1
 if [ ! -s "$cells_netlist" ] || ! grep -q "^End of script" "$work/cells.log"; then
   echo "FAIL: the netlist was not rewritten with Liberty functions ($work/cells.log)" >&2
