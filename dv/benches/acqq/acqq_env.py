@@ -269,7 +269,8 @@ class AcqqBench:
             "capture": [{
                 "cycle": to_int(dut.log_capture_cycle[n]),
                 "sample": to_int(dut.log_capture_sample[n]),
-                "stream": to_int(dut.log_capture_request[n]) >> 20,
+                "freq": to_int(dut.log_capture_request[n]) >> 22,
+                "stream": (to_int(dut.log_capture_request[n]) >> 20) & 3,
                 "shift": (to_int(dut.log_capture_request[n]) >> 17) & 7,
                 "length": to_int(dut.log_capture_request[n]) & 0x1FFFF,
             } for n in range(count["capture"])],
@@ -398,7 +399,7 @@ class AcqqBench:
                 expectation["errors"].append(f"capture_index {done['index']}, expected {s0}")
             d_i, d_q = stream_samples(s0, acq.DECIMATION * shape.capture_length, job.stream,
                                       self.sample_seed, self.blank_enable)
-            d_i, d_q = acq.decimate(d_i, d_q, job.shift)
+            d_i, d_q = acq.decimate(d_i, d_q, job.shift, job.capture_freq)
             memory.store(d_i, d_q)
             queue.capture_done(s0)
         else:
@@ -407,7 +408,7 @@ class AcqqBench:
         expectation["search"] = search
         job_bins = [bins.pop(0) for _ in range(min(job.bin_count, len(bins)))]
         expectation["bins"] = job_bins
-        expected_bins = acq.search(memory, job, self.chips[:job.code_length], NUM_PE)
+        expected_bins = acq.search(memory, job, self.chips[:job.code_length], NUM_PE, started.capture_freq)
         expectation["expected_bins"] = expected_bins
         finish = job_bins[-1]["sample"] if job_bins else 0
         record, restart, events = acq.outcome(job, expected_bins, expectation["s0"], finish, started.number,
@@ -443,9 +444,10 @@ class AcqqBench:
             if search is None:
                 errors.append(f"job {number}: no search request")
             else:
+                # A reuse job searches against the word its capture was made with
                 fields = dict(search["job"])
-                wanted = job.as_dict()
-                for name in ("center_freq", "bin_step"):
+                wanted = replace(job, capture_freq=want["started"].capture_freq).as_dict()
+                for name in ("center_freq", "bin_step", "capture_freq"):
                     fields[name] &= MASK32
                     wanted[name] &= MASK32
                 fields.pop("shift")
@@ -460,8 +462,8 @@ class AcqqBench:
                     errors.append(f"job {number}: search shape {shape_seen}")
             if "capture" in want:
                 capture = want["capture"]
-                wanted = (job.stream, job.shift, want["shape"].capture_length)
-                if (capture["stream"], capture["shift"], capture["length"]) != wanted:
+                wanted = (job.stream, job.shift, want["shape"].capture_length, job.capture_freq & MASK32)
+                if (capture["stream"], capture["shift"], capture["length"], capture["freq"]) != wanted:
                     errors.append(f"job {number}: capture request {capture}, expected {wanted}")
             seen_bins = [entry["result"] for entry in want.get("bins", [])]
             if seen_bins != want.get("expected_bins"):
