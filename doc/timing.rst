@@ -647,14 +647,14 @@ register and memory from a random value. Only the top's signals and the ports
 of ``u_corr`` that the test watches are made visible to it.
 
 .. list-table:: Gate-level runs (``make gate THREADS=2 GATE_MEMORY_GB=8``,
-   netlist from commit ``b03ed4389834``, whose RTL is that of ``e9d276c``)
+   netlist from commit ``8232ca1ccc9b``, whose RTL is that of ``ffa1851``)
    :header-rows: 1
    :widths: 45 55
 
    * - Run
      - Result
    * - Synthesis at the test size
-     - 519,583 cells, 152,201 registers, 119,005 µm²
+     - 525,241 cells, 152,920 registers, 119,496 µm²
    * - Reset from unknown state (``dv/gate/bk_reset_x_tb.sv``): both
        resets held for 64 core cycles from time zero, then 2,000 core cycles
        watched with idle ports
@@ -662,10 +662,10 @@ of ``u_corr`` that the test watches are made visible to it.
        AXI4 master's valid, last and ready, and ``irq``) unknown in any
        watched cycle
    * - Cells rewritten as their Liberty functions
-     - 258 s, 5.3 GB
+     - 216 s, 5.3 GB
    * - ``top_pair::top_pair_dumps`` on the netlist in Verilator
      - not passed, no result. Verilator's first pass, over the whole
-       netlist, ran out of its 8 GB after 116 s before it had written
+       netlist, ran out of its 8 GB after 123 s before it had written
        anything, so no block was built and no simulated time was reached
 
 The pair test has not passed on any netlist so far, and none of its runs got
@@ -685,17 +685,18 @@ the netlist.
        rewrite), one flat model
      - stopped after 223 s at 11.6 GB
    * - Repeated modules kept as well, cells rewritten, hierarchical blocks
-     - first pass stopped after 126 s at 8.8 GB, and in ``make gate`` above
-       out of its 8 GB after 116 s
+     - first pass stopped after 126 s at 8.8 GB. In ``make gate`` with an
+       8 GB cap it ran out after 116 s (RTL of ``e9d276c``, 519,583 cells)
+       and after 123 s (above)
 
 The four-state simulator itself is fast on this netlist. Without cocotb it
-simulates the reset check's 2,072 core cycles in 26 s, elaboration
-included. An earlier run of the pair test through cocotb on the same
-simulator, on the netlist of that time, had reached only 97 ns of simulated
-time when its 600 s limit stopped it. The pair test takes over 100,000 core
-cycles (its watchdog allows 104,000), so a plain testbench that replays the
-test's port stimulus and records the ``u_corr`` ports for the lane model to
-check would be the next step. It is not written yet.
+simulated the reset check's 2,072 core cycles on the netlist of ``e9d276c`` in
+26 s, elaboration included. An earlier run of the pair test through cocotb on
+the same simulator, on the netlist of that time, had reached only 97 ns of
+simulated time when its 600 s limit stopped it. The pair test takes over
+100,000 core cycles (its watchdog allows 104,000), so a plain testbench that
+replays the test's port stimulus and records the ``u_corr`` ports for the lane
+model to check would be the next step. It is not written yet.
 
 The test-size netlist is half the size of the product's, although it has one
 seventh of the slots and a thirty-second of the PEs, because most of the
@@ -705,9 +706,9 @@ their full pipelines, and ``bk_fe``, ``bk_host_regs``, ``bk_lock`` and
 per-slot tables shrink, and at 4 slots per lane most of these tables hold
 under 4,096 bits, so the RAM wrapper builds them from flops rather than
 macros. That is why ``bk_integ`` is larger at the test size than in the
-product. By the synthesis tool's rough count, a fifth of the gates are
-these flop tables (37 copies of up to 4 by 534 bits, most of them in
-``bk_corr_tables``). With the units alone kept, ``bk_corr`` is 222,418 cells
-with 74,000 registers, 45% of the netlist, against 243,175 cells and 124
-macros at the product size. ``bk_acq`` is the one unit that shrinks a lot,
-from 474,097 cells with 512 PEs to 20,062 with 16.
+product. By the synthesis tool's rough count, a fifth of the gates are these
+flop tables (37 copies of up to 4 by 534 bits, most of them in
+``bk_corr_tables``). With the units alone kept (at ``e9d276c``), ``bk_corr``
+is 222,418 cells with 74,000 registers, 45% of the netlist, against 243,175
+cells and 124 macros at the product size. ``bk_acq`` is the one unit that
+shrinks a lot, from 474,097 cells with 512 PEs to 20,062 with 16.
