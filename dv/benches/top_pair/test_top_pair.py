@@ -1,5 +1,6 @@
 """A master and slave pair configured over AXI4-Lite, its dumps checked at u_corr against the lane model."""
 
+import os
 import sys
 from pathlib import Path
 
@@ -7,24 +8,31 @@ import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
+import pair_check  # noqa: E402
 from bk_model import code as codes  # noqa: E402
-from bk_model import lane  # noqa: E402
 from bk_model import signal as signals  # noqa: E402
 from bk_model.regs import Header  # noqa: E402
-from packing import Package  # noqa: E402
 from tbutil import start_from_random_state, watchdog  # noqa: E402
 
-SLOTS_PER_LANE = 4
-FRAME_CYCLES = 16
-CORE_PS = 2000
-FE_PS = CORE_PS * FRAME_CYCLES
-
-PACKAGE = Package()
+PACKAGE = pair_check.PACKAGE
 REGS = Header()
+FRAME_CYCLES = pair_check.FRAME_CYCLES
+CORE_PS = pair_check.CORE_PS
+
+# bk_top inputs in the order of a stimulus line, then the AXI4-Lite handshakes of the replay check
+INPUTS = ("rst_n", "fe_rst_n", "fe_valid", "fe_data", "s_axil_awaddr", "s_axil_awprot", "s_axil_awvalid",
+          "s_axil_wdata", "s_axil_wstrb", "s_axil_wvalid", "s_axil_bready", "s_axil_araddr", "s_axil_arprot",
+          "s_axil_arvalid", "s_axil_rready", "m_axi_awready", "m_axi_wready", "m_axi_bid", "m_axi_bresp",
+          "m_axi_bvalid")
+HANDSHAKES = (("aw", "s_axil_awvalid", "s_axil_awready", None), ("w", "s_axil_wvalid", "s_axil_wready", None),
+              ("b", "s_axil_bvalid", "s_axil_bready", "s_axil_bresp"),
+              ("ar", "s_axil_arvalid", "s_axil_arready", None),
+              ("r", "s_axil_rvalid", "s_axil_rready", "s_axil_rresp"))
 
 
 def as_int(value):
@@ -49,76 +57,93 @@ def config_words(config):
             0]
 
 
-def slot_config(fields):
-    return lane.SlotConfig(**{name: fields[name] for name in lane.SlotConfig().as_dict()})
+class Cycles:
+    """Core cycles since the clocks started, as the replay testbench counts them."""
+
+    def __init__(self):
+        self.origin = get_sim_time("ps")
+
+    def now(self):
+        return int(get_sim_time("ps") - self.origin) // CORE_PS
 
 
 class CorrPorts:
-    """Watches u_corr's ports every core cycle and keeps a lane model fed with what it took."""
+    """Records what u_corr's ports took and gave every core cycle, as the trace records of pair_check."""
 
-    def __init__(self, corr):
+    def __init__(self, corr, cycles):
         self.corr = corr
-        self.model = lane.Correlator(SLOTS_PER_LANE, FRAME_CYCLES)
-        self.cycle = 0
-        self.frames = {}
-        self.dumps = []
-        self.commits = []
-        self.ready_low = set()
+        self.cycles = cycles
+        self.records = []
         self.frame_index = None
         self.first_words = []
+        self.last_cycle = None
 
     def load_tables(self):
-        tap_struct = PACKAGE["bk_tap_entry_t"]
-        sec_struct = PACKAGE["bk_sec_entry_t"]
-        taps = as_int(self.corr.tap_table.value)
-        secs = as_int(self.corr.sec_table.value)
-        for entry in range(16):
-            value = tap_struct.unpack(taps >> (entry * tap_struct.width))
-            self.model.tap_table[entry] = codes.TapEntry(value["length"], value["taps1"], value["taps2"],
-                                                         value["reset_count"])
-        for entry in range(8):
-            value = sec_struct.unpack(secs >> (entry * sec_struct.width))
-            self.model.sec_table[entry] = codes.SecEntry(value["length"], value["chips"])
+        self.records.append((self.cycles.now(), "tables", as_int(self.corr.tap_table.value),
+                             as_int(self.corr.sec_table.value)))
 
     async def run(self, clock):
         corr = self.corr
+        records = self.records
         while True:
             await FallingEdge(clock)
             await ReadOnly()
-            cycle = self.cycle
-            self.cycle += 1
+            cycle = self.cycles.now()
+            self.last_cycle = cycle
             if corr.frame_start.value == 1:
-                frame = PACKAGE["bk_frame_t"].unpack(corr.frame.value)
-                index = frame["index"]
-                streams = tuple((s["i"], s["q"]) for s in frame["stream"])
-                self.frames[index] = lane.Frame(index, cycle, streams, frame["blank"], frame["blanked"])
+                word = as_int(corr.frame.value)
+                records.append((cycle, "frame", word))
+                frame = PACKAGE["bk_frame_t"].unpack(word)
                 if not frame["blank"] and len(self.first_words) < 200:
-                    word = sum(((i & 0xF) << 4 | (q & 0xF)) << (8 * n) for n, (i, q) in enumerate(streams))
-                    self.first_words.append((index, word))
-                if index - 1 in self.frames:
-                    self.model.frame(self.frames.pop(index - 1))
-                self.frame_index = index
+                    streams = [(s["i"], s["q"]) for s in frame["stream"]]
+                    packed = sum(((i & 0xF) << 4 | (q & 0xF)) << (8 * n) for n, (i, q) in enumerate(streams))
+                    self.first_words.append((frame["index"], packed))
+                self.frame_index = frame["index"]
             if corr.commit_valid.value == 1 and corr.commit_ready.value == 1:
-                commit = PACKAGE["bk_commit_t"].unpack(corr.commit.value)
-                self.commits.append((cycle, commit))
-                self.model.commit(cycle, commit["slot"], commit["pair"], commit["start"], commit["apply_index"],
-                                  slot_config(commit["first"]), slot_config(commit["second"]))
+                records.append((cycle, "commit", as_int(corr.commit.value)))
             if corr.restart_valid.value == 1 and corr.restart_ready.value == 1:
-                restart = PACKAGE["bk_restart_t"].unpack(corr.restart.value)
-                self.model.restart(cycle, restart["slot"], restart["apply_index"], restart["carr_freq"],
-                                   restart["code_rate"])
+                records.append((cycle, "restart", as_int(corr.restart.value)))
             if corr.update_valid.value == 1 and corr.update_ready.value == 1:
-                value = PACKAGE["bk_update_t"].unpack(corr.update.value)
-                value.pop("seq")
-                self.model.update(cycle, lane.Update(**value))
+                records.append((cycle, "update", as_int(corr.update.value)))
             if corr.code_req_valid.value == 1 and corr.code_req_ready.value == 1:
-                request = PACKAGE["bk_code_req_t"].unpack(corr.code_req.value)
-                if request["write"] and request["addr"] < codes.WORDS_PER_LANE:
-                    self.model.code_ram[request["lane"]].write(request["addr"], request["wdata"])
+                records.append((cycle, "code", as_int(corr.code_req.value)))
             if corr.dump_ready.value != 1:
-                self.ready_low.add(cycle)
+                records.append((cycle, "ready_low"))
             elif corr.dump_valid.value == 1:
-                self.dumps.append((cycle, PACKAGE["bk_dump_t"].unpack(corr.dump.value)))
+                records.append((cycle, "dump", as_int(corr.dump.value)))
+
+
+class Stimulus:
+    """Records bk_top's inputs and AXI4-Lite handshakes every core cycle, for the gate-level replay."""
+
+    def __init__(self, dut, cycles):
+        self.dut = dut
+        self.cycles = cycles
+        self.lines = []
+        self.handshakes = []
+
+    async def run(self):
+        dut = self.dut
+        last = None
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            cycle = self.cycles.now()
+            values = tuple(as_int(getattr(dut, name).value) for name in INPUTS)
+            if values != last:
+                self.lines.append(f"{cycle} " + " ".join(f"{value:x}" for value in values))
+                last = values
+            for kind, valid, ready, response in HANDSHAKES:
+                if getattr(dut, valid).value == 1 and getattr(dut, ready).value == 1:
+                    extra = f" {as_int(getattr(dut, response).value):x}" if response else ""
+                    self.handshakes.append(f"{cycle} {kind}{extra}")
+
+    def write(self, folder, start, samples, tables_cycle, end_cycle):
+        folder = Path(folder)
+        folder.mkdir(parents=True, exist_ok=True)
+        header = f"{start} {samples} {tables_cycle} {end_cycle} {len(self.lines)}"
+        (folder / "stimulus.txt").write_text("\n".join([header, *self.lines]) + "\n")
+        (folder / "handshakes.txt").write_text("\n".join(self.handshakes) + "\n")
 
 
 async def drive_fe(dut, words):
@@ -150,7 +175,10 @@ def pack_fe(samples):
 @cocotb.test()
 async def top_pair_dumps(dut):
     """Slot 2 master on antenna 0 and slot 3 slave on antenna 1, dumps at u_corr against the model."""
-    samples = 3500
+    # TOP_PAIR_SAMPLES shortens the run for the gate-level replay, and TOP_PAIR_STIMULUS names the folder
+    # that its stimulus is recorded in
+    samples = int(os.environ.get("TOP_PAIR_SAMPLES", pair_check.SAMPLES))
+    stimulus_folder = os.environ.get("TOP_PAIR_STIMULUS")
     cocotb.start_soon(watchdog(dut.clk, (samples + 3000) * FRAME_CYCLES))
     if not hasattr(dut, "u_corr"):
         raise AssertionError("bk_top has no u_corr instance yet, so the pair's dumps cannot be checked")
@@ -159,38 +187,40 @@ async def top_pair_dumps(dut):
                  "m_axi_bresp"):
         getattr(dut, name).value = 0
     Clock(dut.clk, CORE_PS, unit="ps").start(start_high=False)
-    Clock(dut.fe_clk, FE_PS, unit="ps").start(start_high=False)
+    Clock(dut.fe_clk, pair_check.FE_PS, unit="ps").start(start_high=False)
+    cycles = Cycles()
     axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n, reset_active_level=False)
+    stimulus = Stimulus(dut, cycles) if stimulus_folder else None
+    if stimulus:
+        cocotb.start_soon(stimulus.run())
     await ClockCycles(dut.clk, 10)
     dut.rst_n.value = 1
     dut.fe_rst_n.value = 1
 
     # A Gold code through tap table entry 1, the signal on both antennas of band 0
-    length, degree = 127, 7
-    taps1, taps2 = signals.GOLD_PAIRS[degree]
-    init1, init2 = 0x7F, 0x2D
-    entry = codes.TapEntry(degree, taps1, taps2, 0)
-    chips = codes.gold_chips(entry, init1, init2, length)
-    rate = int(length / 640 * 2**32)
-    if_cycles = 0.0173
-    carrier = int(round(if_cycles * 2**32))
+    entry = pair_check.gold_entry()
+    chips = codes.gold_chips(entry, pair_check.GOLD_INIT1, pair_check.GOLD_INIT2, pair_check.GOLD_LENGTH)
+    rate = pair_check.code_rate()
 
-    await axil.write_dword(reg("TAP_TAPS1", 1), taps1)
-    await axil.write_dword(reg("TAP_TAPS2", 1), taps2)
-    await axil.write_dword(reg("TAP_LENGTH", 1), degree)
+    await axil.write_dword(reg("TAP_TAPS1", 1), entry.taps1)
+    await axil.write_dword(reg("TAP_TAPS2", 1), entry.taps2)
+    await axil.write_dword(reg("TAP_LENGTH", 1), pair_check.GOLD_DEGREE)
     await axil.write_dword(reg("TAP_RESET_COUNT", 1), 0)
     await axil.write_dword(reg("INGRESS_CTRL"), 0)
     await axil.write_dword(reg("CONTROL"), reg("CONTROL_ENABLE"))
 
-    ports = CorrPorts(dut.u_corr)
+    ports = CorrPorts(dut.u_corr, cycles)
     cocotb.start_soon(ports.run(dut.clk))
     await ClockCycles(dut.clk, 4)
+    await FallingEdge(dut.clk)
+    await ReadOnly()
     ports.load_tables()
-    assert ports.model.tap_table[1] == entry, f"tap entry 1 reached the correlator as {ports.model.tap_table[1]}"
+    tables_cycle = cycles.now()
+    await ClockCycles(dut.clk, 1)
 
     total = 12000
     chip_rate = rate / 2**32 * signals.SAMPLE_RATE
-    band0 = signals.Band("b0", if_cycles * signals.SAMPLE_RATE, 1575.42e6, chip_rate)
+    band0 = signals.Band("b0", pair_check.IF_CYCLES * signals.SAMPLE_RATE, 1575.42e6, chip_rate)
     band1 = signals.Band("b1", 0.0, 1176.45e6, chip_rate)
     spread = signals.bits_to_chips(chips)
     satellite = signals.Satellite(azimuth_deg=0.0, elevation_deg=90.0, range_rate=0.0, range_accel=0.0,
@@ -207,13 +237,10 @@ async def top_pair_dumps(dut):
         await ClockCycles(dut.clk, 100)
     lag = find_lag(ports.first_words, words)
     now = await axil.read_dword(reg("SAMPLE_LO"))
-    period = 640
+    period = pair_check.CODE_PERIOD
     start = ((now + 400 - lag) // period + 1) * period + lag
 
-    master = lane.SlotConfig(role=lane.ROLE_MASTER, antenna=0, band=0, code_src=lane.CODE_SRC_GOLD, code_index=1,
-                             code_length=length, lfsr1_init=init1, lfsr2_init=init2, periods=1, spacing=16,
-                             pull_in_set=0, track_set=1, carr_freq=carrier, code_rate=rate)
-    slave = lane.SlotConfig(role=lane.ROLE_SLAVE, antenna=1, band=0, rel_freq=0)
+    master, slave = pair_check.pair_configs()
     for word, value in enumerate(config_words(master)):
         await axil.write_dword(reg("CFG_FIRST", word), value)
     for word, value in enumerate(config_words(slave)):
@@ -224,32 +251,12 @@ async def top_pair_dumps(dut):
 
     while ports.frame_index is None or ports.frame_index < start + samples:
         await ClockCycles(dut.clk, 1000)
-    end_cycle = ports.cycle - 1
+    await FallingEdge(dut.clk)
+    await ReadOnly()
+    end_cycle = ports.last_cycle
+    ports.records.append((end_cycle, "end"))
+    if stimulus:
+        stimulus.write(stimulus_folder, start, samples, tables_cycle, end_cycle)
 
-    assert ports.commits, "the commit never reached the correlator"
-    _, commit = ports.commits[0]
-    assert commit["slot"] == 2 and commit["pair"] == 1 and commit["start"] == 1
-    assert commit["apply_index"] == start
-    assert slot_config(commit["first"]) == master and slot_config(commit["second"]).role == lane.ROLE_SLAVE
-
-    output = lane.DumpOutput(SLOTS_PER_LANE)
-    delivered, dropped = output.run(ports.model.dumps, lambda cycle: cycle not in ports.ready_low,
-                                    end_cycle - 3 * FRAME_CYCLES)
-    seen = [(cycle, dump) for cycle, dump in ports.dumps if cycle <= end_cycle - 3 * FRAME_CYCLES]
-    pair_dumps = [dump for _, dump in seen if dump["slot"] == 2 and dump["role"] == lane.ROLE_MASTER]
-    assert len(pair_dumps) >= 3, f"only {len(pair_dumps)} pair dumps of slot 2"
-    errors = []
-    if len(seen) != len(delivered):
-        errors.append(f"{len(seen)} dumps at u_corr, model {len(delivered)}")
-    for (cycle, dump), (model_cycle, expected) in zip(seen, delivered):
-        want = {name: getattr(expected, name) for name in lane.Dump.FIELDS}
-        got = {name: dump[name] for name in lane.Dump.FIELDS}
-        if got != want or cycle != model_cycle:
-            diff = {name: (got[name], want[name]) for name in want if got[name] != want[name]}
-            errors.append(f"dump of slot {expected.slot} at {expected.index}: cycle {cycle}, model {model_cycle}, "
-                          f"fields (seen, model) {diff}")
-    assert not dropped and not errors, "\n".join(errors[:10])
-    dut._log.info(f"lag {lag}, start {start}, {len(pair_dumps)} pair dumps, all {len(seen)} dumps match the model")
-    for dump in pair_dumps[1:]:
-        prompt = dump["prompt_i"] ** 2 + dump["prompt_q"] ** 2
-        assert prompt > 2 * (dump["early_i"] ** 2 + dump["early_q"] ** 2), "no prompt peak on the pair's signal"
+    summary = pair_check.check_records(ports.records, start, samples)
+    dut._log.info(f"lag {lag}, {summary}")
