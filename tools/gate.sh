@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# Gate-level runs of bk_top at the test size: the reset check from unknown state on Poppy, then the
-# top-level pair test on the netlist in Verilator, with the cells as their Liberty functions
+# Gate-level runs of bk_top at the test size on Poppy: the reset check from unknown state, then the
+# top-level pair test replayed on the netlist from a stimulus recorded on the RTL
 #
 # Usage: tools/gate.sh WORK_DIR
 set -uo pipefail
@@ -19,6 +19,10 @@ orfs_var() {
 # Netlist at the test size. Besides the units, the modules that repeat (lanes, PEs, RAM wrappers and
 # loop sums) keep their ports, so that Verilator can build each one on its own. The clock check of
 # make synth is not repeated here.
+# GATE_REUSE_NETLIST=1 keeps a netlist left in WORK_DIR by an earlier run, with its recorded commit
+if [ "${GATE_REUSE_NETLIST:-0}" = 1 ] && [ -s "$work/synth/bk_top.v" ] && [ -s "$work/netlist_commit.txt" ]; then
+  echo "netlist from commit $(cat "$work/netlist_commit.txt"), kept from an earlier run"
+else
 commit=$(git -C "$repo" rev-parse --short=12 HEAD)
 if [ -n "$(git -C "$repo" status --porcelain -- rtl)" ]; then
   commit="$commit with local changes to rtl/"
@@ -39,6 +43,7 @@ units="$units bk_corr_lane bk_code_lane bk_acq_pe bk_loop_sum bk_ram_1r1w bk_ram
     gatesyn tools/synth.tcl bk_top rtl/bk_top.f "$work/synth"
 ) > "$work/synth_run.log" 2>&1
 grep -o "FLOW-040\].*" "$work/synth_run.log" | tail -1
+fi
 netlist=$work/synth/bk_top.v
 if [ ! -s "$netlist" ]; then
   echo "FAIL: synthesis wrote no netlist ($work/synth_run.log)" >&2
@@ -68,6 +73,85 @@ if [ $reset_status -ne 0 ] || ! grep -q "^reset_x: PASS" "$reset_dir/sim.log"; t
   status=1
 else
   echo "PASS: reset from unknown state"
+fi
+
+# Top-level pair test, replayed. The cocotb test on the RTL records bk_top's inputs and AXI4-Lite
+# handshakes cycle by cycle, a plain testbench drives them into the RTL and then into the netlist and
+# writes u_corr's traffic to a trace, and the test's own check reads that trace against the lane model.
+# cocotb on Poppy got through 97 ns of the netlist in 600 s, where this testbench runs the whole test in
+# about a minute.
+replay_dir=$work/replay
+stimulus=$replay_dir/stimulus
+rm -rf "$replay_dir"
+mkdir -p "$replay_dir"
+if ! TOP_PAIR_STIMULUS=$stimulus TOP_PAIR_SAMPLES=${GATE_SAMPLES:-3500} \
+  make -s --no-print-directory -C "$repo" test BENCH=top_pair TESTCASE=top_pair_dumps \
+  > "$replay_dir/record.log" 2>&1 || [ ! -s "$stimulus/stimulus.txt" ]; then
+  echo "FAIL: the pair test on the RTL recorded no stimulus ($replay_dir/record.log)" >&2
+  exit 1
+fi
+echo "stimulus: $(head -1 "$stimulus/stimulus.txt" | awk '{print $2 " samples from sample " $1 ", " $4 " core cycles"}')"
+
+sed -n 's|^\(rtl/.*\)|'"$repo"'/\1|p' "$repo/rtl/bk_top.f" > "$replay_dir/rtl.f"
+
+# replay NAME FILE_LIST LIMIT_S [POPPY_OPTIONS]: 0 if the trace passes the check, 2 if it does but the
+# RTL's assertions fired, 1 otherwise
+replay() {
+  local name=$1 list=$2 limit=$3
+  shift 3
+  local run=$replay_dir/$name
+  mkdir -p "$run"
+  (
+    cd "$run" &&
+      timeout "$limit" "$poppy" sim -f "$list" "$repo/dv/gate/bk_top_pair_replay_tb.sv" --top bk_top_pair_replay_tb \
+        --timescale 1ns/1ps --seed 1 --threads "${THREADS:-2}" --build-threads "${THREADS:-2}" "$@" \
+        +stimulus="$stimulus/stimulus.txt" +trace="$run/trace.txt"
+  ) 2>&1 | while IFS= read -r line; do echo "$(date -u +%T) $line"; done > "$run/sim.log"
+  local sim_status=${PIPESTATUS[0]}
+  local assertions
+  assertions=$(grep -c "ProcAssertFail" "$run/sim.log")
+  grep "replay: \(start\|cycle\|done\)" "$run/sim.log" | sed -n '1p;$p'
+  if [ "$sim_status" -eq 124 ]; then
+    echo "FAIL: $name replay stopped at its limit of $limit s ($run/sim.log)" >&2
+    return 1
+  fi
+  if ! grep -q "replay: done" "$run/sim.log" || { [ "$sim_status" -ne 0 ] && [ "$assertions" -eq 0 ]; }; then
+    echo "FAIL: $name replay did not finish (exit $sim_status, $run/sim.log)" >&2
+    return 1
+  fi
+  python3 "$repo/dv/gate/check_replay.py" --stimulus "$stimulus" --trace "$run/trace.txt" > "$run/check.log" 2>&1
+  cat "$run/check.log"
+  if ! grep -q "^replay check: PASS" "$run/check.log"; then
+    return 1
+  fi
+  if [ "$assertions" -ne 0 ]; then
+    echo "FAIL: $name replay, $assertions assertion failures ($run/sim.log):" >&2
+    grep -A1 "ProcAssertFail" "$run/sim.log" | grep -o "Scope: .*" | sort | uniq -c >&2
+    return 2
+  fi
+  return 0
+}
+
+# The netlist runs once the RTL trace passes the check, even where the RTL's own assertions fired
+replay rtl "$replay_dir/rtl.f" 3600 -DBK_REPLAY_RTL
+rtl_status=$?
+if [ $rtl_status -eq 0 ]; then
+  echo "PASS: pair test replay on the RTL"
+else
+  status=1
+fi
+if [ $rtl_status -eq 1 ]; then
+  echo "FAIL: the pair test replay does not pass on the RTL, so the netlist was not run" >&2
+elif replay netlist "$work/netlist.f" "${GATE_REPLAY_LIMIT:-2700}" -nospecify; then
+  echo "PASS: pair test replay on the netlist"
+else
+  status=1
+fi
+
+# GATE_VERILATOR=1 also runs the earlier route, the cocotb test on the netlist in Verilator, whose
+# build ran out of memory on the 520,000-cell netlist
+if [ "${GATE_VERILATOR:-0}" != 1 ]; then
+  exit $status
 fi
 
 # Top-level pair test on the netlist, in two states from random register contents. It runs for
