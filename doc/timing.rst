@@ -632,22 +632,45 @@ modules that repeat: the correlator and code lanes, the acquisition PEs, the
 loop's sum stages and the RAM wrappers. Synthesis writes one module for each
 parameter set, so the 16 PEs come out as one module and the RAM wrappers as
 18. The four correlator lanes stay four modules, because each has its own
-lane number. The netlist then runs without timing, in two simulators,
-and the run writes the commit it was made from to
+lane number. The netlist then runs without timing on the four-state
+simulator, and the run writes the commit it was made from to
 ``build/gate/netlist_commit.txt``.
 
-The reset check runs on the four-state simulator with the kit's cell models
-and our macro models, from unknown state. For the pair test, Yosys first
-rewrites every standard cell as the function that its Liberty file gives, so
-the kept modules hold plain expressions and registers. Verilator then builds
-that netlist in place of the RTL, with each kept module except ``bk_top`` and
-``bk_corr`` as a hierarchical block, and runs the same cocotb test and lane
-model as ``make test BENCH=top_pair``. Like every bench, it starts each
-register and memory from a random value. Only the top's signals and the ports
-of ``u_corr`` that the test watches are made visible to it.
+The reset check runs with the kit's cell models and our macro models, from
+unknown state. The pair test then runs on the netlist as a replay. We first
+run ``top_pair::top_pair_dumps`` on the RTL exactly as ``make test`` does,
+but with ``TOP_PAIR_STIMULUS`` set, so that the test also writes every input
+of ``bk_top`` that changes, with the core cycle of the falling clock edge at
+which it sampled it, and the cycle of every AXI4-Lite handshake. A plain
+testbench (``dv/gate/bk_top_pair_replay_tb.sv``) drives those inputs into
+``bk_top`` on the same cycles, with the test's clocks (2 ns core, 32 ns
+sample), and writes what ``u_corr`` takes and gives to a trace file. The
+trace holds the frames, commits, restarts, NCO updates, code memory writes,
+dumps, the cycles in which ``dump_ready`` is low, and the tap and secondary
+tables, as hexadecimal words. ``dv/gate/check_replay.py`` then runs
+``check_records`` of ``dv/benches/top_pair/pair_check.py`` on the trace.
+The cocotb test calls the same function on what it watched, so both paths
+feed the same lane model and apply the same checks. The stimulus comes from
+the RTL run, but every expected dump and dump cycle comes from the lane
+model.
 
-.. list-table:: Gate-level runs (``make gate THREADS=2 GATE_MEMORY_GB=8``,
-   netlist from commit ``8232ca1ccc9b``, whose RTL is that of ``ffa1851``)
+The testbench does not wait for a ready, so the replay is only valid while
+the design answers on the recorded cycles. The checker compares the
+AXI4-Lite handshake cycles of the trace with those of the recording and
+fails the run where one has moved. These cycles keep the replay in step and
+are not a check of the results. An unknown valid or ready bit at ``u_corr``
+or at the AXI4-Lite port after reset, and an unknown bit in any traced word,
+also fail the check.
+
+The replay runs on the RTL first, from unknown state, and the netlist runs
+only if the RTL trace passes. On the RTL trace we also made sure that the
+check fails on corrupted copies: a flipped bit in one dump, a dropped dump,
+one changed sample in one frame, every dump moved by one cycle, an unknown
+bit in a dump, one moved handshake, and a trace without its end. These
+copies were scratch runs and are not part of ``make gate``.
+
+.. list-table:: Gate-level runs (``make gate THREADS=2``, netlist from commit
+   ``a66801301be6``, whose RTL is that of ``9c4748a``)
    :header-rows: 1
    :widths: 45 55
 
@@ -661,19 +684,40 @@ of ``u_corr`` that the test watches are made visible to it.
      - pass, no control output (the AXI4-Lite ready and valid outputs, the
        AXI4 master's valid, last and ready, and ``irq``) unknown in any
        watched cycle
-   * - Cells rewritten as their Liberty functions
-     - 216 s, 5.3 GB
-   * - ``top_pair::top_pair_dumps`` on the netlist in Verilator
-     - not passed, no result. Verilator's first pass, over the whole
-       netlist, ran out of its 8 GB after 123 s before it had written
-       anything, so no block was built and no simulated time was reached
+   * - ``top_pair::top_pair_dumps`` on the RTL, recording the stimulus:
+       3,500 samples from sample 652, 66,974 core cycles
+     - pass, 5 pair dumps, every dump at ``u_corr`` matches the model
+   * - Replay on the RTL, four-state
+     - trace passes the check (77 handshakes in step, 5 pair dumps, all
+       5 dumps match the model), 5 s after elaboration. The run fails on
+       three assertions at the release of the core reset, as given below
+   * - Replay on the netlist, four-state
+     - pass, the full test of 3,500 samples (66,974 core cycles, 77
+       handshakes in step, 5 pair dumps, all 5 dumps match the model),
+       112 s after elaboration and about 2 minutes in all, at 1.1 GB
+       resident near the end
 
-The pair test has not passed on any netlist so far, and none of its runs got
-as far as compiling a model. The table below lists them, earliest first.
-Each was stopped, or stopped itself, while Verilator was still converting
-the netlist.
+``make gate`` took 5 minutes 38 s in all and still exits 1, because of the
+assertions in the RTL replay. Three concurrent assertions fire once each,
+on the clock edge at which the synchronized core reset rises:
+``a_start_at_zero`` and, one edge later, ``a_cycle_steps`` in ``bk_fe_timer``,
+and the assumption ``a_frame_start_at_cycle_zero`` in ``bk_corr``. The
+``disable iff`` of each one reads the reset as it is after that edge, while
+the property reads ``frame_start`` as sampled before it, and ``frame_start``
+is gated with that same reset. The cocotb test on Verilator does not report
+them. We read this from a printout of the timer around the release, and
+have not changed the assertions.
 
-.. list-table:: Runs of the pair test on the test-size netlist
+Before the replay, the pair test was run through cocotb on the netlist in
+Verilator, with every standard cell first rewritten by Yosys as the function
+that its Liberty file gives. That route stays in ``make gate`` behind
+``GATE_VERILATOR=1``. None of its runs got as far as compiling a model, and
+each was stopped, or stopped itself, while Verilator was still converting
+the netlist. The table below lists them, earliest first. cocotb on the
+four-state simulator was no way round it either, as it had reached only
+97 ns of the pair test when its 600 s limit stopped it.
+
+.. list-table:: Runs of the pair test on the test-size netlist in Verilator
    :header-rows: 1
    :widths: 45 55
 
@@ -685,18 +729,10 @@ the netlist.
        rewrite), one flat model
      - stopped after 223 s at 11.6 GB
    * - Repeated modules kept as well, cells rewritten, hierarchical blocks
-     - first pass stopped after 126 s at 8.8 GB. In ``make gate`` with an
-       8 GB cap it ran out after 116 s (RTL of ``e9d276c``, 519,583 cells)
-       and after 123 s (above)
-
-The four-state simulator itself is fast on this netlist. Without cocotb it
-simulated the reset check's 2,072 core cycles on the netlist of ``e9d276c`` in
-26 s, elaboration included. An earlier run of the pair test through cocotb on
-the same simulator, on the netlist of that time, had reached only 97 ns of
-simulated time when its 600 s limit stopped it. The pair test takes over
-100,000 core cycles (its watchdog allows 104,000), so a plain testbench that
-replays the test's port stimulus and records the ``u_corr`` ports for the lane
-model to check would be the next step. It is not written yet.
+     - first pass stopped after 126 s at 8.8 GB. With an 8 GB cap it ran
+       out after 116 s (RTL of ``e9d276c``, 519,583 cells) and after 123 s
+       (netlist of ``8232ca1ccc9b``, RTL of ``ffa1851``, after a 216 s,
+       5.3 GB cell rewrite)
 
 The test-size netlist is half the size of the product's, although it has one
 seventh of the slots and a thirty-second of the PEs, because most of the
