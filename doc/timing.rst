@@ -666,8 +666,10 @@ The replay runs on the RTL first, from unknown state, and the netlist runs
 only if the RTL trace passes. On the RTL trace we also made sure that the
 check fails on corrupted copies: a flipped bit in one dump, a dropped dump,
 one changed sample in one frame, every dump moved by one cycle, an unknown
-bit in a dump, one moved handshake, and a trace without its end. These
-copies were scratch runs and are not part of ``make gate``.
+bit in a dump, one moved handshake, and a trace without its end. On the
+netlist, a copy in which the first XOR cell of each of the four correlator
+lanes was made an XNOR failed the check with no pair dump of slot 2. These
+were scratch runs and are not part of ``make gate``.
 
 .. list-table:: Gate-level runs (``make gate THREADS=2``, netlist from commit
    ``a66801301be6``, whose RTL is that of ``9c4748a``)
