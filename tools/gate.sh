@@ -23,26 +23,26 @@ orfs_var() {
 if [ "${GATE_REUSE_NETLIST:-0}" = 1 ] && [ -s "$work/synth/bk_top.v" ] && [ -s "$work/netlist_commit.txt" ]; then
   echo "netlist from commit $(cat "$work/netlist_commit.txt"), kept from an earlier run"
 else
-commit=$(git -C "$repo" rev-parse --short=12 HEAD)
-if [ -n "$(git -C "$repo" status --porcelain -- rtl)" ]; then
-  commit="$commit with local changes to rtl/"
-fi
-echo "$commit" > "$work/netlist_commit.txt"
-echo "netlist from commit $commit"
-units="bk_fe bk_code bk_corr bk_loop bk_lock bk_integ bk_meas bk_host_dma bk_host_regs bk_snap bk_acq bk_acqq"
-units="$units bk_corr_lane bk_code_lane bk_acq_pe bk_loop_sum bk_ram_1r1w bk_ram_1rw"
-(
-  cd "$repo" &&
-    DESIGN_NAME=bk_top \
-    SYNTH_LIBS=$(orfs_var LIB_FILES) \
-    SYNTH_DONT_USE=$(orfs_var DONT_USE_CELLS) \
-    SYNTH_SDC=$repo/syn/constraints.sdc \
-    SYNTH_PARAMS=SLOTS_PER_LANE=4 \
-    SYNTH_UNITS=$units \
-    SYNTH_THREADS=${THREADS:-$(nproc)} \
-    gatesyn tools/synth.tcl bk_top rtl/bk_top.f "$work/synth"
-) > "$work/synth_run.log" 2>&1
-grep -o "FLOW-040\].*" "$work/synth_run.log" | tail -1
+  commit=$(git -C "$repo" rev-parse --short=12 HEAD)
+  if [ -n "$(git -C "$repo" status --porcelain -- rtl)" ]; then
+    commit="$commit with local changes to rtl/"
+  fi
+  echo "$commit" > "$work/netlist_commit.txt"
+  echo "netlist from commit $commit"
+  units="bk_fe bk_code bk_corr bk_loop bk_lock bk_integ bk_meas bk_host_dma bk_host_regs bk_snap bk_acq bk_acqq"
+  units="$units bk_corr_lane bk_code_lane bk_acq_pe bk_loop_sum bk_ram_1r1w bk_ram_1rw"
+  (
+    cd "$repo" &&
+      DESIGN_NAME=bk_top \
+      SYNTH_LIBS=$(orfs_var LIB_FILES) \
+      SYNTH_DONT_USE=$(orfs_var DONT_USE_CELLS) \
+      SYNTH_SDC=$repo/syn/constraints.sdc \
+      SYNTH_PARAMS=SLOTS_PER_LANE=4 \
+      SYNTH_UNITS=$units \
+      SYNTH_THREADS=${THREADS:-$(nproc)} \
+      gatesyn tools/synth.tcl bk_top rtl/bk_top.f "$work/synth"
+  ) > "$work/synth_run.log" 2>&1
+  grep -o "FLOW-040\].*" "$work/synth_run.log" | tail -1
 fi
 netlist=$work/synth/bk_top.v
 if [ ! -s "$netlist" ]; then
