@@ -345,8 +345,9 @@ module bk_corr
   end
 
 `ifndef SYNTHESIS
+  // Not at the edge that releases the reset, as in the frame timer
   property p_frame_start_at_cycle_zero;
-    @(posedge clk) disable iff (!rst_n) frame_start == (frame_cycle == '0);
+    @(posedge clk) disable iff (!rst_n) rst_n |-> frame_start == (frame_cycle == '0);
   endproperty
   a_frame_start_at_cycle_zero :
   assume property (p_frame_start_at_cycle_zero);

@@ -90,8 +90,11 @@ module bk_fe_timer
   a_cycle_wraps :
   assert property (p_cycle_wraps);
 
+  // The sampled rst_n in the antecedents skips the edge that releases the reset, where the
+  // four-state simulator already sees the disable condition false but still samples the outputs
+  // that the reset held.
   property p_cycle_steps;
-    @(posedge clk) disable iff (!rst_n) frame_cycle != LAST_CYCLE |=> frame_cycle == $past(
+    @(posedge clk) disable iff (!rst_n) rst_n && frame_cycle != LAST_CYCLE |=> frame_cycle == $past(
         frame_cycle
     ) + 1'b1;
   endproperty
@@ -99,7 +102,7 @@ module bk_fe_timer
   assert property (p_cycle_steps);
 
   property p_start_at_zero;
-    @(posedge clk) disable iff (!rst_n) frame_start == (frame_cycle == '0);
+    @(posedge clk) disable iff (!rst_n) rst_n |-> frame_start == (frame_cycle == '0);
   endproperty
   a_start_at_zero :
   assert property (p_start_at_zero);
