@@ -2,6 +2,7 @@
 
 BENCH = {
     "toplevel": "bk_chain_tb",
+    "public": "../top_chain/bk_chain_tb.vlt",
     "filelist": "rtl/bk_top.f",
     "extra_sources": ["../../bk_player.sv", "../top_chain/bk_chain_tb.sv"],
     "parameters": {"SLOTS_PER_LANE": 4},
