@@ -3,7 +3,9 @@
 // A request sets its slot's bit and stores its carrier and code words. A copy of each slot's code
 // and stream settings is written from every commit, so a job can be built without asking the
 // correlator. The next slot is the first pending one after the last served, found from registered
-// bits one cycle later, so the queue checks the bit again in the cycle it takes the slot.
+// bits one cycle later, so the queue checks the bit again in the cycle it takes the slot. A request
+// that comes in the cycle of a restart of its slot, or up to RESTART_WINDOW cycles after it, is
+// dropped, because the integrity tail read the slot's generation too early to see that restart.
 module bk_acqq_requests
   import bk_pkg::*;
 #(
@@ -40,6 +42,11 @@ module bk_acqq_requests
 );
 
   localparam int unsigned REQUEST_W = CARR_FREQ_W + CODE_RATE_W;
+
+  // The tail reads the generation in its compare cycle, four cycles before it offers the request,
+  // and the correlator's generation lags its restart port by two cycles. A restart taken in the
+  // cycle of the request or in the five cycles before is therefore one that the tail missed.
+  localparam int unsigned RESTART_WINDOW = 5;
 
   // Fields of a slot config kept for reacquisition
   typedef struct packed {
@@ -79,7 +86,47 @@ module bk_acqq_requests
     end
   end
 
+  // Restarts of this cycle and the window before it, as a start (slot or pair) and a handoff
+  typedef struct packed {
+    logic valid;
+    logic [SLOT_W-1:0] slot;
+    logic pair;
+  } restart_seen_t;
+
+  restart_seen_t start_now;
+  restart_seen_t handoff_now;
+  restart_seen_t [RESTART_WINDOW-1:0] recent_starts;
+  restart_seen_t [RESTART_WINDOW-1:0] recent_handoffs;
+
+  assign start_now   = '{valid: commit_taken && commit.start, slot: commit.slot, pair: commit.pair};
+  assign handoff_now = '{valid: handoff_taken, slot: handoff_slot, pair: 1'b0};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_starts   <= '0;
+      recent_handoffs <= '0;
+    end else begin
+      recent_starts   <= {recent_starts[RESTART_WINDOW-2:0], start_now};
+      recent_handoffs <= {recent_handoffs[RESTART_WINDOW-2:0], handoff_now};
+    end
+  end
+
+  function automatic logic restarted(input restart_seen_t seen, input logic [SLOT_W-1:0] slot);
+    return seen.valid && (seen.slot == slot || (seen.pair && seen.slot + SLOT_W'(1) == slot));
+  endfunction
+
+  logic request_late;
+
+  always_comb begin
+    request_late = restarted(start_now, reacq.slot) || restarted(handoff_now, reacq.slot);
+    for (int age = 0; age < RESTART_WINDOW; age++) begin
+      request_late |= restarted(recent_starts[age], reacq.slot);
+      request_late |= restarted(recent_handoffs[age], reacq.slot);
+    end
+  end
+
   // Request and cancel bits
+  logic request_accepted;
   logic [SLOTS-1:0] requested;
   logic [SLOTS-1:0] cancelled;
   logic [SLOTS-1:0] arriving;
@@ -87,10 +134,12 @@ module bk_acqq_requests
   logic take_ok;
   logic [SLOT_INDEX_W-1:0] pending_index;
 
+  assign request_accepted = reacq_valid && reacq_ready && 32'(reacq.slot) < SLOTS && !request_late;
+
   always_comb begin
     arriving = '0;
     leaving  = '0;
-    if (reacq_valid && reacq_ready && 32'(reacq.slot) < SLOTS) begin
+    if (request_accepted) begin
       arriving[reacq.slot[SLOT_INDEX_W-1:0]] = 1'b1;
     end
     if (take_ok) begin
@@ -220,7 +269,7 @@ module bk_acqq_requests
       .re   (take_ok),
       .raddr(pending_index),
       .rdata(read_request),
-      .we   (reacq_valid && reacq_ready && 32'(reacq.slot) < SLOTS),
+      .we   (request_accepted),
       .waddr(reacq.slot[SLOT_INDEX_W-1:0]),
       .wdata({reacq.carr_freq, reacq.code_rate})
   );

@@ -17,6 +17,7 @@ JOB_DEPTH = 8
 DECIMATION = 5
 EXCLUSION = 2
 HANDOFF_LEAD = 1024
+RESTART_WINDOW = 5
 PERIOD_FRACTION_BITS = 12
 NO_HYP = 0xFFFF
 COHERENT_BITS = 20
@@ -571,6 +572,7 @@ class JobQueue:
         self.settings = settings or Job()
         self.fifo = []
         self.requests = {}
+        self.restarted = {}
         self.slot_copy = [SlotCopy() for _ in range(slots)]
         self.last_kind = "software"
         self.last_reacq_slot = slots - 1
@@ -587,6 +589,10 @@ class JobQueue:
         return True
 
     def request(self, slot, carr_freq, code_rate, cycle):
+        # A request that comes up to RESTART_WINDOW cycles after a restart of its slot is dropped,
+        # because that restart already answers the loss. One in the same cycle is cleared by it.
+        if cycle - self.restarted.get(slot, -RESTART_WINDOW - 1) <= RESTART_WINDOW:
+            return
         # A merged request queues the job again, so earlier commits no longer cancel it
         self.requests[slot] = Request(carr_freq, code_rate, cycle)
 
@@ -598,6 +604,7 @@ class JobQueue:
         if start:
             for target in touched:
                 self.requests.pop(target, None)
+                self.restarted[target] = cycle
 
     def handoff_written(self, slot, cycle):
         """The running job's restart was taken. It cancels other jobs, and nothing cancels it now."""
@@ -605,6 +612,7 @@ class JobQueue:
             self.running.handed = True
         self._touch({slot}, cycle)
         self.requests.pop(slot, None)
+        self.restarted[slot] = cycle
 
     def _touch(self, touched, cycle):
         entries = list(self.fifo)

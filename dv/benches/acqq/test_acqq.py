@@ -7,12 +7,16 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from acqq_env import (
+    COMMIT,
     JOB,
     NUM_PE,
     RESET_LOW,
     ROLE_MASTER,
+    ROLE_SLAVE,
+    SLOT_CFG,
     AcqqBench,
     slot_config,
+    slot_copy_of,
     small_job,
     to_int,
 )
@@ -293,6 +297,86 @@ async def acqq_reacq_retry(dut):
     bench.expect(summary == wanted, f"(reacq, slot, passed, handoff, cancelled) {summary}, expected {wanted}")
     bench.expect(len(logs["restart"]) == 1 and logs["restart"][0]["code_rate"] == slot_rate,
                  "the handoff does not give back the slot's code rate")
+    bench.verdict()
+
+
+async def start_with_request(bench, slot, config):
+    """A start committed to `slot` and a request for it, taken in the same cycle."""
+    dut = bench.dut
+    dut.commit.value = COMMIT.pack(slot=slot, pair=0, start=1, apply_index=to_int(dut.sample_index) + 3000,
+                                   first=SLOT_CFG.pack(**config),
+                                   second=SLOT_CFG.pack(**slot_config(bench.rng, role=ROLE_SLAVE)))
+    dut.commit_taken.value = 1
+    cycle = bench.now()
+    await bench.request(slot, 0x0050_0000 + slot, (1 << 30) // 5)
+    dut.commit_taken.value = 0
+    bench.commits.append((cycle, slot, False, True, slot_copy_of(config)))
+
+
+async def request_after(bench, slot, cycles):
+    """A request for `slot` taken `cycles` cycles after the current one, where a restart was taken."""
+    if cycles > 1:
+        await bench.quiet(cycles - 1)
+    return await bench.request(slot, 0x0050_0000 + slot, (1 << 30) // 5)
+
+
+@cocotb.test()
+async def acqq_request_after_restart(dut):
+    """A request taken with a restart of its slot or up to 5 cycles after it is dropped, one 6 cycles after it stands.
+
+    The integrity tail reads the generation 4 cycles before it offers a request, and the correlator
+    shows a restart 2 cycles after taking it, so a restart in those cycles reaches the queue only.
+    """
+    bench = await start_bench(dut, 900_000)
+    rng = bench.rng
+    delays = range(7)
+    start_slots = [1 + delay for delay in delays]
+    handoff_slots = [8 + delay for delay in delays]
+    await lost_slots(bench, start_slots + handoff_slots)
+
+    # Host starts, the request in the start's cycle or `delay` cycles after it
+    for slot, delay in zip(start_slots, delays):
+        config = slot_config(rng, code_src=acq.CODE_SRC_MEMORY)
+        if delay == 0:
+            await start_with_request(bench, slot, config)
+        else:
+            await bench.commit(slot, config, start=True)
+            await request_after(bench, slot, delay)
+        gap = bench.requests[-1][0] - bench.commits[-1][0]
+        assert gap == delay, f"slot {slot}: the request came {gap} cycles after the start, not {delay}"
+    await bench.wait_records(1)
+    await bench.quiet(5000)
+    bench.expect(to_int(dut.record_count) == 1, f"{to_int(dut.record_count)} jobs ran after the starts, "
+                                                f"expected 1 for slot {start_slots[-1]}")
+
+    # Handoff restarts of passing jobs, the request in the handoff's cycle or `delay` cycles after it
+    for number, (slot, delay) in enumerate(zip(handoff_slots, delays)):
+        done = to_int(dut.record_count)
+        await bench.push(small_job(stream=1, reuse=int(number > 0), target_valid=1, target_slot=slot))
+        while dut.restart_valid.value != 1:
+            await FallingEdge(dut.clk)
+        handoff = bench.now()
+        if delay == 0:
+            await bench.request(slot, 0x0050_0000 + slot, (1 << 30) // 5)
+        else:
+            await bench.quiet(1)
+            await request_after(bench, slot, delay)
+        gap = bench.requests[-1][0] - handoff
+        assert gap == delay, f"slot {slot}: the request came {gap} cycles after the handoff, not {delay}"
+        await bench.wait_records(done + 1)
+    await bench.wait_records(len(handoff_slots) + 2)
+    await bench.quiet(5000)
+    bench.expect(to_int(dut.record_count) == len(handoff_slots) + 2,
+                 f"{to_int(dut.record_count)} jobs ran, expected {len(handoff_slots) + 2}")
+
+    logs = bench.logs()
+    records = bench.check(logs, bench.replay(logs), "requests after restarts")
+    handoffs = [(restart["slot"], restart["cycle"]) for restart in logs["restart"]]
+    bench.expect([slot for slot, _ in handoffs] == handoff_slots,
+                 f"handoffs to {handoffs}, expected one to each of {handoff_slots}")
+    order = kinds(records)
+    wanted = [("R", start_slots[-1])] + [("S", 1)] * len(handoff_slots) + [("R", handoff_slots[-1])]
+    bench.expect(order == wanted, f"jobs ran in the order {order}, expected {wanted}")
     bench.verdict()
 
 
