@@ -69,20 +69,32 @@ module bk_ram_1r1w #(
   endtask
 `endif
 
+  // The wrapper has no reset, so its checks start at the first edge with known controls, which
+  // is the owner's reset at the latest. From then on an unknown control fails.
+  logic checks_armed;
+
+  initial checks_armed = 1'b0;
+
+  always @(posedge clk) begin
+    if (!$isunknown({re, we})) begin
+      checks_armed <= 1'b1;
+    end
+  end
+
   property p_read_addr_in_range;
-    @(posedge clk) re |-> 32'(raddr) < DEPTH;
+    @(posedge clk) checks_armed && re |-> 32'(raddr) < DEPTH;
   endproperty
   a_read_addr_in_range :
   assert property (p_read_addr_in_range);
 
   property p_write_addr_in_range;
-    @(posedge clk) we |-> 32'(waddr) < DEPTH;
+    @(posedge clk) checks_armed && we |-> 32'(waddr) < DEPTH;
   endproperty
   a_write_addr_in_range :
   assert property (p_write_addr_in_range);
 
   property p_controls_known;
-    @(posedge clk) !$isunknown(
+    @(posedge clk) checks_armed |-> !$isunknown(
         {re, we}
     ) && (!re || !$isunknown(
         raddr

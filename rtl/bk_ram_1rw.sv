@@ -73,14 +73,26 @@ module bk_ram_1rw #(
   endtask
 `endif
 
+  // The wrapper has no reset, so its checks start at the first edge with known controls, which
+  // is the owner's reset at the latest. From then on an unknown control fails.
+  logic checks_armed;
+
+  initial checks_armed = 1'b0;
+
+  always @(posedge clk) begin
+    if (!$isunknown(en)) begin
+      checks_armed <= 1'b1;
+    end
+  end
+
   property p_addr_in_range;
-    @(posedge clk) en |-> 32'(addr) < DEPTH;
+    @(posedge clk) checks_armed && en |-> 32'(addr) < DEPTH;
   endproperty
   a_addr_in_range :
   assert property (p_addr_in_range);
 
   property p_controls_known;
-    @(posedge clk) !$isunknown(
+    @(posedge clk) checks_armed |-> !$isunknown(
         en
     ) && (!en || !$isunknown(
         {we, addr}

@@ -140,8 +140,9 @@ class AcqqBench:
 
     async def start(self):
         dut = self.dut
-        await start_from_random_state(dut, ["clk"], ["rst_n"])
+        # The clock runs before the reset, as at power-up, so every edge before it meets unknown state
         Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
+        await start_from_random_state(dut, ["clk"], ["rst_n"])
         dut.job_valid.value = 0
         dut.job.value = 0
         dut.reacq_valid.value = 0
