@@ -528,7 +528,7 @@ module bk_acqq
 
         QUEUE_COMPUTE: begin
           if (handoff_done) begin
-            state <= QUEUE_RESTART;
+            state <= cancel || touch ? QUEUE_EVENT : QUEUE_RESTART;
           end
         end
 

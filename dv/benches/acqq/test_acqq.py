@@ -300,6 +300,36 @@ async def acqq_reacq_retry(dut):
     bench.verdict()
 
 
+QUEUE_COMPUTE = 13
+
+
+@cocotb.test()
+async def acqq_cancel_during_handoff(dut):
+    """A commit to the target taken while the handoff words are computed cancels the handoff."""
+    bench = await start_bench(dut, 600_000)
+    rng = bench.rng
+    for number, delay in enumerate((0, 40)):
+        slot = 6 + number
+        done = to_int(dut.record_count)
+        await bench.push(small_job(stream=0, reuse=int(number > 0), target_valid=1, target_slot=slot))
+        while to_int(dut.u_acqq.state) != QUEUE_COMPUTE:
+            await FallingEdge(dut.clk)
+        if delay:
+            await bench.quiet(delay)
+        assert to_int(dut.u_acqq.state) == QUEUE_COMPUTE, f"the handoff words took under {delay} cycles"
+        await bench.commit(slot, slot_config(rng))
+        await bench.wait_records(done + 1)
+    await bench.quiet(2000)
+
+    logs = bench.logs()
+    records = bench.check(logs, bench.replay(logs), "cancel during handoff")
+    summary = [(r.target_slot, r.passed, r.handoff, r.cancelled) for r in records]
+    wanted = [(6, 1, 0, 1), (7, 1, 0, 1)]
+    bench.expect(summary == wanted, f"(target, passed, handoff, cancelled) {summary}, expected {wanted}")
+    bench.expect(not logs["restart"], f"restarts {logs['restart']} after cancelled handoffs")
+    bench.verdict()
+
+
 async def start_with_request(bench, slot, config):
     """A start committed to `slot` and a request for it, taken in the same cycle."""
     dut = bench.dut
