@@ -991,10 +991,19 @@ though they come more than 8,000 samples after ``reacq_index``. The
 a cancelled handoff.
 
 The tail reads the generation on bk_corr's status port in its compare cycle,
-four cycles before the request is offered. A handoff restart that bk_corr
-takes in those cycles is not seen, and the request then queues one more job.
-This needs the handoff and a LOST dump of the same slot within a few cycles of
-each other, so it is rare, but nothing excludes it.
+four cycles before it offers the request, and bk_corr's generation changes two
+cycles after bk_corr takes the restart. So the tail sees every restart taken
+at least six cycles before its request is taken, and the job queue covers the
+rest. bk_acqq drops a request taken in the same cycle as a restart of its slot
+(a handoff on its restart port or a commit with ``START`` to the slot or its
+pair) or in any of the five cycles after that restart. The restart answers the
+loss, so nothing is lost by the drop. For example, a handoff restart taken in
+cycle 100 drops a request for its slot taken in cycles 100 to 105, and a
+request taken in cycle 106 stands, because the tail compared in cycle 102 at
+the latest and saw the new generation. A restart taken after the request
+clears it as before. The ``acqq_request_after_restart`` test takes a request
+in each of the six cycles after a host start and after a handoff, and in the
+seventh, where it must stand.
 
 Bit s of ``lost_map`` is set by a status write of slot s as a master or single
 in LOST, and cleared by any other write of that entry and by reset. It keeps
@@ -1090,8 +1099,9 @@ Host or bk_meas status read and a job writing the      old or new, each read is 
 slot
 bk_meas status read of a slot whose first job after    the copy, which equals the old entry
 the epoch is being written
-Tail, writer and host readback on bk_corr's status   tail first, then the writer, and the host read
+Tail, writer and host readback on bk_corr's status     tail first, then the writer, and the host read
 port                                                   waits
+Restart of a slot and the tail's request for it        a request taken 0 to 5 cycles after is dropped
 Two event sources in one cycle                         lower type first, the other holds
 Event pop and a new event in one cycle                 both happen
 Taken event and a full queue with a pop in one cycle   dropped and counted

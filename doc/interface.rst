@@ -877,7 +877,9 @@ fails, or its handoff is cancelled, and the slot is still LOST, the request is
 set again after ``REACQ_DELAY`` samples, counted from the last request at the
 slot's dumps. Once a restart has been written to the slot (a passing handoff
 or a start), the slot asks for nothing more until that restart applies, so a
-passing job is not followed by a second one. ``REACQ_DELAY`` should be longer
+passing job is not followed by a second one. The job queue drops a request
+taken in the cycle in which a restart of its slot is taken, or in the five
+cycles after it. ``REACQ_DELAY`` should be longer
 than a reacquisition job, so that the request is not set again while its job
 still runs. When reacquisition jobs and software
 jobs both wait, they are started alternately, beginning with whichever kind
@@ -1180,6 +1182,7 @@ Reacquisition capture while reuse jobs wait                the reuse jobs captur
 Reacquisition and software jobs both waiting               they start alternately
 Reacquisition settings write while such a job runs         the running job keeps the settings it started with
 Restart written to a LOST slot with a request pending      the restart clears the reacquisition request
+Request taken 0 to 5 cycles after a restart of its slot    the request is dropped, as the restart answers the loss
 Host code RAM write and the acquisition code copy          order free (old or new word)
 Between-band slip and a job of that slave in the chain     a pending flag is set, folded in by the next job
 Host code RAM access and a lane read in one cycle          lane first, the host waits at most 4 frames
