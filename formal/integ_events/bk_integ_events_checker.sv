@@ -10,6 +10,9 @@ module bk_integ_events_checker
     input logic   [SAMPLE_INDEX_W-1:0] sample_index,
     input logic                        fe_underflow,
     input logic                        fe_overflow,
+    input logic                        fe_valid,
+    input logic                        fe_ready,
+    input event_t                      fe_event,
     input logic                        corr_valid,
     input logic                        corr_ready,
     input event_t                      corr_event,
@@ -35,15 +38,15 @@ module bk_integ_events_checker
 
   localparam int unsigned DEPTH = CFG.event_depth;
   localparam int unsigned LEVEL_W = $clog2(DEPTH) + 1;
-  localparam int unsigned SOURCES = 5;
+  localparam int unsigned SOURCES = 6;
 
   logic   [SOURCES-1:0] source_valid;
   logic   [SOURCES-1:0] source_ready;
   event_t [SOURCES-1:0] source_event;
 
-  assign source_valid = {dma_valid, meas_valid, acq_valid, chain_valid, corr_valid};
-  assign source_ready = {dma_ready, meas_ready, acq_ready, chain_ready, corr_ready};
-  assign source_event = {dma_event, meas_event, acq_event, chain_event, corr_event};
+  assign source_valid = {fe_valid, dma_valid, meas_valid, acq_valid, chain_valid, corr_valid};
+  assign source_ready = {fe_ready, dma_ready, meas_ready, acq_ready, chain_ready, corr_ready};
+  assign source_event = {fe_event, dma_event, meas_event, acq_event, chain_event, corr_event};
 
   // Front-end events as the specification holds them
   logic   underflow_held;

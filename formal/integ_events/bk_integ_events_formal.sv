@@ -5,7 +5,7 @@ module bk_integ_events_formal
     localparam int unsigned DEPTH   = 4,
     localparam int unsigned COUNT_W = 4,
     localparam int unsigned LEVEL_W = $clog2(DEPTH) + 1,
-    localparam int unsigned SOURCES = 5
+    localparam int unsigned SOURCES = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -68,9 +68,9 @@ module bk_integ_events_formal
       .sample_index (sample_index),
       .fe_underflow (fe_underflow),
       .fe_overflow  (fe_overflow),
-      .fe_valid     (1'b0),
-      .fe_ready     (),
-      .fe_event     ('0),
+      .fe_valid     (source_valid[5]),
+      .fe_ready     (source_ready[5]),
+      .fe_event     (source_event[5]),
       .corr_valid   (source_valid[0]),
       .corr_ready   (source_ready[0]),
       .corr_event   (source_event[0]),
@@ -109,7 +109,8 @@ module bk_integ_events_formal
     end
   end
 
-  // Sources hold their event until it is taken, and carry the types of the specification
+  // Sources hold their event until it is taken. Every handshake source may carry any type above the
+  // two front-end pulses, which covers the types the specification gives each of them.
   logic   [SOURCES-1:0] held_before;
   event_t [SOURCES-1:0] event_before;
 

@@ -15,6 +15,7 @@ SOURCES = [
     ("acq", [9, 10, 11]),
     ("meas", [12]),
     ("dma", [13]),
+    ("fe", [2, 14, 15]),
 ]
 DEPTH = 64
 
@@ -35,6 +36,7 @@ class EventBench:
         self.pop_probability = 0.5
         self.pulse_probability = 0.05
         self.sample_index = 0
+        self.taken_counts = [0] * len(SOURCES)
 
     async def start(self):
         dut = self.dut
@@ -79,6 +81,7 @@ class EventBench:
                 bool(int(getattr(dut, f"{name}_valid").value) and int(getattr(dut, f"{name}_ready").value))
                 for name, _ in SOURCES
             ]
+            self.taken_counts = [count + int(was) for count, was in zip(self.taken_counts, taken)]
 
     async def pulse_reset(self):
         await FallingEdge(self.dut.clk)
@@ -111,6 +114,8 @@ async def traffic(dut, pop_gap):
     drops = int(dut.drop_count.value)
     assert pops >= 200, f"only {pops} pops went through the checker"
     assert drops > 0, "the queue never filled"
+    idle = [name for (name, _), count in zip(SOURCES, bench.taken_counts) if count == 0]
+    assert not idle, f"no event of {idle} was taken"
 
 
 @cocotb.test()
