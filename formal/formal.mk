@@ -20,6 +20,10 @@ FORMAL_TARGETS := $(addprefix formal-run-,$(FORMAL_RUNS) $(FORMAL_KNOWN))
 FORMAL_BENCHES := formal_async_fifo,formal_integ_events,formal_host_dma,formal_corr_dump,formal_acqq,formal_corr_entries
 FORMAL_4STATE_BENCHES := formal_async_fifo,formal_integ_events,formal_host_dma,formal_corr_dump,formal_acqq
 
+# Two acquisition bench tests on the four-state simulator too. Their clock runs before the reset, so
+# a check that meets unknown state before a reset fails here, and not only in a bench of its own.
+FORMAL_4STATE_QUEUE_TESTS := acqq_reset,acqq_request_after_restart
+
 .PHONY: formal formal-tools formal-proofs formal-sim formal-sim-2state formal-sim-4state $(FORMAL_TARGETS)
 
 formal-tools:
@@ -46,7 +50,8 @@ formal-sim-2state:
 	$(MAKE) --no-print-directory test BENCH=$(FORMAL_BENCHES)
 
 formal-sim-4state:
-	$(MAKE) --no-print-directory test-4state BENCH=$(FORMAL_4STATE_BENCHES)
+	$(MAKE) --no-print-directory test-4state BENCH=$(FORMAL_4STATE_BENCHES) TESTCASE=
+	$(MAKE) --no-print-directory test-4state BENCH=acqq TESTCASE=$(FORMAL_4STATE_QUEUE_TESTS)
 
 formal-proofs: $(FORMAL_TARGETS)
 	@cd $(FORMAL_BUILD) && failed=0; \
