@@ -331,8 +331,13 @@ Reacquisition jobs
 ~~~~~~~~~~~~~~~~~~
 
 bk_acqq keeps one request bit per slot, so requests cannot overflow. A request
-from bk_integ is always taken and sets the slot's bit. A second request for a
-slot whose bit is already set merges with it.
+from bk_integ is always taken and sets the slot's bit, unless a restart of the
+slot (a commit with ``start`` to the slot or its pair, or a handoff restart) was
+taken in the same cycle or in the five cycles before. Such a request is
+dropped, because bk_integ read the slot's generation too early to see that
+restart, and the restart answers the loss (see the integrity specification,
+Reacquisition). A second request for a slot whose bit is already set merges
+with it.
 
 A reacquisition job is built from the request, from the slot's configuration
 as last committed, and from ``reacq_settings``. bk_acqq keeps its own copy of
@@ -714,7 +719,8 @@ Push while the FIFO holds 8, a job leaving in that cycle   not taken (``job_read
 Reacquisition and software jobs both waiting               they start alternately, reacquisition first
                                                            after reset
 Request for a slot whose bit is set                        merged, and the job counts as queued again
-Request and a commit or restart to its slot in one cycle   the request stands and is not cancelled
+Request and a commit to its slot in one cycle              the request stands and is not cancelled
+Request 0 to 5 cycles after a restart of its slot          the request is dropped
 Commit or restart to a target after its job was queued     the handoff is cancelled and reported
 Restart to a slot with its request bit set                 the bit is cleared
 Reacquisition capture while reuse jobs wait                they capture again and say so
