@@ -441,7 +441,7 @@ module bk_acqq
     end else begin
       acq_done <= 1'b0;
 
-      if (state != QUEUE_IDLE && !restart_valid && touch) begin
+      if (state != QUEUE_IDLE && !restart_valid && !handed_off && touch) begin
         cancel <= 1'b1;
       end
 

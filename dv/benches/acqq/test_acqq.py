@@ -305,7 +305,7 @@ QUEUE_COMPUTE = 13
 
 @cocotb.test()
 async def acqq_cancel_during_handoff(dut):
-    """A commit to the target taken while the handoff words are computed cancels the handoff."""
+    """A commit to the target while the handoff words are computed cancels the handoff, one after its restart does not."""
     bench = await start_bench(dut, 600_000)
     rng = bench.rng
     for number, delay in enumerate((0, 40)):
@@ -319,14 +319,24 @@ async def acqq_cancel_during_handoff(dut):
         assert to_int(dut.u_acqq.state) == QUEUE_COMPUTE, f"the handoff words took under {delay} cycles"
         await bench.commit(slot, slot_config(rng))
         await bench.wait_records(done + 1)
+
+    # A commit in the cycle after the restart is taken, with the record held back
+    dut.stall.value = 4
+    await bench.push(small_job(stream=0, reuse=1, target_valid=1, target_slot=8))
+    while dut.restart_valid.value != 1:
+        await FallingEdge(dut.clk)
+    await bench.quiet(1)
+    await bench.commit(8, slot_config(rng))
+    await bench.wait_records(3)
     await bench.quiet(2000)
 
     logs = bench.logs()
     records = bench.check(logs, bench.replay(logs), "cancel during handoff")
     summary = [(r.target_slot, r.passed, r.handoff, r.cancelled) for r in records]
-    wanted = [(6, 1, 0, 1), (7, 1, 0, 1)]
+    wanted = [(6, 1, 0, 1), (7, 1, 0, 1), (8, 1, 1, 0)]
     bench.expect(summary == wanted, f"(target, passed, handoff, cancelled) {summary}, expected {wanted}")
-    bench.expect(not logs["restart"], f"restarts {logs['restart']} after cancelled handoffs")
+    bench.expect([restart["slot"] for restart in logs["restart"]] == [8],
+                 f"restarts {logs['restart']}, expected one to slot 8")
     bench.verdict()
 
 
