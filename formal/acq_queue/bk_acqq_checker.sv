@@ -101,7 +101,35 @@ module bk_acqq_checker
     end
   end
 
-  // Reacquisition requests, one bit per slot
+  // Cycles since each slot's last restart, up to the window in which a request is dropped
+  localparam int unsigned RESTART_WINDOW = 5;
+
+  logic [SLOTS-1:0][2:0] restart_age;
+  logic [SLOTS-1:0] restart_recent;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      restart_recent[s] = restarts(SLOT_W'(s)) ||
+          (restart_age[s] != '0 && 32'(restart_age[s]) <= RESTART_WINDOW);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_age <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (restarts(SLOT_W'(s))) begin
+          restart_age[s] <= 3'd1;
+        end else if (restart_age[s] != '0 && 32'(restart_age[s]) <= RESTART_WINDOW) begin
+          restart_age[s] <= restart_age[s] + 3'd1;
+        end
+      end
+    end
+  end
+
+  // Reacquisition requests, one bit per slot. A request taken with a restart of its slot or up to
+  // five cycles after one is dropped.
   logic [SLOTS-1:0] owed;
   logic [SLOTS-1:0] owed_touched;
 
@@ -111,7 +139,7 @@ module bk_acqq_checker
       owed_touched <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (request && 32'(reacq.slot) == s) begin
+        if (request && 32'(reacq.slot) == s && !restart_recent[s]) begin
           owed[s] <= 1'b1;
           owed_touched[s] <= 1'b0;
         end else begin
@@ -131,6 +159,7 @@ module bk_acqq_checker
   logic running_target_valid;
   logic [SLOT_W-1:0] running_target;
   logic running_touched;
+  logic running_handed;
   logic last_reacq;
   logic [31:0] jobs_started;
   logic [31:0] records;
@@ -144,6 +173,7 @@ module bk_acqq_checker
       running_target_valid <= 1'b0;
       running_target <= '0;
       running_touched <= 1'b0;
+      running_handed <= 1'b0;
       last_reacq <= 1'b0;
       jobs_started <= '0;
       records <= '0;
@@ -158,6 +188,7 @@ module bk_acqq_checker
       alternations <= alternations + 32'(any_start && occupancy != '0 && request_pending);
       if (any_start) begin
         running <= 1'b1;
+        running_handed <= 1'b0;
         last_reacq <= reacq_start;
         if (reacq_start) begin
           running_target_valid <= 1'b1;
@@ -174,8 +205,13 @@ module bk_acqq_checker
         end
       end else if (record_taken) begin
         running <= 1'b0;
-      end else if (running_target_valid && !restart_valid && touches(running_target)) begin
-        running_touched <= 1'b1;
+      end else begin
+        if (handoff) begin
+          running_handed <= 1'b1;
+        end
+        if (running_target_valid && !restart_valid && !running_handed && touches(running_target)) begin
+          running_touched <= 1'b1;
+        end
       end
     end
   end

@@ -288,7 +288,35 @@ module bk_acqq_formal
     end
   end
 
-  // Reacquisition books, one request bit per slot
+  // Cycles since each slot's last restart, up to the window in which a request is dropped
+  localparam int unsigned RESTART_WINDOW = 5;
+
+  logic [SLOTS-1:0][2:0] restart_age;
+  logic [SLOTS-1:0] restart_recent;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      restart_recent[s] = restarts(SLOT_W'(s)) ||
+          (restart_age[s] != '0 && 32'(restart_age[s]) <= RESTART_WINDOW);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_age <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (restarts(SLOT_W'(s))) begin
+          restart_age[s] <= 3'd1;
+        end else if (restart_age[s] != '0 && 32'(restart_age[s]) <= RESTART_WINDOW) begin
+          restart_age[s] <= restart_age[s] + 3'd1;
+        end
+      end
+    end
+  end
+
+  // Reacquisition books, one request bit per slot. A request taken with a restart of its slot or
+  // up to five cycles after one is dropped.
   logic [SLOTS-1:0] owed;
   logic [SLOTS-1:0] owed_touched;
 
@@ -298,7 +326,7 @@ module bk_acqq_formal
       owed_touched <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (request && 32'(reacq.slot) == s) begin
+        if (request && 32'(reacq.slot) == s && !restart_recent[s]) begin
           owed[s] <= 1'b1;
           owed_touched[s] <= 1'b0;
         end else begin
@@ -319,6 +347,7 @@ module bk_acqq_formal
   logic running_target_valid;
   logic [SLOT_W-1:0] running_target;
   logic running_touched;
+  logic running_handed;
   logic last_reacq;
   logic any_start;
 
@@ -331,10 +360,12 @@ module bk_acqq_formal
       running_target_valid <= 1'b0;
       running_target <= '0;
       running_touched <= 1'b0;
+      running_handed <= 1'b0;
       last_reacq <= 1'b0;
     end else begin
       if (any_start) begin
         running <= 1'b1;
+        running_handed <= 1'b0;
         last_reacq <= reacq_start;
         if (reacq_start) begin
           running_known <= 1'b1;
@@ -352,10 +383,49 @@ module bk_acqq_formal
       end else if (record_taken) begin
         running <= 1'b0;
         running_known <= 1'b0;
-      end else if (running_target_valid && !restart_valid && touches(running_target)) begin
-        running_touched <= 1'b1;
+      end else begin
+        if (handoff) begin
+          running_handed <= 1'b1;
+        end
+        if (running_target_valid && !restart_valid && !running_handed && touches(running_target)) begin
+          running_touched <= 1'b1;
+        end
       end
     end
+  end
+
+  // Induction lemmas for PDR: the queue's restart history agrees with the books' ages, and every
+  // request bit the queue holds is owed
+  logic [SLOTS-1:0][RESTART_WINDOW-1:0] history_hit;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int k = 0; k < RESTART_WINDOW; k++) begin
+        history_hit[s][k] = (dut.u_requests.recent_starts[k].valid &&
+            (32'(dut.u_requests.recent_starts[k].slot) == s || (dut.u_requests.recent_starts[k].pair &&
+            32'(dut.u_requests.recent_starts[k].slot) + 1 == s))) ||
+            (dut.u_requests.recent_handoffs[k].valid && 32'(dut.u_requests.recent_handoffs[k].slot) == s);
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_lemmas
+    l_age_in_history :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        restart_age[s] == '0 || 32'(restart_age[s]) > RESTART_WINDOW ||
+        history_hit[s][restart_age[s]-3'd1]);
+
+    l_age_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(restart_age[s]) <= RESTART_WINDOW + 1);
+
+    for (genvar k = 0; k < RESTART_WINDOW; k++) begin : g_ages
+      l_history_in_age :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !history_hit[s][k] || (restart_age[s] != '0 && 32'(restart_age[s]) <= k + 1));
+    end
+
+    l_requested_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) !dut.u_requests.requested[s] || owed[s]);
   end
 
   // Software jobs start once each, in push order, with their contents
@@ -423,5 +493,16 @@ module bk_acqq_formal
   c_cancelled_record :
   cover property (@(posedge clk) disable iff (!rst_n)
       running_known && record_valid && record.word0[55] && record.word0[53]);
+
+  c_handoff_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) running_known && handoff);
+
+  c_cancel_during_handoff :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      running && running_target_valid && dut.u_handoff.busy && touches(running_target));
+
+  c_request_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      request && restart_recent[reacq.slot[1:0]] && !restarts(reacq.slot));
 
 endmodule
