@@ -9,6 +9,30 @@ so ``make test BENCH=<bench> TESTCASE=<test>`` runs it.
 Unit benches
 ------------
 
+.. list-table::
+   :header-rows: 1
+   :widths: 28 57 15
+
+   * - Test
+     - What it checks
+     - Bench
+   * - ``acqq_request_after_restart``
+     - A reacquisition request taken in the cycle of a host start of its slot and 1 to 5 cycles
+       after it is dropped, and likewise after a handoff restart, while a request taken 6 cycles
+       after either stands and runs. Records, restarts and events against the job queue model.
+     - ``acqq``
+   * - ``acqq_cancel_during_handoff``
+     - A commit to the target taken in the first and the 40th cycle of the handoff computation
+       cancels the handoff. Both records have ``CANCELLED`` set and ``HANDOFF`` clear, the events
+       are ``HANDOFF_CANCEL`` and no restart is offered. A commit in the cycle after a third job's
+       restart is taken, with its record held back, leaves that record with ``HANDOFF`` set and
+       ``CANCELLED`` clear. All against the model.
+     - ``acqq``
+   * - ``acqq_reset``, ``acqq_request_after_restart`` on the four-state simulator
+     - The bench's clock runs before its reset, so every assertion, the RAM wrappers' among them,
+       meets unknown state before the reset. Run by ``make formal``.
+     - ``acqq``
+
 Top level: acquisition, handoff and recovery
 --------------------------------------------
 
@@ -755,3 +779,27 @@ Cover points
 
 Proofs
 ------
+
+``formal/README.rst`` lists every proof with its properties. The rows below are the ones whose scope
+changed with the latest fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Proof
+     - What it covers
+     - Run
+   * - ``integ_events``
+     - The event queue with all eight sources free, the front end's handshake port included. Order,
+       occupancy, drops, accounting and the type priority are proved by PDR.
+     - ``make formal``
+   * - ``acq_queue``
+     - The job queue with the handoff unit replaced by a stand-in of any latency. Seven properties
+       are proved by PDR, and the other five hold to depth 30, which holds a job with its handoff,
+       a commit during a handoff computation, and a request dropped after a restart of its slot.
+     - ``make formal``
+   * - ``corr_entries``
+     - ``a_pair_together`` runs in simulation only, in the ``formal_corr_entries`` bench, because
+       bmc reached depth 25 and its first check is at cycle 26.
+     - ``make formal``

@@ -160,9 +160,6 @@ dump below stand in the way.
   slot that has just switched to 20 periods is judged by the phase-lock average alone for 32 long
   dumps (640 ms on a 1 ms code). The 20-period recovery tests load a `DEV_SHIFT` of 1 to reach
   LOST within CI.
-- A LOST slot is no longer asked for again once a restart has been written to it, but the
-  generation is read four cycles before the request is offered, so a handoff restart taken in those
-  cycles is not seen and one extra reacquisition job can follow (`doc/integrity.rst`).
 - A replaced restart keeps the pending restart's generation, so restart writes no longer alias.
   Sixteen restarts of one slot that are all applied within 256 samples would still alias, which
   the interface specification forbids software to do but the hardware does not refuse. This
@@ -192,15 +189,16 @@ dump below stand in the way.
   500,000-cell netlist did not finish in either of two runs (55 and over 60 minutes), so the test
   never started. Flop tables, which the test size builds in place of macros, make up about a fifth
   of that netlist (`doc/timing.rst`).
-- The job queue proof proves 7 of 12 properties completely and holds the other 5 to depth 56,
-  which is shorter than one handoff (127 cycles). The lane entry proof is bounded (depth 40 for
-  restarts and updates, 25 for commits), and the pair commit property runs in simulation only.
+- The job queue proof proves 7 of 12 properties completely and holds the other 5 to depth 30,
+  which holds one job with its handoff and a cancel during one, because its build replaces the
+  127-cycle handoff unit with a stand-in of free latency (`formal/README.rst`). Two jobs that both
+  hand off do not fit in that depth. The lane entry proof is bounded (depth 40 for restarts and
+  updates, 25 for commits), and the pair commit property runs in simulation only.
 - A master that finds secondary-code sync on the short test code loses most of its next dump,
   because the update that turns the wipe on applies 256 samples into a 635-sample dump. On a 1 ms
   code this is 1.3% of the dump.
 - Gap and blank events that start while the previous one of their source still waits are merged
-  without a count, as `doc/interface.rst` specifies, and no top-level test makes a merge. The
-  event-queue proof ties the ingress source off.
+  without a count, as `doc/interface.rst` specifies, and no top-level test makes a merge.
 - The top-level event order across sources is checked by sample index with a slack of 3 samples,
   or 258 for the chain tail, because the specification orders only events offered in the same
   cycle. Parity flips at the top cover the code RAM and the active and shadow configuration
