@@ -999,11 +999,11 @@ rest. bk_acqq drops a request taken in the same cycle as a restart of its slot
 pair) or in any of the five cycles after that restart. The restart answers the
 loss, so nothing is lost by the drop. For example, a handoff restart taken in
 cycle 100 drops a request for its slot taken in cycles 100 to 105, and a
-request taken in cycle 106 stands, because the tail compared in cycle 102 at
-the latest and saw the new generation. A restart taken after the request
-clears it as before. The ``acqq_request_after_restart`` test takes a request
-in each of the six cycles after a host start and after a handoff, and in the
-seventh, where it must stand.
+request taken in cycle 106 stands. The tail makes no such request, because its
+compare for it, in cycle 102, already sees the new generation. A restart taken
+after the request clears it as before. The ``acqq_request_after_restart`` test
+takes a request in the cycle of a host start and of a handoff, in each of the
+five cycles after them, and in the sixth, where it must stand.
 
 Bit s of ``lost_map`` is set by a status write of slot s as a master or single
 in LOST, and cleared by any other write of that entry and by reset. It keeps
