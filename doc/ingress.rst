@@ -36,7 +36,8 @@ Structure
    * - ``bk_fe_read``
      - clk
      - The primed flag, the pop decision, the entry register, the overflow
-       synchronizer and the three counters with their pulses.
+       synchronizer, the three counters with their pulses and the gap run
+       counter.
    * - ``bk_fe_timer``
      - clk
      - ``frame_cycle``, ``frame_start``, the decoded pop and last-cycle
@@ -48,16 +49,17 @@ Structure
        each copy is that component's sample in the frame register.
    * - ``bk_fe_blank``
      - clk
-     - The power compare, hold counters, blanked decisions, run starts and
-       the four blank counters.
+     - The power compare, hold counters, blanked decisions, run starts, the
+       four blank counters and the pulse run counter.
    * - ``bk_fe_window``
      - clk
      - Window position, the counting and published histogram banks, the
        bits seen at 0 and 1, the stuck registers and the window-end event.
    * - ``bk_fe_events``
      - clk
-     - Holding registers of the window, gap and blank events and the output
-       register towards the event queue.
+     - Holding registers of the window, gap and blank events, the output
+       register towards the event queue and the flags that merge a new
+       event into one of its source that still waits.
 
 A frame, cycle by cycle
 -----------------------
@@ -92,8 +94,8 @@ decided at cycle 14, and in the product at cycle 26.
      - The accumulator update runs in three registered steps (difference,
        shift, add) and the new value is in place from cycle 2, well before the
        next sample arrives at ``FRAME_CYCLES - 1``. The histogram bin read in
-       cycle 0 is written back incremented in cycle 1, and a blank count
-       changes in cycle 1.
+       cycle 0 is written back incremented in cycle 1, and the blank counts
+       and both run counts change in cycle 1.
    * - 1 to 3, last frame of a window
      - Cycle 1 settles the stuck bits, cycle 2 copies the counting bank into
        the published bank and clears it, and from cycle 3 the window status,
@@ -122,6 +124,16 @@ copies, which gives the zero output and keeps the accumulators still in one
 move. The blank counters are incremented a cycle later from a registered
 copy of the decision, to keep the 32-bit increments off the compare path.
 
+The run counters take their counts where the events are made, from the
+registered run starts in the ``frame_start`` cycle, before
+``GAP_EVENT_OFF``, ``BLANK_EVENT_OFF`` and the holding registers of the
+events. That is why an event that is merged, dropped or turned off still
+counts. The pulse run counter adds the number of streams that start a run in
+the frame, 0 to 4, which a small adder forms from the four run-start flops
+ahead of the 32-bit add. For example, with a hold of 3 a pulse hit at
+sample 100 and a gap at samples 101 and 102 blank samples 100 and 103, which
+are two runs, two ``FE_BLANK`` events and two counts.
+
 The histograms have eight banks of 16 counters of 24 bits, for the counting
 window and again for the published one, 6,144 flops in all. That is below
 the size at which arrays go into RAM macros, and flops let the whole bank be
@@ -139,9 +151,59 @@ clear. The lowest newly stuck bit for the event is found with a 32-bit
 priority encoder in the settle cycle, which is off every frame path.
 
 A write of ``INGRESS_WINDOW`` reaches the ingress as the new length and a
-restart pulse in the same cycle. The window acts on the restart one cycle
-later, because the compare that ends a window uses a registered copy of the
-length minus one and must not meet a stale copy at a frame boundary.
+restart pulse in the same cycle, and every frame loaded from that cycle on
+belongs to the new window. The position and the stuck-bit flags restart with
+the pulse itself. The compare that ends a window uses a registered copy of
+the length minus one, which is still stale in the pulse's cycle, so a frame
+loaded in that cycle ends its window only if the new length is 1. A restart
+flop one cycle later abandons the window ends still in flight and clears the
+histogram banks. A frame loaded with the pulse reads its bin in that
+clearing cycle and takes 0 as the old count, and a window that ends with
+that frame is not abandoned.
+
+The two banks are cleared and copied through flops of their own, one clear
+and one copy flop per component. They are loaded a cycle early, from the
+port's restart pulse and the settle step, with the values that the restart
+and the publish step will have. The 3,072 flops of each bank then hang off
+these flops and not off the restart, which also steers the window position
+and the stuck-bit flags.
+
+The event port
+--------------
+
+The window, gap and blank events share one port to the event queue. Each
+of the six sources (window ends, gap runs and the pulse runs of each stream)
+has a holding register, and the output register takes the held event of the
+lowest type first, which puts the window ahead of gaps and gaps ahead of the
+blank events of streams 0 to 3. The output register loads only while it is
+empty, and the queue's ready only clears its valid flop. We keep the ready
+off the load because it comes late out of the queue's priority pick and
+would otherwise reach the enables of every holding and output flop. A taken
+event therefore leaves the port idle for one cycle before the next.
+
+An event waits from the cycle it reaches the port until the queue takes
+it, first in its holding register and then in the output register. A run
+start reaches the port in the ``frame_start`` cycle of its frame, and a
+window end in cycle 3 of the window's last frame, with the new window
+registers. Beside the output
+register a one-hot flag records which source its event came from, and a
+source waits while its holding register is full or its flag is set with
+the output valid. A new event of a waiting source does not load anything,
+so it merges into the waiting event, which keeps its index and detail. The
+run counters, the interrupt bits and the window registers all take their
+inputs ahead of the port and still see every run and every window.
+
+For example, while the queue takes nothing, the event of a first gap run
+waits in the holding register or the output register, and two more gap
+runs merge into it. Software then reads one ``FE_GAP`` event and 3 more in
+``GAP_RUN_COUNT``. In the same way, with windows of 10 frames and the port
+held for 40 frames, the event of the window that ended first waits and
+the next three windows merge into it, so the following ``FE_WINDOW``
+event has a ``SEQUENCE`` 4 higher.
+
+The flag is not cleared by the ready, so an event that reaches the port in
+the cycle the queue takes the waiting one of its source still merges. That
+keeps the ready off the holding registers as well.
 
 Latency
 -------
@@ -237,11 +299,23 @@ What the counters count
      - a write dropped because the FIFO was full
      - three to four core cycles after the ``fe_clk`` edge, with
        ``overflow_pulse``
+   * - ``gap_run_count``
+     - a popped gap entry whose previous popped entry was not one, or the
+       first popped since core reset
+     - from cycle 1 of that frame
+   * - ``blank_run_count``
+     - each stream blanked in a frame whose previous frame did not blank it,
+       so up to 4 per frame
+     - from cycle 1 of that frame
+   * - ``blank_count``
+     - a blanked sample of its stream
+     - from cycle 1 of that frame
 
 A blank frame while not primed counts nothing, so after an underflow the
 frames that wait for 8 entries add to none of the counters. A gap entry is
 counted only when it is popped. An entry that an fe reset flushes is never
-counted.
+counted. Frames that pop nothing neither start nor end a gap run, so a gap
+entry, an underflow and another gap entry make one run.
 
 Known weaknesses
 ~~~~~~~~~~~~~~~~
@@ -253,14 +327,25 @@ Known weaknesses
 * The upper half of the index increment first matters after 2^24 frames
   (about 0.8 s), which no simulation reaches. The step-by-one rule is
   asserted but is only exercised on the lower half.
-* A gap or blank run that starts while the previous event of its source still
-  waits for the queue is merged into that event and is counted nowhere, not
-  in ``EVENT_DROP_COUNT`` either. The counters and interrupt bits still see it.
+* A merged event is not counted in ``EVENT_DROP_COUNT``, and its index is
+  lost. The run counters count merged runs, ``SEQUENCE`` counts merged
+  windows, and the interrupt bits are set by both.
+* A gap or blank event in the output register holds back a waiting window
+  event, although the window's type number is lower. The queue does not
+  take it while other sources offer lower types, for example in a long run
+  of ``LATE_UPDATE`` events, and window ends in that time merge. With
+  windows of a few frames software then sees few ``FE_WINDOW`` events.
 * The event queue's formal proof ties the ingress event source off, so that
   source is checked in simulation only.
-* The window restart fans out to all 3,072 counting flops, and it is the
-  latest path of a synthesis of ``bk_fe`` on its own. That run met the clock,
-  but the full design has not been synthesized with the window yet.
+* A window of length 1 that starts with a frame loaded in the cycle of its
+  restart pulse is not exercised, because the unit bench reads every
+  published histogram over 128 cycles, longer than such a window. An
+  assertion checks the position after a frame loaded with the pulse.
+* The eight clear flops of the histogram banks are equal, as are the eight
+  copy flops, and synthesis may merge each set into one flop with 3,072
+  loads, as it has merged equal lane registers elsewhere. A synthesis of
+  ``bk_fe`` alone at the product size kept all sixteen, and the full-size
+  synthesis has not been run since they were added.
 
 Assertions
 ----------
@@ -272,8 +357,13 @@ only at a level of 8, ``frame_cycle`` steps by one and wraps at
 per frame and holds otherwise, the frame is stable outside ``frame_start``,
 blank entries and frames carry zero samples, no write is enabled into a full
 FIFO, the FIFO is empty while the sample side sees the core in reset, each
-counter steps with its pulse, and the DC accumulator stays within the range
-of the mean and is complete before the next sample.
+counter steps with its pulse, each run counter steps by the run starts of its
+frame, the event port is idle for a cycle after each taken event, no source
+has an event in its holding register and in the output register at once, a
+held event stays unchanged until it moves on, an event of a source that does
+not wait is held in the next cycle, the bank clear and copy flops equal the
+restart and publish steps, and the DC accumulator stays within the range of
+the mean and is complete before the next sample.
 
 Unit bench
 ----------
@@ -352,14 +442,33 @@ back at random, the blank and gap counts, and the interrupt pulses.
    * - ``window_restart_at_end``
      - A restart sampled in cycle 1 of a window's last frame abandons that
        window, and the next ends one window length later.
+   * - ``window_restart_late_in_frame``
+     - Restarts sampled in the last two cycles of a frame, the second in the
+       cycle that loads the next frame. The next frame is the first of the
+       new window.
    * - ``fe_reset_mid_window``
      - An fe reset in mid-window. The window runs on over the blank frames.
    * - ``core_reset_mid_window``
      - A core reset in mid-window clears every ingress status output in the
        first cycle out of reset, and windows start again after a restart.
+   * - ``window_events_held_back``
+     - The event port is held for 40 frames while windows of 10 frames end,
+       and then over four ends of 64-frame windows with a stuck bit in three
+       of them. The events taken, their ``SEQUENCE`` steps and the windows
+       published (status, stuck registers and histograms) match the merges
+       that the model predicts.
+   * - ``run_counts_merged``
+     - Four bursts of short gap runs alternating with pulse runs, the
+       pulses of each burst on one stream, with the event port held over
+       each burst. The run counters match the stimulus
+       and the model, and the events taken plus the merges that the model
+       predicts give the counts (5 and 20 gap runs, 8 and 20 pulse runs at
+       seed 1).
 
-All pass with ``make test BENCH=fe`` at ``FRAME_CYCLES`` = 16 for seeds 1, 2
-and 3. The first eight also passed for seeds 1 to 6 before blanking and the window were
-added. The product frame of 28 was run with the first eight by overriding the
-``FRAME_CYCLES`` parameter outside the make flow, for seeds 1 to 3, also
-before blanking and the window were added.
+Every test passes with ``make test BENCH=fe`` at ``FRAME_CYCLES`` = 16 for
+seeds 1, 2 and 3. The first eight also passed for seeds 1 to 6 before
+blanking and the window were added. The product frame of 28 was run by
+overriding the ``FRAME_CYCLES`` parameter outside the make flow, with the
+first eight for seeds 1 to 3 before blanking and the window were added, and
+with every test but the rewritten ``window_events_held_back`` for seed 1 at
+the present RTL.

@@ -4,6 +4,7 @@ from dataclasses import dataclass, field, replace
 
 import cocotb
 import numpy as np
+from cocotb.triggers import RisingEdge
 
 from bk_model import acq, ingress, integ, lane, records
 from bk_model.signal import GOLD_PAIRS, gold_bits
@@ -25,8 +26,7 @@ DECIMATED_PERIOD = PERIOD // acq.DECIMATION
 ACQ_CODE_RATE = 1 << 30
 SLOT_CODE_RATE = int(round(CHIP_RATE / SAMPLE_RATE * 2 ** 32))
 # Carriers of a whole number of cycles per code period, so every code epoch has the same carrier
-# phase and a restart at an epoch starts in phase. They sit near 0 Hz because the capture sums 5
-# samples with no mixing, which costs 6 dB at 2.5 MHz.
+# phase and a restart at an epoch starts in phase
 EPOCH_RATE_HZ = SAMPLE_RATE / 640
 IF_HZ = (2 * EPOCH_RATE_HZ, -3 * EPOCH_RATE_HZ)
 BIN_STEP_HZ = 1000.0
@@ -104,6 +104,20 @@ def make_streams(count, satellites, rng):
     return ingress.pack_streams(iq)
 
 
+def if_streams(count, chips, start, amplitude, stream_hz, rng):
+    """One satellite on all four streams with the same code timing, each stream at its own carrier."""
+    lines = np.arange(count)
+    iq = rng.normal(0.0, NOISE_SIGMA, (4, count, 2))
+    chip = np.floor((lines - start) * (CHIP_RATE / SAMPLE_RATE)).astype(np.int64) % CODE_LENGTH
+    code = 1.0 - 2.0 * np.asarray(chips, dtype=np.float64)[chip]
+    for stream, hz in enumerate(stream_hz):
+        value = amplitude * code * np.exp(2j * np.pi * hz * (lines - start) / SAMPLE_RATE)
+        iq[stream, :, 0] += value.real
+        iq[stream, :, 1] += value.imag
+    iq = np.clip(np.rint(iq), -8, 7).astype(np.int64)
+    return ingress.pack_streams(iq)
+
+
 def memory_chips(rng):
     return rng.integers(0, 2, CODE_LENGTH)
 
@@ -130,8 +144,12 @@ def pair_configs(band, code_src, carr_hz, init1=0, init2=0, periods=1):
 
 
 def search_job(config, slot, center_hz, bins=5, threshold=0, ratio=0, coherent=1, noncoherent=2, shift=1,
-               reuse=0, stream=None, target=True):
-    """A whole-period search for the code of `config`, bins centred on center_hz."""
+               reuse=0, stream=None, target=True, capture_hz=None):
+    """A whole-period search for the code of `config`, bins centred on center_hz.
+
+    The capture is wiped at the centre of the window, as software would do, unless capture_hz is given.
+    """
+    capture_hz = center_hz if capture_hz is None else capture_hz
     return acq.Job(
         stream=(2 * config.antenna + config.band) if stream is None else stream,
         reuse=reuse, code_src=config.code_src, code_lane=slot // SLOTS_PER_LANE, code_index=config.code_index,
@@ -139,8 +157,8 @@ def search_job(config, slot, center_hz, bins=5, threshold=0, ratio=0, coherent=1
         period_samples=DECIMATED_PERIOD, code_rate=ACQ_CODE_RATE,
         center_freq=(hz_word(center_hz) - (bins - 1) // 2 * hz_word(BIN_STEP_HZ)) & 0xFFFF_FFFF,
         bin_step=hz_word(BIN_STEP_HZ), bin_count=bins, hyp_start=0, hyp_count=DECIMATED_PERIOD // 2,
-        coherent=coherent, noncoherent=noncoherent, shift=shift, threshold=threshold, ratio=ratio,
-        target_valid=int(target), target_slot=slot if target else 0)
+        coherent=coherent, noncoherent=noncoherent, shift=shift, capture_freq=hz_word(capture_hz),
+        threshold=threshold, ratio=ratio, target_valid=int(target), target_slot=slot if target else 0)
 
 
 def reacq_settings(bins=3, threshold=0, ratio=0, coherent=1, noncoherent=2, shift=1):
@@ -156,8 +174,12 @@ async def write_reacq_settings(firmware, settings):
     await firmware.write("REACQ_RATIO", settings.ratio)
 
 
-async def push_job(tb, job):
-    """Stages and pushes one job; returns the sample index just before the push."""
+async def push_job(tb, job, at_index=None):
+    """Stages and pushes one job; returns the sample index just before the push.
+
+    With at_index the push is written in the first cycle of that sample, so that pushes at equal sample
+    phases give equal capture phases.
+    """
     firmware = tb.firmware
     source = job.stream | job.reuse << 4 | job.code_src << 8 | job.code_lane << 12 | job.code_index << 16
     await firmware.write("JOB_SOURCE", source)
@@ -173,6 +195,11 @@ async def push_job(tb, job):
     await firmware.write("JOB_THRESHOLD", job.threshold)
     await firmware.write("JOB_RATIO", job.ratio)
     await firmware.write("JOB_TARGET", job.target_slot | job.target_valid << 31)
+    await firmware.write("JOB_CAPTURE_FREQ", job.capture_freq & 0xFFFF_FFFF)
+    if at_index is not None:
+        await tb.wait_until(at_index - 2)
+        while int(tb.dut.frame_index.value) < at_index:
+            await RisingEdge(tb.dut.clk)
     before = int(tb.dut.frame_index.value)
     response = await tb.axil.write(reg("JOB_PUSH"), (0).to_bytes(4, "little"))
     assert int(response.resp) == 0, f"job push refused with response {int(response.resp)}"
@@ -286,7 +313,7 @@ class AcqTop:
         job = job.effective()
         length = acq.plan(job, NUM_PE).capture_length
         values_i, values_q = self.stream_samples(job.stream, s0, acq.DECIMATION * length)
-        d_i, d_q = acq.decimate(values_i, values_q, job.shift)
+        d_i, d_q = acq.decimate(values_i, values_q, job.shift, job.capture_freq)
         memory = acq.CaptureMemory()
         memory.store(d_i, d_q)
         return memory
@@ -378,9 +405,10 @@ def check_jobs(top, found, model, reacq_slots, settings, software):
             recaptured = bool(job.reuse) and not reusable
         if reused and record.s0 != capture.s0:
             errors.append(f"record {position} reused the capture at {record.s0}, the last one was at {capture.s0}")
-        # A reused capture keeps the shift of the job that made it
-        memory = top.capture(capture.job if reused else job, capture.s0 if reused else record.s0)
-        bins = acq.search(memory, job, chips, NUM_PE)
+        # A reused capture keeps the shift and the wipe of the job that made it
+        made_by = capture.job if reused else job
+        memory = top.capture(made_by, capture.s0 if reused else record.s0)
+        bins = acq.search(memory, job, chips, NUM_PE, made_by.capture_freq)
         wanted, restart, events = acq.outcome(job, bins, record.s0, record.finish, position, reused, recaptured,
                                               False)
         errors += compare_acq(record, wanted, f"job {position}")
