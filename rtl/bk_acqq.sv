@@ -451,7 +451,7 @@ module bk_acqq
     end else begin
       acq_done <= 1'b0;
 
-      if (state != QUEUE_IDLE && !restart_valid && touch) begin
+      if (state != QUEUE_IDLE && !restart_valid && !handed_off && touch) begin
         cancel <= 1'b1;
       end
 
@@ -539,7 +539,7 @@ module bk_acqq
 
         QUEUE_COMPUTE: begin
           if (handoff_done) begin
-            state <= QUEUE_RESTART;
+            state <= cancel || touch ? QUEUE_EVENT : QUEUE_RESTART;
           end
         end
 
