@@ -34,14 +34,14 @@ SLANG_LINT := slang -q -f rtl/slang.f
 ci: lint elab test
 
 help:
-	@echo "make lint           the RTL format check, then Verilator -Wall and slang on the product and test builds"
+	@echo "make lint           the format check, then Verilator -Wall and slang on the product and test builds"
 	@echo "make elab           synthesis elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make test           every bench; BENCH=name TESTCASE=test SEED=n narrow it"
 	@echo "make test-long      the same with the long tests that CI leaves out"
 	@echo "make coverage       line and branch coverage of the benches"
 	@echo "make coverage-report  the coverage report alone, after make test COVERAGE=1"
 	@echo "make test-times     rewrites dv/test_times.tsv from the runs of make test COVERAGE=1"
-	@echo "make format-check   reports RTL that the formatter would change"
+	@echo "make format-check   reports Verilog files (RTL, testbenches, proofs) that the formatter would change"
 	@echo "make mutants        runs the planted faults of dv/mutants/table.tsv"
 	@echo "make formal         the SymbiYosys proofs of formal/"
 	@echo "make mutants-draw   UNIT=bk_fe COUNT=2 BENCH=bench TEST=test adds faults to the table"
@@ -99,11 +99,14 @@ coverage:
 coverage-report:
 	$(PYTHON) dv/coverage_report.py --min $(or $(COVERAGE_MIN),90)
 
-# Every RTL file, whatever its folder or extension
+# Every Verilog and SystemVerilog file that ships: RTL, testbenches, proofs and the macro stubs
+FORMAT_FILES = $(sort $(shell git ls-files '*.sv' '*.svh' '*.v' 2>/dev/null || find rtl dv formal syn -name '*.sv' -o -name '*.svh' -o -name '*.v'))
+
 format-check:
 	@command -v verible-verilog-format >/dev/null || { echo "format-check needs verible-verilog-format on PATH" >&2; exit 1; }
+	@test -n "$(FORMAT_FILES)" || { echo "format-check found no files to check" >&2; exit 1; }
 	@status=0; \
-	for file in $$(find rtl -name '*.sv' -o -name '*.svh' -o -name '*.v' | sort); do \
+	for file in $(FORMAT_FILES); do \
 	  verible-verilog-format --verify "$$file" >/dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
 	done; \
 	exit $$status

@@ -209,7 +209,9 @@ module bk_acqq_checker
         if (handoff) begin
           running_handed <= 1'b1;
         end
-        if (running_target_valid && !restart_valid && !running_handed && touches(running_target)) begin
+        if (running_target_valid && !restart_valid && !running_handed && touches(
+                running_target
+            )) begin
           running_touched <= 1'b1;
         end
       end

@@ -387,7 +387,9 @@ module bk_acqq_formal
         if (handoff) begin
           running_handed <= 1'b1;
         end
-        if (running_target_valid && !restart_valid && !running_handed && touches(running_target)) begin
+        if (running_target_valid && !restart_valid && !running_handed && touches(
+                running_target
+            )) begin
           running_touched <= 1'b1;
         end
       end
@@ -499,10 +501,14 @@ module bk_acqq_formal
 
   c_cancel_during_handoff :
   cover property (@(posedge clk) disable iff (!rst_n)
-      running && running_target_valid && dut.u_handoff.busy && touches(running_target));
+      running && running_target_valid && dut.u_handoff.busy && touches(
+      running_target
+  ));
 
   c_request_dropped :
   cover property (@(posedge clk) disable iff (!rst_n)
-      request && restart_recent[reacq.slot[1:0]] && !restarts(reacq.slot));
+      request && restart_recent[reacq.slot[1:0]] && !restarts(
+      reacq.slot
+  ));
 
 endmodule

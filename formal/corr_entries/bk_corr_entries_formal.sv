@@ -268,7 +268,7 @@ module bk_corr_entries_formal
       for (int s = 0; s < SLOTS; s++) begin
         restart_history[s] <= {restart_history[s][READ_TO_S6-1:0], restarted[s]};
         if (restarted[s]) begin
-          restart_age[s] <= AGE_W'(1);
+          restart_age[s]   <= AGE_W'(1);
           restart_total[s] <= restart_total[s] + 1'b1;
         end else if (restart_age[s] != '1) begin
           restart_age[s] <= restart_age[s] + 1'b1;

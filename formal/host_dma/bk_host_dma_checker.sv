@@ -16,7 +16,7 @@ module bk_host_dma_checker
     input logic [ NUM_RINGS-1:0][RING_INDEX_W-1:0] ring_write_index,
     input logic [ NUM_RINGS-1:0]                   ring_error,
     input logic [ NUM_RINGS-1:0]                   ring_advanced,
-    input logic [ NUM_RINGS-1:0][              31:0] ring_drop_count,
+    input logic [ NUM_RINGS-1:0][            31:0] ring_drop_count,
     input logic [           2:0]                   dma_outstanding,
     input logic [  AXI_ID_W-1:0]                   m_axi_awid,
     input logic [AXI_ADDR_W-1:0]                   m_axi_awaddr,

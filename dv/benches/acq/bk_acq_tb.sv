@@ -23,38 +23,38 @@ module bk_acq_tb
     input logic clk,
     input logic rst_n,
 
-    input  logic                      search_valid,
-    output logic                      search_ready,
+    input  logic                           search_valid,
+    output logic                           search_ready,
     input  logic [$bits(bk_acq_job_t)-1:0] search_job,
-    input  logic [              31:0] search_coherent,
-    input  logic [              31:0] search_total,
-    input  logic                      search_cyclic,
-    output logic                      busy,
+    input  logic [                   31:0] search_coherent,
+    input  logic [                   31:0] search_total,
+    input  logic                           search_cyclic,
+    output logic                           busy,
 
-    output logic                            bin_valid,
-    output logic                            bin_last,
-    output logic [$bits(bk_acq_bin_t)-1:0]  bin_result,
-    input  logic                            result_req_valid,
-    input  logic [                     5:0] result_req_bin,
-    output logic                            result_rsp_valid,
-    output logic [$bits(bk_acq_bin_t)-1:0]  result_rsp,
+    output logic                           bin_valid,
+    output logic                           bin_last,
+    output logic [$bits(bk_acq_bin_t)-1:0] bin_result,
+    input  logic                           result_req_valid,
+    input  logic [                    5:0] result_req_bin,
+    output logic                           result_rsp_valid,
+    output logic [$bits(bk_acq_bin_t)-1:0] result_rsp,
 
     input logic [MEM_CODE_CHIPS-1:0] code_table,
     input logic [              15:0] copy_cycles,
     input logic [               7:0] segment_gap,
 
-    output logic                 segment_valid,
-    output logic                 segment_ready,
-    output logic                 replay_valid,
-    output logic                 replay_first,
-    output logic [         31:0] cycle,
-    output logic [         15:0] pe_count,
-    output logic [    LOG_W-1:0] segment_count,
-    output logic [    LOG_W-1:0] bin_count,
-    output logic                 code_during_copy,
-    output logic                 segment_dropped,
-    output logic                 copy_seen,
-    output logic [LANE_W-1:0]    copy_lane,
+    output logic                   segment_valid,
+    output logic                   segment_ready,
+    output logic                   replay_valid,
+    output logic                   replay_first,
+    output logic [           31:0] cycle,
+    output logic [           15:0] pe_count,
+    output logic [      LOG_W-1:0] segment_count,
+    output logic [      LOG_W-1:0] bin_count,
+    output logic                   code_during_copy,
+    output logic                   segment_dropped,
+    output logic                   copy_seen,
+    output logic [     LANE_W-1:0] copy_lane,
     output logic [TAP_INDEX_W-1:0] copy_code,
     output logic                   code_src,
     output logic [TAP_INDEX_W-1:0] code_index,
@@ -168,7 +168,7 @@ module bk_acq_tb
       copy_lane <= '0;
       copy_code <= '0;
     end else begin
-      chip_number <= chip_next;
+      chip_number   <= chip_next;
       acq_code_chip <= code_table[chip_next];
       if (acq_copy_start) begin
         copy_left <= copy_cycles;
@@ -187,7 +187,7 @@ module bk_acq_tb
   end
 
   // Replay source
-  logic [7:0] capture_mem[CAPTURE_SAMPLES];
+  logic [ 7:0] capture_mem  [CAPTURE_SAMPLES];
 
   logic        waiting;
   logic [15:0] wait_start;
@@ -206,9 +206,9 @@ module bk_acq_tb
   assign segment_ready = rst_n && !waiting;
   assign launch = waiting && !sending && since_first + 1 >= 32'(wait_min) && idle >= segment_gap;
 
-  function automatic logic signed [3:0] wiped(input logic signed [3:0] a, input logic signed [3:0] b,
-                                              input logic signed [2:0] c, input logic signed [2:0] s,
-                                              input logic minus);
+  function automatic logic signed [3:0] wiped(
+      input logic signed [3:0] a, input logic signed [3:0] b, input logic signed [2:0] c,
+      input logic signed [2:0] s, input logic minus);
     logic signed [7:0] sum;
     sum = minus ? 8'(a) * 8'(c) - 8'(b) * 8'(s) : 8'(a) * 8'(c) + 8'(b) * 8'(s);
     sum = sum + 8'sd2;
@@ -301,7 +301,7 @@ module bk_acq_tb
       held_fields <= '0;
       segment_dropped <= 1'b0;
     end else begin
-      held_valid <= segment_valid && !segment_ready;
+      held_valid  <= segment_valid && !segment_ready;
       held_fields <= {segment_start, segment_length, segment_freq, segment_min_cycles};
       if (held_valid && (!segment_valid
           || held_fields != {segment_start, segment_length, segment_freq, segment_min_cycles}))
@@ -324,7 +324,7 @@ module bk_acq_tb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bin_count <= '0;
+      bin_count  <= '0;
       sent_count <= '0;
     end else begin
       if (segment_valid && segment_ready) begin

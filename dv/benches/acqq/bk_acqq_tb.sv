@@ -29,14 +29,14 @@ module bk_acqq_tb
     input logic                          commit_taken,
     input logic [$bits(bk_commit_t)-1:0] commit,
 
-    input logic [31:0] sample_seed,
-    input logic        blank_enable,
+    input logic [              31:0] sample_seed,
+    input logic                      blank_enable,
     input logic [MEM_CODE_CHIPS-1:0] code_table,
-    input logic [15:0] copy_cycles,
-    input logic [ 2:0] stall,
+    input logic [              15:0] copy_cycles,
+    input logic [               2:0] stall,
 
     output logic [SAMPLE_INDEX_W-1:0] sample_index,
-    output logic [FRAME_CYCLE_W-1:0] frame_cycle,
+    output logic [ FRAME_CYCLE_W-1:0] frame_cycle,
     output logic [              31:0] cycle,
     output logic                      acq_done,
     output logic [              31:0] job_count,
@@ -66,7 +66,7 @@ module bk_acqq_tb
     output logic [LOG_W-1:0] capture_count,
     output logic [LOG_W-1:0] done_count,
     output logic [LOG_W-1:0] search_count,
-    output logic [     9:0]  bin_count,
+    output logic [      9:0] bin_count,
     output logic [LOG_W-1:0] restart_count,
     output logic [LOG_W-1:0] event_count,
     output logic [LOG_W-1:0] record_count,
@@ -117,10 +117,10 @@ module bk_acqq_tb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_cycle <= '0;
+      frame_cycle  <= '0;
       sample_index <= '0;
     end else if (frame_cycle == FRAME_CYCLE_W'(CFG.frame_cycles - 1)) begin
-      frame_cycle <= '0;
+      frame_cycle  <= '0;
       sample_index <= sample_index + 1;
     end else begin
       frame_cycle <= frame_cycle + 1;
@@ -310,7 +310,7 @@ module bk_acqq_tb
       copy_left <= '0;
       acq_copy_busy <= 1'b0;
     end else begin
-      chip_number <= chip_next;
+      chip_number   <= chip_next;
       acq_code_chip <= code_table[chip_next];
       if (acq_copy_start) begin
         copy_left <= copy_cycles;
