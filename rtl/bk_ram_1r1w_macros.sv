@@ -3,6 +3,10 @@
 // We pick the macro kind that covers the array in the least macro area and tile it like the one-port
 // RAM. The macros have a bit write mask, which we hold at all ones. A read and a write of one address
 // in the same cycle are taken to return the old data, as the wrapper promises.
+//
+// The kit's fakeregfile_128x64 is left out. Its M4 rails end 24 nm behind the pin column, against
+// 72 nm in the two kinds below, and the router left spacing violations at its clock pins in every
+// unit that used it, so 128-word tables are built from two 64x64 macros instead.
 module bk_ram_1r1w_macros #(
     parameter  int unsigned WIDTH  = 168,
     parameter  int unsigned DEPTH  = 28,
@@ -24,8 +28,8 @@ module bk_ram_1r1w_macros #(
     int unsigned area;
   } kind_t;
 
-  localparam int unsigned NUM_KINDS = 3;
-  localparam kind_t KINDS[NUM_KINDS] = '{'{32, 46, 102144}, '{64, 64, 234080}, '{128, 64, 280896}};
+  localparam int unsigned NUM_KINDS = 2;
+  localparam kind_t KINDS[NUM_KINDS] = '{'{32, 46, 102144}, '{64, 64, 234080}};
 
   // The tiling is chosen at elaboration, so no simulation runs these lines
   /* verilator coverage_off */
@@ -122,22 +126,9 @@ module bk_ram_1r1w_macros #(
               .wmask_in ('1)
           );
         end
-        1: begin : g_64x64
-          fakeregfile_64x64 u_macro (
-              .rclk     (clk),
-              .wclk     (clk),
-              .ren_in   (row_re),
-              .raddr_in (read_local),
-              .rdata_out(tile_rdata),
-              .wen_in   (row_we),
-              .waddr_in (write_local),
-              .wdata_in (tile_wdata),
-              .wmask_in ('1)
-          );
-        end
         default:
-        begin : g_128x64
-          fakeregfile_128x64 u_macro (
+        begin : g_64x64
+          fakeregfile_64x64 u_macro (
               .rclk     (clk),
               .wclk     (clk),
               .ren_in   (row_re),
