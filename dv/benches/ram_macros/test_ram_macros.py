@@ -8,10 +8,10 @@ import cocotb
 
 from ram_checks import fill, one_port_traffic, read_all, start, two_port_traffic
 
-# 600 x 70 tiles as 10 rows by 3 columns of fakeram7_64x25, 300 x 100 as 3 rows by 2 of fakeregfile_128x64
+# 600 x 70 tiles as 10 rows by 3 columns of fakeram7_64x25, 300 x 100 as 5 rows by 2 of fakeregfile_64x64
 EXPECTED_TILING = {
     "u_ram_1rw": {"KIND": 7, "ROWS": 10, "COLS": 3},
-    "u_ram_1r1w": {"KIND": 2, "ROWS": 3, "COLS": 2},
+    "u_ram_1r1w": {"KIND": 1, "ROWS": 5, "COLS": 2},
 }
 
 
