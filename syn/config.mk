@@ -14,13 +14,19 @@ export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell sed -e 's#//.*##' $(REPO
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
 
 # Units are laid out at the product size but for bk_acq, whose chain is laid out as a segment of
-# 64 of its 512 PEs with the head and result file of the full unit. bk_top is laid out at the test
-# size (4 slots per lane, 16 PEs).
+# 64 of its 512 PEs with the head and result file of the full unit, and the whole bk_corr. bk_top is
+# laid out at the test size (4 slots per lane, 16 PEs).
 ifeq ($(UNIT),bk_top)
 export VERILOG_TOP_PARAMS = SLOTS_PER_LANE 4
 endif
 ifeq ($(UNIT),bk_acq)
 export VERILOG_TOP_PARAMS = NUM_PE 64
+endif
+
+# The whole correlator (four lanes, bk_code and the blocks that the lanes share) is laid out at the
+# test size of 4 slots per lane, beside the product-size lane of bk_corr_lane
+ifeq ($(UNIT),bk_corr)
+export VERILOG_TOP_PARAMS = CFG bk_pkg::BK_CFG_TEST
 endif
 
 # Corners

@@ -5,14 +5,36 @@
 
 # Clocks
 create_clock -name clk -period 1745.6 [get_ports clk]
-
 set sample_clock [get_ports -quiet fe_clk]
 if {[llength $sample_clock] > 0} {
   create_clock -name fe_clk -period 48876 $sample_clock
+}
 
-  # Every crossing between the two goes through bk_async_fifo or bk_sync, so no path between them is
-  # timed
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks fe_clk]
+# Clocks of the port delays
+# At bk_top the ports are timed against the clocks themselves. A unit laid out alone stands for a
+# block whose ports face registers of its neighbours, which sit behind a clock tree like its own. Its
+# port delays therefore count from virtual clocks of the same periods whose source latency is the
+# arrival of the clock at the unit's registers, and layout keeps that latency equal to the tree it
+# builds. Against the ideal edge a port launched some 400 ps before its sinks' clock, and hold repair
+# then had to fill that gap with buffers.
+set unit_alone [expr {$::env(DESIGN_NAME) ne "bk_top"}]
+if {$unit_alone} {
+  create_clock -name clk_ports -period 1745.6
+  set core_port_clock clk_ports
+} else {
+  set core_port_clock clk
+}
+set sample_port_clock fe_clk
+if {[llength $sample_clock] > 0 && $unit_alone} {
+  create_clock -name fe_clk_ports -period 48876
+  set sample_port_clock fe_clk_ports
+}
+
+# Every crossing between the two domains goes through bk_async_fifo or bk_sync, so no path between
+# them is timed
+if {[llength $sample_clock] > 0} {
+  set_clock_groups -asynchronous -group [get_clocks [lsort -unique [list clk $core_port_clock]]] \
+    -group [get_clocks [lsort -unique [list fe_clk $sample_port_clock]]]
 }
 
 # Port groups
@@ -35,13 +57,13 @@ foreach port [all_inputs] {
 set core_outputs [all_outputs]
 
 # Port delays
-set_input_delay -clock clk -max 500 $core_inputs
-set_input_delay -clock clk -min 50 $core_inputs
-set_output_delay -clock clk -max 500 $core_outputs
-set_output_delay -clock clk -min 50 $core_outputs
+set_input_delay -clock $core_port_clock -max 500 $core_inputs
+set_input_delay -clock $core_port_clock -min 50 $core_inputs
+set_output_delay -clock $core_port_clock -max 500 $core_outputs
+set_output_delay -clock $core_port_clock -min 50 $core_outputs
 if {[llength $sample_inputs] > 0} {
-  set_input_delay -clock fe_clk -max 12000 $sample_inputs
-  set_input_delay -clock fe_clk -min 1000 $sample_inputs
+  set_input_delay -clock $sample_port_clock -max 12000 $sample_inputs
+  set_input_delay -clock $sample_port_clock -min 1000 $sample_inputs
 }
 
 # At bk_top the reset ports reach only the reset synchronizers, whose first stage is allowed to go
