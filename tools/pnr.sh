@@ -16,9 +16,12 @@ failed=()
 for unit in "$@"; do
   unit_work=$work/$unit
   mkdir -p "$unit_work"
+  # port_clocks.tcl has the virtual clocks of a unit's port delays follow its clock tree from the
+  # floorplan on (bk_top has none)
   orfs() {
     make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" \
-      UNIT="$unit" WORK_HOME="$unit_work" OPENROAD_EXE="$laypnr" NUM_CORES="${THREADS:-$(nproc)}" "$@"
+      UNIT="$unit" WORK_HOME="$unit_work" OPENROAD_EXE="$laypnr" NUM_CORES="${THREADS:-$(nproc)}" \
+      PRE_FLOORPLAN_TCL="$repo/tools/port_clocks.tcl" "$@"
   }
 
   # Netlist of the unit alone; the layout runs even if the synthesis estimate misses the clock
