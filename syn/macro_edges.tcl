@@ -35,7 +35,10 @@ if {[llength $macros] > 0} {
   set height [$master getHeight]
   set core_bottom [snap_up [$core yMin] $row_grid]
   set core_top [$core yMax]
-  set per_column [expr {($core_top - $core_bottom + $gap) / ($height + $gap)}]
+
+  # Macros stack at a pitch on the same grid, so that every one of them has its pins on tracks
+  set pitch [snap_up [expr {$height + $gap}] $row_grid]
+  set per_column [expr {($core_top - $core_bottom + $pitch - $height) / $pitch}]
   if {$per_column < 1} {
     error "macro_edges: the core is lower than one macro"
   }
@@ -48,7 +51,7 @@ if {[llength $macros] > 0} {
     set depth [expr {$column / 2}]
     set east [expr {$column % 2 == 0}]
     set count [expr {min($per_column, [llength $macros] - $index)}]
-    set stack [expr {$count * $height + ($count - 1) * $gap}]
+    set stack [expr {($count - 1) * $pitch + $height}]
     set y [snap_down [expr {$core_bottom + ($core_top - $core_bottom - $stack) / 2}] $row_grid]
     set y [expr {max($y, $core_bottom)}]
     if {$east} {
@@ -66,7 +69,7 @@ if {[llength $macros] > 0} {
     for {set slot 0} {$slot < $count} {incr slot} {
       set inst [lindex $macros $index]
       $inst setOrient $orientation
-      $inst setLocation $x [expr {$y + $slot * ($height + $gap)}]
+      $inst setLocation $x [expr {$y + $slot * $pitch}]
       $inst setPlacementStatus LOCKED
       incr index
     }
