@@ -70,36 +70,34 @@ export CORE_UTILIZATION = 25
 export MACRO_PLACE_HALO = 6 6
 endif
 
-# The router leaves violations on M4 at the macro pin edges. 10 um halos gave far more of them than
-# 6 um, and hold buffers at the limit, so the halos stay at 6 um.
+# 10 um halos left the router far more violations at the macro pin faces than 6 um, so the halos
+# stay at 6 um
 ifeq ($(UNIT),bk_integ)
 export CORE_UTILIZATION = 25
 export MACRO_PLACE_HALO = 6 6
 endif
 
-# The whole correlator with its four lanes, the code unit and the blocks shared between the lanes
+# The whole correlator with its four lanes, the code unit and the blocks shared between the lanes,
+# at the test size
 ifeq ($(UNIT),bk_corr)
 export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 8 8
 endif
 
-# The router left violations at the pin faces of the 128x64 register files, where vias dropped onto
-# the M4 pins crowd the macros' own rails. M5 is kept off each pin column, so the pins are reached
-# from the side.
+# The router left violations at the pin faces of the 128x64 register files that these units had,
+# where vias dropped onto the M4 pins crowd the macros' own rails. M5 is kept off each pin column, so
+# the pins are reached from the side. The 64x64 register files that replaced them keep the strip.
 ifneq ($(filter $(UNIT),bk_acqq bk_loop bk_lock),)
 export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_pin_keepout.tcl
 endif
 
-# The lock detector's 19 macros go in columns at the west and east core edges, pins toward the core,
+# The lock detector's macros go in columns at the west and east core edges, pins toward the core,
 # and the ports keep to the other two edges
 ifeq ($(UNIT),bk_lock)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_edges.tcl
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 export MACRO_ROWS_HALO_X = 4
 endif
-
-# Hold repair with a higher buffer limit after the clock tree
-export POST_CTS_TCL = $(SYN_DIR)/hold_repair.tcl
 
 # Worst setup and hold slack of each corner, for the layout check
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_slack.tcl
