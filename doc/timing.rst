@@ -24,11 +24,11 @@ by name, so every top gets the same clocks and port delays:
      - Maximum delay
      - Minimum delay
    * - ``fe_valid``, ``fe_data`` and ``fe_rst_n``
-     - ``fe_clk``
+     - ``fe_clk`` (``fe_clk_ports`` in a unit)
      - 12,000
      - 1,000
    * - every other input and every output
-     - ``clk``
+     - ``clk`` (``clk_ports`` in a unit)
      - 500
      - 50
 
@@ -36,9 +36,27 @@ A unit without ``fe_clk`` has only ``clk`` ports, so the ingress flags that
 ``bk_integ`` takes (``fe_overflow``, for example) and the ingress interrupt
 sources of ``bk_host_regs`` are timed as core inputs.
 
+At ``bk_top`` the port delays count from the ideal edge of ``clk`` or
+``fe_clk``. A unit laid out alone stands for a block whose ports face the
+registers of its neighbours, and those sit behind a clock tree like the
+unit's own. Its port delays therefore count from the virtual clocks
+``clk_ports`` and ``fe_clk_ports``, which have the periods of ``clk`` and
+``fe_clk`` and, as source latency, the arrival of the clock at the unit's
+registers. Layout keeps that latency equal to the tree that it builds, at
+every step from the floorplan on, and writes it into each stage's SDC as
+``set_clock_latency -source`` with an early value (the soonest arrival, used
+for hold) and a late one (used for setup). In ``bk_acqq``, for example, these
+came to 112.6 ps and 206.2 ps. We made this change because an input that
+launched 50 ps after the ideal edge reached sinks whose clock arrived some
+400 ps later, and hold repair then had to fill that gap with buffers:
+``bk_integ`` missed hold on 6,698 port-fed endpoints, by up to 316 ps, and
+``bk_meas`` took 10,065 hold buffers. The minimum and maximum delays are the
+same as at ``bk_top``, and nothing else is relaxed.
+
 Both clocks come from one reference, but every signal that crosses between
 them goes through the asynchronous FIFO or a synchronizer wrapper, so the two
-clocks are declared asynchronous and no path between them is timed.
+clock domains (each with its virtual clock) are declared asynchronous and no
+path between them is timed.
 
 There is one exception besides the clock groups. At ``bk_top`` the reset
 ports are false paths, because they reach only the reset synchronizers, whose
