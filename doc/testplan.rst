@@ -650,7 +650,9 @@ Measured on seed 1, each with ``make test BENCH=top_events TESTCASE=<test>``:
      - 352 records over 22 epochs, 325 carrier phases (317 with the gap)
      - ``mixed_modes``, ``fifo_gap_all_slots``
    * - Events within the storm (from 64 samples before it to 128 after)
-     - 18 events from six sources (ingress, correlator, chain tail, acquisition, measurement, DMA)
+     - 18 events from six units (ingress, correlator, chain tail, acquisition, measurement, DMA), and
+       6 pairs of events of different sources taken against their sample order, such as a chain
+       tail event of sample 9,038 read after ingress events of samples 9,039 and 9,042
      - ``event_order_sources``
    * - Write offered to its action, ``IRQ_STATUS`` clear and ``IRQ_ENABLE``
      - 4 cycles each
@@ -756,12 +758,40 @@ sample indices, and those are checked in the comparison of each source with its 
 A gap or blank event that arises while the previous one of its source still waits for the queue is
 merged into it. ``GAP_RUN_COUNT`` and ``BLANK_RUN_COUNT`` count every run start whatever became of
 its event, so the events taken plus those merged, dropped or turned off add up to the counts. A
-merge needs the queue to pass over the ingress events for a whole frame, which no source at the top
+merge needs the queue to pass over the ingress events for a whole frame, which no top-level test
 makes, so merges are made in the fe bench by ``run_counts_merged``. It holds the event port not
 ready over four bursts of gap runs and pulse runs, one stream's pulses to a burst, and checks the
 counters against the runs of the stimulus and the model, and the events taken against the model's
-prediction of the merges. At the top, ``ingress_run_counts`` fills the queue so that events are
-dropped and turns the events off for a second burst.
+prediction of the merges. At seed 1 it saw 25 gap runs and 28 pulse runs, of which 5 and 8 came
+out as events and 20 and 20 merged. At the top,
+``ingress_run_counts`` fills the queue so that events are dropped and turns the events off for a
+second burst.
+
+A window end merges in the same way into the ``FE_WINDOW`` event that still waits, and
+``SEQUENCE`` then steps over the merged windows. The fe bench holds its event port not ready for
+both kinds of merge and predicts the events taken with the ingress model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - What it checks
+     - Bench
+   * - ``run_counts_merged``
+     - Gap runs and pulse runs in four held bursts, as above. Run counters against the stimulus and
+       the model, events taken and merges against the counts.
+     - ``fe``
+   * - ``window_events_held_back``
+     - Windows of 10 frames under a hold of 40 frames, then windows of 64 frames under a hold over
+       four of them, with one bit held at one level in the third, fifth and seventh. The
+       ``FE_WINDOW`` events taken equal the model's merge in order, each ``SEQUENCE`` step is one
+       plus the windows merged in between, and every window is published with its status, stuck
+       registers, histogram and the pulse that sets ``FE_STUCK``. At seeds 1, 2 and 3
+       (``make test BENCH=fe TESTCASE=window_events_held_back SEED=1``), 15 windows gave events for
+       windows 1, 2, 6 to 9 and 13 to 15, the others merged, and two newly stuck windows (10 and 12)
+       merged while a third (14) set ``NEW_STUCK`` in its event.
+     - ``fe``
 
 Top level: ingress
 ------------------
@@ -802,7 +832,8 @@ the chain model, so blanking is checked in every dump as well as in the counts.
        ``GAP_RUN_COUNT`` and ``BLANK_RUN_COUNT`` read over AXI4-Lite equal the runs of the stimulus
        and the model, the first burst fills the queue, the events read are each source's first
        events of the model, and the events read plus ``EVENT_DROP_COUNT`` equal the first burst's
-       runs. Frames against the model.
+       runs. Frames against the model. At seed 1, 65 gap runs and 163 pulse runs, 64 events read
+       and 120 dropped.
      - ``top_ingress``
    * - ``ingress_reset_core_mid_window``
      - Core reset in the middle of a window with blanking on. Every ingress register and histogram word
