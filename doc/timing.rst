@@ -46,7 +46,7 @@ registers. Layout keeps that latency equal to the tree that it builds, at
 every step from the floorplan on, and writes it into each stage's SDC as
 ``set_clock_latency -source`` with an early value (the soonest arrival, used
 for hold) and a late one (used for setup). In ``bk_acqq``, for example, these
-came to 112.6 ps and 206.2 ps. We made this change because an input that
+came to 103.6 ps and 188.1 ps. We made this change because an input that
 launched 50 ps after the ideal edge reached sinks whose clock arrived some
 400 ps later, and hold repair then had to fill that gap with buffers:
 ``bk_integ`` missed hold on 6,698 port-fed endpoints, by up to 316 ps, and
@@ -388,25 +388,27 @@ Layout
 
 The full design has about 930,000 cells, far past the 40,000 cells that a
 whole-block run is meant for, so ``make pnr`` lays it out unit by unit. A
-whole-design run was not tried. Each unit is synthesized
-alone and run through the stock flow as its own top, from one
-``syn/config.mk`` (with ``UNIT`` naming the top) and the one SDC above. A run
-passes when every net is routed, the router leaves no DRC or antenna
-violation, and neither corner has negative setup or hold slack. The check
-reads the flow's metrics, its per-corner slack report and an open-net count
-on the final layout, and a missing file or section fails the unit.
+whole-design run was not tried. Each unit is synthesized alone and run
+through the stock flow as its own top, from one ``syn/config.mk`` (with
+``UNIT`` naming the top) and the one SDC above. A run passes when every net
+is routed, the router leaves no DRC or antenna violation, and neither corner
+has negative setup or hold slack. The check reads the flow's metrics, its
+per-corner slack report and an open-net count on the final layout, and a
+missing file or section fails the unit.
 
-Each row is one run of ``make pnr PNR_UNITS=<unit>``, with ``<unit>`` the
-top in the first column. Cells are the standard cells of the final layout
-with tap cells and without fill, area is theirs, and slack is the worst over
-the unit's paths in picoseconds.
+Each row of the table is one run of ``make pnr PNR_UNITS=<top>`` and one of
+``make equiv PNR_UNITS=<top>`` on the netlist that it routed, with ``<top>``
+the top in the first column. Cells are the standard cells of the final
+layout with tap cells and without fill, area is theirs (the macros are
+counted apart), and slack is the worst over the unit's paths in
+picoseconds. Violations are those that the router left, and the last column
+names the commit whose RTL, constraints and settings the run used.
 
-.. list-table:: Routed units
+.. list-table:: Routed units (``make pnr PNR_UNITS=<top>``, ``make equiv PNR_UNITS=<top>``)
    :header-rows: 1
-   :widths: 17 11 10 9 9 9 9 9 9 8
+   :widths: 16 8 8 6 7 7 7 7 9 9 8
 
    * - Top
-     - Size
      - Cells
      - Area (µm²)
      - Macros
@@ -414,313 +416,341 @@ the unit's paths in picoseconds.
      - WC hold
      - BC setup
      - BC hold
-     - Result
+     - Router violations
+     - Equivalence
+     - Commit
    * - ``bk_fe``
-     - product
-     - 38,159
-     - 5,876
+     - 38,443
+     - 5,914
      - 0
-     - 136.1
-     - 50.4
-     - 451.3
-     - 18.5
-     - pass
+     - 90.8
+     - 58.6
+     - 376.7
+     - 22.4
+     - 0
+     - equal
+     - ``ebc3995``
    * - ``bk_host_dma``
-     - product
-     - 7,939
-     - 995
+     - 7,638
+     - 956
      - 0
-     - 193.2
-     - 16.4
-     - 732.9
-     - 18.9
-     - pass
+     - 182.9
+     - 23.8
+     - 667.1
+     - 39.4
+     - 0
+     - equal
+     - ``c79d4c0``
    * - ``bk_host_regs``
-     - product
-     - 53,454
-     - 7,179
+     - 52,684
+     - 7,118
      - 0
-     - 114.3
-     - 88.1
-     - 738.8
-     - 38.7
-     - pass
+     - 135.5
+     - 29.6
+     - 616.8
+     - 10.1
+     - 0
+     - equal
+     - ``ebc3995``
    * - ``bk_snap``
-     - product
-     - 14,955
-     - 1,467
+     - 16,567
+     - 1,671
      - 8
-     - 236.6
-     - 58.2
-     - 689.6
-     - 21.2
-     - pass
-   * - ``bk_code``
-     - product
-     - 33,471
-     - 3,245
-     - 28
-     - 21.2
-     - 59.4
-     - 433.6
-     - 23.5
-     - pass
-   * - ``bk_integ``, first run
-     - product
-     - 84,363
-     - 10,246
-     - 13
-     - 9.4
-     - 14.5
-     - 414.9
-     - 15.2
-     - fail (324 DRC)
-   * - ``bk_integ``, second run
-     - product
-     - not counted
-     - not counted
-     - 13
-     - not timed
-     - not timed
-     - not timed
-     - not timed
-     - fail (1,691 DRC)
-   * - ``bk_corr_lane``
-     - one lane
-     - 87,129
-     - 11,876
-     - 31
-     - 78.6
-     - 21.0
-     - 726.4
-     - 10.0
-     - pass
-   * - ``bk_acq``
-     - 64 PEs
-     - 70,048
-     - 9,748
-     - 2
-     - 134.7
-     - 49.1
-     - 544.0
-     - 16.8
-     - pass
+     - 194.2
+     - 67.1
+     - 528.6
+     - 15.6
+     - 0
+     - equal
+     - ``ebc3995``
    * - ``bk_meas``
-     - product
-     - 27,371
-     - 3,046
+     - 20,906
+     - 2,368
      - 20
-     - 15.5
-     - 55.0
-     - 651.3
-     - 21.1
-     - pass
-   * - ``bk_acqq``, fourth run
-     - product
-     - 31,041
-     - 3,732
+     - 201.7
+     - 26.3
+     - 657.7
+     - 10.2
+     - 0
+     - equal
+     - ``9b0227c``
+   * - ``bk_acqq``
+     - 28,165
+     - 3,584
+     - 4
+     - 104.2
+     - 14.2
+     - 637.9
+     - 24.6
+     - 0
+     - equal
+     - ``f428248``
+   * - ``bk_loop``
+     - 51,243
+     - 6,034
+     - 42
+     - 260.3
+     - 46.1
+     - 706.3
+     - 12.7
+     - 0
+     - equal
+     - ``f428248``
+   * - ``bk_lock``
+     - 65,765
+     - 8,162
+     - 37
+     - 106.2
+     - 36.8
+     - 359.0
+     - 13.7
+     - 0
+     - equal
+     - ``9b0227c``
+   * - ``bk_integ``
+     - 66,538
+     - 8,489
+     - 22
+     - 71.1
+     - 43.1
+     - 354.7
+     - 14.2
+     - 0
+     - equal
+     - ``f428248``
+   * - ``bk_code``
+     - 30,658
+     - 3,077
+     - 28
+     - 234.4
+     - 52.9
+     - 479.9
+     - 14.4
+     - 0
+     - equal
+     - ``c79d4c0``
+   * - ``bk_corr_lane`` (one lane)
+     - 77,689
+     - 10,976
+     - 31
+     - 133.4
+     - 30.4
+     - 633.6
+     - 14.3
+     - 0
+     - equal
+     - ``f428248``
+   * - ``bk_acq`` (64 PEs)
+     - 68,495
+     - 9,655
      - 2
-     - 75.0
-     - 58.0
-     - 679.8
-     - 23.9
-     - fail (3 DRC)
-   * - ``bk_loop``, third run
-     - product
-     - 49,553
-     - 6,093
-     - 10
-     - 205.1
-     - 49.0
-     - 791.6
-     - 14.1
-     - fail (4 DRC)
-   * - ``bk_lock``, fifth run
-     - product
-     - 66,170
-     - 8,461
-     - 19
-     - 55.3
-     - 10.9
-     - 472.2
-     - 8.4
-     - fail (38 DRC)
+     - 112.4
+     - 47.0
+     - 520.7
+     - 17.3
+     - 0
+     - equal
+     - ``f428248``
+   * - ``bk_corr`` (4 slots per lane)
+     - 312,042
+     - 45,439
+     - 28
+     - 28.8
+     - 4.9
+     - 302.1
+     - 18.0
+     - 0
+     - equal
+     - ``9b0227c``
 
+Every unit in the table closes: each is routed with no router violation, has
+no negative setup or hold slack at WC or BC, and is proved equal to the RTL
+of its commit. ``9b0227c`` and ``c79d4c0`` hold the same RTL, constraints and
+settings. The merges after them changed the RTL as follows: ``f428248`` that
+of ``bk_fe``, ``bk_host_regs``, ``bk_snap``, ``bk_acq`` and ``bk_acqq``,
+``ebc3995`` that of ``bk_fe``, and ``2c47fdd`` that of ``bk_acqq``,
+``bk_code``, ``bk_corr_lane`` (and so the whole ``bk_corr``),
+``bk_host_dma``, ``bk_host_regs``, ``bk_integ`` and ``bk_lock``, with timing
+fixes and counter changes. The rows of ``bk_acqq``, ``bk_code``,
+``bk_corr_lane``, ``bk_corr``, ``bk_host_dma``, ``bk_host_regs``,
+``bk_integ`` and ``bk_lock`` are from before that last merge and have not
+been laid out at its RTL. Every other row is of the RTL that its unit has at
+``2c47fdd``. Against the earlier runs, ``bk_acqq``, ``bk_loop``, ``bk_lock``
+and ``bk_integ`` now close (they left 3, 4, 38 and 324 router violations),
+``bk_meas`` takes far fewer hold buffers, and the whole ``bk_corr`` is laid
+out for the first time.
 
-Eight units close: ``bk_fe``, ``bk_host_dma``, ``bk_host_regs``,
-``bk_snap``, ``bk_code``, ``bk_meas``, one ``bk_corr`` lane and a 64-PE
-``bk_acq``. The rows of ``bk_fe``, ``bk_host_dma``, ``bk_host_regs``,
-``bk_snap``, ``bk_code``, ``bk_corr_lane`` and ``bk_acq`` are from the
-current RTL. The reruns of ``bk_snap`` and ``bk_acq`` gave the same figures
-as their earlier runs. The lane, whose RTL has changed since its first run,
-came out with fewer cells (87,129 against 94,706) and less setup slack at WC
-(78.6 ps against 118.1 ps). The others are not finished:
+Most units are laid out at the product size. ``bk_acq`` is laid out with a
+chain of 64 PEs, an eighth of the product chain, together with the full
+head, token stages and result file (``VERILOG_TOP_PARAMS = NUM_PE 64`` in
+``syn/config.mk``). Each PE only talks to its neighbours, so a longer chain
+adds copies of the same paths. ``bk_corr_lane`` is one of the four
+identical lanes of ``bk_corr`` (lane 0 with 28 slots), which holds the
+lane's state, update, configuration and dump FIFO macros, the shadow tables
+and the code window. The whole ``bk_corr`` (four lanes, ``bk_code`` and the
+blocks that the lanes share, which are the configuration staging, the dump
+arbiter and the event merge) is laid out at the test size of 4 slots per
+lane (``VERILOG_TOP_PARAMS = CFG bk_pkg::BK_CFG_TEST``), where most per-slot
+tables are flops and only the 28 code macros of ``bk_code`` remain. That run
+is the only one that contains the shared blocks. An earlier attempt at the
+product size (261,424 cells, 152 macros) was stopped during the clock tree
+step.
 
-.. list-table::
+Register files
+~~~~~~~~~~~~~~
+
+Every 1R1W table over 4,096 bits is built from the kit's register-file
+macros by ``bk_ram_1r1w_macros``. Earlier, 128-word tables took
+``fakeregfile_128x64``, and the router could not close ``bk_acqq``
+(3 violations), ``bk_loop`` (4), ``bk_lock`` (38) and ``bk_integ`` (324).
+The violations sat at the pin column of these macros, most of them at the
+two neighbouring clock pins (``rclk`` and ``wclk``). The macro's M4 rails
+end 24 nm behind its pin column, against 72 nm in ``fakeregfile_32x46`` and
+``fakeregfile_64x64``. Where the router lands a via on such a pin, the via's
+M4 pad reaches into the rails' end-of-line spacing. Wider halos, lower
+utilization and an M5 strip over the pin column
+(``syn/macro_pin_keepout.tcl``) brought the counts down from over a
+thousand but did not close them.
+
+The first fix we tried gave ``rclk`` and ``wclk`` separate nets, with a
+buffer cell on each macro's ``wclk`` that synthesis and layout kept. On
+``bk_acqq`` that left two spacing violations at the ``rclk`` pin of one
+macro, where the router still reached the pin with a via from above and its
+M4 pad came within 24 nm of the rail. We took the buffer out again, and the
+wrapper no longer picks ``fakeregfile_128x64``. A 128-word table is now two
+``fakeregfile_64x64``, or tiles of ``fakeregfile_32x46`` where those take
+less area, which have the same ports and read timing. No table changes its
+ports, latency or schedule, so no unit RTL and no bench changed, and the
+one-port macros were not needed. The wrapper's bench
+(``make test BENCH=ram_macros``) checks the new tiling, and the behaviour of
+the wrapper is unchanged. The cost is macro area:
+
+.. list-table:: Register-file macros before and after (``make pnr``)
    :header-rows: 1
-   :widths: 20 80
+   :widths: 20 40 40
 
    * - Top
-     - State
+     - With ``fakeregfile_128x64``
+     - Now
    * - ``bk_acqq``
-     - Timing met at both corners in the first run, but the router left two
-       end-of-line spacing violations on M5 between two signal nets. A second
-       run at 35% utilization met timing again (WC setup 85.0 ps, hold
-       57.0 ps, BC setup 666.3 ps, hold 22.2 ps) and left 289 violations on
-       M4, every one at the pin face of one macro. The third run, back at
-       40% and with the pin strips below, passed with 30,789 cells (WC setup
-       117.8 ps, hold 48.7 ps, BC setup 707.6 ps, hold 16.0 ps), but it was
-       synthesized before the divider step of ``u_build`` was pipelined, so
-       it is stale. The fourth run, on the current RTL and with the same
-       settings, met timing and left three violations at one clock pin.
+     - 2 macros, 562 µm²
+     - 4 ``fakeregfile_64x64``, 936 µm²
    * - ``bk_loop``
-     - The first run left 1,363 violations and the second, with 25%
-       utilization and 6 µm macro halos, left 577, nearly all on M4 at the
-       pin faces of the state macros. Both had shorts, which stop the
-       extraction, so neither was timed. The third run, with the pin strips
-       below, met timing and left four violations at the clock pin of one
-       macro. No run has been made since the strip was deepened.
+     - 10 macros, 2,809 µm²
+     - 42 ``fakeregfile_32x46``, 4,290 µm²
    * - ``bk_lock``
-     - The first two runs predate the current RTL and left 2,283 and 2,570
-       violations. The third run placed the macros in columns at the west
-       and east core edges and was stopped in detailed routing with 2,548
-       violations after its sixth iteration, nearly all on M4 at the pin
-       faces of 13 of the 19 macros. The fourth run added the pin strips,
-       met timing (WC setup 48.6 ps, hold 18.1 ps, BC setup 473.6 ps, hold
-       8.5 ps) and left 36 violations at the clock pins of six macros. The
-       fifth run, with the deeper strip, left 38 at the same clock pins.
+     - 19 macros, 5,337 µm²
+     - 37 ``fakeregfile_64x64``, 8,661 µm²
    * - ``bk_integ``
-     - Timing met at both corners in the first run (25% utilization, 6 µm
-       halos), but the router left 324 violations on M4, every one at the
-       pin face of one status macro, which faced the pin face of its
-       neighbour across a channel of 12.7 µm. The second run had 10 µm
-       halos and did worse. After the clock tree, 6,698 endpoints missed
-       hold by up to 316 ps (the head's dump staging and the tail's job
-       registers), and the repair stopped at its buffer limit after 11,436
-       buffers with hold still missed by 312 ps. The router then left 1,691
-       violations, nearly all on M4 at the pin faces of several macros, and
-       some nets unrouted, so the run was not timed. The first run is the
-       best figure, and ``syn/config.mk`` is back at its settings. It was
-       made from the RTL before the tail's latest change (no second request
-       for a slot with a restart written), and the second from the current
-       RTL. The pin strips described below have not been tried on
-       ``bk_integ``, whose nine 128x64 register files have the same pin
-       column.
-   * - ``bk_corr`` whole
-     - The whole correlator at the product size (four lanes, ``bk_code``
-       and the shared blocks) synthesized to 261,424 cells with 152 macros
-       and was placed at 32% utilization with 8 µm halos. The run was
-       stopped during the clock tree step, after 31 minutes in that step on
-       a heavily loaded machine, so it has no timing or routing figures.
-   * - ``bk_top``
-     - Not laid out. ``syn/config.mk`` keeps the test size for a run of
-       ``bk_top``, which has not been made.
+     - 9 macros and 4 ``fakeregfile_32x46``, 2,937 µm²
+     - 18 ``fakeregfile_64x64`` and 4 ``fakeregfile_32x46``, 4,622 µm²
 
-``bk_corr`` is laid out as one of its four identical lanes
-(``bk_corr_lane`` with lane 0 and 28 slots), which holds the lane's state,
-update, configuration and dump FIFO macros, the shadow tables and the code
-window. The blocks that ``bk_corr`` shares between the lanes (configuration
-staging, dump arbiter and event merge) are not inside that run, and
-``bk_code`` is laid out on its own. There is no lane-count parameter apart
-from the build configuration, so the shared blocks can only be laid out
-with the whole ``bk_corr`` (``make pnr PNR_UNITS=bk_corr``), which has not
-been finished. ``bk_acq`` is laid out with a chain of 64 PEs, an eighth of the
-product chain, together with the full head, token stages and result file
-(``VERILOG_TOP_PARAMS = NUM_PE 64`` in ``syn/config.mk``). Each PE only talks
-to its neighbours, so a longer chain adds copies of the same paths.
+In ``bk_lock`` the macros are placed by ``syn/macro_edges.tcl`` in columns
+at the west and east core edges with their pin faces toward the core, and
+the ports keep to the north and south edges. The columns are stacked at a
+pitch on a 2.16 µm grid, where the M4 tracks of the pins and the rows line
+up, so that every macro has its pins on tracks. The M5 strip over the pin
+column is still applied in ``bk_acqq``, ``bk_loop`` and ``bk_lock``.
 
-Several units feed macro data pins straight from their ports. The macros
-hold for 50 ps behind a clock tree of up to about 400 ps, and with the
-minimum input delay of 50 ps such a pin needs a long chain of hold buffers.
-The flow's own repair stops at a fixed share of buffers, so
-``syn/hold_repair.tcl`` repairs hold once more after the clock tree with a
-higher limit.
+Hold at the ports
+~~~~~~~~~~~~~~~~~
 
-``bk_meas`` was such a unit. Its first run failed hold (-133.6 ps at WC), and
-a second run, whose extra hold step put 7,748 buffers in front of the
-snapshot banks, was stopped in detailed routing with 2,605 violations. The
-snapshots are now registered once before the banks (see the
-measurement document), so the buffers sit between the ports and those
-registers instead. The passing run still takes 10,065 hold buffers (3,375 in
-the flow's own repair and 6,690 in the extra step), and its worst WC setup
-path (15.5 ps) is the epoch period port into the epoch sum, which the
-change did not touch.
+A unit's port delays used to count from the ideal clock edge.
+Its inputs then launched 50 ps after that edge, while their sinks sat
+behind a clock tree of 200 to 400 ps, so hold repair had to fill the gap.
+``bk_integ`` missed hold on 6,698 port-fed endpoints (by up to 316 ps), and
+its second run stopped at the buffer limit with hold still missed, while
+``bk_meas`` took 10,065 hold buffers. An extra hold repair step after the
+clock tree, with a higher buffer limit (``syn/hold_repair.tcl``), ran in
+every unit for that reason. The port delays now count from virtual clocks
+that follow the unit's own clock tree (see Constraints), with these source
+latencies and hold buffers:
 
-The violations that kept ``bk_loop``, ``bk_lock`` and the second
-``bk_acqq`` run open came from the way the router reached the pins of the
-register-file macros. These macros have all their signal pins in one column
-on M4 along one side face, 0.144 µm apart, and their own M4 power rails end
-24 nm inside that column. Where the router dropped a via from M5 onto such a
-pin, the via's M4 landing pad reached into the end-of-line spacing of the
-rails. ``syn/macro_pin_keepout.tcl`` now blocks M5 over the pin column of
-every macro in these three units, from 60 nm outside the face to well inside
-the macro, so each pin is reached by a short M4 stub with its via outside.
-Every violation left since then is at a clock pin. In the third
-``bk_loop`` run the strip reached only 76 nm into the macro, and the router
-ran a clock pin's M4 stub inward to a via over the macro. The strip now
-reaches 0.5 µm into the macro. With it the fourth ``bk_acqq`` run still left
-three violations at one clock pin, where a clock wire ends 4 nm past the
-pin's inner edge, in the rails' end-of-line spacing, and the fifth
-``bk_lock`` run left 38 at the clock pins of six macros (36 in its fourth
-run, with the narrower strip). The two clock pins of a macro are neighbours
-at the end of its pin column and share one net. This case is still open.
+.. list-table:: Port clock latency and hold buffers (``make pnr``)
+   :header-rows: 1
+   :widths: 28 18 18 18
 
-In ``bk_lock`` the macros are also placed by ``syn/macro_edges.tcl`` in
-columns at the west and east core edges with their pin faces toward the
-core, and the ports keep to the north and south edges.
+   * - Top
+     - Early latency (ps)
+     - Late latency (ps)
+     - Hold buffers
+   * - ``bk_acqq``
+     - 103.6
+     - 188.1
+     - 1,346
+   * - ``bk_loop``
+     - 128.5
+     - 237.0
+     - 1,681
+   * - ``bk_lock``
+     - 155.2
+     - 310.8
+     - 5,484
+   * - ``bk_integ``
+     - 147.8
+     - 285.0
+     - 6,450
+   * - ``bk_meas``
+     - 99.0
+     - 196.9
+     - 4,217
+   * - ``bk_corr``
+     - 240.4
+     - 454.8
+     - 18,949
+
+The latencies are those that layout wrote into the SDC of the routed
+design, and the hold buffers are those that the flow's repair put in after
+the clock tree and after global routing. The early latency is the soonest
+arrival of the clock at the unit's registers, so a port is still taken to
+launch from the neighbour's register nearest the root. In the first runs
+with the new port clocks the extra hold step found no hold violation left
+in ``bk_acqq``, ``bk_loop`` and ``bk_integ``, so it was removed, and every
+run in the table was made without it.
+``bk_meas`` now takes 4,217 hold buffers in all, where its earlier passing
+run took 10,065 (3,375 in the flow's repair after the clock tree and 6,690
+in the extra step), and its worst WC setup slack rose from 15.5 ps to
+201.7 ps.
+
+Whole correlator
+~~~~~~~~~~~~~~~~
+
+The whole ``bk_corr`` at 4 slots per lane synthesized to 243,130 cells with
+78,290 registers and the 28 ``fakeram7_256x34`` of ``bk_code``. It was
+placed at 30% utilization with 8 µm halos and took about 25 minutes on 3
+cores. Its worst WC setup path runs from the port ``acq_code_index`` into
+the code unit's acquisition register (28.8 ps), and its worst path between
+registers (54.0 ps) runs from the check stage of lane 0 into stage 4 of
+lane 1, where synthesis has merged equal registers of the lanes. The
+configuration staging, dump arbiter and event merge meet timing at both
+corners in this run. The test size keeps the full pipelines of the four
+lanes but not the per-slot macros of the product, so the product-size
+``bk_corr`` remains covered only by ``bk_corr_lane`` and ``bk_code``.
+
+``bk_top`` has not been laid out. ``syn/config.mk`` keeps the test size for
+a run of it.
 
 
 Equivalence
 -----------
 
 ``make equiv`` proves each routed netlist of ``make pnr`` equal to the RTL of
-its unit. Only a proof passes, and a run that ends without an answer fails. The
-reference marks the places where the RTL gives x (a read past the end of an
-array, for example), and there the netlist may hold any value. Registers are
-compared free, not one to one, because layout may duplicate or resize them.
-``bk_fe`` has two clocks, so its run leaves glitches on clocks and resets
-unchecked. The synchronizer wrappers cover those crossings.
-
-.. list-table:: Routed netlists against their RTL (``make equiv PNR_UNITS=<unit>``)
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Top
-     - Result
-   * - ``bk_fe``
-     - equal
-   * - ``bk_host_dma``
-     - equal
-   * - ``bk_host_regs``
-     - equal
-   * - ``bk_snap``
-     - equal
-   * - ``bk_code``
-     - equal
-   * - ``bk_corr_lane``
-     - equal
-   * - ``bk_acq`` (64 PEs)
-     - equal
-   * - ``bk_meas``
-     - equal
-   * - ``bk_acqq``, fourth run
-     - equal (the layout left router violations)
-   * - ``bk_loop``, third run
-     - equal (the layout left router violations)
-   * - ``bk_lock``, fifth run
-     - equal (the layout left router violations)
-   * - ``bk_integ``
-     - not proved (the second run, which stopped in routing, replaced the
-       netlist of the first)
+its unit, and the Equivalence column of the layout table above gives each
+result. Only a proof passes, and a run that ends without an answer fails.
+The reference marks the places where the RTL gives x (a read past the end of
+an array, for example), and there the netlist may hold any value. Registers
+are compared free, not one to one, because layout may duplicate or resize
+them. The macros are compared at their pins. ``bk_fe`` has two clocks, so
+its run leaves glitches on clocks and resets unchecked. The synchronizer
+wrappers cover those crossings.
 
 A layout that the router left with violations still has a routed netlist,
 and it is proved like the others. A run that was stopped before the end of
-routing has none. The proofs of ``bk_fe``, ``bk_host_dma``,
-``bk_host_regs``, ``bk_snap``, ``bk_corr_lane`` and ``bk_acq`` ran with
-``golden_x: dont_care`` because each of their references has at least one x,
-and so did those of ``bk_meas``, ``bk_acqq``, ``bk_loop`` and ``bk_lock``.
-The reference of ``bk_code`` has none, so there the netlist had to match the
-RTL on every value.
+routing has none.
+
+The references of ``bk_code`` and of the whole ``bk_corr`` have no x, so
+there the netlist had to match the RTL on every value. Every other proof ran
+with ``golden_x: dont_care``, because its reference has at least one x.
 
 
 Gate level
