@@ -46,7 +46,7 @@ registers. Layout keeps that latency equal to the tree that it builds, at
 every step from the floorplan on, and writes it into each stage's SDC as
 ``set_clock_latency -source`` with an early value (the soonest arrival, used
 for hold) and a late one (used for setup). In ``bk_acqq``, for example, these
-came to 103.6 ps and 188.1 ps. We made this change because an input that
+came to 97.2 ps and 187.4 ps. We made this change because an input that
 launched 50 ps after the ideal edge reached sinks whose clock arrived some
 400 ps later, and hold repair then had to fill that gap with buffers:
 ``bk_integ`` missed hold on 6,698 port-fed endpoints, by up to 316 ps, and
@@ -402,7 +402,11 @@ the top in the first column. Cells are the standard cells of the final
 layout with tap cells and without fill, area is theirs (the macros are
 counted apart), and slack is the worst over the unit's paths in
 picoseconds. Violations are those that the router left, and the last column
-names the commit whose RTL, constraints and settings the run used.
+names the commit whose RTL, constraints and settings the run used. The runs
+at ``2c47fdd`` went through the same scripts that ``make pnr`` and
+``make equiv`` call (``tools/pnr.sh`` and ``tools/equiv.sh``), into a
+build folder of their own, so that the earlier results stayed in place
+while they ran.
 
 .. list-table:: Routed units (``make pnr PNR_UNITS=<top>``, ``make equiv PNR_UNITS=<top>``)
    :header-rows: 1
@@ -431,16 +435,16 @@ names the commit whose RTL, constraints and settings the run used.
      - equal
      - ``ebc3995``
    * - ``bk_host_dma``
-     - 7,638
-     - 956
+     - 7,704
+     - 959
      - 0
-     - 182.9
-     - 23.8
-     - 667.1
-     - 39.4
+     - 148.3
+     - 19.5
+     - 641.6
+     - 40.8
      - 0
      - equal
-     - ``c79d4c0``
+     - ``2c47fdd``
    * - ``bk_host_regs``
      - 52,684
      - 7,118
@@ -475,16 +479,16 @@ names the commit whose RTL, constraints and settings the run used.
      - equal
      - ``9b0227c``
    * - ``bk_acqq``
-     - 28,165
-     - 3,584
+     - 27,979
+     - 3,586
      - 4
-     - 104.2
-     - 14.2
-     - 637.9
-     - 24.6
+     - 148.6
+     - 24.0
+     - 686.5
+     - 24.7
      - 0
      - equal
-     - ``f428248``
+     - ``2c47fdd``
    * - ``bk_loop``
      - 51,243
      - 6,034
@@ -497,27 +501,27 @@ names the commit whose RTL, constraints and settings the run used.
      - equal
      - ``f428248``
    * - ``bk_lock``
-     - 65,765
-     - 8,162
+     - 65,981
+     - 8,134
      - 37
-     - 106.2
-     - 36.8
-     - 359.0
-     - 13.7
+     - 137.4
+     - 33.5
+     - 418.2
+     - 8.3
      - 0
      - equal
-     - ``9b0227c``
+     - ``2c47fdd``
    * - ``bk_integ``
-     - 66,538
-     - 8,489
+     - 64,714
+     - 8,307
      - 22
-     - 71.1
-     - 43.1
-     - 354.7
-     - 14.2
+     - 158.4
+     - 41.3
+     - 445.8
+     - 16.3
      - 0
      - equal
-     - ``f428248``
+     - ``2c47fdd``
    * - ``bk_code``
      - 30,658
      - 3,077
@@ -571,9 +575,8 @@ of ``bk_fe``, ``bk_host_regs``, ``bk_snap``, ``bk_acq`` and ``bk_acqq``,
 ``ebc3995`` that of ``bk_fe``, and ``2c47fdd`` that of ``bk_acqq``,
 ``bk_code``, ``bk_corr_lane`` (and so the whole ``bk_corr``),
 ``bk_host_dma``, ``bk_host_regs``, ``bk_integ`` and ``bk_lock``, with timing
-fixes and counter changes. The rows of ``bk_acqq``, ``bk_code``,
-``bk_corr_lane``, ``bk_corr``, ``bk_host_dma``, ``bk_host_regs``,
-``bk_integ`` and ``bk_lock`` are from before that last merge and have not
+fixes and counter changes. The rows of ``bk_code``, ``bk_corr_lane``,
+``bk_corr`` and ``bk_host_regs`` are from before that last merge and have not
 been laid out at its RTL. Every other row is of the RTL that its unit has at
 ``2c47fdd``. Against the earlier runs, ``bk_acqq``, ``bk_loop``, ``bk_lock``
 and ``bk_integ`` now close (they left 3, 4, 38 and 324 router violations),
@@ -675,21 +678,21 @@ latencies and hold buffers:
      - Late latency (ps)
      - Hold buffers
    * - ``bk_acqq``
-     - 103.6
-     - 188.1
-     - 1,346
+     - 97.2
+     - 187.4
+     - 1,336
    * - ``bk_loop``
      - 128.5
      - 237.0
      - 1,681
    * - ``bk_lock``
-     - 155.2
-     - 310.8
-     - 5,484
+     - 175.4
+     - 328.3
+     - 5,410
    * - ``bk_integ``
-     - 147.8
-     - 285.0
-     - 6,450
+     - 141.6
+     - 260.2
+     - 4,227
    * - ``bk_meas``
      - 99.0
      - 196.9
