@@ -523,16 +523,16 @@ while they ran.
      - equal
      - ``2c47fdd``
    * - ``bk_code``
-     - 30,658
-     - 3,077
+     - 30,523
+     - 3,069
      - 28
-     - 234.4
-     - 52.9
-     - 479.9
-     - 14.4
+     - 239.2
+     - 37.0
+     - 470.8
+     - 14.0
      - 0
      - equal
-     - ``c79d4c0``
+     - ``2c47fdd``
    * - ``bk_corr_lane`` (one lane)
      - 77,689
      - 10,976
@@ -575,11 +575,11 @@ of ``bk_fe``, ``bk_host_regs``, ``bk_snap``, ``bk_acq`` and ``bk_acqq``,
 ``ebc3995`` that of ``bk_fe``, and ``2c47fdd`` that of ``bk_acqq``,
 ``bk_code``, ``bk_corr_lane`` (and so the whole ``bk_corr``),
 ``bk_host_dma``, ``bk_host_regs``, ``bk_integ`` and ``bk_lock``, with timing
-fixes and counter changes. The rows of ``bk_code``, ``bk_corr_lane``,
-``bk_corr`` and ``bk_host_regs`` are from before that last merge and have not
-been laid out at its RTL. Every other row is of the RTL that its unit has at
-``2c47fdd``. Against the earlier runs, ``bk_acqq``, ``bk_loop``, ``bk_lock``
-and ``bk_integ`` now close (they left 3, 4, 38 and 324 router violations),
+fixes and counter changes. The rows of ``bk_corr_lane``, ``bk_corr`` and
+``bk_host_regs`` are from before that last merge and have not been laid out
+at its RTL. Every other row is of the RTL that its unit has at ``2c47fdd``.
+Against the earlier runs, ``bk_acqq``, ``bk_loop``, ``bk_lock`` and
+``bk_integ`` now close (they left 3, 4, 38 and 324 router violations),
 ``bk_meas`` takes far fewer hold buffers, and the whole ``bk_corr`` is laid
 out for the first time.
 
@@ -751,9 +751,10 @@ A layout that the router left with violations still has a routed netlist,
 and it is proved like the others. A run that was stopped before the end of
 routing has none.
 
-The references of ``bk_code`` and of the whole ``bk_corr`` have no x, so
-there the netlist had to match the RTL on every value. Every other proof ran
-with ``golden_x: dont_care``, because its reference has at least one x.
+The references of ``bk_code``, ``bk_host_dma`` (at ``2c47fdd``) and the
+whole ``bk_corr`` have no x, so there the netlist had to match the RTL on
+every value. Every other proof ran with ``golden_x: dont_care``, because its
+reference has at least one x.
 
 
 Gate level
