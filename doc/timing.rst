@@ -446,16 +446,16 @@ while they ran.
      - equal
      - ``2c47fdd``
    * - ``bk_host_regs``
-     - 52,684
-     - 7,118
+     - 62,363
+     - 7,925
      - 0
-     - 135.5
-     - 29.6
-     - 616.8
-     - 10.1
+     - 335.5
+     - 45.4
+     - 690.4
+     - 15.5
      - 0
      - equal
-     - ``ebc3995``
+     - ``2c47fdd``
    * - ``bk_snap``
      - 16,567
      - 1,671
@@ -575,13 +575,12 @@ of ``bk_fe``, ``bk_host_regs``, ``bk_snap``, ``bk_acq`` and ``bk_acqq``,
 ``ebc3995`` that of ``bk_fe``, and ``2c47fdd`` that of ``bk_acqq``,
 ``bk_code``, ``bk_corr_lane`` (and so the whole ``bk_corr``),
 ``bk_host_dma``, ``bk_host_regs``, ``bk_integ`` and ``bk_lock``, with timing
-fixes and counter changes. The rows of ``bk_corr_lane``, ``bk_corr`` and
-``bk_host_regs`` are from before that last merge and have not been laid out
-at its RTL. Every other row is of the RTL that its unit has at ``2c47fdd``.
-Against the earlier runs, ``bk_acqq``, ``bk_loop``, ``bk_lock`` and
-``bk_integ`` now close (they left 3, 4, 38 and 324 router violations),
-``bk_meas`` takes far fewer hold buffers, and the whole ``bk_corr`` is laid
-out for the first time.
+fixes and counter changes. The rows of ``bk_corr_lane`` and ``bk_corr`` are
+from before that last merge and have not been laid out at its RTL. Every
+other row is of the RTL that its unit has at ``2c47fdd``. Against the earlier
+runs, ``bk_acqq``, ``bk_loop``, ``bk_lock`` and ``bk_integ`` now close (they
+left 3, 4, 38 and 324 router violations), ``bk_meas`` takes far fewer hold
+buffers, and the whole ``bk_corr`` is laid out for the first time.
 
 Most units are laid out at the product size. ``bk_acq`` is laid out with a
 chain of 64 PEs, an eighth of the product chain, together with the full
