@@ -14,13 +14,19 @@ export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell sed -e 's#//.*##' $(REPO
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
 
 # Units are laid out at the product size but for bk_acq, whose chain is laid out as a segment of
-# 64 of its 512 PEs with the head and result file of the full unit. bk_top is laid out at the test
-# size (4 slots per lane, 16 PEs).
+# 64 of its 512 PEs with the head and result file of the full unit, and the whole bk_corr. bk_top is
+# laid out at the test size (4 slots per lane, 16 PEs).
 ifeq ($(UNIT),bk_top)
 export VERILOG_TOP_PARAMS = SLOTS_PER_LANE 4
 endif
 ifeq ($(UNIT),bk_acq)
 export VERILOG_TOP_PARAMS = NUM_PE 64
+endif
+
+# The whole correlator (four lanes, bk_code and the blocks that the lanes share) is laid out at the
+# test size of 4 slots per lane, beside the product-size lane of bk_corr_lane
+ifeq ($(UNIT),bk_corr)
+export VERILOG_TOP_PARAMS = CFG bk_pkg::BK_CFG_TEST
 endif
 
 # Corners
@@ -64,36 +70,34 @@ export CORE_UTILIZATION = 25
 export MACRO_PLACE_HALO = 6 6
 endif
 
-# The router leaves violations on M4 at the macro pin edges. 10 um halos gave far more of them than
-# 6 um, and hold buffers at the limit, so the halos stay at 6 um.
+# 10 um halos left the router far more violations at the macro pin faces than 6 um, so the halos
+# stay at 6 um
 ifeq ($(UNIT),bk_integ)
 export CORE_UTILIZATION = 25
 export MACRO_PLACE_HALO = 6 6
 endif
 
-# The whole correlator with its four lanes, the code unit and the blocks shared between the lanes
+# The whole correlator with its four lanes, the code unit and the blocks shared between the lanes,
+# at the test size
 ifeq ($(UNIT),bk_corr)
 export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 8 8
 endif
 
-# The router left violations at the pin faces of the 128x64 register files, where vias dropped onto
-# the M4 pins crowd the macros' own rails. M5 is kept off each pin column, so the pins are reached
-# from the side.
+# The router left violations at the pin faces of the 128x64 register files that these units had,
+# where vias dropped onto the M4 pins crowd the macros' own rails. M5 is kept off each pin column, so
+# the pins are reached from the side. The 64x64 register files that replaced them keep the strip.
 ifneq ($(filter $(UNIT),bk_acqq bk_loop bk_lock),)
 export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_pin_keepout.tcl
 endif
 
-# The lock detector's 19 macros go in columns at the west and east core edges, pins toward the core,
+# The lock detector's macros go in columns at the west and east core edges, pins toward the core,
 # and the ports keep to the other two edges
 ifeq ($(UNIT),bk_lock)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_edges.tcl
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
 export MACRO_ROWS_HALO_X = 4
 endif
-
-# Hold repair with a higher buffer limit after the clock tree
-export POST_CTS_TCL = $(SYN_DIR)/hold_repair.tcl
 
 # Worst setup and hold slack of each corner, for the layout check
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_slack.tcl
