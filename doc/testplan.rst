@@ -382,6 +382,8 @@ Test                           Checks                                           
                                sync bit so that exactly one 128-period symbol ends before it, and
                                the packet must hold that symbol
 ``nav_secondary_128``          128 chips over 300,000 samples (long test)                           ``top_track``
+``relative_phase_long``        relative phase within 0.02 cycle RMS of truth over 1,000 dumps or    ``top_track``
+                               more after the slave reaches TRACK, short code (long test)
 ``data_edge_in_integration``   data bits of 2 periods whose edges fall a quarter into a period:     ``top_track``
                                the pair stays in TRACK, never slips and stays within 0.1 cycle of
                                truth
@@ -482,15 +484,23 @@ in waits about 247 dumps for sync. ``nav_secondary_128_short`` therefore starts 
 100 (``--secondary-offset``, with the data edges moved along) so that the pair syncs after about
 145 dumps.
 
-``nav_secondary_128`` simulates 300,000 samples (4.8 million core cycles) and has no result on the
-current design. Nearly all of its cost is the simulation of the design. A profile of a running
-``top_track`` test put 97% of its samples in the simulator's code, and the chain model run after
-the simulation took 37 seconds for ``band_check_slip``'s 69,000 samples. On the shared machine
-the simulator managed 40 to 110 samples per second, so the test needs 45 to 125 minutes against
-the bench's wall-clock limit of 90 minutes. With the scenario's secondary code at chip 0 it should
-sync after about 247 dumps by the count above, so its run would close a packet of one symbol. ``slave_relock`` (1.17 million
-samples) has no result for the same reason. ``blockage_short`` and ``nav_secondary_128_short``
-check the same rules within CI.
+``nav_secondary_128`` simulates 300,000 samples (4.8 million core cycles). Once the chain
+harness's benches were built with only the signals that the tests reach made public, it ran to its
+end in 312 s and closed one packet of one 128-period symbol, equal to the model and to the data
+bit (``make test-long BENCH=top_track TESTCASE=nav_secondary_128``, on the RTL before the capture
+wipe and the timing registers). ``blockage_short`` and ``nav_secondary_128_short`` check the same
+rules within CI.
+
+``relative_phase_long`` (long test) measures the relative phase of a tracking pair over at least
+1,000 dumps after the slave reaches TRACK on the short code, at 60.1 dB-Hz, which gives each
+635-sample dump the energy of a 1 ms dump at 45 dB-Hz, with a 2 m baseline turning at 30 degrees
+per second. It asserts the target's 0.02 cycle RMS against the truth of the scenario. On the RTL
+before the capture wipe and the timing registers it gave 0.0103 cycle RMS and a largest error of
+0.0167 cycle over 1,080 dumps (669 records) in 1,149 s
+(``make test-long BENCH=top_track TESTCASE=relative_phase_long``). The relative loop runs at
+50 Hz there, because the coefficient format holds about 58 Hz at this dump period, so the loop
+averages over more dumps than at 1 ms, and the loop bench's ``loop_rel_phase_accuracy`` remains
+the measurement of the target.
 
 On the scenario of its own seed, ``slip_limit``'s master (at a range rate of -628 m/s, a Doppler
 of 2.46 kHz on band 1) held a Costas error of about 30 degrees for the whole 73,000 samples, so its

@@ -29,8 +29,9 @@ epoch when that phase is no longer clean.
   re-centering and overflow counting, the free-running frame timer and 48-bit sample index, DC
   removal per stream, pulse blanking with a per-stream power threshold and hold, double-buffered
   amplitude histograms of every I and Q over a software-set window, stuck-bit detection per port
-  bit, and events and interrupt bits for gaps, overflow, underflow, blanking, stuck bits and the
-  end of each window.
+  bit, gap and pulse run counters that count every run whether its event was queued or merged, and
+  events and interrupt bits for gaps, overflow, underflow, blanking, stuck bits and the end of each
+  window.
 - Tracking (`bk_code`, `bk_corr`): four lanes of 28 slots, carrier, code and relative NCOs, early,
   prompt and late accumulators, memory codes (14 of 4,096 chips per lane, with parity) and Gold
   generators, BOC(1,1), secondary codes, shadowed configuration with single and pair commits, loop
@@ -42,7 +43,8 @@ epoch when that phase is no longer clean.
   low-SNR correction table, bit and secondary-code sync, symbol packets, channel and slave state
   machines, slip detection with power tests scaled by each slot's own noise spread, re-seed, the
   between-band check, parity recovery, the update writer and a 64-entry event queue.
-- Acquisition (`bk_snap`, `bk_acq`, `bk_acqq`): 16 ms capture with replay and per-pass Doppler wipe,
+- Acquisition (`bk_snap`, `bk_acq`, `bk_acqq`): 16 ms capture wiped at the input rate with the job's
+  capture carrier word before decimation, replay with per-pass Doppler wipe,
   the systolic chain of 512 PEs carrying the best and runner-up, the job queue with reacquisition,
   threshold and ratio tests and handoff to the lanes.
 - Measurement records (`bk_meas`) and the DMA engine (`bk_host_dma`) with three rings.
@@ -93,7 +95,7 @@ A release also passes these, which run outside CI (`doc/timing.rst`):
 make synth        # full-size synthesis of every unit at the slow corner
 make pnr          # layout of each unit alone (PNR_UNITS), routed and timed at WC and BC
 make equiv        # equivalence of each routed netlist with its RTL
-make gate         # the test-size netlist from unknown state, and one pair test on it
+make gate         # the test-size netlist from unknown state, and the pair test replayed on it
 ```
 
 Scenarios come from the model package, for example:
@@ -105,49 +107,53 @@ PYTHONPATH=dv python -m bk_model scenario --baseline 2.0 --yaw-rate 30 --cn0 45 
 ## Measured results
 
 Figures from seed 1 on the test build (4 slots per lane) unless the row says otherwise. A row marked
-"earlier RTL" was measured before the last changes to the integrity tail, the between-band check,
-the measurement snapshot register or the acquisition handoff, and its test has since passed again
-in CI without its figure being read again.
+"earlier RTL" was measured before the latest changes (the capture wipe, the timing registers of the
+full-size synthesis, the reacquisition request window and handoff cancel, and the ingress run
+counters and event merging). Where its test runs in CI it has passed again since, without its figure
+being read again. A long test marked so has not been run again.
 
 | Target | Figure | Measured by |
 | --- | --- | --- |
 | Relative phase within 0.02 cycle RMS (45 dB-Hz, 2 m baseline at 30 degrees per second, 1 ms, 1,000 dumps), loop processor bench | 0.0059 cycle RMS | `make test BENCH=loop TESTCASE=loop_rel_phase_accuracy` |
-| The same end to end at the top level, short code, records from the ring | 0.0058 cycle RMS over 129 records (fewer than the 1,000 dumps of the target), earlier RTL | `make test BENCH=top_chain TESTCASE=pair_track` |
+| The same end to end at the top level, short code, records from the ring | 0.0058 cycle RMS over 129 records, earlier RTL | `make test BENCH=top_chain TESTCASE=pair_track` |
+| The same over at least 1,000 dumps after lock, short code at 60.1 dB-Hz (the energy per dump of 45 dB-Hz at 1 ms) | 0.0103 cycle RMS, largest error 0.0167 cycle, over 1,080 dumps after TRACK (669 records); the relative loop runs at 50 Hz because the coefficient format holds about 58 Hz at this dump period, so this is not the loop bench's condition, earlier RTL | `make test-long BENCH=top_track TESTCASE=relative_phase_long` |
 | CORDIC phase error within 1/4096 cycle (16 units of 2^-16 cycle) | worst 1.94 units | `make test BENCH=loop TESTCASE=loop_cordic_accuracy` |
-| Every NCO update within 256 samples of its dump, all 112 slots dumping on one sample (product size) | worst chain latency 1,892 cycles, 5,301 of 7,168 cycles to spare, no late update, earlier RTL; the short run in CI gives the same worst case from 112 updates | `make test-long BENCH=top_full TESTCASE=update_latency`, `make test BENCH=top_full TESTCASE=update_latency_short` |
+| Every NCO update within 256 samples of its dump, all 112 slots dumping on one sample (product size) | worst chain latency 1,892 cycles, 5,301 of 7,168 cycles to spare, no late update (the short run, after the timing registers); the long run gave the same worst case on earlier RTL | `make test BENCH=top_full TESTCASE=update_latency_short`, `make test-long BENCH=top_full TESTCASE=update_latency` |
 | The same at the test size (16 slots) | worst 356 cycles of 4,096, no late update, earlier RTL | `make test BENCH=top_chain TESTCASE=update_latency` |
 | At least 99% of slips of one cycle or more flagged within two epochs, 40 dB-Hz, default threshold words | 149 of 149 (100%) | `make test BENCH=integ TESTCASE=integ_slip_rate` |
 | Fewer than one false flag per 10,000 clean dumps at 40 dB-Hz, default threshold words | 0 in 10,527 dumps | `make test BENCH=integ TESTCASE=integ_slip_rate` |
 | The same at 45 dB-Hz (for information) | 0 in 10,861 dumps, earlier RTL | `make test-long BENCH=integ TESTCASE=integ_false_flags_45` |
 | After a 50 ms blockage at 45 dB-Hz the slave is invalid at its first degraded dump and re-locks within 30 dumps, default threshold words | 55 of 56 slaves invalid at once (slot 47 one dump late), re-locked after 12 to 16 dumps | `make test BENCH=integ TESTCASE=integ_blockage` |
 | The same at 40 dB-Hz (for information) | 33 of 56 invalid at once (2 not valid before it), re-locked after 4 to 58 dumps, earlier RTL | `make test-long BENCH=integ TESTCASE=integ_blockage_40` |
+| The 50 ms blockage end to end at the top level, 1,109,816 samples | @@RELOCK@@ | `make test-long BENCH=top_chain TESTCASE=slave_relock SEED=1` (and `SEED=11`) |
 | Blockage end to end at the top level, partly blocked first dump (1 ms blockage, short code) | invalid one dump late, back in TRACK at the 11th clear dump | `make test BENCH=top_track TESTCASE=blockage_short` |
 | Blockage end to end at the top level, blockage from a code epoch, `LOSS_DUMPS` 8 | slave DEGRADED at the first blocked dump, LOST 7 dumps later, SEED at the 5th clear dump and TRACK at the 12th, master in TRACK throughout | `make test BENCH=top_acq TESTCASE=recovery_slave_blockage` |
 | Slips end to end at the top level (0.5, 1, 2 and 3 cycles on a tracking pair, 65 dB-Hz) | 4 of 4 flagged within two epochs, no flag in 11 clean epochs | `make test BENCH=top_track TESTCASE=slip_sizes` |
 | Slips at the one-cycle limit, and on the master's antenna | +1, +1.25 and -1.25 cycles each flagged in the first epoch, no flag in 14 clean epochs; on the master's antenna +1 flagged in the second epoch and -2 in the first, no flag in 38 clean epochs | `make test BENCH=top_track TESTCASE=slip_limit` (and `slip_master_antenna`) |
 | Between-band check with an L1 and an L5 pair of one satellite | a step on one band flags both slaves in the next epoch with one `SLIP` event each; a slipped, coasting or re-seeded L5 slave never flags the L1 slave (earlier RTL for the last two) | `make test BENCH=top_track TESTCASE=band_check_step` (and `band_check_slip`, `band_check_coast`) |
-| Symbol packets against the generator and the model | 23 data symbols with bit sync, 10 symbols of a 10-bit secondary code and one symbol of a 128-bit secondary code, every packet equal to the model's (earlier RTL for the last two) | `make test BENCH=top_track TESTCASE=nav_bit_sync` (and `nav_secondary_10`, `nav_secondary_128_short`) |
+| Symbol packets against the generator and the model | 23 data symbols with bit sync, 10 symbols of a 10-bit secondary code and one symbol of a 128-bit secondary code, every packet equal to the model's (earlier RTL for the last two); the long run of a 128-bit secondary code, one 128-period symbol equal to the model and the data bit (300,066 samples, earlier RTL) | `make test BENCH=top_track TESTCASE=nav_bit_sync` (and `nav_secondary_10`, `nav_secondary_128_short`), `make test-long BENCH=top_track TESTCASE=nav_secondary_128` |
 | C/N0 estimate, 30 to 50 dB-Hz at 1 and 20 periods | mean error within 0.84 dB at 1 ms and 0.31 dB at 20 periods | `make test BENCH=integ TESTCASE=integ_cn0_accuracy` |
 | Each acquisition pass within 1,024 cycles beyond its replayed samples (512 PEs) | 590 cycles after a 510-hypothesis pass, 592 after a 512-hypothesis pass | `make test BENCH=acq_product TESTCASE=acq_product_pass` |
-| 2,046 hypotheses, 21 bins, 4 ms under 1.5 million cycles (512 PEs, Gold code) | 1,461,269 cycles, every bin equal to the exhaustive model | `make test-long BENCH=acq_product TESTCASE=acq_target_search` |
+| 2,046 hypotheses, 21 bins, 4 ms under 1.5 million cycles (512 PEs, Gold code) | 1,461,269 cycles, every bin equal to the exhaustive model, earlier RTL | `make test-long BENCH=acq_product TESTCASE=acq_target_search` |
+| Acquisition of one satellite at IF 0, +2.5, -2.5 and +4.5 MHz, captured at the IF | the same winner (hypothesis 0 in bin 1) at every IF, peak power +0.26, -0.01 and +0.45 dB against the 0 Hz case, every handoff carrier equal to the model's; without the capture wipe the model loses 6.03 dB at +2.5 MHz, which the test also asserts | `make test BENCH=top_acq TESTCASE=acq_capture_if` |
 | Acquisition and handoff end to end (memory and Gold codes) | master in TRACK 12,799 and 12,800 samples after the restart, slave 17,279 and 20,480 | `make test BENCH=top_acq TESTCASE=acq_handoff_memory` (and `acq_handoff_gold`) |
 | Ties in the acquisition result | equal peaks at hypotheses 28 and 60 in three equal bins: winner 28 in bin 0, runner-up 60 | `make test BENCH=top_acq TESTCASE=acq_tie_lowest` |
 | Reacquisition handoff on a drifted code rate | apply index within 0.0025, 0.0002 and 0.016 sample of the exact code epoch at k = 35, 35 and 31 periods (rates just below and just above nominal) | `make test BENCH=acqq TESTCASE=acqq_handoff_fine_period` |
+| No second reacquisition job for a slot whose restart was just written | a request taken in the cycle of a restart of its slot or in any of the 5 cycles after it is dropped, one case per cycle; a commit during the 127-cycle handoff computation cancels the handoff | `make test BENCH=acqq TESTCASE=acqq_request_after_restart` (and `acqq_cancel_during_handoff`) |
 | Recovery without software (master shaded to LOST while its slave has signal) | master back in TRACK 12,799 samples after the reacquisition's restart, slave 17,279, no commit taken | `make test BENCH=top_acq TESTCASE=recovery_master_lost` |
 | A 20-period single lost and recovered | LOST at the second shaded long dump, back in TRACK 12,799 samples after the handoff restart, first 20-period dump at a secondary-code epoch 12,800 samples later | `make test BENCH=top_acq TESTCASE=recovery_long_integration_short` |
 | A satellite that sets | requests every 8,320 samples, jobs in the order S R S S R S S R S, every reacquisition failed, all six software records written | `make test BENCH=top_acq TESTCASE=recovery_setting_satellite` |
+| Gap and pulse runs counted whether their events were queued or merged | with the event port held: 25 gap runs (5 events, 20 merged) and 28 pulse runs (8 events, 20 merged); at the top 65 gap and 163 pulse runs counted while the queue dropped events; window ends merged while the port is held, with every window published | `make test BENCH=fe TESTCASE=run_counts_merged` (and `window_events_held_back`), `make test BENCH=top_ingress TESTCASE=ingress_run_counts` |
 | Invariants at the top (one sample index per epoch, slave code phase equal to its master's, carrier phase equal to the sum of increments) | checked on every record of the mixed-mode, FIFO-gap, commit, restart and parity runs: 352 records and 325 carrier phases in `mixed_modes`, 21 carrier phases across 13 restarts in `restart_at_visit` | `make test BENCH=top_events` |
-| Clock 572.88 MHz at the slow corner, full size, every unit | missed by 28 ps on the synthesis estimate (a trial subtraction in the handoff's remainder loop; 22 ps after the second of two attempts, before the handoff change); 961,758 cells, 242,313 registers, 226 macros; before buffering the worst path misses by 1,490 ps | `make synth` |
-| Layout of each unit alone at 572.88 MHz, WC and BC | `bk_fe`, `bk_host_dma`, `bk_host_regs`, `bk_snap`, `bk_code`, `bk_meas`, one full `bk_corr` lane and a 64-PE `bk_acq` segment routed with no DRC and no negative slack, each proved equal to its RTL; `bk_acqq`, `bk_loop` and `bk_lock` meet timing at both corners and are proved equal but end with 3, 4 and 38 router violations; `bk_integ` meets timing but ends with 324; the whole `bk_corr` and `bk_top` not laid out (`doc/timing.rst`) | `make pnr`, `make equiv` |
-| Gate level, test-size netlist | reset from unknown state passes (498,526 cells at the current RTL, 2,000 cycles watched, no unknown control output); the pair test on the netlist has no result, because the two-state simulator had not finished reading the netlist when the run was stopped | `make gate` |
-| Line and branch coverage, 90% each, over every bench that CI runs | lines 6,059 of 6,120 (99.0%), branches 2,424 of 2,494 (97.2%); every cover point of the test plan reached | `make coverage` |
+| Clock 572.88 MHz at the slow corner, full size, every unit | @@SYNTH@@ | `make synth` |
+| Layout of each unit alone at 572.88 MHz, WC and BC | @@LAYOUT@@ | `make pnr`, `make equiv` |
+| Gate level, test-size netlist | reset from unknown state passes (2,000 cycles watched, no unknown control output); the pair test `top_pair_dumps`, its stimulus recorded from the RTL and replayed on the netlist in the four-state simulator, passes: 5 pair dumps, each equal to the lane model's, 77 handshakes in step (525,241 cells, netlist of commit `9c4748a`'s RTL) | `make gate` |
+| Line and branch coverage, 90% each, over every bench that CI runs | @@COVERAGE@@ | `make coverage` |
 
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_issues.txt`, where `make test` reports
-them as expected failures. This is not yet release 1.0: the layouts of `bk_acqq`, `bk_loop`,
-`bk_lock` and `bk_integ`, the clock at full size, the gate-level pair test and the partly blocked
-dump below stand in the way.
+them as expected failures. This is not yet release 1.0: @@BLOCKERS@@
 
 - A partly blocked dump that lies just under `POWER_DROP` enters the running means and raises the
   mean deviation, which can hide the fully blocked dump after it. `top_track blockage_short` goes
@@ -156,56 +162,55 @@ dump below stand in the way.
   deviation, and the mean deviation held on a suspect dump with two suspect dumps in a row counted
   as a drop); both gave 1.4 to 2.2 false flags per 10,000 clean dumps at 40 dB-Hz, against the
   target of under 1, so neither was adopted (`doc/integrity.rst`, Limits).
-- The power tests start again at every change of integration and wait `2**DEV_SHIFT` dumps, so a
+@@RELOCKISSUE@@- The power tests start again at every change of integration and wait `2**DEV_SHIFT` dumps, so a
   slot that has just switched to 20 periods is judged by the phase-lock average alone for 32 long
   dumps (640 ms on a 1 ms code). The 20-period recovery tests load a `DEV_SHIFT` of 1 to reach
   LOST within CI.
+- The job queue drops a reacquisition request taken in the cycle of a restart of its slot or in the
+  5 cycles after it, which covers the integrity tail's early read of the generation. The window
+  follows from the tail's schedule and the correlator's 2-cycle generation lag, and no assertion
+  ties the three together, so a change to either must change the window too.
 - A replaced restart keeps the pending restart's generation, so restart writes no longer alias.
   Sixteen restarts of one slot that are all applied within 256 samples would still alias, which
   the interface specification forbids software to do but the hardware does not refuse. This
   change to the restart rule has not been through a design review of its own.
-- `slave_relock` (the 50 ms blockage of the target, a long test) has no result on the present
-  design: it simulates 1.17 million samples and needs about 2.5 hours on a loaded machine, beyond
-  its limit. `nav_secondary_128` (long) has none either. `recovery_slave_blockage` and
-  `nav_secondary_128_short` check the same rules in CI.
 - On one scenario (a Doppler of 2.46 kHz on band 1) a master held a Costas error of about 30
   degrees for 73,000 samples and never reached phase lock, with the RTL and the model in agreement.
   The specification gives no figure to test this against, and `slip_limit` runs on another
   satellite.
-- Layout: `bk_acqq`, `bk_loop` and `bk_lock` meet timing at both corners but end with 3, 4 and 38
-  router violations, all at the clock pins of register-file macros, where a clock wire ends a few
-  nanometres past the pin. `bk_integ` ends with 324 violations at one macro's pin face (its best
-  run, from the RTL before the latest change to its tail), and the macro pin strips that fixed the
-  other units have not been tried on it. The whole `bk_corr` (the only way to lay out its shared
-  blocks) was stopped in its clock tree step, and `bk_top` has not been laid out. Port-fed paths
-  need thousands of hold buffers in every unit (about 10,000 in `bk_meas`).
-- At full size the clock misses by 28 ps on the synthesis estimate, on the trial subtraction of
-  the handoff's remainder loop (22 ps on the builder's after two attempts, before the handoff
-  change), and by up to 26 ps on paths that cross unit boundaries (commit handshake, event push
-  and drop flags into the interrupt bits, parity counts into the unit counters), listed in
-  `doc/timing.rst`. Before buffering the worst path misses by 1,490 ps on high-fanout nets.
-- The test-size netlist leaves reset with every control output known, but no top-level test has
-  passed on it. The pair test now runs on the netlist in Verilator, whose conversion of the
-  500,000-cell netlist did not finish in either of two runs (55 and over 60 minutes), so the test
-  never started. Flop tables, which the test size builds in place of macros, make up about a fifth
-  of that netlist (`doc/timing.rst`).
+@@SYNTHISSUE@@
+- Layout: every unit laid out alone closes at both corners with no router violation and is proved
+  equal to its RTL (`doc/timing.rst`, which gives the commit of each run), but `bk_top` itself has
+  not been laid out, and the whole correlator has been laid out at the test size only. The
+  register files of 128 words are now built from 64-word macros, which costs about 6,900 µm² of
+  macro area over the four units that used them. The whole correlator needs about 19,000 hold
+  buffers.
+- The pair test passes on the netlist only through the four-state simulator's replay of the
+  stimulus recorded from the RTL. Verilator ran out of memory converting the 520,000-cell netlist in
+  both attempts (over 11 GB), so no cocotb test runs on a netlist directly.
 - The job queue proof proves 7 of 12 properties completely and holds the other 5 to depth 30,
-  which holds one job with its handoff and a cancel during one, because its build replaces the
-  127-cycle handoff unit with a stand-in of free latency (`formal/README.rst`). Two jobs that both
-  hand off do not fit in that depth. The lane entry proof is bounded (depth 40 for restarts and
-  updates, 25 for commits), and the pair commit property runs in simulation only.
+  which holds one job with its handoff, a cancel during one and a commit after the restart, because
+  its build replaces the 127-cycle handoff unit with a stand-in of free latency
+  (`formal/README.rst`). Two jobs that both hand off do not fit in that depth. The lane entry proof
+  is bounded (depth 40 for restarts and updates, 25 for commits), and the pair commit property
+  runs in simulation only.
+- The RAM wrappers' checks start at the first clock edge whose controls are known, so a RAM whose
+  controls never become known is not flagged by them.
 - A master that finds secondary-code sync on the short test code loses most of its next dump,
   because the update that turns the wipe on applies 256 samples into a 635-sample dump. On a 1 ms
   code this is 1.3% of the dump.
-- Gap and blank events that start while the previous one of their source still waits are merged
-  without a count, as `doc/interface.rst` specifies, and no top-level test makes a merge.
-- The top-level event order across sources is checked by sample index with a slack of 3 samples,
-  or 258 for the chain tail, because the specification orders only events offered in the same
-  cycle. Parity flips at the top cover the code RAM and the active and shadow configuration
-  tables; the state, update and restart tables are flipped in the bk_corr bench only.
-- The format check covers `rtl/` only; four testbench and proof files are not Verible-formatted.
+- Merged ingress events are not counted in `EVENT_DROP_COUNT` (the run counters and
+  `WINDOW_STATUS` count them), and a waiting gap or blank event holds back a window event behind it
+  on the ingress port (`doc/ingress.rst`).
+- The interface specification leaves the event order between sources free beyond the same-cycle
+  rule, so the top-level event checks hold each source to its own order and only report inversions
+  between sources. Parity flips at the top cover the code RAM and the active and shadow
+  configuration tables; the state, update and restart tables are flipped in the bk_corr bench only.
 - The loop coefficient format cannot hold PLL bandwidths above about 110 Hz at a 31 us
-  integration, and the capture decimates without mixing, so a signal at 2.5 MHz loses 6 dB.
+  integration, nor relative-loop bandwidths above about 58 Hz at the short code's dump period.
+- `top_full` still builds with every signal visible to the tests. Built with the chain harness's
+  short list of public signals, its short latency test stopped on a RAM wrapper's address check at
+  3 ns, before the wrapper checks waited for known controls; that build has not been tried since.
 - The named test of planted faults M003, M014, M017, M019, M020, M022, M023 and M025 was changed
   after their first run, because the broad test drawn with them did not reach their line. M022 was
   changed again when commits that a visit holds made the pair test miss it. M007 and M015 are
