@@ -355,6 +355,18 @@ class Commit:
     second: lane.SlotConfig
 
 
+def memory_code_words(code, chips):
+    """Code memory words of one code by address, a 1 bit for a -1 chip."""
+    bits = (np.asarray(chips) < 0).astype(np.int64)
+    words = {}
+    for offset in range(0, len(bits), 32):
+        word = 0
+        for position, bit in enumerate(bits[offset:offset + 32]):
+            word |= int(bit) << position
+        words[code * reg("CODE_WORDS_PER_CODE") + offset // 32] = word
+    return words
+
+
 class Firmware:
     """Register writes as a driver makes them, with a note of each one the chain model needs."""
 
@@ -375,12 +387,7 @@ class Firmware:
         return await self.axil.read_dword(reg(name, *args))
 
     async def load_memory_code(self, lane_number, code, chips):
-        bits = (np.asarray(chips) < 0).astype(np.int64)
-        for offset in range(0, len(bits), 32):
-            word = 0
-            for position, bit in enumerate(bits[offset:offset + 32]):
-                word |= int(bit) << position
-            address = code * reg("CODE_WORDS_PER_CODE") + offset // 32
+        for address, word in memory_code_words(code, chips).items():
             await self.axil.write_dword(reg("CODE_WORD", lane_number, address), word)
             self.code_words[(lane_number, address)] = word
 

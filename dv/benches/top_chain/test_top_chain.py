@@ -7,10 +7,11 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from bk_model import integ, lane, records
-from chain_env import (INDEX_MASK, REPO, SHORT_PERIOD, ChainBench, Firmware, Scenario, build_model,
-                       check_frames, compare_dumps, compare_records, compare_updates, cycle_watchdog,
-                       latency_test, model_frames, pair_setup, record_invariants, reg, report, run_model)
+from bk_model import chain, integ, lane, records
+from chain_env import (INDEX_MASK, MEMORY_CODE, REPO, SAMPLE_RATE, SHORT_PERIOD, ChainBench, Firmware, Scenario,
+                       build_model, check_frames, compare_dumps, compare_records, compare_updates, cycle_watchdog,
+                       latency_test, memory_code_words, model_frames, pair_setup, record_invariants, reg, report,
+                       run_model, word_streams)
 
 SLOTS_PER_LANE = 4
 FRAME_CYCLES = 16
@@ -22,6 +23,7 @@ EPOCH_PERIOD = 1024
 MASTER = 2
 SLAVE = 3
 RELATIVE_RMS_LIMIT = 0.02
+RELOCK_MARGIN = 20
 
 
 @dataclass
@@ -46,8 +48,12 @@ def scenario_for(name, seconds, **options):
                          seed=cocotb.RANDOM_SEED, **options)
 
 
-async def start_pair(tb, scenario, ring_size, lead=1500, epoch_lead=1500):
-    """Firmware bring-up: code, loops, thresholds, ring 0, the pair's start and the epochs."""
+async def start_pair(tb, scenario, ring_size, lead=1500, epoch_lead=1500, start_sample=None):
+    """Firmware bring-up: code, loops, thresholds, ring 0, the pair's start and the epochs.
+
+    With start_sample the pair starts at the code epoch that pair_setup picks from that sample of
+    the scenario, rather than from the bench's own sample index, so a model run can predict it.
+    """
     firmware = tb.firmware
     tb.link_stream(scenario.folder / "fe.hex")
     await firmware.load_memory_code(0, 3, scenario.chips(1))
@@ -58,7 +64,8 @@ async def start_pair(tb, scenario, ring_size, lead=1500, epoch_lead=1500):
     lag, live = await tb.find_lag(scenario.words)
 
     now = int(tb.dut.frame_index.value)
-    setup = pair_setup(scenario, now + lead, lag, CN0)
+    not_before = now + lead if start_sample is None else start_sample + lag
+    setup = pair_setup(scenario, not_before, lag, CN0)
     await firmware.load_coefficients(0, setup.pull_in)
     await firmware.load_coefficients(1, setup.track)
     await firmware.load_thresholds(setup.thresholds)
@@ -100,6 +107,33 @@ async def model_check(tb, run, skip_lines=0):
     if len(model.jobs_of(MASTER)) < 4:
         errors.append(f"the pair made only {len(model.jobs_of(MASTER))} dumps in the model, too few for the test")
     return model, log, last, errors
+
+
+def model_track_entry(scenario, start_sample, samples, epoch_lead):
+    """Sample of the scenario at which the chain model puts the slave in TRACK, or None.
+
+    The model runs alone on the scenario with the pair started as start_pair starts it, at 16
+    cycles a frame and with the commit taken before the first frame.
+    """
+    setup = pair_setup(scenario, start_sample, 0, CN0)
+    model = chain.ChainModel(SLOTS_PER_LANE, FRAME_CYCLES)
+    for address, word in memory_code_words(MEMORY_CODE, scenario.chips(1)).items():
+        model.write_code(0, address, word)
+    model.set_coef(0, setup.pull_in)
+    model.set_coef(1, setup.track)
+    model.set_thresholds(setup.thresholds)
+    model.commit(0, MASTER, 1, 1, setup.apply_index, setup.master, setup.slave)
+    model.plan_epochs(setup.apply_index + epoch_lead, EPOCH_PERIOD)
+
+    changes_seen = 0
+    for index in range(samples):
+        model.frame(index, (index + 1) * FRAME_CYCLES, word_streams(int(scenario.words[index])))
+        changes = model.state_changes(SLAVE)
+        if len(changes) > changes_seen:
+            changes_seen = len(changes)
+            if changes[-1][2] == integ.SL_TRACK:
+                return changes[-1][0]
+    return None
 
 
 # Tests
@@ -483,13 +517,24 @@ async def restart_no_stale_update(dut):
 @cocotb.test()
 async def slave_relock(dut):
     """50 ms blockage of antenna 1: the slave is invalid from its first blocked dump and back within 30 dumps."""
-    blockage_start = 0.003
+    start_sample = 3000
+    epoch_lead = 1000
+
+    # Blockage placed after the model's TRACK entry
+    clear = scenario_for("slave_relock_clear", "0.0100")
+    track_entry = model_track_entry(clear, start_sample, len(clear.words), epoch_lead)
+    assert track_entry is not None, f"the model's slave is not in TRACK by sample {len(clear.words)} of the scenario"
+    blockage_start = (track_entry + RELOCK_MARGIN * SHORT_PERIOD) / SAMPLE_RATE
     seconds = blockage_start + 0.050 + 0.003
     samples = int(seconds * 20.46e6)
     tb = await start_bench(dut, samples + 20_000, "slave_relock")
-    scenario = scenario_for("slave_relock", f"{seconds:.4f}", blockage="50ms",
-                            blockage_start=f"{blockage_start * 1000:.1f}ms")
-    run = await start_pair(tb, scenario, ring_size=4096, lead=1000, epoch_lead=1000)
+    scenario = scenario_for("slave_relock", f"{seconds:.6f}", blockage="50ms",
+                            blockage_start=f"{blockage_start * 1000:.4f}ms")
+    blocked_from, blocked_to = scenario.blockage()
+    if not np.array_equal(scenario.words[:blocked_from], clear.words[:blocked_from]):
+        raise AssertionError("the streams before the blockage differ from those the model ran on")
+    run = await start_pair(tb, scenario, ring_size=4096, lead=1000, epoch_lead=epoch_lead,
+                           start_sample=start_sample)
     blocked_from, blocked_to = scenario.blockage()
     blocked_from += run.lag
     blocked_to += run.lag
@@ -521,7 +566,8 @@ async def slave_relock(dut):
     tracking = before and before[-1][2] == integ.SL_TRACK
     invalid = [change for change in changes if blocked_from <= change[0] and change[2] != integ.SL_TRACK]
     relocked = [change for change in changes if change[0] >= first_clear and change[2] == integ.SL_TRACK]
-    summary = [f"blockage from sample {blocked_from} to {blocked_to}",
+    summary = [f"model's slave in TRACK at sample {track_entry + run.lag}",
+               f"blockage from sample {blocked_from} to {blocked_to}",
                f"first fully blocked dump {first_blocked}, first clear dump {first_clear}",
                f"slave state changes (sample, old, new, reason): {changes}"]
     if not tracking:
