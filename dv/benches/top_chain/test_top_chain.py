@@ -519,17 +519,19 @@ async def slave_relock(dut):
     """50 ms blockage of antenna 1: the slave is invalid from its first blocked dump and back within 30 dumps."""
     start_sample = 3000
     epoch_lead = 1000
+    latest_start = 0.007
+    seconds = f"{latest_start + 0.050 + 0.003:.4f}"
 
-    # Blockage placed after the model's TRACK entry
-    clear = scenario_for("slave_relock_clear", "0.0100")
-    track_entry = model_track_entry(clear, start_sample, len(clear.words), epoch_lead)
-    assert track_entry is not None, f"the model's slave is not in TRACK by sample {len(clear.words)} of the scenario"
+    # Blockage placed after the model's TRACK entry. Both scenarios must have the same length,
+    # because the generator draws the data bits, and so the geometry after them, by length.
+    clear = scenario_for("slave_relock_clear", seconds)
+    latest_entry = int(latest_start * SAMPLE_RATE) - RELOCK_MARGIN * SHORT_PERIOD
+    track_entry = model_track_entry(clear, start_sample, latest_entry, epoch_lead)
+    assert track_entry is not None, f"the model's slave is not in TRACK by sample {latest_entry} of the scenario"
     blockage_start = (track_entry + RELOCK_MARGIN * SHORT_PERIOD) / SAMPLE_RATE
-    seconds = blockage_start + 0.050 + 0.003
-    samples = int(seconds * 20.46e6)
+    samples = int((blockage_start + 0.050 + 0.003) * SAMPLE_RATE)
     tb = await start_bench(dut, samples + 20_000, "slave_relock")
-    scenario = scenario_for("slave_relock", f"{seconds:.6f}", blockage="50ms",
-                            blockage_start=f"{blockage_start * 1000:.4f}ms")
+    scenario = scenario_for("slave_relock", seconds, blockage="50ms", blockage_start=f"{blockage_start * 1000:.4f}ms")
     blocked_from, blocked_to = scenario.blockage()
     if not np.array_equal(scenario.words[:blocked_from], clear.words[:blocked_from]):
         raise AssertionError("the streams before the blockage differ from those the model ran on")
