@@ -231,10 +231,9 @@ Each runs with ``make test BENCH=top_acq TESTCASE=<test>``. Under a load of abou
 8-core machine, ``recovery_slave_blockage`` took 476 s of wall-clock time. ``acq_capture_if`` took
 288 s under a load of about 14.
 
-``slave_relock`` (``top_chain``), the 50 ms blockage of the target, still has no result on the
-present design. On the same loaded machine it ran at about 130 samples per second, so its 1.17
-million samples would need about 2.5 hours, beyond the bench's limit of an hour.
-``recovery_slave_blockage`` checks the same rules, through slave LOST, within CI.
+``slave_relock`` (``top_chain``), the 50 ms blockage of the target, runs as a long test and passes
+at seeds 1 and 11 (its row below gives the figures). ``recovery_slave_blockage`` checks the same
+rules, through slave LOST, within CI.
 
 The capture itself is checked at the unit level in the acquisition path bench (bk_acqq with bk_snap
 and bk_acq), whose frames carry random samples with about 3% blank or blanked frames. There every
@@ -338,7 +337,13 @@ Test                           Checks                                           
                                locks, stays valid, never slips and stays within 0.1 cycle of truth
 ``blockage_short``             a 1 ms blockage of antenna 1: the slave leaves TRACK by its first    ``top_track``
                                blocked dump and is back within 30 dumps of the first clear one
-``slave_relock``               the same with the 50 ms blockage of the target (long test)           ``top_chain``
+``slave_relock``               the same with the 50 ms blockage of the target, placed 20 dumps      ``top_chain``
+                               after the slave's TRACK entry that the chain model gives for the
+                               seed (long test). In
+                               ``make test-long BENCH=top_chain TESTCASE=slave_relock`` the
+                               slave left TRACK at its first fully blocked dump at both seeds and
+                               was back at the 7th clear dump at seed 1 (1,086,363 samples,
+                               913 s) and at the 14th at seed 11 (1,082,487 samples, 938 s)
 ``band_check_slip``            an L1 pair and an L5 pair of one satellite: a one-cycle slip on L5   ``top_track``
                                is flagged on L5 by its own innovation test, the L5 slave re-seeds
                                and returns to TRACK, and the L1 slave is never flagged and stays
@@ -464,9 +469,8 @@ current design. Nearly all of its cost is the simulation of the design. A profil
 the simulation took 37 seconds for ``band_check_slip``'s 69,000 samples. On the shared machine
 the simulator managed 40 to 110 samples per second, so the test needs 45 to 125 minutes against
 the bench's wall-clock limit of 90 minutes. With the scenario's secondary code at chip 0 it should
-sync after about 247 dumps by the count above, so its run would close a packet of one symbol. ``slave_relock`` (1.17 million
-samples) has no result for the same reason. ``blockage_short`` and ``nav_secondary_128_short``
-check the same rules within CI.
+sync after about 247 dumps by the count above, so its run would close a packet of one symbol.
+``blockage_short`` and ``nav_secondary_128_short`` check the same rules within CI.
 
 On the scenario of its own seed, ``slip_limit``'s master (at a range rate of -628 m/s, a Doppler
 of 2.46 kHz on band 1) held a Costas error of about 30 degrees for the whole 73,000 samples, so its
