@@ -201,7 +201,7 @@ Each acquisition and recovery rule is asserted at the top level by these tests:
    * - After a secondary-antenna blockage the slave is invalid from its first blocked dump and
        re-locks within 30 dumps
      - ``recovery_slave_blockage``, ``slave_relock`` (``top_chain``)
-     - the 50 ms blockage of the target only in the long test, which has no result
+     - the 50 ms blockage of the target in the long test only (``make test-long``)
 
 Measured on seed 1 (samples at 20.46 Msps):
 
@@ -255,10 +255,9 @@ Each runs with ``make test BENCH=top_acq TESTCASE=<test>``. Under a load of abou
 8-core machine, ``recovery_slave_blockage`` took 476 s of wall-clock time. ``acq_capture_if`` took
 288 s under a load of about 14.
 
-``slave_relock`` (``top_chain``), the 50 ms blockage of the target, still has no result on the
-present design. On the same loaded machine it ran at about 130 samples per second, so its 1.17
-million samples would need about 2.5 hours, beyond the bench's limit of an hour.
-``recovery_slave_blockage`` checks the same rules, through slave LOST, within CI.
+``slave_relock`` (``top_chain``), the 50 ms blockage of the target, runs as a long test and passes
+at seeds 1 and 11 (its row below gives the figures). ``recovery_slave_blockage`` checks the same
+rules, through slave LOST, within CI.
 
 The capture itself is checked at the unit level in the acquisition path bench (bk_acqq with bk_snap
 and bk_acq), whose frames carry random samples with about 3% blank or blanked frames. There every
@@ -362,7 +361,13 @@ Test                           Checks                                           
                                locks, stays valid, never slips and stays within 0.1 cycle of truth
 ``blockage_short``             a 1 ms blockage of antenna 1: the slave leaves TRACK by its first    ``top_track``
                                blocked dump and is back within 30 dumps of the first clear one
-``slave_relock``               the same with the 50 ms blockage of the target (long test)           ``top_chain``
+``slave_relock``               the same with the 50 ms blockage of the target, placed 20 dumps      ``top_chain``
+                               after the slave's TRACK entry that the chain model gives for the
+                               seed (long test). In
+                               ``make test-long BENCH=top_chain TESTCASE=slave_relock`` the
+                               slave left TRACK at its first fully blocked dump at both seeds and
+                               was back at the 7th clear dump at seed 1 (1,086,363 samples,
+                               913 s) and at the 14th at seed 11 (1,082,487 samples, 938 s)
 ``band_check_slip``            an L1 pair and an L5 pair of one satellite: a one-cycle slip on L5   ``top_track``
                                is flagged on L5 by its own innovation test, the L5 slave re-seeds
                                and returns to TRACK, and the L1 slave is never flagged and stays
