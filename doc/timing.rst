@@ -73,7 +73,7 @@ with its own ports, so the run reports each one, and the netlist keeps the
 unit boundaries that the top-level benches watch. Note that ``bk_code`` sits
 inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
 
-.. list-table:: Full-size synthesis by unit (``make synth`` at commit ``cd89380``; cells exclude macros)
+.. list-table:: Full-size synthesis by unit (``make synth`` at commit ``1833595``; cells exclude macros)
    :header-rows: 1
    :widths: 22 14 14 14 36
 
@@ -83,75 +83,75 @@ inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
      - Area (µm²)
      - Macros
    * - ``bk_fe``
-     - 32,620
-     - 8,795
-     - 5,494
+     - 33,053
+     - 8,882
+     - 5,535
      - none
    * - ``bk_snap``
-     - 7,471
-     - 1,790
-     - 23,118
+     - 8,410
+     - 2,006
+     - 23,257
      - 8 fakeram7_256x256
    * - ``bk_acq`` (512 PEs)
-     - 464,353
+     - 451,221
      - 102,671
-     - 68,503
+     - 67,382
      - 2 fakeregfile_64x64
    * - ``bk_acqq``
-     - 20,887
-     - 4,819
-     - 3,551
-     - 2 fakeregfile_128x64
+     - 22,502
+     - 5,256
+     - 4,168
+     - 4 fakeregfile_64x64
    * - ``bk_code``
-     - 16,736
+     - 16,748
      - 4,295
      - 12,705
      - 28 fakeram7_256x34
    * - ``bk_corr`` (4 lanes of 28 slots)
-     - 242,815
+     - 243,627
      - 75,703
-     - 50,890
+     - 50,937
      - 124 fakeregfile_32x46
    * - ``bk_loop``
-     - 34,228
-     - 7,676
-     - 7,808
-     - 10 fakeregfile_128x64
+     - 34,837
+     - 7,678
+     - 8,619
+     - 42 fakeregfile_32x46
    * - ``bk_lock``
-     - 41,178
-     - 13,163
-     - 11,802
-     - 19 fakeregfile_128x64
+     - 41,670
+     - 13,164
+     - 15,136
+     - 37 fakeregfile_64x64
    * - ``bk_integ``
-     - 42,636
-     - 9,892
-     - 9,817
-     - 9 fakeregfile_128x64, 4 fakeregfile_32x46
+     - 42,415
+     - 9,901
+     - 11,490
+     - 18 fakeregfile_64x64, 4 fakeregfile_32x46
    * - ``bk_meas``
-     - 10,606
+     - 10,610
      - 3,142
      - 3,338
      - 20 fakeregfile_32x46
    * - ``bk_host_dma``
-     - 4,685
+     - 4,688
      - 1,126
-     - 750
+     - 751
      - none
    * - ``bk_host_regs``
-     - 36,373
-     - 9,245
-     - 6,043
+     - 36,741
+     - 9,313
+     - 6,080
      - none
    * - ``bk_top`` glue
-     - 244
+     - 245
      - 37
      - 37
      - none
    * - Total
-     - 954,832
-     - 242,354
-     - 203,857
-     - 226
+     - 946,767
+     - 243,174
+     - 209,432
+     - 299
 
 
 Synthesis reports two slacks, and they differ by a lot on this design. The
@@ -164,22 +164,26 @@ figure; that is the routed timing of each unit below.
 
 .. list-table:: Full-size slack at WC (``make synth``)
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 40 20 20 20
 
    * - Figure
      - At ``cd89380``
      - At ``2b1b07f``
+     - At ``1833595``
    * - Slack by the estimate of the layout, ``clk``
      - -35 ps (missed)
      - -79 ps (missed)
+     - -85 ps (missed)
    * - Worst slack before repair
      - -1,462.2 ps
      - -1,536.5 ps
+     - -1,824.9 ps
    * - Total negative slack before repair
      - -622,433 ps
      - -437,980 ps
+     - -708,151 ps
 
-``make synth`` fails on its own check in both runs. The first was made with
+``make synth`` fails on its own check in all three runs. The first was made with
 the fixes of the table below down to the row of ``bk_host_dma``, but for the
 carry select of the ``bk_lock`` row, and the second with all of them. Each
 also carried one of two rewrites of the PE's coherent sum, which are
@@ -194,9 +198,18 @@ The first run is the better of the two. Its latest path runs inside
 missed by 79 ps, with its latest path inside the head of ``bk_acq``
 (``u_head.plan_left`` to ``u_head.segment_length``). Its rewrite of the PE
 added 68,000 cells to ``bk_acq`` (532,309 against 464,353), and the wire load
-of the estimate grows with the placed area. The present RTL is the second
-run's without that rewrite and with the ingress and capture changes merged
-since, and it has not been synthesized at full size.
+of the estimate grows with the placed area. The third run is of the
+final RTL: the second run's without that rewrite, with the capture wipe, the
+ingress counters, the request window of the job queue and the register files
+built from 64-word macros. It missed by 85 ps with its latest path again in
+the head of ``bk_acq`` (``u_head.plan_left`` to ``u_head.segment_length``).
+A run of the same RTL before the register files changed macros missed by
+88 ps in the integrity tail's parity counter (``u_tail.state`` to
+``u_tail.parity_count``), a path that no change of this series touched, so
+the estimate moves by tens of picoseconds between runs of nearly the same
+design. The table by unit above is from the third run. After two attempts
+the miss stands, and every unit's own layout closes at both corners
+(Layout, below).
 
 The estimate of the whole design reads about 30 ps worse than the figures
 that the same run gives each unit. In the earlier runs the handoff's trial

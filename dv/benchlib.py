@@ -33,8 +33,10 @@ TIMEOUT_EXIT_CODES = {124, 137}
 # Every bench starts from random register and memory contents, so nothing can lean on initial values
 RANDOM_STATE_ARGS = ["--x-assign", "unique", "--x-initial", "unique"]
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
-# A bench that names its public signals is a large model, so its C++ is compiled for speed, not size
-NAMED_PUBLIC_ARGS = ["-CFLAGS", "-O2"]
+# A bench that names its public signals is a large model, so its hot C++ is compiled for speed, not
+# size. The flag goes to the fast files alone: at -O2 the one-time initialization files took gcc
+# over twenty minutes each, where the default leaves them unoptimized.
+NAMED_PUBLIC_OPT_FAST = "-O2"
 COVER_POINTS = ROOT / "dv" / "cover"
 HIDDEN_FROM_SIMULATOR = ("PYTEST_CURRENT_TEST", "COVERAGE")
 # NumPy's BLAS threads spin on idle cores in every simulator process that imports it
@@ -225,8 +227,6 @@ def build_settings(bench: Bench, rtl_dir: Path | None = None, coverage: bool = F
     """Sources and Verilator options of a bench's model."""
     sources = [source.resolve() for source in bench_sources(bench, rtl_dir)]
     build_args = ["--assert", "-Wno-fatal", *RANDOM_STATE_ARGS, *bench.build_args]
-    if bench.public:
-        build_args += NAMED_PUBLIC_ARGS
     if coverage:
         build_args += COVERAGE_ARGS
         sources += cover_point_sources(sources)
@@ -246,6 +246,7 @@ def _settings_json(bench: Bench, sources: list[Path], build_args: list[str], wav
     }
     if bench.public:
         settings["named_public"] = True
+        settings["opt_fast"] = NAMED_PUBLIC_OPT_FAST
     return json.dumps(settings, sort_keys=True, default=str).encode()
 
 
@@ -294,6 +295,7 @@ def _named_public_only(runner):
     def build_command():
         commands = stock_build_command()
         commands[0] = [word for word in commands[0] if word != "--public-flat-rw"]
+        commands[1] = [*commands[1], f"OPT_FAST={NAMED_PUBLIC_OPT_FAST}"]
         return commands
 
     runner._build_command = build_command
