@@ -837,24 +837,26 @@ were scratch runs and are not part of ``make gate``.
      - pass, 5 pair dumps, every dump at ``u_corr`` matches the model
    * - Replay on the RTL, four-state
      - trace passes the check (77 handshakes in step, 5 pair dumps, all
-       5 dumps match the model), 5 s after elaboration. The run fails on
-       three assertions at the release of the core reset, as given below
+       5 dumps match the model), 5 s after elaboration, with no assertion
+       failing since the fix given below
    * - Replay on the netlist, four-state
      - pass, the full test of 3,500 samples (66,974 core cycles, 77
        handshakes in step, 5 pair dumps, all 5 dumps match the model),
        112 s after elaboration and about 2 minutes in all, at 1.1 GB
        resident near the end
 
-``make gate`` took 5 minutes 38 s in all and still exits 1, because of the
-assertions in the RTL replay. Three concurrent assertions fire once each,
-on the clock edge at which the synchronized core reset rises:
-``a_start_at_zero`` and, one edge later, ``a_cycle_steps`` in ``bk_fe_timer``,
-and the assumption ``a_frame_start_at_cycle_zero`` in ``bk_corr``. The
-``disable iff`` of each one reads the reset as it is after that edge, while
-the property reads ``frame_start`` as sampled before it, and ``frame_start``
-is gated with that same reset. The cocotb test on Verilator does not report
-them. We read this from a printout of the timer around the release, and
-have not changed the assertions.
+``make gate`` took 5 minutes 38 s in all. Its first run exited 1 because
+three concurrent assertions fired once each in the RTL replay, on the clock
+edge at which the synchronized core reset rises: ``a_start_at_zero`` and, one
+edge later, ``a_cycle_steps`` in ``bk_fe_timer``, and the assumption
+``a_frame_start_at_cycle_zero`` in ``bk_corr``. The ``disable iff`` of each
+one reads the reset as it is after that edge, while the property reads
+``frame_start`` and ``frame_cycle`` as sampled before it, and the reset still
+held them there. Each property now takes the sampled reset in its
+antecedent, so it skips that one edge and checks every edge after it. A
+rerun of ``make gate`` with the kept netlist (``GATE_REUSE_NETLIST=1``, the
+RTL replay at commit ``acb6b0b``) passed every step, with no assertion
+failing in either replay.
 
 Before the replay, the pair test was run through cocotb on the netlist in
 Verilator, with every standard cell first rewritten by Yosys as the function
