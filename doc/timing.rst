@@ -376,11 +376,14 @@ precomputed neighbours cost the 68,000 cells that made the second run worse.
 Both were taken out.
 
 The remaining groups of the earlier before-repair report had buffering as
-their planned fix. The stage 9 select of a lane is timed in the lane's
-layout below, where it closes. The stale update flags of the configuration
-block and the dump FIFO pop sit in the blocks that ``bk_corr`` shares between
-the lanes, and the CORDIC sign in ``bk_loop``, and none of these has a
-closed layout yet.
+their planned fix, and each of them now closes in a layout below. The stage
+9 select of a lane is timed in the layout of ``bk_corr_lane`` and the CORDIC
+sign in that of ``bk_loop``. The stale update flags of the configuration
+block and the dump FIFO pop sit in the blocks that ``bk_corr`` shares
+between the lanes, which only the whole ``bk_corr`` contains. That layout is
+at the test size of 4 slots per lane, so these two paths have not been laid
+out with the 28 slots per lane of the product, where the slot numbers that
+the configuration block compares are wider.
 
 
 Layout
@@ -479,16 +482,16 @@ while they ran.
      - equal
      - ``9b0227c``
    * - ``bk_acqq``
-     - 27,979
-     - 3,586
+     - 28,515
+     - 3,644
      - 4
-     - 148.6
-     - 24.0
-     - 686.5
-     - 24.7
+     - 135.0
+     - 22.7
+     - 680.2
+     - 19.6
      - 0
      - equal
-     - ``2c47fdd``
+     - ``5ca8feb``
    * - ``bk_loop``
      - 51,243
      - 6,034
@@ -575,9 +578,12 @@ of ``bk_fe``, ``bk_host_regs``, ``bk_snap``, ``bk_acq`` and ``bk_acqq``,
 ``ebc3995`` that of ``bk_fe``, and ``2c47fdd`` that of ``bk_acqq``,
 ``bk_code``, ``bk_corr_lane`` (and so the whole ``bk_corr``),
 ``bk_host_dma``, ``bk_host_regs``, ``bk_integ`` and ``bk_lock``, with timing
-fixes and counter changes. The rows of ``bk_corr_lane`` and ``bk_corr`` are
-from before that last merge and have not been laid out at its RTL. Every
-other row is of the RTL that its unit has at ``2c47fdd``. Against the earlier
+fixes and counter changes. ``5ca8feb`` changed that of ``bk_acqq`` again (the
+requests dropped after a restart of their slot and the cancel of a handoff
+whose target is touched), and in other units only assertions, which
+synthesis does not read. The rows of ``bk_corr_lane`` and ``bk_corr`` are
+from before the merge at ``2c47fdd`` and have not been laid out at its RTL.
+Every other row is of the RTL that its unit has at ``5ca8feb``. Against the earlier
 runs, ``bk_acqq``, ``bk_loop``, ``bk_lock`` and ``bk_integ`` now close (they
 left 3, 4, 38 and 324 router violations), ``bk_meas`` takes far fewer hold
 buffers, and the whole ``bk_corr`` is laid out for the first time.
