@@ -537,16 +537,16 @@ while they ran.
      - equal
      - ``2c47fdd``
    * - ``bk_corr_lane`` (one lane)
-     - 77,689
-     - 10,976
+     - 77,686
+     - 10,972
      - 31
-     - 133.4
-     - 30.4
-     - 633.6
-     - 14.3
+     - 144.8
+     - 15.4
+     - 566.1
+     - 12.6
      - 0
      - equal
-     - ``f428248``
+     - ``5ca8feb``
    * - ``bk_acq`` (64 PEs)
      - 68,495
      - 9,655
@@ -581,9 +581,9 @@ of ``bk_fe``, ``bk_host_regs``, ``bk_snap``, ``bk_acq`` and ``bk_acqq``,
 fixes and counter changes. ``5ca8feb`` changed that of ``bk_acqq`` again (the
 requests dropped after a restart of their slot and the cancel of a handoff
 whose target is touched), and in other units only assertions, which
-synthesis does not read. The rows of ``bk_corr_lane`` and ``bk_corr`` are
-from before the merge at ``2c47fdd`` and have not been laid out at its RTL.
-Every other row is of the RTL that its unit has at ``5ca8feb``. Against the earlier
+synthesis does not read. The row of the whole ``bk_corr`` is from before
+the merge at ``2c47fdd`` and has not been laid out at its RTL. Every other
+row is of the RTL that its unit has at ``5ca8feb``. Against the earlier
 runs, ``bk_acqq``, ``bk_loop``, ``bk_lock`` and ``bk_integ`` now close (they
 left 3, 4, 38 and 324 router violations), ``bk_meas`` takes far fewer hold
 buffers, and the whole ``bk_corr`` is laid out for the first time.
