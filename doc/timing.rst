@@ -46,7 +46,7 @@ registers. Layout keeps that latency equal to the tree that it builds, at
 every step from the floorplan on, and writes it into each stage's SDC as
 ``set_clock_latency -source`` with an early value (the soonest arrival, used
 for hold) and a late one (used for setup). In ``bk_acqq``, for example, these
-came to 97.2 ps and 187.4 ps. We made this change because an input that
+came to 100.8 ps and 191.2 ps. We made this change because an input that
 launched 50 ps after the ideal edge reached sinks whose clock arrived some
 400 ps later, and hold repair then had to fill that gap with buffers:
 ``bk_integ`` missed hold on 6,698 port-fed endpoints, by up to 316 ps, and
@@ -559,16 +559,16 @@ while they ran.
      - equal
      - ``f428248``
    * - ``bk_corr`` (4 slots per lane)
-     - 312,042
-     - 45,439
+     - 313,995
+     - 45,725
      - 28
-     - 28.8
-     - 4.9
-     - 302.1
-     - 18.0
+     - 35.6
+     - 30.7
+     - 305.0
+     - 12.8
      - 0
      - equal
-     - ``9b0227c``
+     - ``5ca8feb``
 
 Every unit in the table closes: each is routed with no router violation, has
 no negative setup or hold slack at WC or BC, and is proved equal to the RTL
@@ -581,12 +581,11 @@ of ``bk_fe``, ``bk_host_regs``, ``bk_snap``, ``bk_acq`` and ``bk_acqq``,
 fixes and counter changes. ``5ca8feb`` changed that of ``bk_acqq`` again (the
 requests dropped after a restart of their slot and the cancel of a handoff
 whose target is touched), and in other units only assertions, which
-synthesis does not read. The row of the whole ``bk_corr`` is from before
-the merge at ``2c47fdd`` and has not been laid out at its RTL. Every other
-row is of the RTL that its unit has at ``5ca8feb``. Against the earlier
-runs, ``bk_acqq``, ``bk_loop``, ``bk_lock`` and ``bk_integ`` now close (they
-left 3, 4, 38 and 324 router violations), ``bk_meas`` takes far fewer hold
-buffers, and the whole ``bk_corr`` is laid out for the first time.
+synthesis does not read. Every row is therefore of the RTL that its unit
+has at ``5ca8feb``. Against the earlier runs, ``bk_acqq``, ``bk_loop``,
+``bk_lock`` and ``bk_integ`` now close (they left 3, 4, 38 and 324 router
+violations), ``bk_meas`` takes far fewer hold buffers, and the whole
+``bk_corr`` is laid out for the first time.
 
 Most units are laid out at the product size. ``bk_acq`` is laid out with a
 chain of 64 PEs, an eighth of the product chain, together with the full
@@ -683,9 +682,9 @@ latencies and hold buffers:
      - Late latency (ps)
      - Hold buffers
    * - ``bk_acqq``
-     - 97.2
-     - 187.4
-     - 1,336
+     - 100.8
+     - 191.2
+     - 1,500
    * - ``bk_loop``
      - 128.5
      - 237.0
@@ -703,15 +702,17 @@ latencies and hold buffers:
      - 196.9
      - 4,217
    * - ``bk_corr``
-     - 240.4
-     - 454.8
-     - 18,949
+     - 269.6
+     - 496.9
+     - 20,853
 
 The latencies are those that layout wrote into the SDC of the routed
 design, and the hold buffers are those that the flow's repair put in after
-the clock tree and after global routing. The early latency is the soonest
-arrival of the clock at the unit's registers, so a port is still taken to
-launch from the neighbour's register nearest the root. In the first runs
+the clock tree and after global routing. The rows of ``bk_acqq`` and
+``bk_corr`` are from their runs at ``5ca8feb`` in the layout table above.
+The early latency is the soonest arrival of the clock at the unit's
+registers, so a port is still taken to launch from the neighbour's register
+nearest the root. In the first runs
 with the new port clocks the extra hold step found no hold violation left
 in ``bk_acqq``, ``bk_loop`` and ``bk_integ``, so it was removed, and every
 run in the table was made without it.
@@ -723,15 +724,18 @@ in the extra step), and its worst WC setup slack rose from 15.5 ps to
 Whole correlator
 ~~~~~~~~~~~~~~~~
 
-The whole ``bk_corr`` at 4 slots per lane synthesized to 243,130 cells with
-78,290 registers and the 28 ``fakeram7_256x34`` of ``bk_code``. It was
-placed at 30% utilization with 8 µm halos and took about 25 minutes on 3
-cores. Its worst WC setup path runs from the port ``acq_code_index`` into
-the code unit's acquisition register (28.8 ps), and its worst path between
-registers (54.0 ps) runs from the check stage of lane 0 into stage 4 of
-lane 1, where synthesis has merged equal registers of the lanes. The
-configuration staging, dump arbiter and event merge meet timing at both
-corners in this run. The test size keeps the full pipelines of the four
+The whole ``bk_corr`` at 4 slots per lane synthesized to 243,378 cells with
+78,294 registers and the 28 ``fakeram7_256x34`` of ``bk_code``. It is
+placed at 30% utilization with 8 µm halos, and ``make pnr`` took about 14
+minutes on 4 cores. Its worst WC setup path runs from the port
+``acq_code_restart`` into the code unit's acquisition register
+(``u_code.u_acq.following``, 35.6 ps). We also ran a path report between
+registers on the routed layout of that run, outside ``make pnr``. Its worst
+such path at WC (60.9 ps) runs from the check stage of lane 0 into stage 4
+of the same lane. In the earlier run at ``9b0227c`` that path (54.0 ps)
+ended in stage 4 of lane 1, where synthesis had merged equal registers of
+the lanes. The configuration staging, dump arbiter and event merge meet
+timing at both corners. The test size keeps the full pipelines of the four
 lanes but not the per-slot macros of the product, so the product-size
 ``bk_corr`` remains covered only by ``bk_corr_lane`` and ``bk_code``.
 
