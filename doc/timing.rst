@@ -46,7 +46,7 @@ registers. Layout keeps that latency equal to the tree that it builds, at
 every step from the floorplan on, and writes it into each stage's SDC as
 ``set_clock_latency -source`` with an early value (the soonest arrival, used
 for hold) and a late one (used for setup). In ``bk_acqq``, for example, these
-came to 97.2 ps and 187.4 ps. We made this change because an input that
+came to 100.8 ps and 191.2 ps. We made this change because an input that
 launched 50 ps after the ideal edge reached sinks whose clock arrived some
 400 ps later, and hold repair then had to fill that gap with buffers:
 ``bk_integ`` missed hold on 6,698 port-fed endpoints, by up to 316 ps, and
@@ -389,11 +389,14 @@ precomputed neighbours cost the 68,000 cells that made the second run worse.
 Both were taken out.
 
 The remaining groups of the earlier before-repair report had buffering as
-their planned fix. The stage 9 select of a lane is timed in the lane's
-layout below, where it closes. The stale update flags of the configuration
-block and the dump FIFO pop sit in the blocks that ``bk_corr`` shares between
-the lanes, and the CORDIC sign in ``bk_loop``, and none of these has a
-closed layout yet.
+their planned fix, and each of them now closes in a layout below. The stage
+9 select of a lane is timed in the layout of ``bk_corr_lane`` and the CORDIC
+sign in that of ``bk_loop``. The stale update flags of the configuration
+block and the dump FIFO pop sit in the blocks that ``bk_corr`` shares
+between the lanes, which only the whole ``bk_corr`` contains. That layout is
+at the test size of 4 slots per lane, so these two paths have not been laid
+out with the 28 slots per lane of the product, where the slot numbers that
+the configuration block compares are wider.
 
 
 Layout
@@ -492,16 +495,16 @@ while they ran.
      - equal
      - ``9b0227c``
    * - ``bk_acqq``
-     - 27,979
-     - 3,586
+     - 28,515
+     - 3,644
      - 4
-     - 148.6
-     - 24.0
-     - 686.5
-     - 24.7
+     - 135.0
+     - 22.7
+     - 680.2
+     - 19.6
      - 0
      - equal
-     - ``2c47fdd``
+     - ``5ca8feb``
    * - ``bk_loop``
      - 51,243
      - 6,034
@@ -547,16 +550,16 @@ while they ran.
      - equal
      - ``2c47fdd``
    * - ``bk_corr_lane`` (one lane)
-     - 77,689
-     - 10,976
+     - 77,686
+     - 10,972
      - 31
-     - 133.4
-     - 30.4
-     - 633.6
-     - 14.3
+     - 144.8
+     - 15.4
+     - 566.1
+     - 12.6
      - 0
      - equal
-     - ``f428248``
+     - ``5ca8feb``
    * - ``bk_acq`` (64 PEs)
      - 68,495
      - 9,655
@@ -569,16 +572,16 @@ while they ran.
      - equal
      - ``f428248``
    * - ``bk_corr`` (4 slots per lane)
-     - 312,042
-     - 45,439
+     - 313,995
+     - 45,725
      - 28
-     - 28.8
-     - 4.9
-     - 302.1
-     - 18.0
+     - 35.6
+     - 30.7
+     - 305.0
+     - 12.8
      - 0
      - equal
-     - ``9b0227c``
+     - ``5ca8feb``
 
 Every unit in the table closes: each is routed with no router violation, has
 no negative setup or hold slack at WC or BC, and is proved equal to the RTL
@@ -588,12 +591,14 @@ of ``bk_fe``, ``bk_host_regs``, ``bk_snap``, ``bk_acq`` and ``bk_acqq``,
 ``ebc3995`` that of ``bk_fe``, and ``2c47fdd`` that of ``bk_acqq``,
 ``bk_code``, ``bk_corr_lane`` (and so the whole ``bk_corr``),
 ``bk_host_dma``, ``bk_host_regs``, ``bk_integ`` and ``bk_lock``, with timing
-fixes and counter changes. The rows of ``bk_corr_lane`` and ``bk_corr`` are
-from before that last merge and have not been laid out at its RTL. Every
-other row is of the RTL that its unit has at ``2c47fdd``. Against the earlier
-runs, ``bk_acqq``, ``bk_loop``, ``bk_lock`` and ``bk_integ`` now close (they
-left 3, 4, 38 and 324 router violations), ``bk_meas`` takes far fewer hold
-buffers, and the whole ``bk_corr`` is laid out for the first time.
+fixes and counter changes. ``5ca8feb`` changed that of ``bk_acqq`` again (the
+requests dropped after a restart of their slot and the cancel of a handoff
+whose target is touched), and in other units only assertions, which
+synthesis does not read. Every row is therefore of the RTL that its unit
+has at ``5ca8feb``. Against the earlier runs, ``bk_acqq``, ``bk_loop``,
+``bk_lock`` and ``bk_integ`` now close (they left 3, 4, 38 and 324 router
+violations), ``bk_meas`` takes far fewer hold buffers, and the whole
+``bk_corr`` is laid out for the first time.
 
 Most units are laid out at the product size. ``bk_acq`` is laid out with a
 chain of 64 PEs, an eighth of the product chain, together with the full
@@ -690,9 +695,9 @@ latencies and hold buffers:
      - Late latency (ps)
      - Hold buffers
    * - ``bk_acqq``
-     - 97.2
-     - 187.4
-     - 1,336
+     - 100.8
+     - 191.2
+     - 1,500
    * - ``bk_loop``
      - 128.5
      - 237.0
@@ -710,15 +715,17 @@ latencies and hold buffers:
      - 196.9
      - 4,217
    * - ``bk_corr``
-     - 240.4
-     - 454.8
-     - 18,949
+     - 269.6
+     - 496.9
+     - 20,853
 
 The latencies are those that layout wrote into the SDC of the routed
 design, and the hold buffers are those that the flow's repair put in after
-the clock tree and after global routing. The early latency is the soonest
-arrival of the clock at the unit's registers, so a port is still taken to
-launch from the neighbour's register nearest the root. In the first runs
+the clock tree and after global routing. The rows of ``bk_acqq`` and
+``bk_corr`` are from their runs at ``5ca8feb`` in the layout table above.
+The early latency is the soonest arrival of the clock at the unit's
+registers, so a port is still taken to launch from the neighbour's register
+nearest the root. In the first runs
 with the new port clocks the extra hold step found no hold violation left
 in ``bk_acqq``, ``bk_loop`` and ``bk_integ``, so it was removed, and every
 run in the table was made without it.
@@ -730,15 +737,18 @@ in the extra step), and its worst WC setup slack rose from 15.5 ps to
 Whole correlator
 ~~~~~~~~~~~~~~~~
 
-The whole ``bk_corr`` at 4 slots per lane synthesized to 243,130 cells with
-78,290 registers and the 28 ``fakeram7_256x34`` of ``bk_code``. It was
-placed at 30% utilization with 8 µm halos and took about 25 minutes on 3
-cores. Its worst WC setup path runs from the port ``acq_code_index`` into
-the code unit's acquisition register (28.8 ps), and its worst path between
-registers (54.0 ps) runs from the check stage of lane 0 into stage 4 of
-lane 1, where synthesis has merged equal registers of the lanes. The
-configuration staging, dump arbiter and event merge meet timing at both
-corners in this run. The test size keeps the full pipelines of the four
+The whole ``bk_corr`` at 4 slots per lane synthesized to 243,378 cells with
+78,294 registers and the 28 ``fakeram7_256x34`` of ``bk_code``. It is
+placed at 30% utilization with 8 µm halos, and ``make pnr`` took about 14
+minutes on 4 cores. Its worst WC setup path runs from the port
+``acq_code_restart`` into the code unit's acquisition register
+(``u_code.u_acq.following``, 35.6 ps). We also ran a path report between
+registers on the routed layout of that run, outside ``make pnr``. Its worst
+such path at WC (60.9 ps) runs from the check stage of lane 0 into stage 4
+of the same lane. In the earlier run at ``9b0227c`` that path (54.0 ps)
+ended in stage 4 of lane 1, where synthesis had merged equal registers of
+the lanes. The configuration staging, dump arbiter and event merge meet
+timing at both corners. The test size keeps the full pipelines of the four
 lanes but not the per-slot macros of the product, so the product-size
 ``bk_corr`` remains covered only by ``bk_corr_lane`` and ``bk_code``.
 
