@@ -82,11 +82,13 @@ CI runs `.ci/run`, which installs its packages and calls `make lint`, `make elab
 `make test COVERAGE=1` (every bench once, built with coverage), then `make formal` and
 `make mutants` side by side, and `make coverage-report`. Benches whose builds are identical share
 one model, and the tests start longest first, by the times of `dv/test_times.tsv` (rewritten by
-`make test-times` from a coverage run). On 8 cores the whole run took 2,800 s (47 minutes)
-against an aim of half an hour: lint 24 s, elaboration 3 s, the test step 2,169 s, the proofs
-(310 s) and planted faults (589 s) side by side, and the report 8 s. A gate-level simulation
-shared the machine during that run. The tests alone hold 15,310 s of simulation, 32 minutes on 8
-cores, so the aim cannot be met without shorter top-level tests.
+`make test-times` from a coverage run). The top-level benches build their model with only the
+signals that the tests reach made public, which made them about four times faster
+(`dv/README.rst`, Speed). On 8 cores the whole run took 2,504 s (42 minutes), at commit `16c18ff`, against an aim of half an
+hour: lint 25 s, elaboration 4 s, the test step 1,169 s (216 passed and the 2 listed expected
+failures), the proofs (1,284 s) and planted faults (572 s, 28 killed and 2 equivalent) side by
+side, and the report 9 s. The job queue's bounded proof takes most of the proof step
+(`formal/README.rst`).
 The tools behind each target are listed in `tools/README.rst`.
 
 A release also passes these, which run outside CI (`doc/timing.rst`):
@@ -125,7 +127,7 @@ being read again. A long test marked so has not been run again.
 | The same at 45 dB-Hz (for information) | 0 in 10,861 dumps, earlier RTL | `make test-long BENCH=integ TESTCASE=integ_false_flags_45` |
 | After a 50 ms blockage at 45 dB-Hz the slave is invalid at its first degraded dump and re-locks within 30 dumps, default threshold words | 55 of 56 slaves invalid at once (slot 47 one dump late), re-locked after 12 to 16 dumps | `make test BENCH=integ TESTCASE=integ_blockage` |
 | The same at 40 dB-Hz (for information) | 33 of 56 invalid at once (2 not valid before it), re-locked after 4 to 58 dumps, earlier RTL | `make test-long BENCH=integ TESTCASE=integ_blockage_40` |
-| The 50 ms blockage end to end at the top level, 1,109,816 samples | @@RELOCK@@ | `make test-long BENCH=top_chain TESTCASE=slave_relock SEED=1` (and `SEED=11`) |
+| The 50 ms blockage end to end at the top level, 1,109,816 samples | the blockage placed 20 dumps after the slave's TRACK entry that the model predicts: the slave leaves TRACK exactly at its first fully blocked dump and is back in TRACK at the 14th clear dump at seed 11 (1,082,487 samples) and the 7th at seed 1 (1,086,363 samples), RTL and model equal on every dump, update, record and event, earlier RTL | `make test-long BENCH=top_chain TESTCASE=slave_relock SEED=1` (and `SEED=11`) |
 | Blockage end to end at the top level, partly blocked first dump (1 ms blockage, short code) | invalid one dump late, back in TRACK at the 11th clear dump | `make test BENCH=top_track TESTCASE=blockage_short` |
 | Blockage end to end at the top level, blockage from a code epoch, `LOSS_DUMPS` 8 | slave DEGRADED at the first blocked dump, LOST 7 dumps later, SEED at the 5th clear dump and TRACK at the 12th, master in TRACK throughout | `make test BENCH=top_acq TESTCASE=recovery_slave_blockage` |
 | Slips end to end at the top level (0.5, 1, 2 and 3 cycles on a tracking pair, 65 dB-Hz) | 4 of 4 flagged within two epochs, no flag in 11 clean epochs | `make test BENCH=top_track TESTCASE=slip_sizes` |
@@ -145,15 +147,17 @@ being read again. A long test marked so has not been run again.
 | A satellite that sets | requests every 8,320 samples, jobs in the order S R S S R S S R S, every reacquisition failed, all six software records written | `make test BENCH=top_acq TESTCASE=recovery_setting_satellite` |
 | Gap and pulse runs counted whether their events were queued or merged | with the event port held: 25 gap runs (5 events, 20 merged) and 28 pulse runs (8 events, 20 merged); at the top 65 gap and 163 pulse runs counted while the queue dropped events; window ends merged while the port is held, with every window published | `make test BENCH=fe TESTCASE=run_counts_merged` (and `window_events_held_back`), `make test BENCH=top_ingress TESTCASE=ingress_run_counts` |
 | Invariants at the top (one sample index per epoch, slave code phase equal to its master's, carrier phase equal to the sum of increments) | checked on every record of the mixed-mode, FIFO-gap, commit, restart and parity runs: 352 records and 325 carrier phases in `mixed_modes`, 21 carrier phases across 13 restarts in `restart_at_visit` | `make test BENCH=top_events` |
-| Clock 572.88 MHz at the slow corner, full size, every unit | @@SYNTH@@ | `make synth` |
-| Layout of each unit alone at 572.88 MHz, WC and BC | @@LAYOUT@@ | `make pnr`, `make equiv` |
+| Clock 572.88 MHz at the slow corner, full size, every unit | missed by 85 ps on the synthesis estimate at the final RTL, latest path in the acquisition head (`u_head.plan_left` to `u_head.segment_length`); 946,767 cells, 243,174 registers, 299 macros; before buffering the worst path misses by 1,825 ps. Two attempts with registers on the listed paths gave -35 and -79 ps on intermediate RTL (`doc/timing.rst`) | `make synth` |
+| Layout of each unit alone at 572.88 MHz, WC and BC | every run closes: `bk_fe`, `bk_host_dma`, `bk_host_regs`, `bk_snap`, `bk_meas`, `bk_acqq`, `bk_loop`, `bk_lock`, `bk_integ` and `bk_code` at the product size, one full `bk_corr` lane, a 64-PE `bk_acq` segment and the whole `bk_corr` at 4 slots per lane, each routed with no router violation, no negative setup or hold slack at WC or BC (least setup slack 35.6 ps at WC in the whole `bk_corr`, least hold slack 8.3 ps at BC in `bk_lock`) and proved equal to its RTL; the rows of RTL that changed since were run again; `bk_top` itself not laid out (`doc/timing.rst`) | `make pnr`, `make equiv` |
 | Gate level, test-size netlist | reset from unknown state passes (2,000 cycles watched, no unknown control output); the pair test `top_pair_dumps`, its stimulus recorded from the RTL and replayed on the netlist in the four-state simulator, passes: 5 pair dumps, each equal to the lane model's, 77 handshakes in step (525,241 cells, netlist of commit `9c4748a`'s RTL) | `make gate` |
-| Line and branch coverage, 90% each, over every bench that CI runs | @@COVERAGE@@ | `make coverage` |
+| Line and branch coverage, 90% each, over every bench that CI runs | lines 6,213 of 6,275 (99.0%), branches 2,471 of 2,542 (97.2%); all 82 cover points of the test plan reached | `make coverage` |
 
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_issues.txt`, where `make test` reports
-them as expected failures. This is not yet release 1.0: @@BLOCKERS@@
+them as expected failures. This is not yet release 1.0: the full-size synthesis misses the clock
+on its estimate (below), and `make synth` fails on that check. Every other release step has been
+run at the final RTL or, where a row says so, at the commit that `doc/timing.rst` gives.
 
 - A partly blocked dump that lies just under `POWER_DROP` enters the running means and raises the
   mean deviation, which can hide the fully blocked dump after it. `top_track blockage_short` goes
@@ -162,7 +166,7 @@ them as expected failures. This is not yet release 1.0: @@BLOCKERS@@
   deviation, and the mean deviation held on a suspect dump with two suspect dumps in a row counted
   as a drop); both gave 1.4 to 2.2 false flags per 10,000 clean dumps at 40 dB-Hz, against the
   target of under 1, so neither was adopted (`doc/integrity.rst`, Limits).
-@@RELOCKISSUE@@- The power tests start again at every change of integration and wait `2**DEV_SHIFT` dumps, so a
+- The power tests start again at every change of integration and wait `2**DEV_SHIFT` dumps, so a
   slot that has just switched to 20 periods is judged by the phase-lock average alone for 32 long
   dumps (640 ms on a 1 ms code). The 20-period recovery tests load a `DEV_SHIFT` of 1 to reach
   LOST within CI.
@@ -178,7 +182,17 @@ them as expected failures. This is not yet release 1.0: @@BLOCKERS@@
   degrees for 73,000 samples and never reached phase lock, with the RTL and the model in agreement.
   The specification gives no figure to test this against, and `slip_limit` runs on another
   satellite.
-@@SYNTHISSUE@@
+- At full size the synthesis estimate misses the clock by 85 ps at the final RTL, on a path in the
+  acquisition head (`u_head.plan_left` to `u_head.segment_length`). Two attempts registered the
+  listed paths (the handoff's trial subtraction, the event and parity flags into the register
+  block, the lock row's subtraction, a lane stage, the code parity flag and others) and gave -35
+  and -79 ps, and a run of nearly the same RTL missed by 88 ps on an untouched path of the
+  integrity tail, so the estimate moves by tens of picoseconds between runs. The estimate of the
+  whole reads about 30 ps worse than each unit's own figures, and several paths of `bk_acqq`,
+  `bk_host_dma`, `bk_integ`, `bk_lock`, `bk_loop` and `bk_meas` have less than that to spare. The
+  commit-ready path of the glue (-28.9 ps in the unit figures) is not registered, because that
+  would let a commit taken just before the queue's cancel decision miss the cancel, and the reset
+  fan-out and the correlator's registered event output still miss their port budgets.
 - Layout: every unit laid out alone closes at both corners with no router violation and is proved
   equal to its RTL (`doc/timing.rst`, which gives the commit of each run), but `bk_top` itself has
   not been laid out, and the whole correlator has been laid out at the test size only. The
