@@ -34,8 +34,8 @@ TIMEOUT_EXIT_CODES = {124, 137}
 RANDOM_STATE_ARGS = ["--x-assign", "unique", "--x-initial", "unique"]
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 # A bench that names its public signals is a large model, so its hot C++ is compiled for speed, not
-# size. The flag goes to the fast files alone: at -O2 the one-time initialization files took gcc
-# over twenty minutes each, where the default leaves them unoptimized.
+# size. The flag goes to the fast files alone, because at -O2 gcc spent over twenty minutes on one
+# of the one-time initialization files, which the default leaves unoptimized.
 NAMED_PUBLIC_OPT_FAST = "-O2"
 COVER_POINTS = ROOT / "dv" / "cover"
 HIDDEN_FROM_SIMULATOR = ("PYTEST_CURRENT_TEST", "COVERAGE")
