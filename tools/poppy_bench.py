@@ -10,6 +10,7 @@ dropped because the netlist has none, and timing checks are off.
 """
 
 import argparse
+import ast
 import os
 import shutil
 import subprocess
@@ -38,6 +39,29 @@ def gpi_environment():
         "GPI_USERS": f"{libpython};{cocotb_tools.config.pygpi_entry_point()}",
         "TOPLEVEL_LANG": "verilog",
     }, str(cocotb_tools.config.lib_name_path("vpi", "icarus"))
+
+
+def expected_assertions(bench, test):
+    """Scope endings of the assertions that a test fires on purpose, from EXPECTED_ASSERTIONS in its module."""
+    tree = ast.parse((bench.folder / f"{bench.test_module}.py").read_text())
+    for node in tree.body:
+        if isinstance(node, ast.Assign) and any(
+            isinstance(target, ast.Name) and target.id == "EXPECTED_ASSERTIONS" for target in node.targets
+        ):
+            return list(ast.literal_eval(node.value).get(test, []))
+    return []
+
+
+def failed_assertions(log):
+    """(line, scope) of every failed assertion; Poppy gives the scope on the line after the message."""
+    lines = log.read_text(errors="replace").splitlines()
+    failures = []
+    for index, line in enumerate(lines):
+        if ASSERTION_FAILED in line:
+            following = lines[index + 1] if index + 1 < len(lines) else ""
+            scope = following.split("Scope:", 1)[1].strip() if "Scope:" in following else ""
+            failures.append((line.strip(), scope))
+    return failures
 
 
 def run(bench, test, seed, work, vpi_library, base_env):
@@ -86,13 +110,19 @@ def run(bench, test, seed, work, vpi_library, base_env):
                 timeout=timeout, check=False,
             )
         except subprocess.TimeoutExpired:
-            return benchlib.Outcome(bench.name, test, "timeout", f"over {timeout} s", log)
+            return benchlib.Outcome(bench.name, test, "timeout", f"over {timeout} s", log), False
     status, detail = benchlib.read_results(run_dir / "results.xml", test)
-    failed_assertions = [line for line in log.read_text(errors="replace").splitlines() if ASSERTION_FAILED in line]
-    if failed_assertions and status == "passed":
+    expected = expected_assertions(bench, test)
+    failures = failed_assertions(log)
+    unexpected = [(line, scope) for line, scope in failures if not any(scope.endswith(end) for end in expected)]
+    missing = [end for end in expected if not any(scope.endswith(end) for _, scope in failures)]
+    if unexpected and status == "passed":
         status = "failed"
-        detail = f"{len(failed_assertions)} assertion failures, first: {failed_assertions[0].strip()}"
-    return benchlib.Outcome(bench.name, test, status, detail, log)
+        detail = f"{len(unexpected)} assertion failures, first: {unexpected[0][0]} in {unexpected[0][1] or 'no scope'}"
+    elif missing and status == "passed":
+        status = "failed"
+        detail = f"expected assertion did not fail: {', '.join(missing)}"
+    return benchlib.Outcome(bench.name, test, status, detail, log), bool(expected)
 
 
 def main():
@@ -119,8 +149,10 @@ def main():
         )
 
     failures = 0
-    for outcome in outcomes:
-        reason = issues.get((outcome.bench, outcome.test))
+    for outcome, expects_assertions in outcomes:
+        # A test that fires assertions on purpose is judged here alone, since the known issues list the
+        # two-state runs, where such a test cannot hold a signal unknown
+        reason = None if expects_assertions else issues.get((outcome.bench, outcome.test))
         label = outcome.status.upper()
         if reason is not None:
             label += " (known issue)"
