@@ -191,6 +191,7 @@ module bk_acq_results
       .DEPTH(RESULT_BINS)
   ) u_file (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (result_req_valid),
       .raddr(result_req_bin),
       .rdata(read_word),

@@ -266,6 +266,7 @@ module bk_acqq_requests
       .DEPTH(SLOTS)
   ) u_request_words (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (take_ok),
       .raddr(pending_index),
       .rdata(read_request),
@@ -279,6 +280,7 @@ module bk_acqq_requests
       .DEPTH(SLOTS)
   ) u_configs (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (take_ok),
       .raddr(pending_index),
       .rdata(read_kept),

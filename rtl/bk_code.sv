@@ -180,6 +180,7 @@ module bk_code
         .DEPTH(CODE_WORDS_PER_LANE)
     ) u_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (ram_en[l]),
         .we   (ram_we[l]),
         .addr (ram_addr[l]),

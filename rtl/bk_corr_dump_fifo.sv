@@ -49,6 +49,7 @@ module bk_corr_dump_fifo #(
       .DEPTH(DEPTH)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (pop),
       .raddr(read_ptr),
       .rdata(pop_data),

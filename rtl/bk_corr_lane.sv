@@ -121,6 +121,7 @@ module bk_corr_lane
       .CFG(CFG)
   ) u_tables (
       .clk              (clk),
+      .rst_n            (rst_n),
       .read             (visit0),
       .read_offset      (offset0),
       .entry_write      (entry_write),

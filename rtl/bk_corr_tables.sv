@@ -13,6 +13,7 @@ module bk_corr_tables
     localparam int unsigned RESTART_W      = $bits(restart_entry_t) + 1
 ) (
     input  logic                         clk,
+    input  logic                         rst_n,
     input  logic                         read,
     input  logic         [   SLOT_W-1:0] read_offset,
     input  entry_write_t                 entry_write,
@@ -39,6 +40,7 @@ module bk_corr_tables
       .DEPTH(SLOTS_PER_LANE)
   ) u_state (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (read),
       .raddr(addr),
       .rdata(state_rdata),
@@ -52,6 +54,7 @@ module bk_corr_tables
       .DEPTH(SLOTS_PER_LANE)
   ) u_config (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (read),
       .raddr(addr),
       .rdata(config_rdata),
@@ -66,6 +69,7 @@ module bk_corr_tables
       .DEPTH(SLOTS_PER_LANE / 2)
   ) u_shadow_even (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (read && !read_offset[0]),
       .raddr(PAIR_ADDR_W'(read_offset >> 1)),
       .rdata(shadow_even_rdata),
@@ -79,6 +83,7 @@ module bk_corr_tables
       .DEPTH(SLOTS_PER_LANE / 2)
   ) u_shadow_odd (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (read),
       .raddr(PAIR_ADDR_W'(read_offset >> 1)),
       .rdata(shadow_odd_rdata),
@@ -92,6 +97,7 @@ module bk_corr_tables
       .DEPTH(SLOTS_PER_LANE)
   ) u_update (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (read),
       .raddr(addr),
       .rdata(update_rdata),
@@ -105,6 +111,7 @@ module bk_corr_tables
       .DEPTH(SLOTS_PER_LANE)
   ) u_restart (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (read),
       .raddr(addr),
       .rdata(restart_rdata),

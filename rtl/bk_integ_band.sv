@@ -126,6 +126,7 @@ module bk_integ_band
       .DEPTH(RAM_DEPTH)
   ) u_phase_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (ram_re),
       .raddr(ram_raddr),
       .rdata(ram_rdata),

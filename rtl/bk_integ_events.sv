@@ -185,6 +185,7 @@ module bk_integ_events
       .DEPTH(DEPTH)
   ) u_queue_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (ram_read),
       .raddr(read_ptr),
       .rdata(ram_rdata),

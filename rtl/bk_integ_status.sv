@@ -92,6 +92,7 @@ module bk_integ_status
       .DEPTH(SLOTS)
   ) u_live_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (read_any),
       .raddr(granted_slot[SLOT_INDEX_W-1:0]),
       .rdata(live_word),
@@ -105,6 +106,7 @@ module bk_integ_status
       .DEPTH(SLOTS)
   ) u_copy_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (read_any),
       .raddr(granted_slot[SLOT_INDEX_W-1:0]),
       .rdata(copy_word),

@@ -131,6 +131,7 @@ module bk_lock_nav
       .DEPTH(DEPTH)
   ) u_symbol_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (ram_re),
       .raddr(ram_raddr),
       .rdata(ram_rdata),

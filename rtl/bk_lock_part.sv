@@ -190,6 +190,7 @@ module bk_lock_part
       .DEPTH(SLOTS)
   ) u_row_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (issue_valid && rst_n),
       .raddr(issue.slot[SLOT_INDEX_W-1:0]),
       .rdata(read_row),

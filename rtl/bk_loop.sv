@@ -213,6 +213,7 @@ module bk_loop
       .DEPTH(RAM_DEPTH)
   ) u_state_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (state_re),
       .raddr(state_raddr),
       .rdata(state_rdata),

@@ -143,6 +143,7 @@ module bk_meas
         .DEPTH(SLOTS_PER_LANE)
     ) u_bank (
         .clk  (clk),
+        .rst_n(rst_n),
         .re   (snap_read && snap_lane == LANE_W'(l)),
         .raddr(snap_offset),
         .rdata(bank_data[l]),

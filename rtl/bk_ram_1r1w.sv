@@ -3,11 +3,15 @@
 // Read data appears in the cycle after re and holds until the next read. A read and a write of one
 // address in the same cycle return the old data.
 module bk_ram_1r1w #(
-    parameter  int unsigned WIDTH  = 32,
-    parameter  int unsigned DEPTH  = 32,
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 32,
+    // Cycles after the owner's reset ends in which the controls may still be unknown. The owner's
+    // controls come from reset flops, and the margin covers a reset stage or pipeline behind rst_n.
+    parameter int unsigned SETTLE_CYCLES = 8,
     localparam int unsigned ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
+    input  logic              rst_n,  // for the checks only
     input  logic              re,
     input  logic [ADDR_W-1:0] raddr,
     output logic [ WIDTH-1:0] rdata,
@@ -69,8 +73,9 @@ module bk_ram_1r1w #(
   endtask
 `endif
 
-  // The wrapper has no reset, so its checks start at the first edge with known controls, which
-  // is the owner's reset at the latest. From then on an unknown control fails.
+  // The checks below start at the first edge with known controls, which is the owner's reset at
+  // the latest, and from then on an unknown control fails. A RAM whose controls never become known
+  // would not start them, so a_controls_known_after_reset also counts from the end of the reset.
   logic checks_armed;
 
   initial checks_armed = 1'b0;
@@ -104,6 +109,38 @@ module bk_ram_1r1w #(
   endproperty
   a_controls_known :
   assert property (p_controls_known);
+
+  // Cycles since the end of the owner's reset, counted only once a reset has been seen, because a
+  // bench may run the clock before its first reset
+  logic        reset_seen;
+  int unsigned cycles_after_reset;
+
+  initial begin
+    reset_seen = 1'b0;
+    cycles_after_reset = 0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+      cycles_after_reset <= 0;
+    end else if (reset_seen && cycles_after_reset < SETTLE_CYCLES) begin
+      cycles_after_reset <= cycles_after_reset + 1;
+    end
+  end
+
+  property p_controls_known_after_reset;
+    @(posedge clk) disable iff (!rst_n)
+    reset_seen && cycles_after_reset >= SETTLE_CYCLES |-> !$isunknown(
+        {re, we}
+    ) && (!re || !$isunknown(
+        raddr
+    )) && (!we || !$isunknown(
+        waddr
+    ));
+  endproperty
+  a_controls_known_after_reset :
+  assert property (p_controls_known_after_reset);
 `endif
 
 endmodule

@@ -328,6 +328,7 @@ module bk_snap
       .DEPTH(CAPTURE_WORDS)
   ) u_capture (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (store || read_en),
       .we   (store),
       .addr (store ? word_addr : read_addr),

@@ -4,11 +4,13 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.types import Logic
 
 from tbutil import start_from_random_state, watchdog
 
 WATCHDOG_CYCLES = 50_000
+RESET_CYCLES = 4
 
 
 class Sizes:
@@ -19,12 +21,16 @@ class Sizes:
         self.depth_1r1w = int(dut.DEPTH_1R1W.value)
 
 
-async def start(dut):
-    await start_from_random_state(dut, ["clk"], [])
+async def start(dut, unknown=()):
+    """Resets the RAMs' checks with every control low, or the named ones unknown, and releases the reset."""
+    await start_from_random_state(dut, ["clk"], ["rst_n"])
     for name in ("en", "we", "re_2p", "we_2p", "flip_1rw", "flip_1r1w"):
-        getattr(dut, name).value = 0
+        getattr(dut, name).value = Logic("X") if name in unknown else 0
     Clock(dut.clk, 10, unit="ns").start(start_high=False)
     cocotb.start_soon(watchdog(dut.clk, WATCHDOG_CYCLES))
+    await ClockCycles(dut.clk, RESET_CYCLES)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
     await FallingEdge(dut.clk)
     return Sizes(dut)
 

@@ -8,6 +8,7 @@ module ram_harness #(
     localparam int unsigned ADDR_1R1W_W = $clog2(DEPTH_1R1W)
 ) (
     input  logic                   clk,
+    input  logic                   rst_n,
     input  logic                   en,
     input  logic                   we,
     input  logic [ ADDR_1RW_W-1:0] addr,
@@ -30,6 +31,7 @@ module ram_harness #(
       .DEPTH(DEPTH_1RW)
   ) u_ram_1rw (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (en),
       .we   (we),
       .addr (addr),
@@ -42,6 +44,7 @@ module ram_harness #(
       .DEPTH(DEPTH_1R1W)
   ) u_ram_1r1w (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (re_2p),
       .raddr(raddr_2p),
       .rdata(rdata_2p),
