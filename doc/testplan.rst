@@ -32,6 +32,13 @@ Unit benches
      - The bench's clock runs before its reset, so every assertion, the RAM wrappers' among them,
        meets unknown state before the reset. Run by ``make formal``.
      - ``acqq``
+   * - ``controls_unknown_after_reset`` on the four-state simulator
+     - The enable of the one-port RAM and the write enable of the 1R1W RAM are held unknown from
+       power-up, through the reset and after it. Neither wrapper starts its first checks, and
+       ``a_controls_known_after_reset`` of each fails from the 9th rising edge after the reset ends
+       (8 settle cycles). No other assertion may fail. Run by ``make test-4state BENCH=ram``. On
+       Verilator the enables read as 0, so the test fails there and is a known issue.
+     - ``ram``
 
 Top level: acquisition, handoff and recovery
 --------------------------------------------
