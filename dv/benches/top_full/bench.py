@@ -7,6 +7,7 @@ BENCH = {
     "parameters": {"SLOTS_PER_LANE": 28},
     "test_module": "test_top_full",
     "defines": {},
+    "public": "../top_chain/bk_chain_tb.vlt",
     "long_tests": ["update_latency"],
     "python_paths": ["../top_chain"],
     "timeout": 1500,
