@@ -5,8 +5,9 @@
 module bk_ram_1r1w #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 32,
-    // Cycles after the owner's reset ends in which the controls may still be unknown. The owner's
-    // controls come from reset flops, and the margin covers a reset stage or pipeline behind rst_n.
+    // Cycles after the owner's reset ends in which the controls may still be unknown. Owners drive
+    // them from reset flops or gate them with the reset, and the margin covers an owner whose logic
+    // leaves reset a few cycles after rst_n, behind a reset stage or a short pipeline.
     parameter int unsigned SETTLE_CYCLES = 8,
     localparam int unsigned ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
