@@ -208,8 +208,10 @@ run at the final RTL or, where a row says so, at the commit that `doc/timing.rst
   (`formal/README.rst`). Two jobs that both hand off do not fit in that depth. The lane entry proof
   is bounded (depth 40 for restarts and updates, 25 for commits), and the pair commit property
   runs in simulation only.
-- The RAM wrappers' checks start at the first clock edge whose controls are known, so a RAM whose
-  controls never become known is not flagged by them.
+- A RAM whose controls never become known is flagged only on the four-state simulator, by each
+  wrapper's check that its controls are known from 8 cycles after its owner's reset ends. Verilator
+  keeps two states and cannot hold a control unknown, so `ram controls_unknown_after_reset` fails
+  there and is listed as a known failure, and `make test-4state BENCH=ram` runs it.
 - A master that finds secondary-code sync on the short test code loses most of its next dump,
   because the update that turns the wipe on applies 256 samples into a 635-sample dump. On a 1 ms
   code this is 1.3% of the dump.
@@ -222,9 +224,6 @@ run at the final RTL or, where a row says so, at the commit that `doc/timing.rst
   configuration tables; the state, update and restart tables are flipped in the bk_corr bench only.
 - The loop coefficient format cannot hold PLL bandwidths above about 110 Hz at a 31 us
   integration, nor relative-loop bandwidths above about 58 Hz at the short code's dump period.
-- `top_full` still builds with every signal visible to the tests. Built with the chain harness's
-  short list of public signals, its short latency test stopped on a RAM wrapper's address check at
-  3 ns, before the wrapper checks waited for known controls; that build has not been tried since.
 - The named test of planted faults M003, M014, M017, M019, M020, M022, M023 and M025 was changed
   after their first run, because the broad test drawn with them did not reach their line. M022 was
   changed again when commits that a visit holds made the pair test miss it. M007 and M015 are
