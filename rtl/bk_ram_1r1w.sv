@@ -113,26 +113,28 @@ module bk_ram_1r1w #(
 
   // Cycles since the end of the owner's reset, counted only once a reset has been seen, because a
   // bench may run the clock before its first reset
-  logic        reset_seen;
-  int unsigned cycles_after_reset;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 2);
+
+  logic                reset_seen;
+  logic [SETTLE_W-1:0] cycles_after_reset;
 
   initial begin
     reset_seen = 1'b0;
-    cycles_after_reset = 0;
+    cycles_after_reset = '0;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reset_seen <= 1'b1;
-      cycles_after_reset <= 0;
-    end else if (reset_seen && cycles_after_reset < SETTLE_CYCLES) begin
-      cycles_after_reset <= cycles_after_reset + 1;
+      cycles_after_reset <= '0;
+    end else if (reset_seen && 32'(cycles_after_reset) < SETTLE_CYCLES) begin
+      cycles_after_reset <= cycles_after_reset + SETTLE_W'(1);
     end
   end
 
   property p_controls_known_after_reset;
     @(posedge clk) disable iff (!rst_n)
-    reset_seen && cycles_after_reset >= SETTLE_CYCLES |-> !$isunknown(
+    reset_seen && 32'(cycles_after_reset) >= SETTLE_CYCLES |-> !$isunknown(
         {re, we}
     ) && (!re || !$isunknown(
         raddr
