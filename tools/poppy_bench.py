@@ -2,7 +2,8 @@
 """Runs the cocotb benches on Poppy, which simulates in four states, and judges them by their results files.
 
 Poppy exits 0 even when a cocotb test fails, so every verdict comes from results.xml. It also reports a
-failed concurrent assertion only as an error line in its log, so a log with such a line fails the test.
+failed concurrent assertion only as an error line in its log, so a log with such a line fails the test,
+unless the test names that assertion in EXPECTED_ASSERTIONS.
 The selection follows BENCH and TESTCASE as make test does; Verilator's own build options of a bench
 are not used. With GATE_NETLIST_LIST set to a file list (packages, cell models, macro models and a
 netlist of the bench's top), the design's RTL is replaced by that list, the top's parameters are
