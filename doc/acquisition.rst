@@ -201,6 +201,12 @@ address ``a_q = (2 x (HS + q x NUM_PE)) mod 65536`` and is ``N + 2(Hq - 1)``
 samples long. For example the search of the targets (H = 2,046 on 512 PEs)
 has four passes per bin of 512, 512, 512 and 510 hypotheses.
 
+The head works out each segment over two cycles and then offers it, so the
+first segment of a job is offered three cycles after the job is taken (or
+after the code copy ends). The replay holds two segments, so later segments
+are offered well before they are needed and the extra cycle adds nothing to
+a pass.
+
 Code stream
 ~~~~~~~~~~~
 

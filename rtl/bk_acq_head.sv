@@ -78,8 +78,9 @@ module bk_acq_head
     HEAD_COPY_SETTLE = 3'd2,
     HEAD_COPY_WAIT   = 3'd3,
     HEAD_PLAN        = 3'd4,
-    HEAD_OFFER       = 3'd5,
-    HEAD_DRAIN       = 3'd6
+    HEAD_LENGTH      = 3'd5,
+    HEAD_OFFER       = 3'd6,
+    HEAD_DRAIN       = 3'd7
   } head_e;
 
   head_e state;
@@ -135,6 +136,7 @@ module bk_acq_head
   logic plan_bin_last;
   logic plan_job_last;
   logic [HYP_W-1:0] plan_active;
+  logic [LENGTH_W-1:0] plan_extension;
 
   logic queue_full;
   logic queue_push;
@@ -167,7 +169,8 @@ module bk_acq_head
             state <= HEAD_PLAN;
           end
         end
-        HEAD_PLAN: state <= HEAD_OFFER;
+        HEAD_PLAN: state <= HEAD_LENGTH;
+        HEAD_LENGTH: state <= HEAD_OFFER;
         HEAD_OFFER: begin
           if (queue_push) begin
             state <= plan_job_last ? HEAD_DRAIN : HEAD_PLAN;
@@ -183,7 +186,8 @@ module bk_acq_head
     end
   end
 
-  // The plan walks bins and passes; HEAD_PLAN works out the segment that HEAD_OFFER then offers
+  // The plan walks bins and passes. HEAD_PLAN sizes the pass and HEAD_LENGTH adds the code length,
+  // because the compare, select and add did not fit one cycle; HEAD_OFFER then offers the segment.
   always_ff @(posedge clk) begin
     if (search_valid && search_ready) begin
       plan_bin       <= '0;
@@ -197,8 +201,10 @@ module bk_acq_head
       plan_job_last <= plan_left <= PASS_HYPS && plan_bin == BIN_W'(job.bin_count - 1'b1);
       segment_start <= plan_address;
       segment_freq <= (plan_freq << 2) + plan_freq;
-      segment_length <= total_length +
-          (plan_left > PASS_HYPS ? LENGTH_W'(2 * (NUM_PE - 1)) : LENGTH_W'({plan_left - 1'b1, 1'b0}));
+      plan_extension <= plan_left > PASS_HYPS ? LENGTH_W'(2 * (NUM_PE - 1)) :
+          LENGTH_W'({plan_left - 1'b1, 1'b0});
+    end else if (state == HEAD_LENGTH) begin
+      segment_length <= total_length + plan_extension;
     end else if (queue_push) begin
       if (plan_bin_last) begin
         plan_bin       <= plan_bin + 1'b1;
@@ -384,7 +390,7 @@ module bk_acq_head
 
   property p_bin_done_inside_search;
     @(posedge clk) disable iff (!rst_n) bin_done |-> state == HEAD_OFFER || state == HEAD_PLAN ||
-        state == HEAD_DRAIN;
+        state == HEAD_LENGTH || state == HEAD_DRAIN;
   endproperty
   a_bin_done_inside_search :
   assert property (p_bin_done_inside_search);
