@@ -77,4 +77,5 @@ fi
 if [ -n "$units" ]; then
   python3 "$repo/tools/unit_report.py" "$log" "$out_dir/units.rpt" || status=1
 fi
+python3 "$repo/tools/slack_report.py" "$log" "$out_dir/slack.rpt" || status=1
 exit $status

@@ -43,7 +43,7 @@ synthesize -stages $out_dir/stages
 report_cell_usage
 report_results
 report_memories
-report_estimate -path_count 2
+report_estimate -path_count 4
 report_checks -path_delay max -group_path_count 5
 report_checks -path_delay min -group_path_count 3
 report_wns -max
@@ -51,6 +51,11 @@ report_tns -max
 report_wns -min
 
 write_netlist $out_dir/$top.v
+
+# Endpoint list for slack_report.py, between markers that it looks for
+puts "BEGIN ENDPOINTS"
+report_checks -path_delay max -format end -digits 1 -slack_max 100 -group_path_count 200000
+puts "END ENDPOINTS"
 
 # These slacks take ideal clocks and unbuffered wide nets, so synth.sh judges by FLOW-040 instead
 puts "report_checks worst setup slack before repair: [worst_slack -max] ps"
