@@ -137,6 +137,9 @@ module bk_acq_head
   logic plan_job_last;
   logic [HYP_W-1:0] plan_active;
   logic [LENGTH_W-1:0] plan_extension;
+  logic [HYP_W-1:0] next_left;
+  logic [CAPTURE_ADDR_W-1:0] next_address;
+  logic [CARR_FREQ_W-1:0] next_freq;
 
   logic queue_full;
   logic queue_push;
@@ -188,6 +191,8 @@ module bk_acq_head
 
   // The plan walks bins and passes. HEAD_PLAN sizes the pass and HEAD_LENGTH adds the code length,
   // because the compare, select and add did not fit one cycle; HEAD_OFFER then offers the segment.
+  // The plan's next values are also summed in HEAD_PLAN, so the push from the replay's ready only
+  // loads registers.
   always_ff @(posedge clk) begin
     if (search_valid && search_ready) begin
       plan_bin       <= '0;
@@ -203,6 +208,9 @@ module bk_acq_head
       segment_freq <= (plan_freq << 2) + plan_freq;
       plan_extension <= plan_left > PASS_HYPS ? LENGTH_W'(2 * (NUM_PE - 1)) :
           LENGTH_W'({plan_left - 1'b1, 1'b0});
+      next_left <= plan_left - PASS_HYPS;
+      next_address <= plan_address + PASS_STRIDE;
+      next_freq <= plan_freq + job.bin_step;
     end else if (state == HEAD_LENGTH) begin
       segment_length <= total_length + plan_extension;
     end else if (queue_push) begin
@@ -210,11 +218,11 @@ module bk_acq_head
         plan_bin       <= plan_bin + 1'b1;
         plan_left      <= job.hyp_count;
         plan_address   <= CAPTURE_ADDR_W'({job.hyp_start, 1'b0});
-        plan_freq      <= plan_freq + job.bin_step;
+        plan_freq      <= next_freq;
         plan_bin_first <= 1'b1;
       end else begin
-        plan_left      <= plan_left - PASS_HYPS;
-        plan_address   <= plan_address + PASS_STRIDE;
+        plan_left      <= next_left;
+        plan_address   <= next_address;
         plan_bin_first <= 1'b0;
       end
     end
