@@ -130,15 +130,27 @@ module bk_host_dma_ring
   end
 
   // Drops and pulses
+  // Both sums are formed from the count alone, so the late drop flags, which come through the
+  // enable and the arbiter, only select one.
+  logic [31:0] drop_plus_one;
+  logic [31:0] drop_plus_two;
+
+  assign drop_plus_one = drop_count + 32'd1;
+  assign drop_plus_two = drop_count + 32'd2;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_count <= '0;
       advanced   <= 1'b0;
       dropped    <= 1'b0;
     end else begin
-      drop_count <= drop_count + 32'(take_drop) + 32'(response_drop);
-      advanced   <= advance;
-      dropped    <= take_drop || response_drop;
+      if (take_drop && response_drop) begin
+        drop_count <= drop_plus_two;
+      end else if (take_drop || response_drop) begin
+        drop_count <= drop_plus_one;
+      end
+      advanced <= advance;
+      dropped  <= take_drop || response_drop;
     end
   end
 
