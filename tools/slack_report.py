@@ -16,6 +16,7 @@ from pathlib import Path
 LIMIT_PS = 100.0
 NEAR_PS = 50.0
 
+LATEST = re.compile(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?),")
 VERDICT = re.compile(r"\[FLOW-040\].*the clock of ([0-9.]+) ps is (met|missed) (?:with|by) ([0-9.]+) ps")
 MODULE = re.compile(r"^Module (\S+): period ([0-9.]+)")
 ESTIMATE_PATH = re.compile(
@@ -42,28 +43,31 @@ INNER_UNITS = {("bk_corr", "u_code"): "bk_code"}
 
 
 def register_group(pin):
-    """Register or port name without bit index, cell suffix and pin."""
-    name = re.sub(r"/[A-Za-z0-9_]+$", "", pin)
-    name = re.sub(r"\$_[A-Za-z0-9_]+_$", "", name)
+    """Register, macro pin or port name without bit index, cell suffix and register pin."""
+    name = pin
+    if "$_" in name:
+        name = re.sub(r"/[A-Za-z0-9_]+$", "", name)
+        name = re.sub(r"\$_[A-Za-z0-9_]+_$", "", name)
     name = re.sub(r"\[\d+\]$", "", name)
-    return name
+    return re.sub(r"(\bg_[A-Za-z0-9_]+)\[\d+\]", r"\1[*]", name)
 
 
 def split_unit(name):
-    """Unit of a hierarchical name at bk_top, and the name inside it."""
-    parts = name.split(".")
-    if parts[0] not in UNITS:
+    """Unit of a hierarchical name at bk_top ('/' between kept modules), and the name inside it."""
+    parts = name.split("/")
+    if len(parts) == 1 or parts[0] not in UNITS:
         return "bk_top", name
     unit = UNITS[parts[0]]
     rest = parts[1:]
-    if rest and (unit, rest[0]) in INNER_UNITS:
+    if len(rest) > 1 and (unit, rest[0]) in INNER_UNITS:
         unit = INNER_UNITS[(unit, rest[0])]
         rest = rest[1:]
-    return unit, ".".join(rest) if rest else "(port)"
+    return unit, "/".join(rest)
 
 
 def read_log(text):
     verdict = None
+    latest = None
     estimates = []
     endpoints = []
     module = None
@@ -85,6 +89,10 @@ def read_log(text):
             elif line.strip():
                 bad.append(line)
             continue
+        found = LATEST.search(line)
+        if found:
+            latest = (found.group(1), found.group(2))
+            continue
         found = VERDICT.search(line)
         if found:
             slack = float(found.group(3))
@@ -97,7 +105,7 @@ def read_log(text):
         found = ESTIMATE_PATH.match(line)
         if found and module is not None:
             estimates.append((module, found.group(1), found.group(2), float(found.group(6))))
-    return verdict, estimates, endpoints, (seen_begin and seen_end), bad
+    return verdict, latest, estimates, endpoints, (seen_begin and seen_end), bad
 
 
 def histogram(slacks, bin_ps):
@@ -132,7 +140,7 @@ def main():
         return 2
     log, out = Path(sys.argv[1]), Path(sys.argv[2])
     bin_ps = float(sys.argv[3]) if len(sys.argv) == 4 else 50.0
-    verdict, estimates, endpoints, complete, bad = read_log(log.read_text())
+    verdict, latest, estimates, endpoints, complete, bad = read_log(log.read_text())
 
     failures = []
     if verdict is None:
@@ -148,7 +156,10 @@ def main():
             print(f"FAIL: {failure} in {log}", file=sys.stderr)
         return 1
 
-    text = [f"Clock verdict (FLOW-040): period {verdict[0]:.1f} ps, slack {verdict[1]:.1f} ps", ""]
+    text = [f"Clock verdict (FLOW-040): period {verdict[0]:.1f} ps, slack {verdict[1]:.1f} ps"]
+    if latest is not None:
+        text.append(f"  latest path of the whole (FLOW-046): {latest[0]} -> {latest[1]}")
+    text.append("")
 
     # The estimate of the layout, by module
     near = [row for row in estimates if row[3] < LIMIT_PS]
