@@ -123,11 +123,14 @@ module bk_meas_epoch
             period_high <= epoch_period[31:HALF_W];
             state <= EPOCH_SEEK_TEST;
           end
+          // The step is summed in the test cycle, so that the epoch index only ever loads a
+          // register and the high sum has one destination
           EPOCH_SEEK_TEST: begin
+            next_stepped <= stepped_index;
             state <= ahead ? EPOCH_WAIT : EPOCH_SEEK_STEP;
           end
           EPOCH_SEEK_STEP: begin
-            epoch_index <= stepped_index;
+            epoch_index <= next_stepped;
             state <= EPOCH_SEEK_DIFF;
           end
           EPOCH_WAIT: begin
