@@ -53,8 +53,13 @@ module bk_acq_pe
   logic latch;
   logic latch_last;
 
-  assign term_i = code_q[0].chip ? -TERM_W'(sample_q.i) : TERM_W'(sample_q.i);
-  assign term_q = code_q[0].chip ? -TERM_W'(sample_q.q) : TERM_W'(sample_q.q);
+  // The sample times the code is formed from the upstream registers and registered beside
+  // sample_q and code_q[0], so that the sums' adders start from flops rather than from the code
+  // chip's fan-out and the negation
+  always_ff @(posedge clk) begin
+    term_i <= code_in.chip ? -TERM_W'(sample_in.i) : TERM_W'(sample_in.i);
+    term_q <= code_in.chip ? -TERM_W'(sample_in.q) : TERM_W'(sample_in.q);
+  end
 
   always_ff @(posedge clk) begin
     if (code_q[0].valid) begin
