@@ -168,6 +168,8 @@ def main():
                 f"{LIMIT_PS:.0f} ps, {sum(1 for row in estimates if row[3] < NEAR_PS)} below "
                 f"{NEAR_PS:.0f} ps")
     text.append(f"  worst {worst[3]:.1f} ps in {worst[0]}, {worst[1]} -> {worst[2]}")
+    text.append(f"Histogram of the estimate paths below {LIMIT_PS:.0f} ps, bins of {bin_ps:.0f} ps")
+    text += histogram([row[3] for row in near], bin_ps)
     text.append(f"  {'module':14s} {'worst':>9s} {'paths':>6s}  start -> end")
     text += grouped((module, register_group(start), register_group(end), slack)
                     for module, start, end, slack in near)
