@@ -191,8 +191,17 @@ module bk_acq_head
 
   // The plan walks bins and passes. HEAD_PLAN sizes the pass and HEAD_LENGTH adds the code length,
   // because the compare, select and add did not fit one cycle; HEAD_OFFER then offers the segment.
-  // The plan's next values are also summed in HEAD_PLAN, so the push from the replay's ready only
-  // loads registers.
+  // The pass extension and the plan's next values are summed every cycle from the plan, which
+  // holds still for at least a cycle before each is read, so the push from the replay's ready
+  // only loads registers and the state decode does not fan out to them.
+  always_ff @(posedge clk) begin
+    plan_extension <= plan_left > PASS_HYPS ? LENGTH_W'(2 * (NUM_PE - 1)) :
+        LENGTH_W'({plan_left - 1'b1, 1'b0});
+    next_left <= plan_left - PASS_HYPS;
+    next_address <= plan_address + PASS_STRIDE;
+    next_freq <= plan_freq + job.bin_step;
+  end
+
   always_ff @(posedge clk) begin
     if (search_valid && search_ready) begin
       plan_bin       <= '0;
@@ -201,16 +210,11 @@ module bk_acq_head
       plan_freq      <= search_job.center_freq - search_job.capture_freq;
       plan_bin_first <= 1'b1;
     end else if (state == HEAD_PLAN) begin
-      plan_active <= plan_left > PASS_HYPS ? PASS_HYPS : plan_left;
+      plan_active   <= plan_left > PASS_HYPS ? PASS_HYPS : plan_left;
       plan_bin_last <= plan_left <= PASS_HYPS;
       plan_job_last <= plan_left <= PASS_HYPS && plan_bin == BIN_W'(job.bin_count - 1'b1);
       segment_start <= plan_address;
-      segment_freq <= (plan_freq << 2) + plan_freq;
-      plan_extension <= plan_left > PASS_HYPS ? LENGTH_W'(2 * (NUM_PE - 1)) :
-          LENGTH_W'({plan_left - 1'b1, 1'b0});
-      next_left <= plan_left - PASS_HYPS;
-      next_address <= plan_address + PASS_STRIDE;
-      next_freq <= plan_freq + job.bin_step;
+      segment_freq  <= (plan_freq << 2) + plan_freq;
     end else if (state == HEAD_LENGTH) begin
       segment_length <= total_length + plan_extension;
     end else if (queue_push) begin
