@@ -190,6 +190,8 @@ module bk_integ_band
   logic signed [31:0] band_one;
   logic [2:0] product_index;
   logic [23:0] partial;
+  logic [15:0] chunk;
+  logic [7:0] ratio_byte;
   logic [63:0] addend;
   logic [63:0] product;
   logic low_carry;
@@ -222,6 +224,8 @@ module bk_integ_band
       band_one      <= '0;
       product_index <= '0;
       partial       <= '0;
+      chunk         <= '0;
+      ratio_byte    <= '0;
       addend        <= '0;
       product       <= '0;
       low_carry     <= 1'b0;
@@ -308,15 +312,15 @@ module bk_integ_band
           end
           negative <= band_zero < 0;
           magnitude <= band_zero < 0 ? unsigned'(-band_zero) : unsigned'(band_zero);
+          chunk <= band_zero < 0 ? 16'(unsigned'(-band_zero)) : 16'(unsigned'(band_zero));
+          ratio_byte <= band_ratio[7:0];
           product <= '0;
           product_index <= '0;
           state <= compare ? BAND_PRODUCT : BAND_NEXT;
         end
+        // The operands of each product are picked in the cycle before it, so that the multiplier
+        // starts from registers
         BAND_PRODUCT: begin
-          logic [15:0] chunk;
-          logic [ 7:0] ratio_byte;
-          chunk = product_index[2] ? magnitude[31:16] : magnitude[15:0];
-          ratio_byte = band_ratio[8*product_index[1:0]+:8];
           partial <= chunk * ratio_byte;
           state   <= BAND_SHIFT;
         end
@@ -334,8 +338,12 @@ module bk_integ_band
           state <= BAND_ADD_HIGH;
         end
         BAND_ADD_HIGH: begin
+          logic [2:0] next_index;
+          next_index = product_index + 3'd1;
           product[63:32] <= product[63:32] + addend[63:32] + 32'(low_carry);
-          product_index <= product_index + 3'd1;
+          product_index <= next_index;
+          chunk <= next_index[2] ? magnitude[31:16] : magnitude[15:0];
+          ratio_byte <= band_ratio[8*next_index[1:0]+:8];
           state <= product_index == 3'(PRODUCTS - 1) ? BAND_COMPARE : BAND_PRODUCT;
         end
         BAND_COMPARE: begin

@@ -195,11 +195,13 @@ package bk_integ_pkg;
   localparam int unsigned NUM_READERS = 5;
 
   // Sample indices compared modulo 2^48: a at or before b
+  // The sign of b - a is its top bit with the borrow from the bits below, and that borrow is a
+  // plain compare, which synthesis builds as a tree rather than as a subtractor's carry chain.
   function automatic logic at_or_before(input logic [SAMPLE_INDEX_W-1:0] a,
                                         input logic [SAMPLE_INDEX_W-1:0] b);
-    logic [SAMPLE_INDEX_W-1:0] d;
-    d = b - a;
-    return !d[SAMPLE_INDEX_W-1];
+    logic borrow;
+    borrow = b[SAMPLE_INDEX_W-2:0] < a[SAMPLE_INDEX_W-2:0];
+    return !(b[SAMPLE_INDEX_W-1] ^ a[SAMPLE_INDEX_W-1] ^ borrow);
   endfunction
 
   // Position of the leading one, 0 for zero
