@@ -178,7 +178,7 @@ module bk_host_regs
   logic [CODE_ADDR_W-1:0] code_word;
 
   logic mapped_comb;
-  logic [AXIL_DATA_W-1:0] local_read_comb;
+  logic [AXIL_DATA_W-1:0] local_read;
   logic refuse_comb;
   remote_e remote_comb;
   logic [REASON_W-1:0] reason_comb;
@@ -261,7 +261,7 @@ module bk_host_regs
       .write_exec      (write_exec),
       .refused_exec    (refused_exec),
       .mapped_comb     (mapped_comb),
-      .local_read_comb (local_read_comb),
+      .local_read      (local_read),
       .refuse_comb     (refuse_comb),
       .remote_comb     (remote_comb),
       .reason_comb     (reason_comb),
@@ -448,36 +448,75 @@ module bk_host_regs
       .partner_pair  (partner_pair)
   );
 
+  // Read words of the groups, taken in the decode cycle
+  // Each group's read word is registered on its own and the group is picked in the execute cycle,
+  // because the group muxes and the pick together did not fit the decode cycle.
+  logic [AXIL_DATA_W-1:0] global_read_q;
+  logic [AXIL_DATA_W-1:0] dma_read_q;
+  logic [AXIL_DATA_W-1:0] acq_read_q;
+  logic [AXIL_DATA_W-1:0] slot_read_q;
+  logic [AXIL_DATA_W-1:0] tables_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      global_read_q <= '0;
+      dma_read_q    <= '0;
+      acq_read_q    <= '0;
+      slot_read_q   <= '0;
+      tables_read_q <= '0;
+    end else if (decode_cycle) begin
+      global_read_q <= global_read;
+      dma_read_q    <= dma_read;
+      acq_read_q    <= acq_read;
+      slot_read_q   <= slot_read;
+      tables_read_q <= tables_read;
+    end
+  end
+
+  always_comb begin
+    local_read = '0;
+    if (in_global) begin
+      local_read = global_read_q;
+    end
+    if (in_dma) begin
+      local_read = dma_read_q;
+    end
+    if (in_acq) begin
+      local_read = acq_read_q;
+    end
+    if (in_slot) begin
+      local_read = slot_read_q;
+    end
+    if (in_tables) begin
+      local_read = tables_read_q;
+    end
+  end
+
   // Answer of the held address
   always_comb begin
     mapped_comb = 1'b0;
-    local_read_comb = '0;
     refuse_comb = 1'b0;
     remote_comb = REMOTE_NONE;
     reason_comb = REASON_NONE;
 
     if (in_global) begin
       mapped_comb = global_mapped;
-      local_read_comb = global_read;
       refuse_comb = global_refuse;
     end
 
     if (in_dma) begin
       mapped_comb = dma_mapped;
-      local_read_comb = dma_read;
       refuse_comb = dma_refuse;
     end
 
     if (in_acq) begin
       mapped_comb = acq_mapped;
-      local_read_comb = acq_read;
       refuse_comb = acq_refuse;
       remote_comb = push_request ? REMOTE_PUSH : REMOTE_NONE;
     end
 
     if (in_slot) begin
       mapped_comb = 1'b1;
-      local_read_comb = slot_read;
       if (slot_word[8:4] != 5'd0) begin
         case (slot_word)
           W_APPLY_LO, W_APPLY_HI, W_COMMIT_STATUS: ;
@@ -499,7 +538,6 @@ module bk_host_regs
 
     if (in_tables) begin
       mapped_comb = tables_hit;
-      local_read_comb = tables_read;
     end
 
     if (in_results) begin

@@ -48,7 +48,7 @@ module bk_host_regs_bus
     output logic                      write_exec,
     output logic                      refused_exec,
     input  logic                      mapped_comb,
-    input  logic    [AXIL_DATA_W-1:0] local_read_comb,
+    input  logic    [AXIL_DATA_W-1:0] local_read,
     input  logic                      refuse_comb,
     input  remote_e                   remote_comb,
     input  logic    [   REASON_W-1:0] reason_comb,
@@ -116,7 +116,6 @@ module bk_host_regs_bus
   logic [AXIL_DATA_W-1:0] read_word;
   remote_e remote;
   logic mapped_q;
-  logic [AXIL_DATA_W-1:0] local_read_q;
   logic refuse_q;
   remote_e remote_q;
 
@@ -196,19 +195,18 @@ module bk_host_regs_bus
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state        <= ACCESS_IDLE;
-      op_write     <= 1'b0;
-      word_addr    <= '0;
-      write_data   <= '0;
-      strobe_full  <= 1'b0;
-      resp         <= RESP_OKAY;
-      read_word    <= '0;
-      remote       <= REMOTE_NONE;
-      mapped_q     <= 1'b0;
-      local_read_q <= '0;
-      refuse_q     <= 1'b0;
-      remote_q     <= REMOTE_NONE;
-      reason_q     <= REASON_NONE;
+      state       <= ACCESS_IDLE;
+      op_write    <= 1'b0;
+      word_addr   <= '0;
+      write_data  <= '0;
+      strobe_full <= 1'b0;
+      resp        <= RESP_OKAY;
+      read_word   <= '0;
+      remote      <= REMOTE_NONE;
+      mapped_q    <= 1'b0;
+      refuse_q    <= 1'b0;
+      remote_q    <= REMOTE_NONE;
+      reason_q    <= REASON_NONE;
     end else begin
       case (state)
         ACCESS_IDLE: begin
@@ -227,12 +225,11 @@ module bk_host_regs_bus
         end
 
         ACCESS_DECODE: begin
-          state        <= ACCESS_EXECUTE;
-          mapped_q     <= mapped_comb;
-          local_read_q <= local_read_comb;
-          refuse_q     <= refuse_comb;
-          remote_q     <= remote_comb;
-          reason_q     <= reason_comb;
+          state    <= ACCESS_EXECUTE;
+          mapped_q <= mapped_comb;
+          refuse_q <= refuse_comb;
+          remote_q <= remote_comb;
+          reason_q <= reason_comb;
         end
 
         ACCESS_EXECUTE: begin
@@ -246,7 +243,7 @@ module bk_host_regs_bus
             state  <= ACCESS_WAIT;
           end else begin
             resp      <= RESP_OKAY;
-            read_word <= op_write ? '0 : local_read_q;
+            read_word <= op_write ? '0 : local_read;
             state     <= ACCESS_RESPOND;
           end
         end
