@@ -237,7 +237,8 @@ Threshold words
 ---------------
 
 The sixteen ``THRESHOLD`` words are read as they stand by every job, and one
-set serves every slot. Words 9 to 15 are reserved and read by nothing. The
+set serves every slot. bk_lock registers the words on entry, so it sees a
+write one cycle later than the other units do. Words 9 to 15 are reserved and read by nothing. The
 column "Default" gives the set for 1 ms integration at 35 to 50 dB-Hz. The
 slip, false-flag and blockage runs of the integ bench load exactly these
 words, and the figures under `Limits`_ hold for them.

@@ -44,8 +44,17 @@ module bk_lock
   localparam int unsigned CTX_PTR_W = $clog2(CTX_DEPTH);
   localparam int unsigned ENTRIES = 2;
 
+  // The threshold words are registered on entry, because they come from flops in bk_host_regs and
+  // stage 5 had no room left for the wire between the units
   bk_limits_t limits;
-  assign limits = unpack_limits(thresholds[8:0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limits <= '0;
+    end else begin
+      limits <= unpack_limits(thresholds[8:0]);
+    end
+  end
 
   // Words 9 to 15 are reserved, and the loop output fields below are used by no lock step
   logic unused_inputs;

@@ -248,6 +248,28 @@ module bk_lock_part
     return low[8] ? {high_borrow[9:1], low[7:0]} : {high, low[7:0]};
   endfunction
 
+  // A power level: the log of the deviation plus a threshold. The table part of the log arrives
+  // late, behind the shift by the leading one, so the upper part of the sum is formed for both
+  // carries from the leading one and the threshold alone, and the low carry picks one.
+  function automatic logic [LEVEL_W-1:0] level_sum(input logic [31:0] x, input logic [4:0] p,
+                                                   input logic [15:0] offset);
+    localparam int unsigned TABLE_W = LOG_W - 5;
+    localparam int unsigned UPPER_W = LEVEL_W - TABLE_W;
+    logic [TABLE_W-1:0] log_lower;
+    logic [LEVEL_W-1:0] wide_offset;
+    logic [UPPER_W-1:0] log_upper;
+    logic [UPPER_W-1:0] upper;
+    logic [UPPER_W-1:0] upper_carry;
+    logic [  TABLE_W:0] lower;
+    log_lower = TABLE_W'(log2_finish(x, p));
+    wide_offset = LEVEL_W'(offset);
+    log_upper = UPPER_W'(x == '0 ? 5'd0 : p);
+    upper = log_upper + wide_offset[LEVEL_W-1:TABLE_W];
+    upper_carry = log_upper + wide_offset[LEVEL_W-1:TABLE_W] + 1'b1;
+    lower = {1'b0, log_lower} + {1'b0, wide_offset[TABLE_W-1:0]};
+    return {lower[TABLE_W] ? upper_carry : upper, lower[TABLE_W-1:0]};
+  endfunction
+
   // Discriminator index, PLI and the signs
   always_comb begin
     logic [16:0] abs_disc;
@@ -283,7 +305,9 @@ module bk_lock_part
       w.row.packet_index = read_row.row.packet_index;
       w.row.packet_dumps = read_row.row.packet_dumps;
     end
-    w.lead_old_n = lead_one(w.row.dev);
+    // The leading one is found on the row as read, beside the parity tree, and only then picked
+    // by the reset, which waits for that tree
+    w.lead_old_n = w.reset ? '0 : lead_one(read_row.row.dev);
 
     // The amount by which the magnitude fell below its mean is split over two stages, because
     // the whole subtraction behind the row RAM read missed the clock. This half is taken from the
@@ -304,8 +328,8 @@ module bk_lock_part
     w.mag_diff = $signed({1'b0, w.in.mag}) - $signed({1'b0, w.row.mag});
     w.first_means = w.row.count == '0 || w.in.periods != w.row.avg_periods;
     w.lead_below = lead_one(w.below);
-    w.drop_level = LEVEL_W'(log2_finish(w.row.dev, w.lead_old_n)) + LEVEL_W'(limits.power_drop);
-    w.ok_level = LEVEL_W'(log2_finish(w.row.dev, w.lead_old_n)) + LEVEL_W'(limits.power_ok);
+    w.drop_level = level_sum(w.row.dev, w.lead_old_n, limits.power_drop);
+    w.ok_level = level_sum(w.row.dev, w.lead_old_n, limits.power_ok);
     w.power_test = ({1'b0, w.row.count} >> limits.dev_shift) != '0;
     w.start_shift = floor_log2_9({1'b0, w.row.count} + 9'd1);
     next[3] = w;
