@@ -54,8 +54,9 @@ module bk_acq_pe
   logic latch_last;
 
   // The sample times the code is formed from the upstream registers and registered beside
-  // sample_q and code_q[0], so that the sums' adders start from flops rather than from the code
-  // chip's fan-out and the negation
+  // sample_q and code_q[0], and a fresh interval picks the term after the add rather than clearing
+  // the sum in front of it, so that the adders start from flops and not from the fan-out of the
+  // code chip or of fresh
   always_ff @(posedge clk) begin
     term_i <= code_in.chip ? -TERM_W'(sample_in.i) : TERM_W'(sample_in.i);
     term_q <= code_in.chip ? -TERM_W'(sample_in.q) : TERM_W'(sample_in.q);
@@ -63,8 +64,8 @@ module bk_acq_pe
 
   always_ff @(posedge clk) begin
     if (code_q[0].valid) begin
-      sum_i <= (fresh ? '0 : sum_i) + COHERENT_W'(term_i);
-      sum_q <= (fresh ? '0 : sum_q) + COHERENT_W'(term_q);
+      sum_i <= fresh ? COHERENT_W'(term_i) : sum_i + COHERENT_W'(term_i);
+      sum_q <= fresh ? COHERENT_W'(term_q) : sum_q + COHERENT_W'(term_q);
     end
   end
 
