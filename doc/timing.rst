@@ -73,7 +73,7 @@ with its own ports, so the run reports each one, and the netlist keeps the
 unit boundaries that the top-level benches watch. Note that ``bk_code`` sits
 inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
 
-.. list-table:: Full-size synthesis by unit (``make synth`` at commit ``1833595``; cells exclude macros)
+.. list-table:: Full-size synthesis by unit (``make synth`` at ``f68cd97``; cells exclude macros)
    :header-rows: 1
    :widths: 22 14 14 14 36
 
@@ -83,34 +83,34 @@ inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
      - Area (µm²)
      - Macros
    * - ``bk_fe``
-     - 33,053
+     - 32,864
      - 8,882
-     - 5,535
+     - 5,530
      - none
    * - ``bk_snap``
-     - 8,410
+     - 8,408
      - 2,006
      - 23,257
      - 8 fakeram7_256x256
    * - ``bk_acq`` (512 PEs)
-     - 451,221
-     - 102,671
-     - 67,382
+     - 465,885
+     - 106,842
+     - 69,301
      - 2 fakeregfile_64x64
    * - ``bk_acqq``
-     - 22,502
+     - 22,490
      - 5,256
      - 4,168
      - 4 fakeregfile_64x64
    * - ``bk_code``
-     - 16,748
+     - 16,744
      - 4,295
-     - 12,705
+     - 12,704
      - 28 fakeram7_256x34
    * - ``bk_corr`` (4 lanes of 28 slots)
-     - 243,627
+     - 243,840
      - 75,703
-     - 50,937
+     - 50,966
      - 124 fakeregfile_32x46
    * - ``bk_loop``
      - 34,837
@@ -118,29 +118,29 @@ inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
      - 8,619
      - 42 fakeregfile_32x46
    * - ``bk_lock``
-     - 41,670
-     - 13,164
-     - 15,136
+     - 41,937
+     - 13,291
+     - 15,186
      - 37 fakeregfile_64x64
    * - ``bk_integ``
-     - 42,415
-     - 9,901
-     - 11,490
-     - 18 fakeregfile_64x64, 4 fakeregfile_32x46
+     - 42,634
+     - 9,925
+     - 11,514
+     - 4 fakeregfile_32x46, 18 fakeregfile_64x64
    * - ``bk_meas``
-     - 10,610
+     - 10,511
      - 3,142
-     - 3,338
+     - 3,328
      - 20 fakeregfile_32x46
    * - ``bk_host_dma``
-     - 4,688
+     - 4,751
      - 1,126
-     - 751
+     - 756
      - none
    * - ``bk_host_regs``
-     - 36,741
-     - 9,313
-     - 6,080
+     - 35,436
+     - 9,441
+     - 5,986
      - none
    * - ``bk_top`` glue
      - 245
@@ -148,131 +148,293 @@ inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
      - 37
      - none
    * - Total
-     - 946,767
-     - 243,174
-     - 209,432
-     - 299
+     - 960,582
+     - 247,624
+     - 211,351
+     - 287
 
+Synthesis reports two kinds of slack, and on this design they differ by a
+lot. The estimate of the layout counts wire load from the placed area, a
+clock tree and the buffers that layout will put on wide nets and ports. It
+gives the clock verdict of ``make synth``, and for each unit it lists the
+four latest paths of each kind (from a port or a register, to a port or a
+register). The path report before repair takes ideal clocks and leaves every
+net as synthesis built it, so an inverter that drives fifty loads shows a
+slew of several nanoseconds. It lists every endpoint below 100 ps. Neither is
+the sign-off figure; that is the routed timing of each unit below.
+``build/synth/slack.rpt`` holds both lists, grouped by unit and by start and
+end register, and ``tools/README.rst`` says how it is made.
 
-Synthesis reports two slacks, and they differ by a lot on this design. The
-first is the synthesis estimate of the layout. It counts wire load from the
-placed area, a clock tree and the buffers that layout will put on wide nets
-and ports. The second is the path report before repair, which takes ideal
-clocks and leaves every net as synthesis built it, so an inverter that drives
-fifty loads shows a slew of several nanoseconds. Neither is the sign-off
-figure; that is the routed timing of each unit below.
+The estimate moves by tens of picoseconds between runs of nearly the same
+design, and the whole design reads worse than the figures that the same run
+gives each unit. The latest path of the whole, which decides the verdict, is
+often one that the units' figures do not list at all. We therefore fix paths
+from the list of every endpoint near the clock rather than from the latest
+path of one run, and a path needs some margin in its unit's figures before
+the whole can pass.
 
 .. list-table:: Full-size slack at WC (``make synth``)
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 40 30 30
 
    * - Figure
-     - At ``cd89380``
-     - At ``2b1b07f``
-     - At ``1833595``
-   * - Slack by the estimate of the layout, ``clk``
-     - -35 ps (missed)
-     - -79 ps (missed)
-     - -85 ps (missed)
+     - Before the fixes below (RTL of ``b3f306e``)
+     - Now (``f68cd97``)
+   * - Slack by the estimate of the layout, ``clk`` (the clock verdict)
+     - -85.0 ps (missed)
+     - -48.0 ps (missed)
+   * - Latest path of the whole
+     - ``u_acq/u_head.plan_left`` to ``u_acq/u_head.segment_length``
+     - ``u_acqq/u_build.divisor`` to ``u_acqq/u_build.difference``
+   * - Estimate paths listed, below 100 ps, below 50 ps
+     - 168, 133, 114
+     - 167, 133, 111
+   * - Worst estimate path of the units' figures
+     - -37.4 ps (``bk_corr`` event output)
+     - -38.7 ps (``bk_corr`` event output)
    * - Worst slack before repair
-     - -1,462.2 ps
-     - -1,536.5 ps
      - -1,824.9 ps
+     - -1,604.7 ps
    * - Total negative slack before repair
-     - -622,433 ps
-     - -437,980 ps
      - -708,151 ps
+     - -670,596 ps
+   * - Endpoints before repair below 100 ps, below 50 ps, below 0 ps
+     - 9,695, 7,371, 4,597
+     - 11,155, 7,071, 4,431
 
-``make synth`` fails on its own check in all three runs. The first was made with
-the fixes of the table below down to the row of ``bk_host_dma``, but for the
-carry select of the ``bk_lock`` row, and the second with all of them. Each
-also carried one of two rewrites of the PE's coherent sum, which are
-described after the table and have both been taken out again. Before these
-fixes the same check missed by 28 ps in the handoff's trial subtraction
-(``u_handoff.samples_per_period`` to ``u_handoff.trial``).
+The RTL of the first column is that of ``b3f306e``, run with the endpoint
+report of ``d12264c``, which changes no RTL. ``make synth`` fails on its
+clock check in both runs. The fixes below took the latest path out of
+``bk_acq``, and the latest path of the whole is now the period division of
+a reacquisition job in ``bk_acqq``, where the unit's own figures put the
+path from the remainder into the same register at 14.1 ps. The fixes
+add 13,815 cells, nearly all of them in ``bk_acq``, where each PE now holds
+its 10 term bits in registers.
 
-The first run is the better of the two. Its latest path runs inside
-``bk_acqq`` from the read port of the reacquisition request words
-(``u_requests.u_request_words``) to the job register of the builder
-(``u_build.job``), and none of the fixes below touches it. The second run
-missed by 79 ps, with its latest path inside the head of ``bk_acq``
-(``u_head.plan_left`` to ``u_head.segment_length``). Its rewrite of the PE
-added 68,000 cells to ``bk_acq`` (532,309 against 464,353), and the wire load
-of the estimate grows with the placed area. The third run is of the
-final RTL: the second run's without that rewrite, with the capture wipe, the
-ingress counters, the request window of the job queue and the register files
-built from 64-word macros. It missed by 85 ps with its latest path again in
-the head of ``bk_acq`` (``u_head.plan_left`` to ``u_head.segment_length``).
-A run of the same RTL before the register files changed macros missed by
-88 ps in the integrity tail's parity counter (``u_tail.state`` to
-``u_tail.parity_count``), a path that no change of this series touched, so
-the estimate moves by tens of picoseconds between runs of nearly the same
-design. The table by unit above is from the third run. After two attempts
-the miss stands, and every unit's own layout closes at both corners
-(Layout, below).
+The histograms count the estimate paths below 100 ps (at most sixteen per
+unit) and the endpoints below 100 ps before repair, and each bin holds its
+lower bound. Paths from a register
+straight to an output port are in the first one, and most of the negative
+ones are of that kind (see below).
 
-The estimate of the whole design reads about 30 ps worse than the figures
-that the same run gives each unit. In the earlier runs the handoff's trial
-subtraction had 4.8 ps to spare in its unit's figures and missed by 28 ps in
-the whole, and the between-band check missed by 9.9 ps and by 38 ps. A path
-therefore needs some 30 ps of slack in its unit's figures before the whole
-can pass, and in the second run several paths of ``bk_acqq``,
-``bk_host_dma``, ``bk_integ``, ``bk_lock``, ``bk_loop`` and ``bk_meas`` have
-less. The register paths with negative slack in the units' figures of the
-second run are these:
-
-.. list-table:: Register paths behind the clock in the units' estimates (``make synth`` at ``2b1b07f``)
+.. list-table:: Estimate paths below 100 ps, bins of 25 ps (``make synth``)
    :header-rows: 1
-   :widths: 60 20
+   :widths: 40 30 30
 
-   * - Path
-     - Slack (ps)
-   * - ``u_corr`` ``commit_ready`` into the queue's ``commit_taken`` (``bk_top`` glue)
-     - -28.9
-   * - Synchronized core reset into the ``rst_n`` port of ``bk_integ`` (``bk_top`` glue)
-     - -23.0
-   * - Stage 5 code index of lane 0 into the ``lane_addr`` port of ``bk_code``
-     - -1.7
-   * - ``bk_acq`` head state into ``u_head.plan_freq``
-     - -0.7
+   * - Slack (ps)
+     - Before (``b3f306e``)
+     - Now (``f68cd97``)
+   * - -50 to -25
+     - 8
+     - 4
+   * - -25 to 0
+     - 43
+     - 43
+   * - 0 to 25
+     - 45
+     - 41
+   * - 25 to 50
+     - 18
+     - 23
+   * - 50 to 75
+     - 11
+     - 13
+   * - 75 to 100
+     - 8
+     - 9
 
-Where such a path crosses a unit boundary, the estimate splits it between two
-port budgets, so these figures are rougher than those inside a unit. The
-commit path has not been fixed. ``commit_ready`` is formed in
-``bk_corr_config`` from the offered restart and the commit's slot, and
-registering ``commit_taken`` in the glue would let a commit that is taken in
-the cycle before the queue decides on its handoff miss the cancel. The reset
-path is the fan-out of the synchronized reset to the units, which layout
-buffers.
+.. list-table:: Endpoints below 100 ps before repair, bins of 50 ps (``make synth``)
+   :header-rows: 1
+   :widths: 40 30 30
 
-Registered outputs still miss their port budget in most units, by up to 37 ps
-(the event output of ``bk_corr``, 43 ps before it lost its reset). Each of
-these paths is a flop and the cell that drives the port, so no logic in
-front of the flop can shorten it, and each is the first half of a crossing
-path that the whole design times in one piece.
+   * - Slack (ps)
+     - Before (``b3f306e``)
+     - Now (``f68cd97``)
+   * - below -250
+     - 559
+     - 545
+   * - -250 to -200
+     - 38
+     - 35
+   * - -200 to -150
+     - 290
+     - 294
+   * - -150 to -100
+     - 699
+     - 660
+   * - -100 to -50
+     - 1,194
+     - 1,355
+   * - -50 to 0
+     - 1,817
+     - 1,542
+   * - 0 to 50
+     - 2,774
+     - 2,640
+   * - 50 to 100
+     - 2,324
+     - 4,082
 
-The path report before repair is led by one bit of lane 0's stage 9 visit
-register, which also reaches the event merge (``u_events.drop_step``) and
-another lane's retire FIFO, so synthesis has merged equal registers of the
-lanes. One small inverter then drives 50 loads (263 fF). Layout buffers such
-a net, and within one lane it is timed below. The full-size design as a whole
-has not been laid out, so this net has not been seen buffered at full size.
+Below about -250 ps the report before repair is made of a few nets with
+large fan-out. One bit of the job register of the integrity head
+(``u_head.loop_job_dump``) drives the 42 address pins of the loop's state
+macros and more, and one bit of lane 0's stage 9 register (``r9``) reaches
+the event merge and the retire FIFOs of other lanes, because synthesis has
+merged equal registers of the lanes. Layout buffers such nets, and the
+estimate does not list them.
+
+Most estimate paths with negative slack are a flop and the buffer that
+drives an output port: the event outputs of ``bk_corr``, ``bk_fe``,
+``bk_meas`` and ``bk_acqq``, the result port of ``bk_acq``, the packets of
+``bk_lock``, the threshold and ring words of ``bk_host_regs`` and the code
+port of ``bk_code``. No logic in front of the flop can shorten such a path,
+so they are a matter of the port budgets (see Constraints), and each is the
+first half of a crossing path that the whole design times in one piece.
 
 
 Paths fixed in the RTL
 ----------------------
 
-Most fixes below keep the cycle behaviour that the benches and the model
-check. Two of the earlier ones add cycles to a multi-cycle step whose length
-the specification does not give. Those that move a visible signal by a cycle
-(an interrupt bit, a counter) come with the new timing in the interface and
-integrity specifications. The before-repair figures of the first two rows are
-from the earlier full-size report, which did not yet contain ``bk_snap`` and
-``bk_acq``. The other figures are from full-size runs of ``make synth`` with
-every unit, each before its fix, either by the estimate of the whole design
-or in the units' figures.
+The endpoint list of the run at ``b3f306e`` was grouped by unit and by start
+and end register, and every group in the units below that was under 100 ps
+in the units' estimate, or far behind before repair through logic rather
+than fan-out, was fixed in one pass. The table gives the group with its
+figure in that run and in the run at ``f68cd97`` (``make synth`` both).
+"Estimate" is the units' figure and "before repair" the path report, and a
+group that a run no longer lists below 100 ps by the estimate is marked as
+not listed. Unless the last column says otherwise, no cycle changes.
 
-.. list-table::
+.. list-table:: Fixes from the endpoint list (``make synth`` at ``b3f306e`` and ``f68cd97``)
+   :header-rows: 1
+   :widths: 16 34 34 16
+
+   * - Unit
+     - Group
+     - Fix
+     - Now
+   * - ``bk_acq``
+     - Pass plan of the head (``u_head.plan_left`` to
+       ``u_head.segment_length``), the latest path of the whole (-85.0 ps),
+       -244.1 ps before repair. A compare, a select and an add in the one
+       planning cycle.
+     - The pass extension is formed every cycle from the plan, and a new
+       state after the planning state adds the code length. The first
+       segment of a job is offered one cycle later (see the acquisition
+       specification). Later segments wait in the replay's two-entry
+       buffer, so no pass moves.
+     - not listed, -120.6 ps before repair (``u_head.total_length``)
+   * - ``bk_acq``
+     - Plan step on the replay's ready (``u_head.state`` to
+       ``u_head.plan_freq``), -157.9 ps before repair.
+     - The next bin frequency, hypothesis count and address are summed every
+       cycle, so the push only loads registers.
+     - not listed before repair
+   * - ``bk_acq``
+     - PE coherent sums (``code_q`` and ``fresh`` to ``sum_i`` and
+       ``sum_q``), -7.8 ps by the estimate, 3,348 endpoints down to
+       -167.1 ps before repair. The code chip's fan-out and the negation, or
+       the clear of a fresh interval, sat in front of a 20-bit add.
+     - The sample times the code is registered beside the stream registers
+       from the upstream PE's registers, and a fresh interval picks the term
+       after the add.
+     - -1.4 ps by the estimate. Before repair, ``fresh`` now drives the
+       select of 40 bits and reads -186.8 ps.
+   * - ``bk_meas``
+     - Epoch step (``u_epoch.state`` to ``u_epoch.epoch_index``), 12.3 ps by
+       the estimate, -101.5 ps before repair. The 48-bit step was summed in
+       the cycle that loaded it.
+     - The step is summed in the test cycle into ``next_stepped``, and the
+       step cycle only loads it.
+     - not listed
+   * - ``bk_integ``
+     - Between-band product (``u_band.product_index`` to ``u_band.partial``),
+       10.7 ps by the estimate, -228.7 ps before repair. The chunk and ratio
+       byte were picked in front of the 16 x 8 multiply.
+     - The operands are picked a cycle ahead, when the check starts and when
+       the previous product is added.
+     - not listed, -117.8 ps before repair (the multiply)
+   * - ``bk_integ``
+     - Status as of the epoch into ``meas_status_rsp``, 9.0 ps by the
+       estimate. The stamp test behind the RAM read was a 48-bit
+       subtraction.
+     - The sign of the difference is taken as a compare of the low 47 bits
+       and the top bits, which the integrity tail's stamp tests share.
+     - not listed, 37.1 ps before repair
+   * - ``bk_host_regs``
+     - Register read mux (``u_bus.word_addr`` to ``u_bus.local_read_q``),
+       9.5 ps by the estimate, -98.3 ps before repair.
+     - Each group's read word is registered in the decode cycle, and the
+       group is picked in the execute cycle.
+     - 46.9 ps by the estimate (``tables_read_q``)
+   * - ``bk_host_dma``
+     - Drop count of a ring from the enable, the arbiter and the response
+       (76.2 ps by the estimate, -202.9 ps before repair).
+     - The count plus one and plus two are formed from the count alone, and
+       the drop flags only select.
+     - not listed, 61.0 ps before repair
+   * - ``bk_lock``
+     - Threshold words into lock stage 6, -0.2 ps by the estimate (a port
+       path from the threshold registers of ``bk_host_regs``).
+     - The words are registered on entry. bk_lock sees a threshold write one
+       cycle later than the other units (integrity specification).
+     - 16.0 ps by the estimate
+   * - ``bk_lock``
+     - Row RAM read into stage 2, 0.6 ps by the estimate. The old
+       deviation's leading one waited for the row parity and the reset
+       select.
+     - The leading one is found on the row as read, and the reset picks it.
+     - not listed, 74.2 ps before repair
+   * - ``bk_lock``
+     - Stage 2 into stage 3, 22.4 ps by the estimate, -229.4 ps before
+       repair. The power levels added a threshold to the log of the
+       deviation behind its shift and table.
+     - The upper half of each level is formed for both carries and picked by
+       the carry of the table part.
+     - 21.4 ps by the estimate, -221.2 ps before repair
+
+Groups left
+~~~~~~~~~~~
+
+The latest path of the whole is now the period division of ``bk_acqq``
+(``u_build.divisor`` to ``u_build.difference``). Of the other groups below
+100 ps, these are open, by where they sit:
+
+* Register-to-port paths of one flop and a port buffer (see Full-size
+  synthesis above), and the feed-through ports of ``bk_corr`` into
+  ``bk_code``. These rest on the port budgets.
+* The commit path: ``commit_ready`` of ``bk_corr`` into ``commit_taken``
+  of ``bk_acqq`` through the glue (-32.5 ps by the estimate of the whole),
+  and ``commit_taken`` into the chain configuration of ``bk_integ``
+  (28.2 ps). ``commit_ready`` is formed in ``bk_corr_config`` from the
+  offered restart and the commit's slot, and registering ``commit_taken``
+  in the glue would let a commit that is taken in the cycle before the
+  queue decides on its handoff miss the cancel.
+* The fan-out of the synchronized core reset into the units (-23.0 ps into
+  ``bk_integ``), which a registered reset stage in each unit removes.
+* ``bk_acqq`` (the job build, the handoff state and the request search),
+  ``bk_loop`` and its CORDIC, the configuration block of ``bk_corr``, the
+  shadow check of a lane (``r1_offset`` to ``u_check.r2``, -4.4 ps, a
+  select of 162 loads in front of the parity tree) and the integrity tail
+  and update writer. These units were not changed here.
+* The DC removal accumulator of ``bk_fe`` (65.9 ps by the estimate) and
+  its underflow count (89.1 ps at ``b3f306e``), two wide adds that
+  synthesis builds as ripple chains while the estimate leaves them room,
+  and the stage 2 to 3 path of ``bk_lock`` above, which the carry select
+  of the power levels did not move.
+
+Earlier fixes
+~~~~~~~~~~~~~
+
+The fixes below came from earlier full-size runs, each before its fix,
+either by the estimate of the whole design or in the units' figures, and
+they stay in the design. The figures of the first two rows are from a
+report before repair that did not yet contain ``bk_snap`` and ``bk_acq``.
+Two of them add cycles to a multi-cycle step whose length the
+specification does not give, and those that move a visible signal by a
+cycle (an interrupt bit, a counter) come with the new timing in the
+interface and integrity specifications.
+
+.. list-table:: Earlier fixes (``make synth`` before each)
    :header-rows: 1
    :widths: 18 42 40
 
@@ -380,23 +542,6 @@ or in the units' figures.
        increment's carry chain.
      - The handshakes are registered in front of the four host counters, so
        a count changes two cycles after its handshake instead of one.
-
-The PE coherent sum of ``bk_acq`` (-3.1 ps in the units' figures before
-these fixes) is not fixed. Adding the negated sample as its complement with
-the carry below the sum spread the code chip over every bit of both sums and
-put the path 28.3 ps behind in the first run, and forming the high part from
-precomputed neighbours cost the 68,000 cells that made the second run worse.
-Both were taken out.
-
-The remaining groups of the earlier before-repair report had buffering as
-their planned fix, and each of them now closes in a layout below. The stage
-9 select of a lane is timed in the layout of ``bk_corr_lane`` and the CORDIC
-sign in that of ``bk_loop``. The stale update flags of the configuration
-block and the dump FIFO pop sit in the blocks that ``bk_corr`` shares
-between the lanes, which only the whole ``bk_corr`` contains. That layout is
-at the test size of 4 slots per lane, so these two paths have not been laid
-out with the 28 slots per lane of the product, where the slot numbers that
-the configuration block compares are wider.
 
 
 Layout
