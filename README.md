@@ -147,7 +147,7 @@ being read again. A long test marked so has not been run again.
 | A satellite that sets | requests every 8,320 samples, jobs in the order S R S S R S S R S, every reacquisition failed, all six software records written | `make test BENCH=top_acq TESTCASE=recovery_setting_satellite` |
 | Gap and pulse runs counted whether their events were queued or merged | with the event port held: 25 gap runs (5 events, 20 merged) and 28 pulse runs (8 events, 20 merged); at the top 65 gap and 163 pulse runs counted while the queue dropped events; window ends merged while the port is held, with every window published | `make test BENCH=fe TESTCASE=run_counts_merged` (and `window_events_held_back`), `make test BENCH=top_ingress TESTCASE=ingress_run_counts` |
 | Invariants at the top (one sample index per epoch, slave code phase equal to its master's, carrier phase equal to the sum of increments) | checked on every record of the mixed-mode, FIFO-gap, commit, restart and parity runs: 352 records and 325 carrier phases in `mixed_modes`, 21 carrier phases across 13 restarts in `restart_at_visit` | `make test BENCH=top_events` |
-| Clock 572.88 MHz at the slow corner, full size, every unit | missed by 85 ps on the synthesis estimate at the final RTL, latest path in the acquisition head (`u_head.plan_left` to `u_head.segment_length`); 946,767 cells, 243,174 registers, 299 macros; before buffering the worst path misses by 1,825 ps. Two attempts with registers on the listed paths gave -35 and -79 ps on intermediate RTL (`doc/timing.rst`) | `make synth` |
+| Clock 572.88 MHz at the slow corner, full size, every unit | missed by 48 ps on the synthesis estimate at the final RTL, latest path in the job queue's period division (`u_build.divisor` to `u_build.difference` of `bk_acqq`); 960,582 cells, 247,624 registers, 287 macros; before buffering the worst path misses by 1,605 ps. The endpoint list, its histograms and the fixes taken from it are in `doc/timing.rst` | `make synth` |
 | Layout of each unit alone at 572.88 MHz, WC and BC | every run closes: `bk_fe`, `bk_host_dma`, `bk_host_regs`, `bk_snap`, `bk_meas`, `bk_acqq`, `bk_loop`, `bk_lock`, `bk_integ` and `bk_code` at the product size, one full `bk_corr` lane, a 64-PE `bk_acq` segment and the whole `bk_corr` at 4 slots per lane, each routed with no router violation, no negative setup or hold slack at WC or BC (least setup slack 35.6 ps at WC in the whole `bk_corr`, least hold slack 8.3 ps at BC in `bk_lock`) and proved equal to its RTL; the rows of RTL that changed since were run again; `bk_top` itself not laid out (`doc/timing.rst`) | `make pnr`, `make equiv` |
 | Gate level, test-size netlist | reset from unknown state passes (2,000 cycles watched, no unknown control output); the pair test `top_pair_dumps`, its stimulus recorded from the RTL and replayed on the netlist in the four-state simulator, passes: 5 pair dumps, each equal to the lane model's, 77 handshakes in step (525,241 cells, netlist of commit `9c4748a`'s RTL) | `make gate` |
 | Line and branch coverage, 90% each, over every bench that CI runs | lines 6,213 of 6,275 (99.0%), branches 2,471 of 2,542 (97.2%); all 82 cover points of the test plan reached | `make coverage` |
@@ -182,17 +182,16 @@ run at the final RTL or, where a row says so, at the commit that `doc/timing.rst
   degrees for 73,000 samples and never reached phase lock, with the RTL and the model in agreement.
   The specification gives no figure to test this against, and `slip_limit` runs on another
   satellite.
-- At full size the synthesis estimate misses the clock by 85 ps at the final RTL, on a path in the
-  acquisition head (`u_head.plan_left` to `u_head.segment_length`). Two attempts registered the
-  listed paths (the handoff's trial subtraction, the event and parity flags into the register
-  block, the lock row's subtraction, a lane stage, the code parity flag and others) and gave -35
-  and -79 ps, and a run of nearly the same RTL missed by 88 ps on an untouched path of the
-  integrity tail, so the estimate moves by tens of picoseconds between runs. The estimate of the
-  whole reads about 30 ps worse than each unit's own figures, and several paths of `bk_acqq`,
-  `bk_host_dma`, `bk_integ`, `bk_lock`, `bk_loop` and `bk_meas` have less than that to spare. The
-  commit-ready path of the glue (-28.9 ps in the unit figures) is not registered, because that
-  would let a commit taken just before the queue's cancel decision miss the cancel, and the reset
-  fan-out and the correlator's registered event output still miss their port budgets.
+- At full size the synthesis estimate misses the clock by 48 ps at the final RTL, on the period
+  division of a reacquisition job in `bk_acqq` (`u_build.divisor` to `u_build.difference`). The
+  paths under 100 ps in the units that the last pass changed were fixed from one run's whole
+  endpoint list, which took the miss from 85 ps (in the acquisition head) to 48 ps. The estimate
+  moves by tens of picoseconds between runs of nearly the same RTL, and the whole reads worse than
+  each unit's own figures. The groups still open are listed in `doc/timing.rst`: paths in
+  `bk_acqq`, `bk_loop`, the correlator's configuration block and the integrity tail, the
+  commit-ready path of the glue (not registered, because a commit taken just before the queue's
+  cancel decision would then miss the cancel), the reset fan-out, and registered outputs that miss
+  their port budgets.
 - Layout: every unit laid out alone closes at both corners with no router violation and is proved
   equal to its RTL (`doc/timing.rst`, which gives the commit of each run), but `bk_top` itself has
   not been laid out, and the whole correlator has been laid out at the test size only. The
