@@ -331,20 +331,29 @@ Software loads eight sets of 16 words. A word that holds a gain has the format
 Bits        Field Meaning
 =========== ===== =====================================================
 [15:0]      m     signed mantissa
-[21:16]     S     unsigned exponent, 0 to 63
-[31:22]           ignored, written as zero
+[22:16]     S     signed exponent, -8 to 63
+[31:23]           ignored, written as zero
 =========== ===== =====================================================
 
-and stands for the gain ``m * 2**-(16 + S)`` in output LSBs per input LSB. A
-term is the product of a gain and an input ``x`` (a discriminator or a
-frequency change), expressed in fine units of ``2**-32`` of the output word's
+and stands for the gain ``m * 2**-(16 + S)`` in output LSBs per input LSB, so
+gains from ``2**-79`` up to just under 128 can be loaded. The codes -64 to -9
+of ``S`` are reserved and act as -8. A word with bit 22 clear has ``S`` from 0
+to 63. A term is the product of a gain and an input ``x`` (a discriminator or
+a frequency change), expressed in fine units of ``2**-32`` of the output word's
 LSB. With ``p = m * x``::
 
     term(word, x) = p * 2**(16 - S)                         for S <= 16
     term(word, x) = (p + 2**(S - 17)) >> (S - 16)           for S >  16
 
-The second line rounds half up. Words 10 to 15 are reserved, are never read and
-should be written as zero.
+The second line rounds half up. The first line shifts left by up to 24 bits, so
+a term of a 16-bit discriminator is below ``2**54`` in magnitude and the aiding
+term of the 32-bit ``dF`` below ``2**70``. Words 10 to 15 are reserved, are
+never read and should be written as zero.
+
+A loop whose proportional gain exceeds 1/2 needs a negative ``S``. At a dump
+period of 31 us, for example, a PLL that pulls a 45 degree phase error in a few
+tens of dumps has ``b3 * w0`` of a few kHz per cycle, several output LSBs per
+``2**-16`` cycle (see `Pull-in`_).
 
 .. list-table::
    :header-rows: 1
@@ -571,9 +580,9 @@ Worked example of a coefficient set
 Take ``T`` = 1 ms and ``f_s`` = 20.46 Msps, so one NCO LSB per hertz is ``u =
 2**32 / f_s = 209.92``. A carrier error LSB is ``2**-16`` cycle, so a loop
 gain ``k`` in hertz per cycle of error becomes ``k * u / 2**16`` carrier LSB
-per error LSB. Software then picks the largest ``S`` from 0 to 63 for which
+per error LSB. Software then picks the largest ``S`` from -8 to 63 for which
 ``m = round(g * 2**(16 + S))``, rounded half away from zero, fits the signed
-mantissa (-32768 to 32767), and writes ``(S << 16) | (m & 0xFFFF)``. A
+mantissa (-32768 to 32767), and writes ``((S & 0x7F) << 16) | (m & 0xFFFF)``. A
 negative gain, such as the aiding ratio of a front end that mixes from above,
 is packed by the same rule.
 
@@ -667,6 +676,98 @@ Its acceleration path adds ``w0f**2 * T`` times the error to the rate
 integrator ``acc``, which is kept per dump, and its velocity path adds ``a2 *
 w0f`` times the error to ``vel``. The DLL words follow the same pattern with
 chips in place of cycles.
+
+Pull-in
+-------
+
+A master starts in PULL_IN on its pull-in set. The integrity manager moves it
+to TRACK, and so to its tracking set, once the lock detector shows phase and
+frequency lock (integrity document, Lock detector). Until then the loop must
+bring the Costas error well inside a quarter cycle and keep it there through
+the handover, where the FLL words drop to zero and the integrators carry on
+under the tracking words.
+
+The unit must reach the figures below with the coefficient sets of the next
+table. The signal is clean (no data, no impairment) at any Doppler from -5 kHz
+to +5 kHz. The master starts with its carrier word off by up to the Doppler
+error of the table, at any carrier phase, and with the code rate that goes
+with its carrier word. The lock detector uses the default threshold words of
+the integrity document (``PLI_LOCK`` 13107, ``PLI_SHIFT`` 4, ``FREQ_LOCK``
+8192, ``FREQ_DUMPS`` 10), and the job after the one that shows both locks is
+the first one in TRACK. The mean Costas error is the mean magnitude of the
+true carrier phase error, folded into a quarter cycle, over the 200 dumps that
+follow TRACK entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 34 10 12 14 18
+
+   * - Dump
+     - Codes
+     - C/N0
+     - Doppler error
+     - TRACK within
+     - Mean Costas error
+   * - 1 ms
+     - 1,023 chips at 1.023 Mchip/s on L1, 10,230 chips at 10.23 Mchip/s on L5
+     - 45 dB-Hz
+     - 100 Hz
+     - 250 dumps
+     - 6 degrees
+   * - 31.04 us
+     - 127 chips at 4.092 Mchip/s on L1, 254 chips at 8.184 Mchip/s on L5
+     - 60.1 dB-Hz
+     - 100 Hz
+     - 100 dumps
+     - 6 degrees
+
+The short period is the one code period of the top-level scenarios. It is
+specified at 60.1 dB-Hz, which gives a dump the SNR of a 1 ms dump at 45 dB-Hz.
+At 45 dB-Hz a 31 us dump holds 0 dB of SNR, and the lock detector's indicator
+of one dump then averages 0.37, below ``PLI_LOCK``, so no loop reaches TRACK
+there.
+
+The sets are formed as in `Worked example of a coefficient set`_, with
+``w0 = B / 0.7845`` for a PLL figure ``B`` and ``w0 = B / 0.53`` for the
+others, and with ``a3 = b3 = 3``. Each tracking set is the twin of its pull-in
+set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 12 12 12 38
+
+   * - Dump
+     - PLL ``B``
+     - FLL ``B``
+     - DLL ``B``
+     - Relative ``B``
+     - Largest gain
+   * - 1 ms
+     - 50 Hz
+     - 30 Hz
+     - 2 Hz
+     - 15 Hz
+     - PLL_K1, 0.61 (``S`` = -1)
+   * - 31.04 us
+     - 1,000 Hz
+     - 250 Hz
+     - 10 Hz
+     - 50 Hz
+     - PLL_K1, 12.25 (``S`` = -5)
+
+We use ``a3 = b3 = 3``, which puts all three poles of the PLL at ``-w0``,
+because the worked example's ``a3 = 1.1`` and ``b3 = 2.4`` leave a pair of
+poles at ``(-0.15 +- 0.67j) w0``. The rate integrator ``acc`` picks up a
+transient while the FLL pulls the frequency in, and with that lightly damped
+pair the PLL alone takes tens of ``1 / w0`` to work it off after the handover,
+holding a large Costas error meanwhile. The noise bandwidth of the PLL is
+``1.03 w0`` with ``a3 = b3 = 3``.
+
+At the short period a PLL pulls a phase error of 45 degrees in a few tens of
+dumps only with ``b3 * w0`` of a few kHz per cycle, so its PLL_K1 is well above
+1/2 and needs a negative ``S``. With ``S`` at 0 or above PLL_K1 stays under 1/2,
+or 156 Hz per cycle of error, so the proportional path alone has a time
+constant of at least 6.4 ms (206 short dumps).
 
 Limits
 ------

@@ -19,6 +19,8 @@ COEF_WORDS = 16
 NUM_SETS = 8
 
 R_MAX = 0xC0000000
+S_MIN = -8
+S_MAX = 63
 LATENCY = 60
 INTERVAL = 16
 MAX_HELD = 4
@@ -103,10 +105,15 @@ def magnitude_out(m, n):
 
 # Coefficient words
 
+def exponent(word):
+    """The exponent field, signed, with the reserved codes below S_MIN taken as S_MIN."""
+    return max(signed(word >> 16, 7), S_MIN)
+
+
 def term(word, x):
     """Product of a gain word and an input, in 2^-32 of the output LSB."""
     m = signed(word, 16)
-    s = (word >> 16) & 0x3F
+    s = exponent(word)
     p = m * x
     if s <= 16:
         return p << (16 - s)
@@ -117,11 +124,11 @@ def gain_word(gain):
     """Largest exponent whose rounded mantissa fits, as software packs a gain."""
     if gain == 0:
         return 0
-    for s in range(63, -1, -1):
+    for s in range(S_MAX, S_MIN - 1, -1):
         m = int(math.floor(gain * 2.0 ** (16 + s) + 0.5)) if gain > 0 else \
             -int(math.floor(-gain * 2.0 ** (16 + s) + 0.5))
         if -32768 <= m <= 32767:
-            return (s << 16) | (m & 0xFFFF)
+            return ((s & 0x7F) << 16) | (m & 0xFFFF)
     raise ValueError(f"gain {gain} does not fit a coefficient word")
 
 
@@ -141,6 +148,13 @@ class LoopDesign:
     a3: float = 1.1
     b3: float = 2.4
     a2: float = 1.414
+
+
+# Sets of the pull-in figures of the loop specification, by dump period
+PULL_IN_DESIGNS = {
+    "1ms": {"pll": 50.0, "fll": 30.0, "dll": 2.0, "rel": 15.0, "a3": 3.0, "b3": 3.0},
+    "short": {"pll": 1000.0, "fll": 250.0, "dll": 10.0, "rel": 50.0, "a3": 3.0, "b3": 3.0},
+}
 
 
 def coefficient_gains(design):
