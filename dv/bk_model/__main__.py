@@ -34,6 +34,7 @@ def scenario_command(args):
         slips=scenario.parse_slips(args.slip),
         relative_offset=args.relative_offset,
         secondary_offset=args.secondary_offset,
+        range_rate=args.range_rate,
     )
     out = scenario.write(model, code_specs, args.out, scenario.parse_duration(args.seconds),
                          truth_step=args.truth_step, short=args.short)
@@ -89,6 +90,8 @@ def main(argv=None):
                      help="secondary chip of the first code period")
     cmd.add_argument("--relative-offset", type=float, default=0.0,
                      help="cycles added to the secondary antenna's carrier on every band")
+    cmd.add_argument("--range-rate", type=float, default=None,
+                     help="m/s, replaces the first satellite's drawn range rate")
     cmd.set_defaults(handler=scenario_command)
 
     cmd = commands.add_parser("cn0-table", help="write the C/N0 correction package")

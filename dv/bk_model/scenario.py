@@ -2,7 +2,7 @@
 
 import json
 import re
-from dataclasses import asdict
+from dataclasses import asdict, replace
 from pathlib import Path
 
 import numpy as np
@@ -105,10 +105,12 @@ def build(baseline=2.0, yaw_rate=30.0, cn0=45.0, blockage=0.0, blockage_start=0.
           pulse_rate=0.0, pulse_samples=20, pulse_amplitude=40.0, pulse_bands=(1,),
           gaps=(), data=True, secondary=True, if_hz=(1.25e6, -2.5e6), bit_periods=BITS_PER_PERIODS,
           secondary_length=SECONDARY_LENGTH, data_offset=0.0, blockage_bands=(0, 1), slips=(),
-          relative_offset=0.0, secondary_offset=0):
+          relative_offset=0.0, secondary_offset=0, range_rate=None):
     """A scenario model; data_offset moves the data bit edges by that many band 0 code periods.
 
-    secondary_offset is the secondary chip that the first code period carries.
+    secondary_offset is the secondary chip that the first code period carries. range_rate, in m/s,
+    replaces the first satellite's drawn range rate after every draw, so the rest of the scenario
+    stays that of the seed.
     """
     rng = np.random.default_rng([seed, 11])
     codes_table = SHORT_CODES if short else FULL_CODES
@@ -154,6 +156,9 @@ def build(baseline=2.0, yaw_rate=30.0, cn0=45.0, blockage=0.0, blockage_start=0.
             data_offset=data_offset * period0,
             secondary_offset=secondary_offset,
         ))
+
+    if range_rate is not None:
+        sats[0] = replace(sats[0], range_rate=float(range_rate))
 
     impairments = Impairments(
         noise_sigma=noise_sigma,
