@@ -6,4 +6,5 @@ BENCH = {
     "parameters": {},
     "test_module": "test_loop",
     "defines": {},
+    "long_tests": ["loop_pullin_sweep_full"],
 }

@@ -14,6 +14,7 @@ from bk_model.loopfloat import (
     L5_HZ, NH10, Baseline, Correlator, FloatLoop, Truth, chip_rate_to_word, hz_to_word,
     random_bits, wrap_half,
 )
+import pullin
 from loop_env import SLOTS, Channel, Job, LoopBench, dump_fields
 from tbutil import watchdog
 
@@ -350,6 +351,56 @@ async def loop_bit_edge(dut):
     assert len(straddling) >= (len(pulled) + len(tracked)) // 5, "too few edges inside integrations"
     check_lock(dut, "bit edge", pulled, tracked, phase_bound=0.12)
     bench.finish()
+
+
+# Pull-in sweep
+
+SWEEP_SIGNALS = ((0, "1ms"), (1, "1ms"), (0, "short"), (1, "short"))
+
+
+async def pullin_sweep(dut, name, dopplers, cycles):
+    """Masters at the given Dopplers on both bands and both dump periods, all at once, one slot each."""
+    bench = await started(dut, cycles)
+    for number, (band, period) in enumerate(SWEEP_SIGNALS):
+        pull, track = pullin.sets_of(band, period)
+        bench.set_coefficients(2 * number, pull)
+        bench.set_coefficients(2 * number + 1, track)
+
+    async def sweep(point, slot):
+        number = SWEEP_SIGNALS.index((point.band, point.period))
+        channel = Channel(bench, slot, pullin.correlator(point), pull_in_set=2 * number,
+                          track_set=2 * number + 1)
+
+        async def step(count, mode):
+            dump, result = await channel.step(mode, lm.LOOP_COAST)
+            return dump, result["carr_disc"], result["freq_disc"]
+
+        return await pullin.run_point(point, step)
+
+    points = pullin.points("1ms", dopplers, seed()) + pullin.points("short", dopplers, seed() + 1)
+    assert len(points) <= SLOTS
+    tasks = [cocotb.start_soon(sweep(point, slot)) for slot, point in enumerate(points)]
+    outcomes = [await task for task in tasks]
+    lines = [outcome.line() for outcome in outcomes]
+    problems = [problem for outcome in outcomes for problem in outcome.problems()]
+    RESULTS.mkdir(parents=True, exist_ok=True)
+    (RESULTS / f"{name}.txt").write_text("\n".join(lines) + "\n")
+    for line in lines:
+        dut._log.info(line)
+    bench.finish()
+    assert not problems, "\n".join(problems)
+
+
+@cocotb.test()
+async def loop_pullin_sweep(dut):
+    """Pull-in at -5 kHz, 2.46 kHz and +5 kHz on both bands at 1 ms and 31 us, against the pull-in figures."""
+    await pullin_sweep(dut, "loop_pullin_sweep", pullin.SUBSET, 2_000_000)
+
+
+@cocotb.test()
+async def loop_pullin_sweep_full(dut):
+    """Pull-in from -5 kHz to +5 kHz in 500 Hz steps and at 2.46 kHz, both bands, 1 ms and 31 us."""
+    await pullin_sweep(dut, "loop_pullin_sweep_full", pullin.DOPPLERS, 4_000_000)
 
 
 # Relative phase
