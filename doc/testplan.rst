@@ -32,6 +32,16 @@ Unit benches
      - The bench's clock runs before its reset, so every assertion, the RAM wrappers' among them,
        meets unknown state before the reset. Run by ``make formal``.
      - ``acqq``
+   * - ``loop_pullin_sweep``
+     - Masters closed through bk_loop on the loop specification's pull-in sets, at -5 kHz,
+       +2.46 kHz and +5 kHz on L1 and L5, at 1 ms and at the short-code period of 31.04 us, each
+       started 100 Hz off at a random phase. Every result equals the model, and every master
+       reaches TRACK by the lock detector's rule within the specification's dumps, with a mean
+       Costas error against truth at most its figure over the next 200 dumps.
+     - ``loop``
+   * - ``loop_pullin_sweep_full``
+     - The same from -5 kHz to +5 kHz in 500 Hz steps and at +2.46 kHz, 88 masters (long test).
+     - ``loop``
 
 Top level: acquisition, handoff and recovery
 --------------------------------------------
@@ -353,7 +363,11 @@ Test                           Checks                                           
 ``slip_limit``                 slips of exactly 1 cycle and of 1.25 cycles of both signs, the       ``top_track``
                                slip target's limit and just above it, each flagged within two
                                epochs, and a quarter-cycle step below the limit that is compared
-                               with the model only
+                               with the model only. Own seed, band 1 at +2.46 kHz, short-code
+                               pull-in sets of the loop specification, first slip at 45,000
+``pull_in_doppler``            an L1 master at -5 kHz (a point of the loop bench's sweep) at        ``top_track``
+                               60.1 dB-Hz on the short-code pull-in sets reaches TRACK within
+                               100 dumps, and its slave is valid after that
 ``slip_master_antenna``        ramps of 1 and 2 cycles on the master's antenna: within two epochs   ``top_track``
                                the slave's record carries the slip flag or is invalid, and the
                                pair is valid again before the next ramp
@@ -436,10 +450,11 @@ cycles each).
        TRACK) carry no flag
      - 73,075
    * - ``slip_limit``
-     - the ramps of +1, +1.25 and -1.25 cycles are each flagged in the first epoch after their
-       half-cycle moment, with the slave invalid there. The quarter-cycle step is flagged in the
-       second epoch, as the model has it. 14 clean epochs (23 slave dumps in TRACK) carry no flag
-     - 73,073
+     - not measured: the run needs bk_loop with the signed coefficient exponent (known issue)
+     - 93,000
+   * - ``pull_in_doppler``
+     - not measured, for the same reason (known issue)
+     - 80,000
    * - ``slip_master_antenna``
      - the 1-cycle ramp (half-cycle moment 26,077) is flagged in the second epoch after it (27,183),
        where the slave is also invalid, and the 2-cycle ramp (46,077) in the first (46,639). 38
@@ -507,11 +522,17 @@ before the capture wipe and the timing registers it gave 0.0103 cycle RMS and a 
 averages over more dumps than at 1 ms, and the loop bench's ``loop_rel_phase_accuracy`` remains
 the measurement of the target.
 
-On the scenario of its own seed, ``slip_limit``'s master (at a range rate of -628 m/s, a Doppler
-of 2.46 kHz on band 1) held a Costas error of about 30 degrees for the whole 73,000 samples, so its
-phase-lock indicator stayed near cos(60 degrees), below ``PLI_LOCK``, and the slave was never
-valid. The RTL and the chain model agreed on every dump, update, record and event of that run. The test therefore runs on the satellite of ``slip_sizes`` (the seed
-that cocotb gives ``slip_sizes``), whose pair tracks before the first slip.
+``slip_limit`` runs on its own seed with the satellite's range rate held at -627.7 m/s, the
+range rate that seed gives a run of 73,000 samples. There the master, on band 1 at +2.46 kHz, held
+a Costas error of about 30 degrees for the whole run, below ``PLI_LOCK``, and the slave was never
+valid, with the RTL and the chain model in agreement. 2.46 kHz on the -2.5 MHz IF turns the carrier
+by only -0.0146 cycle per code period modulo the Costas half cycle, so the eight start epochs that
+the bring-up chooses from span 0.1 cycle and the pair can start far off in phase. The top-level
+pull-in set, whose proportional gain stays below 1/2 with a non-negative exponent, then needs
+hundreds of dumps to pull the error in. The test therefore loads the short-code sets of the loop
+specification's pull-in and starts its first slip at sample 45,000, so that the pull-in and the
+slave's seed fit before it. Its 93,000 samples change the other draws of the scenario, hence the
+held range rate.
 
 The relative loop takes tens of milliseconds to settle after its seed step, so these runs do not
 measure the 0.02 cycle RMS accuracy target, which ``pair_track`` (``top_chain``) and the loop bench

@@ -4,10 +4,11 @@ import cocotb
 import numpy as np
 
 from bk_model import integ, records
+from bk_model import loop as lm
 from chain_env import compare_records, record_invariants, reg, report
 from track_env import (CN0_BLOCKAGE_RUN, EPOCH_PERIOD, MEAS_BASE, NAV_BASE, PERIOD,
                        SAMPLE_RATE, compare_events, default_thresholds, decode, health, make_scenario,
-                       model_check, nav_symbols, nav_words, ring_records, seed_of, short_code_thresholds,
+                       model_check, nav_symbols, nav_words, ring_records, short_code_thresholds,
                        start_bench, start_pairs, state_changes)
 
 STRONG_CN0 = 65.0
@@ -63,26 +64,46 @@ SLIP_SIZES = (0.5, -1.0, 2.0, -3.0)
 SLIP_LIMIT_SIZES = (1.0, 1.25, -1.25, 0.25)
 SLIP_MASTER_SIZES = (1.0, -2.0)
 SLIP_PER_DUMP = 0.3
+SLIP_LIMIT_RANGE_RATE = -627.7
 
 
-async def slip_run(dut, name, sizes, required=lambda cycles: True, antenna=1, spacing=10_000, seed=None):
+async def load_short_sets(tb, run):
+    """The pull-in and tracking sets of the loop specification for the short code, before the start."""
+    for pair in run.pairs:
+        band = run.scenario.meta["bands"][pair.band]
+        length = run.scenario.code(pair.band)["length"]
+        design = lm.LoopDesign(integration=length / band["code_rate"], chip_rate=band["code_rate"],
+                               carrier=band["carrier_hz"], **lm.PULL_IN_DESIGNS["short"])
+        pull = lm.coefficient_set(design)
+        track = lm.tracking_twin(pull)
+        await tb.firmware.load_coefficients(2 * pair.band, pull)
+        await tb.firmware.load_coefficients(2 * pair.band + 1, track)
+    now = int(tb.dut.frame_index.value)
+    assert now + 256 < run.start, f"the sets were loaded at sample {now}, too close to the start at {run.start}"
+
+
+async def slip_run(dut, name, sizes, required=lambda cycles: True, antenna=1, spacing=10_000, first=25_000,
+                   range_rate=None, short_sets=False):
     """Slips of the given sizes on one antenna of a tracking pair, apart by clean dumps.
 
     Every slip for which `required` holds must be caught within two epochs: flagged for a slip on
     the secondary antenna, and flagged or invalid for one on the master's antenna, where the master
     may leave TRACK first and take the slave out of TRACK without a slip. The other slips are
     still compared with the model like every record, and their outcome is written to the results.
+    With short_sets the pair runs on the short-code sets of the loop specification's pull-in.
     """
-    first, tail = 25_000, 8_000
+    tail = 8_000
     slips = []
     for number, cycles in enumerate(sizes):
         length = 0 if abs(cycles) < 1 else int(abs(cycles) / SLIP_PER_DUMP * PERIOD)
         slips.append((first + number * spacing, length, cycles, 1, antenna))
     samples = first + len(slips) * spacing + tail
     tb = await start_bench(dut, samples + 30_000, name)
-    scenario = make_scenario(name, STRONG_CN0, samples + 4000, slips=slips, seed=seed)
+    scenario = make_scenario(name, STRONG_CN0, samples + 4000, slips=slips, range_rate=range_rate)
     thresholds = default_thresholds()
     run = await start_pairs(tb, scenario, [1], STRONG_CN0, thresholds)
+    if short_sets:
+        await load_short_sets(tb, run)
     errors, events, decoded, model, log, last = await finish_run(tb, run, run.lag + samples)
     slave = run.pairs[0].slave
 
@@ -137,10 +158,11 @@ async def slip_sizes(dut):
 @cocotb.test()
 async def slip_limit(dut):
     """Slips at the one-cycle limit of the slip target and just above it, and a quarter-cycle step below it."""
-    # The satellite of slip_sizes, whose pair is known to track before the first slip. On the
-    # scenario of this test's own seed the master never reached phase lock (see the test plan).
+    # The satellite keeps the range rate that this seed gives a 73,000-sample run, -627.7 m/s (2.46 kHz
+    # on band 1), where the start epochs cover little of the Costas half cycle. The first slip waits
+    # for the pull-in.
     await slip_run(dut, "slip_limit", SLIP_LIMIT_SIZES, required=lambda cycles: abs(cycles) >= 1,
-                   seed=seed_of("slip_sizes", "slip_limit"))
+                   first=45_000, range_rate=SLIP_LIMIT_RANGE_RATE, short_sets=True)
 
 
 @cocotb.test()
@@ -228,6 +250,51 @@ async def blockage_short(dut):
     if not after_block or after_block[0].valid:
         errors.append("the first record after the first blocked dump shows the slave valid")
     tb.write_result("blockage_short.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors + lines)
+
+
+# Pull-in at a point of the loop bench's sweep
+
+PULL_IN_DOPPLER = -5000.0
+PULL_IN_DUMPS = 100
+SPEED_OF_LIGHT = 299_792_458.0
+
+
+@cocotb.test()
+async def pull_in_doppler(dut):
+    """An L1 master at -5 kHz on the short-code sets reaches TRACK within 100 dumps, and its slave is valid."""
+    samples = 80_000
+    tb = await start_bench(dut, samples + 30_000, "pull_in_doppler")
+    wavelength = SPEED_OF_LIGHT / 1575.42e6
+    scenario = make_scenario("pull_in_doppler", CN0_BLOCKAGE_RUN, samples + 4000,
+                             range_rate=-PULL_IN_DOPPLER * wavelength)
+    run = await start_pairs(tb, scenario, [0], CN0_BLOCKAGE_RUN, default_thresholds())
+    await load_short_sets(tb, run)
+    errors, events, decoded, model, log, last = await finish_run(tb, run, run.lag + samples)
+    master, slave = run.pairs[0].master, run.pairs[0].slave
+
+    band = scenario.meta["bands"][0]
+    doppler = scenario.truth_at("carrier_freq", run.start - run.lag, 0, 0, 0) - band["if_hz"]
+    master_changes = state_changes(events, master)
+    slave_changes = state_changes(events, slave)
+    entry = next((index for index, _, new, _ in master_changes if new == integ.CH_TRACK), None)
+    dumps = sorted(dump["index"] for dump in log.dumps if dump["slot"] == master)
+    lines = [f"Doppler {doppler:.1f} Hz at the start, master state changes {master_changes}",
+             f"slave state changes {slave_changes}"]
+    if abs(doppler - PULL_IN_DOPPLER) > 5.0:
+        errors.append(f"the scenario's Doppler is {doppler:.1f} Hz, not {PULL_IN_DOPPLER} Hz")
+    if entry is None:
+        errors.append(f"the master never reached TRACK in {len(dumps)} dumps")
+    else:
+        taken = sum(1 for index in dumps if index <= entry)
+        valid = [record.index for record in decoded if record.slot == slave and record.valid and record.index > entry]
+        lines.append(f"master in TRACK after dump {taken}, limit {PULL_IN_DUMPS}; {len(valid)} valid slave "
+                     f"records after it")
+        if taken > PULL_IN_DUMPS:
+            errors.append(f"the master took {taken} dumps to reach TRACK, limit {PULL_IN_DUMPS}")
+        if not valid or first_track(slave_changes) is None:
+            errors.append("the slave was never valid after the master reached TRACK")
+    tb.write_result("pull_in_doppler.txt", "\n".join(lines) + "\n")
     assert not errors, report(errors + lines)
 
 
