@@ -694,7 +694,8 @@ error of the table, at any carrier phase, and with the code rate that goes
 with its carrier word. The lock detector uses the default threshold words of
 the integrity document (``PLI_LOCK`` 13107, ``PLI_SHIFT`` 4, ``FREQ_LOCK``
 8192, ``FREQ_DUMPS`` 10), and the job after the one that shows both locks is
-the first one in TRACK. The mean Costas error is the mean magnitude of the
+the first one in TRACK. A master reaches TRACK within ``N`` dumps when the dump
+that shows both locks is among its first ``N``. The mean Costas error is the mean magnitude of the
 true carrier phase error, folded into a quarter cycle, over the 200 dumps that
 follow TRACK entry.
 
