@@ -450,10 +450,14 @@ cycles each).
        TRACK) carry no flag
      - 73,075
    * - ``slip_limit``
-     - not measured: the run needs bk_loop with the signed coefficient exponent (known issue)
+     - known issue. On bk_loop that still reads the coefficient exponent as unsigned, the master's
+       dumps differ from the chain model's from its second dump on, and the slave is not valid
+       before any of the four slips
      - 93,000
    * - ``pull_in_doppler``
-     - not measured, for the same reason (known issue)
+     - known issue. On the same bk_loop the master reaches TRACK after 10 dumps and 63 slave records
+       after it are valid, so the test's own rule does not tell the two readings of the exponent
+       apart, but the dumps differ from the chain model's from the master's second dump on
      - 80,000
    * - ``slip_master_antenna``
      - the 1-cycle ramp (half-cycle moment 26,077) is flagged in the second epoch after it (27,183),
