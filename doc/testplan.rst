@@ -498,8 +498,8 @@ cycles each).
 and gave the figures above (``slip_limit`` then ran on the satellite of ``slip_sizes``), and there ``half_cycle_wrap`` and ``nav_bit_sync`` pass and
 ``blockage_short`` still fails as listed. The other rows come from runs on the RTL before the change that stops a LOST job's
 reacquisition request once a restart is written to its slot, and its model. ``slip_limit`` and
-``pull_in_doppler`` in their present form were run on the RTL of the loop specification's signed
-coefficient exponent, before bk_loop follows it. The tests of the first table that have no row here
+``pull_in_doppler`` in their present form were run on the current RTL, whose bk_loop does not yet
+read the coefficient exponent as signed. The tests of the first table that have no row here
 were not run for this table.
 
 A master finds secondary-code sync only with a window of ``Ls`` phase-locked dumps that ends with
