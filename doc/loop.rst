@@ -697,7 +697,9 @@ the integrity document (``PLI_LOCK`` 13107, ``PLI_SHIFT`` 4, ``FREQ_LOCK``
 the first one in TRACK. A master reaches TRACK within ``N`` dumps when the dump
 that shows both locks is among its first ``N``. The mean Costas error is the mean magnitude of the
 true carrier phase error, folded into a quarter cycle, over the 200 dumps that
-follow TRACK entry.
+follow TRACK entry. The loop bench checks these figures in ``loop_pullin_sweep``
+(-5 kHz, +2.46 kHz and +5 kHz) and ``loop_pullin_sweep_full`` (-5 kHz to +5 kHz
+in 500 Hz steps and +2.46 kHz), on both bands and both periods.
 
 .. list-table::
    :header-rows: 1
