@@ -346,8 +346,9 @@ LSB. With ``p = m * x``::
     term(word, x) = (p + 2**(S - 17)) >> (S - 16)           for S >  16
 
 The second line rounds half up. The first line shifts left by up to 24 bits, so
-a term of a 16-bit discriminator is below ``2**54`` in magnitude and the aiding
-term of the 32-bit ``dF`` below ``2**70``. Words 10 to 15 are reserved, are
+a term of a 16-bit discriminator is at most ``2**54`` in magnitude and the
+aiding term of the 32-bit ``dF`` at most ``2**70`` (both reached with ``m`` and
+``x`` at their most negative). Words 10 to 15 are reserved, are
 never read and should be written as zero.
 
 A loop whose proportional gain exceeds 1/2 needs a negative ``S``. At a dump

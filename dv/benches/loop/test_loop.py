@@ -159,7 +159,10 @@ async def loop_bitexact(dut):
     bench.set_coefficients(4, [(63 << 16) | 0x7FFF, (17 << 16) | 0x8001, (16 << 16) | 0x0001,
                                (18 << 16) | 0xFFFF, 0xFFC0FFFF, (33 << 16) | 0x1234,
                                (47 << 16) | 0x8000, (1 << 16) | 0x7FFF, 0xFFFF_FFFF, 0x003F_0001])
-    for words, sign in ((2, 1), (3, 1), (2, -1), (3, -1), (4, 1), (4, -1)):
+
+    # The largest gains: S = -8, so every term is shifted left by 24
+    bench.set_coefficients(5, [(0x78 << 16) | 0x8000, (0x78 << 16) | 0x7FFF] * 5)
+    for words, sign in ((2, 1), (3, 1), (2, -1), (3, -1), (4, 1), (4, -1), (5, 1), (5, -1)):
         top, bottom = (2 ** 31 - 1, -2 ** 31) if sign > 0 else (-2 ** 31, 2 ** 31 - 1)
         carrier = [top] + [0] * 5 + [bottom] + [top] * 5
         for step, carr_freq in enumerate(carrier):
