@@ -12,7 +12,7 @@ from bk_model.loopfloat import L1_HZ, L5_HZ, Correlator, Truth, chip_rate_to_wor
 
 # Pull-in figures of the loop specification
 DOPPLER_ERROR = {"1ms": 100.0, "short": 100.0}
-PULL_IN_DUMPS = {"1ms": 250, "short": 100}
+TRACK_WITHIN = {"1ms": 250, "short": 100}
 TRACK_DUMPS = 200
 COSTAS_LIMIT_DEGREES = 6.0
 
@@ -119,7 +119,7 @@ class Outcome:
     mean_error: float | None
 
     def problems(self):
-        limit = PULL_IN_DUMPS[self.point.period]
+        limit = TRACK_WITHIN[self.point.period]
         if self.track_at is None:
             return [f"{self.point.name}: no TRACK within {limit} dumps"]
         if self.mean_error > COSTAS_LIMIT_DEGREES:
@@ -140,7 +140,7 @@ async def run_point(point, step):
     mode = lm.LOOP_PULL_IN
     track_at = None
     errors = []
-    for count in range(PULL_IN_DUMPS[point.period] + TRACK_DUMPS):
+    for count in range(TRACK_WITHIN[point.period] + TRACK_DUMPS):
         dump, carr_disc, freq_disc = await step(count, mode)
         if mode == lm.LOOP_TRACK:
             errors.append(abs(costas_degrees(dump)))
@@ -149,6 +149,6 @@ async def run_point(point, step):
         elif rule.locked(carr_disc, freq_disc):
             track_at = count + 1
             mode = lm.LOOP_TRACK
-        elif count + 1 >= PULL_IN_DUMPS[point.period]:
+        elif count + 1 >= TRACK_WITHIN[point.period]:
             break
     return Outcome(point, track_at, float(np.mean(errors)) if errors else None)

@@ -256,7 +256,7 @@ async def blockage_short(dut):
 # Pull-in at a point of the loop bench's sweep
 
 PULL_IN_DOPPLER = -5000.0
-PULL_IN_DUMPS = 100
+TRACK_WITHIN_DUMPS = 100
 SPEED_OF_LIGHT = 299_792_458.0
 
 
@@ -288,10 +288,10 @@ async def pull_in_doppler(dut):
     else:
         taken = sum(1 for index in dumps if index <= entry)
         valid = [record.index for record in decoded if record.slot == slave and record.valid and record.index > entry]
-        lines.append(f"master in TRACK after dump {taken}, limit {PULL_IN_DUMPS}; {len(valid)} valid slave "
+        lines.append(f"master in TRACK after dump {taken}, limit {TRACK_WITHIN_DUMPS}; {len(valid)} valid slave "
                      f"records after it")
-        if taken > PULL_IN_DUMPS:
-            errors.append(f"the master took {taken} dumps to reach TRACK, limit {PULL_IN_DUMPS}")
+        if taken > TRACK_WITHIN_DUMPS:
+            errors.append(f"the master took {taken} dumps to reach TRACK, limit {TRACK_WITHIN_DUMPS}")
         if not valid or first_track(slave_changes) is None:
             errors.append("the slave was never valid after the master reached TRACK")
     tb.write_result("pull_in_doppler.txt", "\n".join(lines) + "\n")
