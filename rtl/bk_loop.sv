@@ -38,7 +38,7 @@ module bk_loop
   localparam int unsigned GRID = 16;
   localparam int unsigned NUM_CTX = 4;
   localparam int unsigned CTX_W = 2;
-  localparam int unsigned TERM_W = 64;
+  localparam int unsigned TERM_W = 72;
 
   // Schedule steps, counted from the cycle after acceptance
   localparam int unsigned STEP_STATE = 0;

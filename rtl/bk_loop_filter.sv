@@ -4,11 +4,12 @@
 // until their sum starts. A job starts three chains: rate, frequency and carrier word for the
 // carrier loop, integrator and rate for the code loop, and integrator and word for the relative
 // loop. Each link of a chain starts when the one before it is done, and every sum is exact before
-// its clamp.
+// its clamp. Terms of the 16-bit errors are held at 56 bits, and the code integrator sums at 72
+// bits because the aiding term can reach 2^70.
 module bk_loop_filter
   import bk_pkg::*;
 #(
-    localparam int unsigned TERM_W = 64
+    localparam int unsigned TERM_W = 72
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -43,6 +44,8 @@ module bk_loop_filter
 );
 
   localparam int unsigned SUM_W = 68;
+  localparam int unsigned CODE_SUM_W = 72;
+  localparam int unsigned HELD_W = 56;
   localparam int unsigned NUM_WORDS = 10;
 
   // Coefficient words, as numbered in the set
@@ -65,16 +68,16 @@ module bk_loop_filter
   localparam logic signed [SUM_W-1:0] WIDE_MIN = -(SUM_W'(1) <<< 63);
   localparam logic signed [SUM_W-1:0] WORD_MAX = (SUM_W'(1) <<< 31) - SUM_W'(1);
   localparam logic signed [SUM_W-1:0] WORD_MIN = -(SUM_W'(1) <<< 31);
-  localparam logic signed [SUM_W-1:0] CODE_MAX = SUM_W'(CODE_RATE_MAX) <<< 32;
+  localparam logic signed [CODE_SUM_W-1:0] CODE_MAX = CODE_SUM_W'(CODE_RATE_MAX) <<< 32;
   localparam logic signed [SUM_W-1:0] RATE_MAX = SUM_W'(CODE_RATE_MAX);
 
   // Terms, with their rounding bits
-  logic signed [TERM_W-1:0] term      [NUM_WORDS];
+  logic signed [HELD_W-1:0] term      [NUM_WORDS];
   logic                     term_carry[NUM_WORDS];
 
   always_ff @(posedge clk) begin
     if (term_valid) begin
-      term[term_word]       <= term_value;
+      term[term_word]       <= HELD_W'(term_value);
       term_carry[term_word] <= term_round;
     end
   end
@@ -192,7 +195,7 @@ module bk_loop_filter
   assign rate_next = rate_sum;
 
   bk_loop_sum #(
-      .SUM_W    (SUM_W),
+      .SUM_W    (CODE_SUM_W),
       .OUT_W    (64),
       .SHIFT    (0),
       .MIN_VALUE('0),
@@ -201,9 +204,9 @@ module bk_loop_filter
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (code_start),
-      .in_a     (SUM_W'(old_code)),
-      .in_b     (SUM_W'(term[WORD_DLL_K2])),
-      .in_c     (SUM_W'(term_value)),
+      .in_a     (CODE_SUM_W'(old_code)),
+      .in_b     (CODE_SUM_W'(term[WORD_DLL_K2])),
+      .in_c     (CODE_SUM_W'(term_value)),
       .in_d     ('0),
       .in_carry ({term_round, term_carry[WORD_DLL_K2]}),
       .out_valid(code_done),
@@ -288,6 +291,16 @@ module bk_loop_filter
   endproperty
   a_chains_apart :
   assert property (p_chains_apart);
+
+  // A term of a 16-bit error is at most 2^54, so it is held without loss
+  localparam logic signed [TERM_W-1:0] HELD_LIMIT = TERM_W'(1) <<< (HELD_W - 2);
+
+  property p_held_term_range;
+    @(posedge clk) disable iff (!rst_n)
+      term_valid && term_word != 4'd7 |-> term_value <= HELD_LIMIT && term_value >= -HELD_LIMIT;
+  endproperty
+  a_held_term_range :
+  assert property (p_held_term_range);
 `endif
 
 endmodule

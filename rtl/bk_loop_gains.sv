@@ -2,7 +2,7 @@
 module bk_loop_gains
   import bk_pkg::*;
 #(
-    localparam int unsigned TERM_W = 64
+    localparam int unsigned TERM_W = 72
 ) (
     input  logic                                                  clk,
     input  logic                                                  rst_n,
@@ -51,7 +51,7 @@ module bk_loop_gains
   end
 
   logic               mac_valid;
-  logic        [21:0] mac_gain;
+  logic        [22:0] mac_gain;
   logic signed [31:0] mac_operand;
   logic        [ 3:0] mac_word;
 
@@ -64,7 +64,7 @@ module bk_loop_gains
   end
 
   always_ff @(posedge clk) begin
-    mac_gain    <= coef_sets[set][issue_word][21:0];
+    mac_gain    <= coef_sets[set][issue_word][22:0];
     mac_operand <= operand;
     mac_word    <= issue_word;
   end

@@ -1,21 +1,21 @@
 // Shared gain multiplier of the loop filters
 //
-// A gain holds a 16-bit signed mantissa and a 6-bit exponent S. We multiply the mantissa by
-// a 32-bit signed input and return the term round(m * x * 2^(16 - S)) in 2^-32 output LSBs, five
-// cycles later. The 16 x 32 product is built from eight 8 x 8 byte products and a carry-save tree,
-// and the alignment shift is split into a byte step and a bit step. The rounding bit comes out
-// beside the shifted term and the adder that takes the term adds it as a carry, which saves a 64-bit
-// increment here.
+// A gain holds a 16-bit signed mantissa m and a signed 7-bit exponent S from -8 to 63. We multiply
+// the mantissa by a 32-bit signed input and return the term round(m * x * 2^(16 - S)) in 2^-32
+// output LSBs, five cycles later. The 16 x 32 product is built from eight 8 x 8 byte products and a
+// carry-save tree, placed 24 bits up in a 72-bit word and shifted right by S + 8 in a byte step and a
+// bit step. The rounding bit comes out beside the shifted term and the adder that takes the term adds
+// it as a carry, which saves a 72-bit increment here.
 module bk_loop_mac
   import bk_pkg::*;
 #(
     parameter  int unsigned TAG_W  = 4,
-    localparam int unsigned TERM_W = 64
+    localparam int unsigned TERM_W = 72
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     in_valid,
-    input  logic        [      21:0] in_gain,
+    input  logic        [      22:0] in_gain,
     input  logic signed [      31:0] in_operand,
     input  logic        [ TAG_W-1:0] in_tag,
     output logic                     out_valid,
@@ -28,20 +28,24 @@ module bk_loop_mac
   localparam int unsigned PRODUCT_W = 48;
   localparam int unsigned HALF_PRODUCT_W = PRODUCT_W / 2;
 
-  logic                    stage_valid[STAGES];
-  logic        [TAG_W-1:0] stage_tag  [STAGES];
+  logic                    stage_valid       [STAGES];
+  logic        [TAG_W-1:0] stage_tag         [STAGES];
 
   // Word fields
   logic signed [     15:0] mantissa;
-  logic        [      5:0] exponent;
+  logic                    reserved_exponent;
+  logic        [      6:0] shift;
 
   assign mantissa = in_gain[15:0];
-  assign exponent = in_gain[21:16];
+
+  // The right shift is S + 8, from 0 to 71. Codes below -8 are reserved and act as -8.
+  assign reserved_exponent = in_gain[22] && in_gain[21:19] != 3'b111;
+  assign shift = reserved_exponent ? '0 : {in_gain[22:19] + 4'd1, in_gain[18:16]};
 
   // Byte products
   logic        [15:0] low_byte_product [4];
   logic signed [16:0] high_byte_product[4];
-  logic        [ 5:0] exponent1;
+  logic        [ 6:0] shift1;
 
   always_ff @(posedge clk) begin
     for (int unsigned k = 0; k < 3; k++) begin
@@ -51,7 +55,7 @@ module bk_loop_mac
     // The top byte is signed, so its low product is signed too and still fits 16 bits
     low_byte_product[3]  <= $signed({1'b0, mantissa[7:0]}) * $signed(in_operand[31:24]);
     high_byte_product[3] <= $signed(mantissa[15:8]) * $signed(in_operand[31:24]);
-    exponent1            <= exponent;
+    shift1               <= shift;
   end
 
   // Carry-save tree of the eight byte products, then the low half of the carry propagation
@@ -103,43 +107,56 @@ module bk_loop_mac
   logic                      product_carry;
   logic [HALF_PRODUCT_W-1:0] high_save;
   logic [HALF_PRODUCT_W-1:0] high_carry;
-  logic [               5:0] exponent2;
+  logic [               6:0] shift2;
 
   always_ff @(posedge clk) begin
     product_low   <= low_sum[HALF_PRODUCT_W-1:0];
     product_carry <= low_sum[HALF_PRODUCT_W];
     high_save     <= level4[0][PRODUCT_W-1:HALF_PRODUCT_W];
     high_carry    <= level4[1][PRODUCT_W-1:HALF_PRODUCT_W];
-    exponent2     <= exponent1;
+    shift2        <= shift1;
   end
 
   // High half
   logic signed [PRODUCT_W-1:0] product;
-  logic        [          5:0] exponent3;
+  logic        [          6:0] shift3;
 
   always_ff @(posedge clk) begin
-    product   <= {high_save + high_carry + HALF_PRODUCT_W'(product_carry), product_low};
-    exponent3 <= exponent2;
+    product <= {high_save + high_carry + HALF_PRODUCT_W'(product_carry), product_low};
+    shift3  <= shift2;
   end
 
   // Byte part of the alignment; the bit just below the cut is kept for the rounding
   logic signed [TERM_W-1:0] scaled;
   logic signed [TERM_W-1:0] coarse;
   logic                     coarse_round;
-  logic        [       2:0] fine_exponent;
+  logic        [       2:0] fine_shift;
+  logic        [      15:0] cut_bits;
+  logic        [       7:0] coarse_low;
 
-  assign scaled = {product, 16'b0};
+  assign scaled = {product, 24'b0};
+
+  // Bit k is the one just below a cut of k bytes. Bits 9 and up stay clear, so the select below
+  // never reads past the word.
+  always_comb begin
+    cut_bits = '0;
+    for (int unsigned k = 1; k <= 8; k++) begin
+      cut_bits[k] = scaled[8*k-1];
+    end
+  end
 
   always_ff @(posedge clk) begin
-    coarse        <= scaled >>> {exponent3[5:3], 3'b000};
-    coarse_round  <= exponent3[5:3] != '0 && scaled[{exponent3[5:3], 3'b000}-6'd1];
-    fine_exponent <= exponent3[2:0];
+    coarse       <= scaled >>> {shift3[6:3], 3'b000};
+    coarse_round <= cut_bits[shift3[6:3]];
+    fine_shift   <= shift3[2:0];
   end
 
   // Bit part and rounding bit
+  assign coarse_low = coarse[7:0];
+
   always_ff @(posedge clk) begin
-    out_term  <= coarse >>> fine_exponent;
-    out_round <= fine_exponent != '0 ? coarse[{3'b000, fine_exponent}-6'd1] : coarse_round;
+    out_term  <= coarse >>> fine_shift;
+    out_round <= fine_shift != '0 ? coarse_low[fine_shift-3'd1] : coarse_round;
   end
 
   // Valid and tag
@@ -182,6 +199,47 @@ module bk_loop_mac
   endproperty
   a_product_range :
   assert property (p_product_range);
+
+  // The term is the product moved by 24 - shift, and the rounding bit is the one shifted out last
+  localparam logic [6:0] PLACE = 7'd24;
+
+  logic signed [TERM_W-1:0] expected_term [2];
+  logic                     expected_round[2];
+
+  always_ff @(posedge clk) begin
+    if (shift3 <= PLACE) begin
+      expected_term[0]  <= TERM_W'(product) <<< (PLACE - shift3);
+      expected_round[0] <= 1'b0;
+    end else begin
+      expected_term[0]  <= TERM_W'(product) >>> (shift3 - PLACE);
+      expected_round[0] <= product[6'(shift3-PLACE-7'd1)];
+    end
+    expected_term[1]  <= expected_term[0];
+    expected_round[1] <= expected_round[0];
+  end
+
+  property p_term_exact;
+    @(posedge clk) disable iff (!rst_n)
+      out_valid |-> out_term == expected_term[1] && out_round == expected_round[1];
+  endproperty
+  a_term_exact :
+  assert property (p_term_exact);
+
+  // |m * x| <= 2^46 moved up by at most 24 bits
+  localparam logic signed [TERM_W-1:0] TERM_LIMIT = TERM_W'(1) <<< (TERM_W - 2);
+
+  property p_term_range;
+    @(posedge clk) disable iff (!rst_n)
+      out_valid |-> out_term <= TERM_LIMIT && out_term >= -TERM_LIMIT;
+  endproperty
+  a_term_range :
+  assert property (p_term_range);
+
+  property p_shift_range;
+    @(posedge clk) disable iff (!rst_n) stage_valid[0] |-> shift1 <= 7'd71;
+  endproperty
+  a_shift_range :
+  assert property (p_shift_range);
 `endif
 
 endmodule

@@ -1,8 +1,8 @@
 // Four-input wide sum with a shift and a clamp, over three stages
 //
-// The operands are 68 bits wide, so we reduce them to two with carry-save adders and add those in
-// four chunks of 17 bits, the upper three for either incoming carry, and pick the chunks in the next
-// stage. The two carry-in bits ride in the free low bits of the carry vectors, which is where the
+// The operands are 68 or 72 bits wide, so we reduce them to two with carry-save adders and add those
+// in four chunks of 17 or 18 bits, the upper three for either incoming carry, and pick the chunks in
+// the next stage. The two carry-in bits ride in the free low bits of the carry vectors, which is where the
 // multiplier's rounding bits go. The last stage drops SHIFT low bits and clamps to the range.
 // Each stage loads only with its valid, so the result holds until the next sum arrives.
 module bk_loop_sum
@@ -134,10 +134,23 @@ module bk_loop_sum
   a_input_known :
   assert property (p_input_known);
 
-  // Each use keeps its true sum well inside 68 bits, so the sign of the result is never wrapped
+  // The chunked sum must equal the exact sum of the inputs, so no use may wrap its sign
+  localparam int unsigned EXACT_W = SUM_W + 3;
+
+  logic signed [EXACT_W-1:0] exact_sum[2];
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      exact_sum[0] <= EXACT_W'(in_a) + EXACT_W'(in_b) + EXACT_W'(in_c) + EXACT_W'(in_d)
+                    + EXACT_W'(in_carry[0]) + EXACT_W'(in_carry[1]);
+    end
+    if (valid1) begin
+      exact_sum[1] <= exact_sum[0];
+    end
+  end
+
   property p_no_wrap;
-    @(posedge clk) disable iff (!rst_n)
-      valid2 |-> total[SUM_W-1] == total[SUM_W-2] && total[SUM_W-2] == total[SUM_W-3];
+    @(posedge clk) disable iff (!rst_n) valid2 |-> EXACT_W'(total) == exact_sum[1];
   endproperty
   a_no_wrap :
   assert property (p_no_wrap);
