@@ -606,10 +606,18 @@ The head reads the status entry of the job's slot and, for a pair, of the
 slave slot ``slot + 1``. A part *restarts* in this job when its entry has
 never been written, when it fails its parity check, or when:
 
-* master or single: the entry's role is SLAVE or its generation differs from
-  ``dump.generation``;
-* slave: the entry's role is not SLAVE or its generation differs from
-  ``dump.generation``.
+* master or single: ``dump.restarted`` is set, the entry's role is SLAVE or
+  its generation differs from ``dump.generation``;
+* slave: ``dump.slave_restarted`` is set, the entry's role is not SLAVE or its
+  generation differs from ``dump.generation``.
+
+The ``restarted`` bits mark the first dump after a restart or a slave
+initialization (tracking, Restart mark), so a set bit restarts its part
+whatever the generation. We keep the generation compare as well, because it
+still catches a restart whose marked dump was dropped on overrun. A restarted
+part goes PULL_IN (master or single) or WAIT_MASTER (slave) with reason 2, its
+lock row is reset and its loop mode is the restart row below, whichever test
+found the restart.
 
 A restart of the master part restarts the slave part too. In the cycle it
 takes the dump, the head also takes and clears the pending flags of the slot
@@ -907,8 +915,9 @@ folded in.
 Between-band check
 ~~~~~~~~~~~~~~~~~~
 
-For each epoch bk_meas streams the relative phase of every active slave, in
-slot order, and then an end marker. bk_integ stores each phase in a current
+For each epoch bk_meas streams the relative phase of every active slave that
+is not marked restarted (measurement, Between-band port), in slot order, and
+then an end marker. bk_integ stores each phase in a current
 bank per pair (``band_slot >> 1``) and marks the pair as seen. After the end
 marker it walks the ``PARTNER`` entries p from 0 to ``PAIRS - 1``. An entry
 with ENABLE, ``q = partner_pair[p]`` above p and below ``PAIRS`` is checked,
@@ -1117,8 +1126,10 @@ Limits
 
 Only the slaves detect slips. A master has no slip count of its own.
 
-The generation is 4 bits, as in the loop processor, so a slot whose generation
-moves on by a multiple of 16 between two of its jobs looks unchanged.
+The generation is 4 bits. A slot whose generation moves on by a multiple of 16
+between two of its jobs carries its old generation again, but its first dump
+after those restarts has ``restarted`` set, so the head still restarts it. The
+generation is used only to filter loop updates and reacquisition requests.
 
 A navigation packet waits in its bank until the builder reads it. If the DMA
 port stalls for as long as a slot takes to fill its other bank (48 symbols),

@@ -889,6 +889,14 @@ switch to its configured integration, at an epoch aligned to the bit or
 secondary code, and to its tracking set. A slot configured for one period
 switches gains only.
 
+The first job of a slot after a restart is a restart job whatever generation
+it carries, so any number of restarts between two dumps still takes a master
+or single to PULL_IN and its slave to WAIT_MASTER with a ``STATE`` event of
+reason 2. The same holds for a slave alone when it becomes SLAVE from another
+role, or runs again after its master was SINGLE, OFF or not yet started. Such
+a slave re-seeds, which flags a slip with cause 3, and its records until that
+first job carry ``VALID`` 0 and ``SLIP`` 1.
+
 A LOST master or single asks for reacquisition. If the reacquisition job
 fails, or its handoff is cancelled, and the slot is still LOST, the request is
 set again after ``REACQ_DELAY`` samples, counted from the last request at the
@@ -998,9 +1006,9 @@ Word   Bits      Field
 5      [15:0]    C/N0 in dB-Hz, unsigned 8.8
 \      [63:32]   slip count of the slot
 6      [47:0]    lock time in samples (epoch sample minus lock start sample, 0 when not locked)
-7      [0]       VALID
+7      [0]       VALID, 0 when the slot is restarted and not yet dumped (below)
 \      [1]       SLIP, a slip was flagged on this slot since the previous epoch or by this epoch's
-                 between-band check
+                 between-band check, or the slot is a slave restarted and not yet dumped
 \      [2]       PHASE_LOCK
 \      [3]       BIT_SYNC
 \      [4]       SEC_SYNC
@@ -1010,6 +1018,13 @@ Word   Bits      Field
 
 Bits not listed are 0. A slave's code phase equals its master's, and a
 slave's carrier phase is its master's plus its own relative phase.
+
+A slot is *restarted and not yet dumped* at the epoch when a restart has
+applied to it, or it was initialized or idle as a slave, after its last dump at
+or before the epoch sample (tracking, Restart mark). A slave initialized at the
+end of a dump visit at the epoch sample counts from the next epoch. The status
+values of such a slot describe it before the restart, and only ``VALID`` and
+``SLIP`` are corrected for it.
 
 Navigation symbol packet
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -489,17 +489,21 @@ Bits        Field Meaning
 Three flags per slot are held in registers and cleared by reset: ``known``
 (the committed copy holds a word written by this unit), ``chained`` (the last
 job of the slot was accepted) and which copy is committed. A job uses the state
-it reads only if ``known`` is set, the stored ``gen`` equals
-``dump.generation`` and the parity is right. Otherwise the job starts from the
-initial state
+it reads only if ``known`` is set, ``dump.restarted`` is clear, the stored
+``gen`` equals ``dump.generation`` and the parity is right. Otherwise the job
+starts from the initial state
 
 ``acc = 0``, ``vel = dump.carr_freq * 2**32``, ``code = dump.code_rate *
 2**32``, ``rel = dump.rel_freq * 2**32``
 
-and ``e_f`` is 0. The stored angle is usable for ``e_f`` only if the stored
-state is used and ``chained`` is set. A parity error with ``known`` set is
-reported in ``out.state_error``, and the job then also starts from the initial
-state.
+and ``e_f`` is 0. ``dump.slave_restarted`` plays no part here. A restarted
+slave part waits in relative mode COAST, which holds ``rel``, until its seed
+step, and the seed step restarts ``rel`` from the dump.
+
+The stored angle is usable for ``e_f`` only if the stored state is used and
+``chained`` is set. A parity error with ``known`` set is reported in
+``out.state_error``, whatever ``dump.restarted``, and the job then also starts
+from the initial state.
 
 A write-back with accept set commits the spare copy and sets ``known`` and
 ``chained``. A write-back with accept clear clears ``chained``, and if the job
@@ -672,8 +676,10 @@ Limits
 ------
 
 The generation is 4 bits. A slot whose generation advances by a multiple of 16
-between two of its jobs would find its old state valid. That takes 16 restarts
-written to the slot before one of them applies, so software must not do this.
+between two of its jobs finds its old ``gen`` again, but the first of those
+jobs has ``dump.restarted`` set and starts from the initial state. The next
+job after it finds a word that this job wrote, or ``known`` clear if this job
+was refused.
 
 The CORDIC angle error bound holds for the normalized vectors. Normalization
 itself truncates right-shifted values, which moves the angle of a vector by

@@ -108,10 +108,10 @@ Snapshot buffer
 
 Each lane writes its snapshots into its own ``bk_ram_1r1w`` bank of
 ``CFG.slots_per_lane`` words, at the slot's offset within the lane. A word
-holds the snapshot with the slot number replaced by that offset, 229 bits in
+holds the snapshot with the slot number replaced by that offset, 230 bits in
 the product, and the slot is rebuilt from the lane and the offset when the word
 is read. The slot must therefore stay the top field of ``snapshot_t``. In the
-product a bank holds 6,412 bits and maps to five macros, and at the test size
+product a bank holds 6,440 bits and maps to five macros, and at the test size
 it stays in flops. Beside the banks two bit
 maps in flops note which slots have a role other than OFF and which are slaves.
 Every slot sends a snapshot at every taken epoch, OFF ones included, so both
@@ -131,7 +131,8 @@ The build starts in the first cycle of the frame whose sample is the epoch
 plus 256 and runs in two passes over the slots.
 
 The band pass walks every slot. For each slave it reads the bank and offers
-the slot and its relative phase on the band port. After the last slot it
+the slot and its relative phase on the band port, unless the snapshot has
+``restarted`` set. After the last slot it
 offers one entry with ``band_end`` set and waits for ``verdict_valid``. The
 verdict's bits are kept for the record pass.
 
@@ -148,6 +149,19 @@ frequency, code rate, and the relative phase of a slave), from the status
 the epoch. Lock time is the epoch minus ``lock_start`` modulo 2^48 when
 ``locked`` is set, and 0 otherwise. ``SLIP`` is the status ``slip`` bit or the
 slot's verdict bit.
+
+The snapshot's ``restarted`` bit overrides the status, which still describes
+the slot before its restart or initialization (tracking, Restart mark). A
+record whose snapshot has it set has ``VALID`` 0, and a slave's record has
+``SLIP`` 1 as well, because its relative phase restarted from 0 or was held
+while idle. A master's restart always marks its running slave, so the slave's
+own bit covers both. Nothing is counted or queued for these slips, and the
+status fields are otherwise taken as they are.
+
+For example, pair 10/11 tracks with a last dump at 200,000, a start to slot 10
+applies at 205,000 and epochs fall on multiples of 1,024 samples. Every record
+from the epoch at 205,824 to the last epoch before the pair's next dump has ``VALID`` 0 for both slots and
+``SLIP`` 1 for slot 11, although the status still reads TRACK and valid.
 
 Status port
 -----------
@@ -185,8 +199,12 @@ Between-band port
 
 The between-band check also belongs to the integrity manager. At every taken
 epoch bk_meas sends, on ``band_valid`` and ``band_ready``, one entry for each
-slot whose snapshot role is SLAVE, in slot order, with ``band_slot`` and the
-snapshot's relative phase in ``band_phase``. Then it sends exactly one entry
+slot whose snapshot role is SLAVE and whose snapshot has ``restarted`` clear,
+in slot order, with ``band_slot`` and the snapshot's relative phase in
+``band_phase``. The check compares only slaves that were streamed in two
+epochs in a row, so a marked slave is next compared at the second epoch in a
+row in which it is streamed, against a reference taken after its restart, and
+its partner gets no flag from it. Then it sends exactly one entry
 with ``band_end`` set and slot and phase 0, even when there was no slave.
 Valid and payload hold until ready.
 

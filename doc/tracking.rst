@@ -215,6 +215,7 @@ early, prompt,      6x32   signed accumulators, I and Q of each
 late I and Q
 generation          4      generation of the last restart applied
 degraded            1      a parity error hit this integration
+restarted           1      restarted or initialized since the slot's last dump
 ==================  =====  ============================================================
 
 The NCO words a slot runs on (``carr_freq``, ``code_rate``, ``rel_freq``) are
@@ -372,7 +373,48 @@ sample x 2^32).
 A slave is initialized when its master restarts and when its own role becomes
 SLAVE from another role. Initialization sets ``rel_phase`` to 0, loads
 ``rel_freq`` from the slave's config, and clears its accumulators and the
-degraded flag. An idle slave holds its state.
+degraded flag. An idle slave holds its state, apart from the mark below.
+
+Restart mark
+------------
+
+The generation tells the update path which loop results are stale, but the
+chain keeps a generation per slot for as long as the slot does not dump, and
+a 4-bit value can come round in that time. The chain and bk_meas therefore
+learn of a fresh start from the ``restarted`` bit of the slot state instead.
+It is set by
+
+* a restart that applies to a single or master (not one that is consumed by an
+  OFF or SLAVE slot)
+* every initialization of a slave, whether by its master's restart or by its
+  own role becoming SLAVE (at once or at the end of a dump visit)
+* every visit of an idle slave, so a slave that runs again after being idle
+  (its master was SINGLE, OFF or idle) carries the mark into its first pair
+  dump.
+
+It is cleared by the visit in which the slot dumps, for a slave the visit of
+its pair dump. A set and a clear never meet in one visit. A restart leaves too
+few samples for a dump, a slave initialized at once is idle in that visit, and
+an initialization at the end of a dump visit comes after the dump and sets the
+bit for the next one. The bit is written back with the rest of the state and is
+cleared with it when the slot goes OFF. A master dumping alone as a single
+leaves its idle slave's bit set.
+
+The dump carries the bit of each part (``restarted`` for the single or master,
+``slave_restarted`` for the slave of a pair dump) as it stood before the
+dump's clear, and the epoch snapshot carries it as it stands after the visit.
+A master's restart initializes a running slave in the next cycle, so whenever
+a master is marked its running slave is marked too.
+
+For example, pair 10/11 tracks and a start committed to slot 10 applies at
+sample 205,000. Both slots are marked from that visit. An epoch at 210,000
+snapshots both with the mark set, and the pair dump at 225,459 carries
+``restarted`` and ``slave_restarted`` set and clears both. Sixteen starts of
+slot 5 between two of its dumps give the same first dump, whatever generation
+it carries.
+
+A dump dropped on overrun has still cleared the mark, so the chain sees that
+restart only through the generation.
 
 Integration and dumps
 ---------------------
@@ -414,6 +456,8 @@ index               k, the epoch sample
 periods             ``min(periods_done + 1, 31)``
 samples             ``samples_now``
 degraded            a parity error in this integration (master or slave for a pair)
+restarted           ``restarted`` of the single or master in visit k, before the dump's clear
+slave_restarted     ``restarted`` of the slave in its visit k, 0 for a single
 early..late         the six accumulators of the single or master including sample k
 slave_i, slave_q    the slave's prompt accumulators including sample k, 0 for a single
 carr_freq           the carrier word in effect in visit k
@@ -736,10 +780,14 @@ carr_phase   ``carr_phase(k + 1)``                            master's ``carr_ph
 carr_freq,   the words in effect in visit k                   its master's
 code_rate
 rel_phase    0                                                ``rel_phase(k + 1)``
+restarted    ``restarted`` after the visit                    ``restarted`` after the visit
 ===========  ===============================================  =========================================
 
 An OFF or idle slot sends zeros with its role. An idle slave sends its held
-relative phase and zeros elsewhere.
+relative phase, its ``restarted`` bit (always set) and zeros elsewhere.
+``restarted`` after the visit is 0 when the visit dumped, and an
+initialization at the end of the visit shows only from the next snapshot, like
+the rest of that commit.
 
 Events
 ------
