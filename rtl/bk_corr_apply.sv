@@ -182,6 +182,7 @@ module bk_corr_apply
         st.acc = '0;
         st.generation = checked.restart.generation;
         st.degraded = 1'b0;
+        st.restarted = 1'b1;
       end
     end
 
@@ -233,6 +234,10 @@ module bk_corr_apply
       if (slot.slave_init || (master_running && master.fill)) begin
         st = '0;
         st.rel_freq = slot.cfg.rel_freq;
+        st.restarted = 1'b1;
+      end
+      if (visit.hold) begin
+        st.restarted = 1'b1;
       end
       if (visit.run_slave && master.update_applied) begin
         st.rel_freq = master.update_rel_freq;

@@ -53,6 +53,7 @@ package bk_corr_pkg;
     accs_t acc;
     logic [GEN_W-1:0] generation;
     logic degraded;
+    logic restarted;
   } slot_state_t;
 
   typedef struct packed {

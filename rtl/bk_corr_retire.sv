@@ -73,6 +73,7 @@ module bk_corr_retire
     record9.periods = r9_dump.periods;
     record9.samples = r9_dump.samples;
     record9.degraded = r9.st.degraded;
+    record9.restarted = r9.st.restarted;
     record9.early_i = r9_acc.early_i;
     record9.early_q = r9_acc.early_q;
     record9.prompt_i = r9_acc.prompt_i;
@@ -90,6 +91,7 @@ module bk_corr_retire
       record9.slave_q = r9_acc.prompt_q;
       record9.rel_freq = r9.st.rel_freq;
       record9.degraded = pair_hold.degraded || r9.st.degraded;
+      record9.slave_restarted = r9.st.restarted;
     end else if (pair_orphan) begin
       record9 = pair_hold;
       record9.role = ROLE_SINGLE;
@@ -136,6 +138,7 @@ module bk_corr_retire
     if (r9_dump.dump) begin
       write9.acc = '0;
       write9.degraded = 1'b0;
+      write9.restarted = 1'b0;
     end
     if (!r9.run_code && !r9.run_slave && !r9.hold) begin
       write9 = '0;
@@ -145,6 +148,7 @@ module bk_corr_retire
     end else if (r9_end.slave_init) begin
       write9 = '0;
       write9.rel_freq = r9_end.rel_freq;
+      write9.restarted = 1'b1;
     end
   end
 
@@ -159,6 +163,7 @@ module bk_corr_retire
     snapshot_next = '0;
     snapshot_next.slot = global_slot(r9.offset);
     snapshot_next.role = r9.role;
+    snapshot_next.restarted = r9.st.restarted && !r9_dump.dump;
     if (r9.run_code) begin
       snapshot_next.chip = r9.st.chip;
       snapshot_next.chip_frac = r9.st.chip_frac;
@@ -214,6 +219,21 @@ module bk_corr_retire
   endproperty
   a_orphan_alone :
   assert property (p_orphan_alone);
+
+  // Restart mark: a restart visit never dumps, so its set never meets a dump's clear
+  property p_restart_no_dump;
+    @(posedge clk) disable iff (!rst_n) r9.valid && r9.fill |-> !r9_dump.dump;
+  endproperty
+  a_restart_no_dump :
+  assert property (p_restart_no_dump);
+
+  // A marked master always has a marked slave in its pair dump
+  property p_pair_mark;
+    @(posedge clk) disable iff (!rst_n) push9 && r9.run_slave && pair_hold.restarted |->
+        r9.st.restarted;
+  endproperty
+  a_pair_mark :
+  assert property (p_pair_mark);
 `endif
 
 endmodule

@@ -169,6 +169,8 @@ package bk_pkg;
     logic [SLOT_W-1:0] slot;
     bk_role_e role;
     logic [GEN_W-1:0] generation;
+    logic restarted;
+    logic slave_restarted;
     logic [SAMPLE_INDEX_W-1:0] index;
     logic [PERIODS_W-1:0] periods;
     logic [21:0] samples;
@@ -218,6 +220,7 @@ package bk_pkg;
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     bk_role_e role;
+    logic restarted;
     logic [CHIP_W-1:0] chip;
     logic [CHIP_FRAC_W-1:0] chip_frac;
     logic [CARR_PHASE_W-1:0] carr_phase;

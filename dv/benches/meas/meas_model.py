@@ -14,6 +14,7 @@ BUILD_DELAY = 256
 SNAPSHOT_FIELDS = [
     ("slot", 7),
     ("role", 2),
+    ("restarted", 1),
     ("chip", 14),
     ("chip_frac", 32),
     ("carr_phase", 64),
