@@ -181,9 +181,9 @@ module bk_integ_head
     logic [2:0] master_state;
     logic [2:0] slave_state;
 
-    master_restart = !master_known || master_entry.role == ROLE_SLAVE ||
+    master_restart = prep_dump.restarted || !master_known || master_entry.role == ROLE_SLAVE ||
         master_entry.generation != prep_dump.generation;
-    slave_restart = prep_pair && (master_restart || !slave_known ||
+    slave_restart = prep_pair && (master_restart || prep_dump.slave_restarted || !slave_known ||
         slave_entry.role != ROLE_SLAVE || slave_entry.generation != prep_dump.generation);
     master_state = master_restart ? CH_PULL_IN : master_entry.state;
     slave_state = slave_restart || !prep_pair ? SL_WAIT_MASTER : slave_entry.state;
@@ -280,6 +280,13 @@ module bk_integ_head
   endproperty
   a_dump_role :
   assert property (p_dump_role);
+
+  // Only a pair dump has a slave part to mark
+  property p_slave_mark_paired;
+    @(posedge clk) disable iff (!rst_n) take && dump.role != ROLE_MASTER |-> !dump.slave_restarted;
+  endproperty
+  a_slave_mark_paired :
+  assert property (p_slave_mark_paired);
 
   property p_responses_bounded;
     @(posedge clk) disable iff (!rst_n) responses <= 2'd2;
