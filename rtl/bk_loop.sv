@@ -225,6 +225,7 @@ module bk_loop
   logic          [        SLOT_W-1:0] ctx_slot       [NUM_CTX];
   bk_role_e                           ctx_role       [NUM_CTX];
   logic          [         GEN_W-1:0] ctx_generation [NUM_CTX];
+  logic                               ctx_restarted  [NUM_CTX];
   logic          [SAMPLE_INDEX_W-1:0] ctx_index      [NUM_CTX];
   logic                               ctx_pair       [NUM_CTX];
   bk_loop_mode_e                      ctx_mode       [NUM_CTX];
@@ -269,7 +270,7 @@ module bk_loop
 
   assign state_ctx = pipe_ctx[STEP_STATE];
   assign parity_ok = ^state_rdata == 1'b0;
-  assign use_stored  = front_known && parity_ok
+  assign use_stored  = front_known && parity_ok && !ctx_restarted[state_ctx]
                     && state_rdata.generation == ctx_generation[state_ctx];
   assign state_error = front_known && !parity_ok;
 
@@ -523,6 +524,7 @@ module bk_loop
       ctx_slot[ctx_tail]       <= job_dump.slot;
       ctx_role[ctx_tail]       <= job_dump.role;
       ctx_generation[ctx_tail] <= job_dump.generation;
+      ctx_restarted[ctx_tail]  <= job_dump.restarted;
       ctx_index[ctx_tail]      <= job_dump.index;
       ctx_pair[ctx_tail]       <= job_dump.role == ROLE_MASTER || job_dump.role == ROLE_SLAVE;
       ctx_mode[ctx_tail]       <= job_mode;
