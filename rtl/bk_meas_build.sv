@@ -1,10 +1,11 @@
 // Record building of one epoch, with a band-check pass and then one record per active slot
 //
 // The first pass reads every slave's relative phase from the snapshot buffer and sends it to the
-// between-band check, closed by an end marker. Once the verdict is back, the second pass walks the
-// slots in order and asks the status port for each active one. Each response reads that slot's
-// snapshot, and two cycles later the record enters a small output FIFO. Requests are only made with
-// room reserved in the FIFO, because responses cannot be held back.
+// between-band check, closed by an end marker, leaving out slaves marked restarted. Once the
+// verdict is back, the second pass walks the slots in order and asks the status port for each
+// active one. Each response reads that slot's snapshot, and two cycles later the record enters a
+// small output FIFO. Requests are only made with room reserved in the FIFO, because responses
+// cannot be held back.
 module bk_meas_build
   import bk_pkg::*;
 #(
@@ -255,7 +256,7 @@ module bk_meas_build
       if (phase_read) begin
         phase_slot <= scan_slot;
       end
-      if (phase_pending) begin
+      if (phase_pending && !snap_data.restarted) begin
         band_valid <= 1'b1;
         band_slot  <= phase_slot;
         band_phase <= snap_data.rel_phase;
@@ -364,8 +365,9 @@ module bk_meas_build
     if (second_status.locked) begin
       built.word6[SAMPLE_INDEX_W-1:0] = {lock_high, lock_low[HALF_W-1:0]};
     end
-    built.word7[0] = second_status.valid;
-    built.word7[1] = second_status.slip || second_band_slip;
+    built.word7[0] = second_status.valid && !second_snap.restarted;
+    built.word7[1] = second_status.slip || second_band_slip ||
+        (second_snap.role == ROLE_SLAVE && second_snap.restarted);
     built.word7[2] = second_status.phase_lock;
     built.word7[3] = second_status.bit_sync;
     built.word7[4] = second_status.sec_sync;
@@ -410,6 +412,13 @@ module bk_meas_build
   endproperty
   a_band_held :
   assert property (p_band_held);
+
+  // A restarted slave is left out and leaves the port idle for the next read
+  property p_restarted_skipped;
+    @(posedge clk) disable iff (!rst_n) phase_pending && snap_data.restarted |=> !band_valid;
+  endproperty
+  a_restarted_skipped :
+  assert property (p_restarted_skipped);
 
   property p_status_req_held;
     @(posedge clk) disable iff (!rst_n)
