@@ -17,6 +17,8 @@ if {[llength $sample_clock] > 0} {
 # arrival of the clock at the unit's registers, and layout keeps that latency equal to the tree it
 # builds. Against the ideal edge a port launched some 400 ps before its sinks' clock, and hold repair
 # then had to fill that gap with buffers.
+# The port budgets below count from these clocks, that is from the clock at the registers on
+# either side of a crossing, so they stay.
 set unit_alone [expr {$::env(DESIGN_NAME) ne "bk_top"}]
 if {$unit_alone} {
   create_clock -name clk_ports -period 1745.6
@@ -56,19 +58,51 @@ foreach port [all_inputs] {
 }
 set core_outputs [all_outputs]
 
-# Port delays
-set_input_delay -clock $core_port_clock -max 500 $core_inputs
-set_input_delay -clock $core_port_clock -min 50 $core_inputs
-set_output_delay -clock $core_port_clock -max 500 $core_outputs
-set_output_delay -clock $core_port_clock -min 50 $core_outputs
+# Core port budgets
+# A crossing path between two units runs from the sender's register to its output, over the wire
+# between the units, and from the receiver's input to its register, and the three shares must fit
+# one period, because each unit is laid out alone against its own share. The sender gets 350 ps
+# from the clock at its registers to the output pin, which holds a flop, its output buffer and a
+# few gates. The wire gets 150 ps, above the worst crossing wire of the full-size synthesis
+# estimate (doc/timing.rst, Constraints). The receiver gets the remaining 1,245.6 ps, which holds
+# its input logic up to the register's setup.
+set core_period 1745.6
+set sender_share 350
+set wire_allowance 150
+set receiver_share [expr {$core_period - $sender_share - $wire_allowance}]
+
+# For hold the sender guarantees at least 30 ps from the clock at its registers to the output pin,
+# and the receiver takes that as its earliest input, with no credit for the wire. The kit's flops
+# take at least 34 ps from clock to output at the fast corner (DFFHQNx1 at its smallest load), so a
+# registered output meets the guarantee without hold buffers.
+set sender_hold 30
+
+set_input_delay -clock $core_port_clock -max [expr {$core_period - $receiver_share}] $core_inputs
+set_input_delay -clock $core_port_clock -min $sender_hold $core_inputs
+set_output_delay -clock $core_port_clock -max [expr {$core_period - $sender_share}] $core_outputs
+set_output_delay -clock $core_port_clock -min [expr {-$sender_hold}] $core_outputs
+
+# Sample port budget
+# The sample port faces the front end, whose timing the fe_clk period leaves far from critical.
 if {[llength $sample_inputs] > 0} {
   set_input_delay -clock $sample_port_clock -max 12000 $sample_inputs
   set_input_delay -clock $sample_port_clock -min 1000 $sample_inputs
 }
 
+# Reset ports
 # At bk_top the reset ports reach only the reset synchronizers, whose first stage is allowed to go
-# metastable, so their release is not timed from the port. A unit's reset ports carry the
-# synchronized resets and stay timed.
+# metastable, so their release is not timed from the port. A unit's rst_n carries the synchronized
+# core reset into its registered reset stage and stays timed like any other core input.
 if {$::env(DESIGN_NAME) eq "bk_top"} {
   set_false_path -from [get_ports {rst_n fe_rst_n}]
+}
+
+# In bk_fe laid out alone fe_rst_n, the output of the sample-side synchronizer at bk_top, enters
+# the core domain only at the first stage of two reset synchronizers (the unit's own and the FIFO's
+# read side), which may go metastable, so it is not timed from the port. Synthesis times a reset
+# into such a stage even across the clock groups and ignores a false path that ends at a clock, so
+# the path is cut at the port. That also leaves its release into the sample-side write registers
+# untimed here. bk_top times it from the register of that synchronizer.
+if {[llength $sample_clock] > 0 && $unit_alone} {
+  set_false_path -from [get_ports fe_rst_n]
 }
