@@ -3,7 +3,8 @@
 #
 # Usage: tools/synth.sh OUT_DIR TOP product|test|layout
 # product builds the shipped size (units take their defaults), test builds bk_top at 4 slots per
-# lane, and layout takes the top's parameters from VERILOG_TOP_PARAMS in config.mk.
+# lane, and layout takes the top's parameters from VERILOG_TOP_PARAMS in config.mk. SYNTH_SCRIPT
+# names a gatesyn script to run in place of synth.tcl (port_audit.tcl adds its reports).
 # bk_top keeps each unit as a module with its own ports, which gives the per-unit report and leaves
 # the ports that the top-level benches watch.
 set -euo pipefail
@@ -51,7 +52,7 @@ SYNTH_SDC=$repo/syn/constraints.sdc \
 SYNTH_PARAMS=$params \
 SYNTH_UNITS=$units \
 SYNTH_THREADS=${THREADS:-$(nproc)} \
-  gatesyn tools/synth.tcl "$top" rtl/bk_top.f "$out_dir" 2>&1 | tee "$log" || status=$?
+  gatesyn "${SYNTH_SCRIPT:-tools/synth.tcl}" "$top" rtl/bk_top.f "$out_dir" 2>&1 | tee "$log" || status=$?
 
 # A constraint that the reader skipped is only a warning there, so it fails here
 if grep -q "SDC-002" "$log"; then

@@ -5,7 +5,7 @@ POPPY ?= poppy
 THREADS ?= $(shell nproc)
 export POPPY THREADS
 
-.PHONY: tool-check elab synth pnr equiv gate test-4state
+.PHONY: tool-check elab synth pnr equiv gate test-4state port-audit
 
 # Units laid out alone, smallest first. bk_corr is laid out as one of its four lanes and, last, whole
 # at the test size; bk_acq at the segment size that syn/config.mk gives.
@@ -37,6 +37,10 @@ synth: check-sources
 # Synthesis, then place and route of each unit (PNR_UNITS) at the product size
 pnr: check-sources
 	tools/pnr.sh $(BUILD)/pnr $(PNR_UNITS)
+
+# Each unit of PNR_UNITS synthesized alone, with its port paths that miss the port budgets
+port-audit: check-sources
+	tools/port_audit.sh $(BUILD)/audit $(PNR_UNITS)
 
 # Each routed netlist of make pnr proved equal to its RTL
 equiv:
