@@ -12,7 +12,7 @@ BUILD := build
 TOP := bk_top
 TOP_LIST := rtl/bk_top.f
 WRAPPER_LIST := rtl/bk_wrappers.f
-WRAPPERS := bk_sync bk_reset_sync bk_ram_1rw bk_ram_1r1w bk_async_fifo
+WRAPPERS := bk_sync bk_reset_sync bk_reset_stage bk_ram_1rw bk_ram_1r1w bk_async_fifo
 TEST_SIZE := SLOTS_PER_LANE=4
 
 # Test selection, passed to the bench driver

@@ -56,6 +56,15 @@ module bk_acq
     output acq_bin_t                    result_rsp
 );
 
+  // Registered reset stage
+  logic unit_rst_n;
+
+  bk_reset_stage u_reset_stage (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   // A chain shorter than the build's is laid out alone as a segment of the full one
   localparam bk_cfg_t CHAIN_CFG = '{
       lanes: CFG.lanes,
@@ -93,7 +102,7 @@ module bk_acq
       .iq_t     (iq_t)
   ) u_head (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (unit_rst_n),
       .search_valid      (search_valid),
       .search_ready      (search_ready),
       .search_job        (search_job),
@@ -148,7 +157,7 @@ module bk_acq
         .iq_t(iq_t)
     ) u_pe (
         .clk       (clk),
-        .rst_n     (rst_n),
+        .rst_n     (unit_rst_n),
         .sample_in (sample_link[k]),
         .code_in   (code_link[k]),
         .sample_out(sample_link[k+1]),
@@ -173,7 +182,7 @@ module bk_acq
         .PES(GROUP_PES)
     ) u_token (
         .clk            (clk),
-        .rst_n          (rst_n),
+        .rst_n          (unit_rst_n),
         .power          (power[g*GROUP_PES+:GROUP_PES]),
         .token_in_valid (token_valid_link[g]),
         .token_in       (token_link[g]),
@@ -187,7 +196,7 @@ module bk_acq
       .acq_bin_t(acq_bin_t)
   ) u_results (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (unit_rst_n),
       .hyp_start       (hyp_start),
       .hyp_count       (hyp_count),
       .cyclic          (cyclic),
@@ -208,7 +217,7 @@ module bk_acq
 `ifndef SYNTHESIS
   // A carried token reaches the head's copy before a pass in the middle of a bin launches
   property p_carry_ready;
-    @(posedge clk) disable iff (!rst_n) launch_valid && !launch_pass.bin_first |-> $past(
+    @(posedge clk) disable iff (!unit_rst_n) launch_valid && !launch_pass.bin_first |-> $past(
         carry_valid, 2
     );
   endproperty
@@ -217,7 +226,7 @@ module bk_acq
 
   // The token walks the groups in order, one group at a time
   property p_token_in_order;
-    @(posedge clk) disable iff (!rst_n) $onehot0(
+    @(posedge clk) disable iff (!unit_rst_n) $onehot0(
         token_valid_link
     );
   endproperty
@@ -225,7 +234,7 @@ module bk_acq
   assert property (p_token_in_order);
 
   property p_search_held;
-    @(posedge clk) disable iff (!rst_n) search_valid && !search_ready |=> search_valid && $stable(
+    @(posedge clk) disable iff (!unit_rst_n) search_valid && !search_ready |=> search_valid && $stable(
         search_job
     );
   endproperty

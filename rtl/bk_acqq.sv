@@ -80,6 +80,15 @@ module bk_acqq
     input acq_bin_t bin_result
 );
 
+  // Registered reset stage
+  logic unit_rst_n;
+
+  bk_reset_stage u_reset_stage (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   localparam int unsigned LEVEL_W = $clog2(CFG.job_depth + 1);
   localparam int unsigned PRODUCT_W = 48;
   localparam int unsigned HALF_W = PRODUCT_W / 2;
@@ -122,7 +131,7 @@ module bk_acqq
       .commit_t (commit_t)
   ) u_fifo (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
       .push_valid   (job_valid),
       .push_ready   (job_ready),
       .push_job     (job),
@@ -155,7 +164,7 @@ module bk_acqq
       .reacq_t (reacq_t)
   ) u_requests (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .reacq_valid    (reacq_valid),
       .reacq_ready    (reacq_ready),
       .reacq          (reacq),
@@ -208,7 +217,7 @@ module bk_acqq
       .acq_job_t(acq_job_t)
   ) u_build (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .start          (state == QUEUE_TAKE),
       .reacq          (job_reacq),
       .software_job   (software_job),
@@ -296,8 +305,8 @@ module bk_acqq
 
   assign scaled_winner = {8'b0, winner.best_power, 8'b0};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       test_step <= '0;
     end else begin
       test_step <= {test_step[TEST_STEPS-2:0], state == QUEUE_BINS && bin_valid && bin_last};
@@ -337,7 +346,7 @@ module bk_acqq
 
   bk_acqq_handoff u_handoff (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
       .start        (handoff_start),
       .first_sample (first_sample),
       .hypothesis   (winner.best_hyp),
@@ -425,8 +434,8 @@ module bk_acqq
   assign acq_busy = state != QUEUE_IDLE;
 
   // Job sequence
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       state          <= QUEUE_IDLE;
       last_was_reacq <= 1'b0;
       job_reacq      <= 1'b0;

@@ -1,5 +1,6 @@
 // Correlator and code unit with the package and wrappers they use
 rtl/bk_pkg.sv
+rtl/bk_reset_stage.sv
 rtl/bk_ram_1rw_macros.sv
 rtl/bk_ram_1r1w_macros.sv
 rtl/bk_ram_1rw.sv

@@ -92,6 +92,15 @@ module bk_corr
     output logic                                           acq_code_chip
 );
 
+  // Registered reset stage
+  logic unit_rst_n;
+
+  bk_reset_stage u_reset_stage (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   // Entries and flags
   slot_flags_t [SLOTS-1:0] flags;
   flag_update_t [LANES-1:0] flag_update;
@@ -105,7 +114,7 @@ module bk_corr
       .update_t (update_t)
   ) u_config (
       .clk                   (clk),
-      .rst_n                 (rst_n),
+      .rst_n                 (unit_rst_n),
       .frame_cycle           (frame_cycle),
       .commit_valid          (commit_valid),
       .commit_ready          (commit_ready),
@@ -140,7 +149,7 @@ module bk_corr
       .tap_entry_t(tap_entry_t)
   ) u_code (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (unit_rst_n),
       .tap_table        (tap_table),
       .lane_read        (code_read),
       .lane_addr        (code_addr),
@@ -202,7 +211,7 @@ module bk_corr
         .sec_entry_t(sec_entry_t)
     ) u_lane (
         .clk                (clk),
-        .rst_n              (rst_n),
+        .rst_n              (unit_rst_n),
         .frame_cycle        (frame_cycle),
         .frame              (frame),
         .tap_table          (tap_table),
@@ -255,7 +264,7 @@ module bk_corr
       .dump_t(dump_t)
   ) u_arb (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (unit_rst_n),
       .not_empty (fifo_not_empty),
       .pop       (fifo_pop),
       .pop_data  (fifo_data),
@@ -270,7 +279,7 @@ module bk_corr
       .event_t(event_t)
   ) u_events (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (unit_rst_n),
       .overrun            (overrun),
       .overrun_slot       (overrun_slot),
       .overrun_index      (overrun_index),
@@ -314,8 +323,8 @@ module bk_corr
   logic [LANES-1:0] commit_parity_q;
   logic [LANES-1:0] code_error_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       overrun_q <= '0;
       late_q <= '0;
       discard_q <= '0;

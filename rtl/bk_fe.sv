@@ -61,6 +61,15 @@ module bk_fe
     output logic                                        primed
 );
 
+  // Registered reset stage
+  logic unit_rst_n;
+
+  bk_reset_stage u_reset_stage (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   localparam int unsigned FIFO_DEPTH_LOG2 = 4;
   localparam int unsigned PRIME_LEVEL = 8;
 
@@ -112,7 +121,7 @@ module bk_fe
   // overflow. The FIFO combines the two resets itself.
   bk_reset_sync u_core_to_fe_reset (
       .clk      (fe_clk),
-      .rst_n_in (rst_n),
+      .rst_n_in (unit_rst_n),
       .rst_n_out(core_run_fe)
   );
 
@@ -123,7 +132,7 @@ module bk_fe
   );
 
   assign fe_either_rst_n   = fe_rst_n && core_run_fe;
-  assign core_either_rst_n = rst_n && fe_run_core;
+  assign core_either_rst_n = unit_rst_n && fe_run_core;
 
   // Sample side
   bk_fe_write u_write (
@@ -150,7 +159,7 @@ module bk_fe
       .wr_full (wr_full),
       .wr_level(wr_level),
       .rd_clk  (clk),
-      .rd_rst_n(rst_n),
+      .rd_rst_n(unit_rst_n),
       .rd_en   (rd_en),
       .rd_data (rd_entry),
       .rd_empty(rd_empty),
@@ -163,7 +172,7 @@ module bk_fe
       .POP_LEAD(POP_LEAD)
   ) u_timer (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n),
       .frame_cycle(frame_cycle),
       .frame_start(frame_start),
       .frame_last (frame_last),
@@ -178,7 +187,7 @@ module bk_fe
       .COUNT_W    (FE_COUNT_W)
   ) u_read (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .either_rst_n   (core_either_rst_n),
       .pop            (pop),
       .rd_empty       (rd_empty),
@@ -204,7 +213,7 @@ module bk_fe
   // Pulse blanking, decided in the last cycle of the frame
   bk_fe_blank u_blank (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
       .load         (entry_load),
       .entry_blank  (entry_blank),
       .entry_stream (entry_stream),
@@ -224,7 +233,7 @@ module bk_fe
         .SHIFT_W(DC_SHIFT_W)
     ) u_dc_i (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (unit_rst_n),
         .load     (entry_load),
         .blank    (entry_blank || blanked[s]),
         .sample   (entry_stream[s].i),
@@ -236,7 +245,7 @@ module bk_fe
         .SHIFT_W(DC_SHIFT_W)
     ) u_dc_q (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (unit_rst_n),
         .load     (entry_load),
         .blank    (entry_blank || blanked[s]),
         .sample   (entry_stream[s].q),
@@ -246,8 +255,8 @@ module bk_fe
   end
 
   // Frame register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       frame_blank <= 1'b1;
     end else if (frame_last) begin
       frame_blank <= entry_blank;
@@ -267,7 +276,7 @@ module bk_fe
       .event_t(event_t)
   ) u_window (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .load           (entry_load),
       .entry_blank    (entry_blank),
       .entry_stream   (entry_stream),
@@ -293,7 +302,7 @@ module bk_fe
       .event_t(event_t)
   ) u_events (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .index          (index),
       .gap_event_off  (gap_event_off),
       .blank_event_off(blank_event_off),
@@ -308,7 +317,7 @@ module bk_fe
 
 `ifndef SYNTHESIS
   property p_frame_stable;
-    @(posedge clk) disable iff (!rst_n) !frame_start |-> $stable(
+    @(posedge clk) disable iff (!unit_rst_n) !frame_start |-> $stable(
         frame_blank
     ) && $stable(
         frame_stream
@@ -320,13 +329,13 @@ module bk_fe
   assert property (p_frame_stable);
 
   property p_blank_frame_is_zero;
-    @(posedge clk) disable iff (!rst_n) frame.blank || frame.blanked |-> frame.stream == '0;
+    @(posedge clk) disable iff (!unit_rst_n) frame.blank || frame.blanked |-> frame.stream == '0;
   endproperty
   a_blank_frame_is_zero :
   assert property (p_blank_frame_is_zero);
 
   property p_blanked_not_blank;
-    @(posedge clk) disable iff (!rst_n) !(frame.blank && frame.blanked);
+    @(posedge clk) disable iff (!unit_rst_n) !(frame.blank && frame.blanked);
   endproperty
   a_blanked_not_blank :
   assert property (p_blanked_not_blank);
@@ -345,13 +354,13 @@ module bk_fe
   assert property (p_fifo_empty_in_core_reset);
 
   property p_load_at_boundary;
-    @(posedge clk) disable iff (!rst_n) entry_load == frame_last;
+    @(posedge clk) disable iff (!unit_rst_n) entry_load == frame_last;
   endproperty
   a_load_at_boundary :
   assert property (p_load_at_boundary);
 
   property p_pop_leads_frame;
-    @(posedge clk) disable iff (!rst_n) pop |-> ##POP_LEAD frame_start;
+    @(posedge clk) disable iff (!unit_rst_n) pop |-> ##POP_LEAD frame_start;
   endproperty
   a_pop_leads_frame :
   assert property (p_pop_leads_frame);

@@ -62,6 +62,15 @@ module bk_host_dma
     output logic                  m_axi_bready
 );
 
+  // Registered reset stage
+  logic unit_rst_n;
+
+  bk_reset_stage u_reset_stage (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   localparam int unsigned RING_W = 2;
   localparam int unsigned BEATS = 8;
   localparam int unsigned BEAT_W = $clog2(BEATS);
@@ -112,7 +121,7 @@ module bk_host_dma
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
     bk_host_dma_ring u_ring (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_n         (unit_rst_n),
         .base          (ring_base[r]),
         .size          (ring_size[r]),
         .read_index    (ring_read_index[r]),
@@ -165,8 +174,8 @@ module bk_host_dma
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       grant_q      <= '0;
       grant_drop_q <= 1'b0;
       last_grant   <= NUM_RINGS'(1) << (NUM_RINGS - 1);
@@ -208,8 +217,8 @@ module bk_host_dma
   assign m_axi_wdata   = beat_data[AXI_DATA_W-1:0];
   assign m_axi_wlast   = beat == BEAT_W'(BEATS - 1);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       m_axi_awvalid <= 1'b0;
       m_axi_awid    <= '0;
       m_axi_awaddr  <= '0;
@@ -250,8 +259,8 @@ module bk_host_dma
   end
 
   // Responses
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       m_axi_bready     <= 1'b0;
       response_q       <= 1'b0;
       response_id_q    <= '0;
@@ -265,8 +274,8 @@ module bk_host_dma
   end
 
   // Bursts in flight over all rings, from take to applied response
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       outstanding <= '0;
     end else begin
       outstanding <= outstanding + COUNT_W'(take_issue) - COUNT_W'(ring_response != '0);
@@ -295,8 +304,8 @@ module bk_host_dma
   assign held_if_taken   = (event_held & ~event_pick) | (~event_held & ring_dropped);
   assign held_if_waiting = event_held | ring_dropped;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       event_held  <= '0;
       event_valid <= 1'b0;
       event_index <= '0;
@@ -326,7 +335,7 @@ module bk_host_dma
 `ifndef SYNTHESIS
   // AXI handshakes hold valid and payload until ready
   property p_aw_held;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
         m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
         {m_axi_awid, m_axi_awaddr, m_axi_awcache, m_axi_awprot}
     );
@@ -335,7 +344,7 @@ module bk_host_dma
   assert property (p_aw_held);
 
   property p_w_held;
-    @(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+    @(posedge clk) disable iff (!unit_rst_n) m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
         {m_axi_wdata, m_axi_wlast}
     );
   endproperty
@@ -344,7 +353,7 @@ module bk_host_dma
 
   // The first beat of a burst is offered with its address, never ahead of it
   property p_w_with_aw;
-    @(posedge clk) disable iff (!rst_n) $rose(
+    @(posedge clk) disable iff (!unit_rst_n) $rose(
         m_axi_wvalid
     ) |-> $rose(
         m_axi_awvalid
@@ -354,7 +363,7 @@ module bk_host_dma
   assert property (p_w_with_aw);
 
   property p_aw_with_w;
-    @(posedge clk) disable iff (!rst_n) $rose(
+    @(posedge clk) disable iff (!unit_rst_n) $rose(
         m_axi_awvalid
     ) |-> $rose(
         m_axi_wvalid
@@ -364,26 +373,26 @@ module bk_host_dma
   assert property (p_aw_with_w);
 
   property p_new_burst_when_idle;
-    @(posedge clk) disable iff (!rst_n) take_issue |-> !m_axi_awvalid && !m_axi_wvalid;
+    @(posedge clk) disable iff (!unit_rst_n) take_issue |-> !m_axi_awvalid && !m_axi_wvalid;
   endproperty
   a_new_burst_when_idle :
   assert property (p_new_burst_when_idle);
 
   property p_burst_in_4k;
-    @(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awaddr[5:0] == '0;
+    @(posedge clk) disable iff (!unit_rst_n) m_axi_awvalid |-> m_axi_awaddr[5:0] == '0;
   endproperty
   a_burst_in_4k :
   assert property (p_burst_in_4k);
 
   // Outstanding count
   property p_outstanding_bounded;
-    @(posedge clk) disable iff (!rst_n) 32'(outstanding) <= MAX_OUTSTANDING;
+    @(posedge clk) disable iff (!unit_rst_n) 32'(outstanding) <= MAX_OUTSTANDING;
   endproperty
   a_outstanding_bounded :
   assert property (p_outstanding_bounded);
 
   property p_outstanding_sum;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
         32'(outstanding) == 32'(ring_outstanding[0]) + 32'(ring_outstanding[1]) +
         32'(ring_outstanding[2]);
   endproperty
@@ -391,7 +400,7 @@ module bk_host_dma
   assert property (p_outstanding_sum);
 
   property p_response_for_burst;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
         response_q |-> 32'(response_id_q) < NUM_RINGS && ring_response != '0;
   endproperty
   a_response_for_burst :
@@ -400,7 +409,7 @@ module bk_host_dma
   // Producers hold valid and record until ready
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_record_checks
     property p_record_held;
-      @(posedge clk) disable iff (!rst_n)
+      @(posedge clk) disable iff (!unit_rst_n)
           record_valid[r] && !record_ready[r] |=> record_valid[r] && $stable(
           record[r]
       );
@@ -409,14 +418,14 @@ module bk_host_dma
     assert property (p_record_held);
 
     property p_ready_with_valid;
-      @(posedge clk) disable iff (!rst_n) record_ready[r] |-> record_valid[r];
+      @(posedge clk) disable iff (!unit_rst_n) record_ready[r] |-> record_valid[r];
     endproperty
     a_ready_with_valid :
     assert property (p_ready_with_valid);
   end
 
   property p_one_grant;
-    @(posedge clk) disable iff (!rst_n) $onehot0(
+    @(posedge clk) disable iff (!unit_rst_n) $onehot0(
         grant_q
     );
   endproperty
@@ -424,7 +433,7 @@ module bk_host_dma
   assert property (p_one_grant);
 
   property p_event_held;
-    @(posedge clk) disable iff (!rst_n) event_valid && !event_ready |=> event_valid && $stable(
+    @(posedge clk) disable iff (!unit_rst_n) event_valid && !event_ready |=> event_valid && $stable(
         event_out
     );
   endproperty

@@ -151,6 +151,15 @@ module bk_host_regs
     input  acq_bin_t                    result_rsp
 );
 
+  // Registered reset stage
+  logic unit_rst_n;
+
+  bk_reset_stage u_reset_stage (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   localparam int unsigned SLOTS = CFG.lanes * CFG.slots_per_lane;
 
   // Held access
@@ -233,7 +242,7 @@ module bk_host_regs
       .acq_bin_t (acq_bin_t)
   ) u_bus (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (unit_rst_n),
       .s_axil_awaddr   (s_axil_awaddr),
       .s_axil_awprot   (s_axil_awprot),
       .s_axil_awvalid  (s_axil_awvalid),
@@ -298,7 +307,7 @@ module bk_host_regs
       .event_t(event_t)
   ) u_global (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .global_word    (global_word),
       .op_write       (op_write),
       .write_data     (write_data),
@@ -359,7 +368,7 @@ module bk_host_regs
   // DMA rings
   bk_host_regs_dma u_dma (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (unit_rst_n),
       .dma_word        (dma_word),
       .op_write        (op_write),
       .write_data      (write_data),
@@ -385,7 +394,7 @@ module bk_host_regs
       .acq_job_t(acq_job_t)
   ) u_acq (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .acq_word       (acq_word),
       .op_write       (op_write),
       .write_data     (write_data),
@@ -412,7 +421,7 @@ module bk_host_regs
       .CFG(CFG)
   ) u_slot (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n),
       .write_en      (write_exec && in_slot),
       .word          (slot_word),
       .write_data    (write_data),
@@ -432,7 +441,7 @@ module bk_host_regs
       .sec_entry_t(sec_entry_t)
   ) u_tables (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n),
       .write_en      (write_exec && in_tables),
       .write_word    (word_addr[9:0]),
       .write_data    (write_data),
@@ -519,12 +528,12 @@ module bk_host_regs
 
 `ifndef SYNTHESIS
   a_one_window :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!unit_rst_n) $onehot0(
       {in_global, in_dma, in_acq, in_slot, in_tables, in_results, in_code}
   ));
 
   a_refusal_counted_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !(commit_refused && push_refused));
+  assert property (@(posedge clk) disable iff (!unit_rst_n) !(commit_refused && push_refused));
 `endif
 
 endmodule

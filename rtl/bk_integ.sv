@@ -138,6 +138,15 @@ module bk_integ
     output logic [31:0] discard_count
 );
 
+  // Registered reset stage
+  logic unit_rst_n;
+
+  bk_reset_stage u_reset_stage (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
 
   bk_limits_t limits;
@@ -147,8 +156,8 @@ module bk_integ
   logic epoch_valid;
   logic [SAMPLE_INDEX_W-1:0] epoch_sample;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       epoch_valid  <= 1'b0;
       epoch_sample <= '0;
     end else if (epoch_taken) begin
@@ -184,8 +193,8 @@ module bk_integ
           track_set: commit.second.track_set
       };
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       chain_cfg <= '0;
     end else if (commit_taken && 32'(commit.slot) < SLOTS) begin
       chain_cfg[commit.slot[SLOT_INDEX_W-1:0]] <= first_fields;
@@ -254,8 +263,8 @@ module bk_integ
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       parity_pending <= '0;
       band_pending   <= '0;
     end else begin
@@ -288,7 +297,7 @@ module bk_integ
       .CFG(CFG)
   ) u_status (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (unit_rst_n),
       .read_req        (read_req),
       .read_slot       (read_slot),
       .read_grant      (read_grant),
@@ -317,7 +326,7 @@ module bk_integ
       .ctx_t (ctx_t)
   ) u_head (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               (unit_rst_n),
       .dump_valid          (dump_valid),
       .dump_ready          (dump_ready),
       .dump                (dump),
@@ -367,7 +376,7 @@ module bk_integ
       .reacq_t (reacq_t)
   ) u_tail (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (unit_rst_n),
       .lock_valid        (lock_valid),
       .lock_ready        (lock_ready),
       .lock_result       (lock_result),
@@ -409,8 +418,8 @@ module bk_integ
       .parity_count      (tail_parity_count)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       lost_map <= '0;
     end else if (lost_valid) begin
       lost_map[lost_slot[SLOT_INDEX_W-1:0]] <= lost_value;
@@ -425,7 +434,7 @@ module bk_integ
       .update_t(update_t)
   ) u_writer (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (unit_rst_n),
       .in_valid          (tail_update_valid),
       .in_update         (tail_update),
       .room              (writer_room),
@@ -444,7 +453,7 @@ module bk_integ
       .CFG(CFG)
   ) u_band (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n),
       .band_valid    (band_valid),
       .band_ready    (band_ready),
       .band_slot     (band_slot),
@@ -477,8 +486,8 @@ module bk_integ
   assign read_slot[READER_MEAS] = meas_status_req_slot;
   assign meas_status_req_ready  = read_grant[READER_MEAS];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       meas_status_rsp_valid <= 1'b0;
       meas_status_rsp       <= '0;
       read_parity_count     <= '0;
@@ -505,8 +514,8 @@ module bk_integ
 
   // A failed check of an epoch copy is counted one cycle after the read, because the parity tree
   // behind the RAM leaves no time for the count's carry chain
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       read_parity_bad <= 1'b0;
     end else begin
       read_parity_bad <= rsp_valid && rsp_reader == READER_MEAS && rsp_epoch_bad;
@@ -514,8 +523,8 @@ module bk_integ
   end
 
   // The sum is registered here, so the host's counter path starts at a register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       parity_count <= '0;
     end else begin
       parity_count <= tail_parity_count + read_parity_count;
@@ -532,8 +541,8 @@ module bk_integ
   logic late_counted;
   logic [SLOT_INDEX_W-1:0] late_index;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       late_counted <= 1'b0;
       late_index   <= '0;
     end else begin
@@ -542,8 +551,8 @@ module bk_integ
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       late_counts <= '0;
     end else if (late_counted) begin
       late_counts[late_index] <= (32'(late_index) < SLOTS ? late_counts[late_index] : '0) + 32'd1;
@@ -572,8 +581,8 @@ module bk_integ
   assign read_slot[READER_HOST] = host_slot;
   assign corr_status_slot = tail_lookup ? tail_lookup_slot : writer_lookup ? writer_slot : host_slot;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       host_busy            <= 1'b0;
       host_slot            <= '0;
       host_entry_asked     <= 1'b0;
@@ -654,7 +663,7 @@ module bk_integ
       .event_t(event_t)
   ) u_events (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
       .sample_index (sample_index),
       .fe_underflow (fe_underflow),
       .fe_overflow  (fe_overflow),
@@ -688,8 +697,8 @@ module bk_integ
 
   // The push and drop flags reach the host's interrupt bits one cycle late. The queue's grant
   // comes late in the cycle, so they are registered here instead of crossing to the host.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       event_pushed  <= 1'b0;
       event_dropped <= 1'b0;
     end else begin
@@ -716,19 +725,19 @@ module bk_integ
 
 `ifndef SYNTHESIS
   property p_host_status_one_request;
-    @(posedge clk) disable iff (!rst_n) host_status_req_valid |-> !host_busy;
+    @(posedge clk) disable iff (!unit_rst_n) host_status_req_valid |-> !host_busy;
   endproperty
   a_host_status_one_request :
   assert property (p_host_status_one_request);
 
   property p_dump_held;
-    @(posedge clk) disable iff (!rst_n) dump_valid && !dump_ready |=> dump_valid;
+    @(posedge clk) disable iff (!unit_rst_n) dump_valid && !dump_ready |=> dump_valid;
   endproperty
   a_dump_held :
   assert property (p_dump_held);
 
   property p_lost_map_masters;
-    @(posedge clk) disable iff (!rst_n) lost_valid && lost_value |-> 32'(lost_slot) < SLOTS;
+    @(posedge clk) disable iff (!unit_rst_n) lost_valid && lost_value |-> 32'(lost_slot) < SLOTS;
   endproperty
   a_lost_map_masters :
   assert property (p_lost_map_masters);

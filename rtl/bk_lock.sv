@@ -40,6 +40,15 @@ module bk_lock
     output logic [31:0] parity_count
 );
 
+  // Registered reset stage
+  logic unit_rst_n;
+
+  bk_reset_stage u_reset_stage (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   localparam int unsigned CTX_DEPTH = 4;
   localparam int unsigned CTX_PTR_W = $clog2(CTX_DEPTH);
   localparam int unsigned ENTRIES = 2;
@@ -62,8 +71,8 @@ module bk_lock
 
   assign job_ctx = ctx_queue[ctx_head];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       ctx_head  <= '0;
       ctx_tail  <= '0;
       ctx_level <= '0;
@@ -120,7 +129,7 @@ module bk_lock
   logic close_bit_sync;
   logic close_sec_sync;
 
-  assign loop_ready = rst_n && ctx_level != '0 && !entry_busy[alloc] && !slave_issue;
+  assign loop_ready = unit_rst_n && ctx_level != '0 && !entry_busy[alloc] && !slave_issue;
   assign take = loop_valid && loop_ready;
 
   // Parts of the taken job
@@ -148,8 +157,8 @@ module bk_lock
     issue_valid = take || slave_issue;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       slave_issue <= 1'b0;
       slave_part  <= '0;
     end else begin
@@ -174,7 +183,7 @@ module bk_lock
       .sec_entry_t(sec_entry_t)
   ) u_part (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (unit_rst_n),
       .issue_valid      (issue_valid),
       .issue            (issue),
       .limits           (limits),
@@ -209,8 +218,8 @@ module bk_lock
   assign result_valid = entry_complete;
   assign result = entry[out_tag];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       entry_busy  <= '0;
       master_done <= '0;
       slave_done  <= '0;
@@ -269,7 +278,7 @@ module bk_lock
       .record_t(record_t)
   ) u_nav (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n),
       .word_valid    (word_valid),
       .word_slot     (word_slot),
       .word_index    (word_index),
@@ -287,8 +296,8 @@ module bk_lock
       .drop_count    (nav_drop_count)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       parity_count <= '0;
     end else if (row_error) begin
       parity_count <= parity_count + 32'd1;
@@ -298,20 +307,20 @@ module bk_lock
 `ifndef SYNTHESIS
   // bk_loop never holds more than four jobs, so contexts never overflow
   property p_ctx_no_overflow;
-    @(posedge clk) disable iff (!rst_n) ctx_valid |-> ctx_level < (CTX_PTR_W + 1)'(CTX_DEPTH) || take;
+    @(posedge clk) disable iff (!unit_rst_n) ctx_valid |-> ctx_level < (CTX_PTR_W + 1)'(CTX_DEPTH) || take;
   endproperty
   a_ctx_no_overflow :
   assert property (p_ctx_no_overflow);
 
   property p_result_matches_context;
-    @(posedge clk) disable iff (!rst_n) take |-> loop_out.slot == job_ctx.slot &&
+    @(posedge clk) disable iff (!unit_rst_n) take |-> loop_out.slot == job_ctx.slot &&
         loop_out.generation == job_ctx.generation;
   endproperty
   a_result_matches_context :
   assert property (p_result_matches_context);
 
   property p_result_held;
-    @(posedge clk) disable iff (!rst_n) result_valid && !result_ready |=> result_valid && $stable(
+    @(posedge clk) disable iff (!unit_rst_n) result_valid && !result_ready |=> result_valid && $stable(
         result
     );
   endproperty
@@ -319,7 +328,7 @@ module bk_lock
   assert property (p_result_held);
 
   property p_done_into_busy_entry;
-    @(posedge clk) disable iff (!rst_n) done_valid |-> entry_busy[done_tag];
+    @(posedge clk) disable iff (!unit_rst_n) done_valid |-> entry_busy[done_tag];
   endproperty
   a_done_into_busy_entry :
   assert property (p_done_into_busy_entry);

@@ -1,5 +1,6 @@
 // Loop processor sources in compile order
 rtl/bk_pkg.sv
+rtl/bk_reset_stage.sv
 rtl/bk_ram_1r1w_macros.sv
 rtl/bk_ram_1r1w.sv
 rtl/bk_cordic.sv

@@ -30,6 +30,15 @@ module bk_loop
     input  logic                                                    wb_accept
 );
 
+  // Registered reset stage
+  logic unit_rst_n;
+
+  bk_reset_stage u_reset_stage (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   localparam int unsigned NUM_SLOTS = CFG.lanes * CFG.slots_per_lane;
   localparam int unsigned SLOT_INDEX_W = $clog2(NUM_SLOTS);
   localparam int unsigned SLOT_FLAGS = 2 ** SLOT_INDEX_W;
@@ -118,8 +127,8 @@ module bk_loop
   assign out_valid = ctx_done[ctx_head];
   assign pop       = out_valid && out_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       running   <= 1'b0;
       phase     <= '0;
       ctx_head  <= '0;
@@ -142,8 +151,8 @@ module bk_loop
   logic             pipe_valid[PIPE_LEN];
   logic [CTX_W-1:0] pipe_ctx  [PIPE_LEN];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       pipe_valid <= '{default: 1'b0};
     end else begin
       pipe_valid[0] <= accept;
@@ -174,8 +183,8 @@ module bk_loop
   assign job_slot     = job_dump.slot[SLOT_INDEX_W-1:0];
   assign verdict_slot = wb_slot[SLOT_INDEX_W-1:0];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       slot_committed <= '0;
       slot_known     <= '0;
       slot_chained   <= '0;
@@ -307,7 +316,7 @@ module bk_loop
 
   bk_loop_disc u_disc (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (unit_rst_n),
       .load            (accept),
       .prompt_i        (job_dump.prompt_i),
       .prompt_q        (job_dump.prompt_q),
@@ -395,7 +404,7 @@ module bk_loop
 
   bk_loop_gains u_gains (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (unit_rst_n),
       .coef_sets   (coef_sets),
       .issue       (gain_issue),
       .issue_word  (gain_word),
@@ -459,7 +468,7 @@ module bk_loop
 
   bk_loop_filter u_filter (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
       .term_valid   (mac_out_valid),
       .term_word    (mac_out_tag),
       .term_value   (mac_out_term),
@@ -590,8 +599,8 @@ module bk_loop
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       ctx_done <= '0;
     end else begin
       if (pipe_valid[STEP_FINAL]) begin
@@ -616,8 +625,8 @@ module bk_loop
     new_state.parity     = 1'b0;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       state_we <= 1'b0;
     end else begin
       state_we <= pipe_valid[STEP_FINAL];
@@ -794,8 +803,8 @@ module bk_loop
   logic [SLOT_FLAGS-1:0] slot_in_flight;
   logic [SLOT_FLAGS-1:0] slot_awaiting_verdict;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       order_queue.delete();
       slot_in_flight        <= '0;
       slot_awaiting_verdict <= '0;

@@ -63,6 +63,15 @@ module bk_meas
     output logic [31:0] record_count
 );
 
+  // Registered reset stage
+  logic unit_rst_n;
+
+  bk_reset_stage u_reset_stage (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   localparam int unsigned OFFSET_W = SLOTS_PER_LANE > 1 ? $clog2(SLOTS_PER_LANE) : 1;
   localparam int unsigned FIELDS_W = $bits(snapshot_t) - SLOT_W;
 
@@ -99,7 +108,7 @@ module bk_meas
       .CFG(CFG)
   ) u_epoch (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (unit_rst_n),
       .frame_start (frame_start),
       .frame_cycle (frame_cycle),
       .sample_index(sample_index),
@@ -120,8 +129,8 @@ module bk_meas
   // Snapshots are registered before they reach the banks. Fed straight from the ports, the macro
   // data pins needed long hold buffer chains behind the clock tree, and the records are built
   // 256 samples after the epoch, so the extra cycle costs nothing.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       write_valid <= '0;
     end else begin
       write_valid <= snapshot_valid;
@@ -152,8 +161,8 @@ module bk_meas
     );
 
     for (genvar o = 0; o < SLOTS_PER_LANE; o++) begin : g_slot
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
+      always_ff @(posedge clk or negedge unit_rst_n) begin
+        if (!unit_rst_n) begin
           active_map[l*SLOTS_PER_LANE+o] <= 1'b0;
           slave_map[l*SLOTS_PER_LANE+o]  <= 1'b0;
         end else if (write_valid[l] && write_offset[l] == OFFSET_W'(o)) begin
@@ -164,8 +173,8 @@ module bk_meas
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       snap_lane_q <= '0;
     end else if (snap_read) begin
       snap_lane_q <= snap_lane;
@@ -185,7 +194,7 @@ module bk_meas
       .status_t  (status_t)
   ) u_build (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (unit_rst_n),
       .taken           (epoch_taken),
       .start           (build_start),
       .epoch           (epoch_last),
@@ -216,8 +225,8 @@ module bk_meas
   );
 
   // Counters
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       epoch_count      <= '0;
       epoch_skip_count <= '0;
       record_count     <= '0;
@@ -236,8 +245,8 @@ module bk_meas
 
   // Skip event
   // A skip while the previous event still waits adds no event.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       event_valid <= 1'b0;
       event_out   <= '0;
     end else if (event_valid) begin
@@ -261,7 +270,7 @@ module bk_meas
 
   for (genvar l = 0; l < LANES; l++) begin : g_snapshot_checks
     property p_snapshot_in_lane;
-      @(posedge clk) disable iff (!rst_n)
+      @(posedge clk) disable iff (!unit_rst_n)
           snapshot_valid[l] |-> 32'(snapshot[l].slot) - l * SLOTS_PER_LANE < SLOTS_PER_LANE;
     endproperty
     a_snapshot_in_lane :
@@ -270,19 +279,19 @@ module bk_meas
 
   // Snapshots never land while the buffer is being read for records
   property p_no_snapshot_while_building;
-    @(posedge clk) disable iff (!rst_n) snapshot_valid != '0 |-> !building;
+    @(posedge clk) disable iff (!unit_rst_n) snapshot_valid != '0 |-> !building;
   endproperty
   a_no_snapshot_while_building :
   assert property (p_no_snapshot_while_building);
 
   property p_no_write_while_building;
-    @(posedge clk) disable iff (!rst_n) write_valid != '0 |-> !building;
+    @(posedge clk) disable iff (!unit_rst_n) write_valid != '0 |-> !building;
   endproperty
   a_no_write_while_building :
   assert property (p_no_write_while_building);
 
   property p_event_held;
-    @(posedge clk) disable iff (!rst_n) event_valid && !event_ready |=> event_valid && $stable(
+    @(posedge clk) disable iff (!unit_rst_n) event_valid && !event_ready |=> event_valid && $stable(
         event_out
     );
   endproperty

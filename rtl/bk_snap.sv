@@ -40,6 +40,15 @@ module bk_snap
     output logic busy
 );
 
+  // Registered reset stage
+  logic unit_rst_n;
+
+  bk_reset_stage u_reset_stage (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   localparam int unsigned WORD_ADDR_W = $clog2(CAPTURE_WORDS);
   localparam int unsigned WORD_LANE_W = $clog2(CAPTURE_WORD_SAMPLES);
   localparam int unsigned DECIMATION = 5;
@@ -63,8 +72,8 @@ module bk_snap
 
   logic alive;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       alive <= 1'b0;
     end else begin
       alive <= 1'b1;
@@ -102,8 +111,8 @@ module bk_snap
   assign capture_req_ready = alive && !capturing && !replay_busy && !segment_valid;
   assign busy = capturing || replay_busy;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       armed        <= 1'b0;
       taking       <= 1'b0;
       position     <= '0;
@@ -305,7 +314,7 @@ module bk_snap
       .iq_t(iq_t)
   ) u_replay (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (unit_rst_n),
       .hold              (capturing),
       .segment_valid     (segment_valid),
       .segment_ready     (segment_ready),
@@ -337,20 +346,20 @@ module bk_snap
 
 `ifndef SYNTHESIS
   property p_one_user;
-    @(posedge clk) disable iff (!rst_n) !(store && read_en);
+    @(posedge clk) disable iff (!unit_rst_n) !(store && read_en);
   endproperty
   a_one_user :
   assert property (p_one_user);
 
   property p_capture_length;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
         capture_req_valid |-> capture_req_length != '0 && 32'(capture_req_length) <= CAPTURE_SAMPLES;
   endproperty
   a_capture_length :
   assert property (p_capture_length);
 
   property p_capture_held;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
         capture_req_valid && !capture_req_ready |=> capture_req_valid &&
         $stable(
         capture_req_stream
@@ -367,34 +376,34 @@ module bk_snap
 
   // The high half of the NCO add needs the cycle after each frame start
   property p_frame_spacing;
-    @(posedge clk) disable iff (!rst_n) frame_start |=> !frame_start;
+    @(posedge clk) disable iff (!unit_rst_n) frame_start |=> !frame_start;
   endproperty
   a_frame_spacing :
   assert property (p_frame_spacing);
 
   // Every group of five ends in one decimated sample, and the last one in a store
   property p_group_sum;
-    @(posedge clk) disable iff (!rst_n) wiped && wiped_marks.group_last |=> summed;
+    @(posedge clk) disable iff (!unit_rst_n) wiped && wiped_marks.group_last |=> summed;
   endproperty
   a_group_sum :
   assert property (p_group_sum);
 
   property p_last_stored;
-    @(posedge clk) disable iff (!rst_n) rounded && rounded_last |=> store ##1 capture_done;
+    @(posedge clk) disable iff (!unit_rst_n) rounded && rounded_last |=> store ##1 capture_done;
   endproperty
   a_last_stored :
   assert property (p_last_stored);
 
   // The pipeline drains before a replay may read the RAM
   property p_no_read_while_capturing;
-    @(posedge clk) disable iff (!rst_n) capturing |-> !read_en;
+    @(posedge clk) disable iff (!unit_rst_n) capturing |-> !read_en;
   endproperty
   a_no_read_while_capturing :
   assert property (p_no_read_while_capturing);
 
   // The wiped sum stays inside its register
   property p_sum_range;
-    @(posedge clk) disable iff (!rst_n) summed |-> sum_i <= 12'sd1760 && sum_i >= -12'sd1760 &&
+    @(posedge clk) disable iff (!unit_rst_n) summed |-> sum_i <= 12'sd1760 && sum_i >= -12'sd1760 &&
         sum_q <= 12'sd1760 && sum_q >= -12'sd1760;
   endproperty
   a_sum_range :

@@ -17,7 +17,7 @@ bounded: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang --top bk_acqq_formal bk_pkg.sv bk_acq_pkg.sv bk_ram_1r1w.sv bk_acqq_fifo.sv bk_acqq_requests.sv bk_acqq_build.sv bk_acqq_handoff_free.sv bk_acqq.sv bk_acqq_formal.sv
+read_slang --top bk_acqq_formal bk_pkg.sv bk_reset_stage.sv bk_acq_pkg.sv bk_ram_1r1w.sv bk_acqq_fifo.sv bk_acqq_requests.sv bk_acqq_build.sv bk_acqq_handoff_free.sv bk_acqq.sv bk_acqq_formal.sv
 cutpoint w:dut.u_handoff.finish_now w:dut.u_handoff.free_apply_index w:dut.u_handoff.free_lane_rate
 prep -top bk_acqq_formal
 memory_map
@@ -26,6 +26,7 @@ bounded: chformal -assert -remove c:a_software_only_queued c:a_level c:a_push_wh
 
 [files]
 ../../rtl/bk_pkg.sv
+../../rtl/bk_reset_stage.sv
 ../../rtl/bk_acq_pkg.sv
 ../../rtl/bk_ram_1r1w.sv
 ../../rtl/bk_acqq_fifo.sv

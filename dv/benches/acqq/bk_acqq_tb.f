@@ -1,4 +1,5 @@
 rtl/bk_pkg.sv
+rtl/bk_reset_stage.sv
 rtl/bk_acq_pkg.sv
 rtl/bk_corr_pkg.sv
 rtl/bk_ram_1rw_macros.sv

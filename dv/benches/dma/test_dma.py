@@ -289,7 +289,8 @@ async def reset_mid_burst(dut):
     assert ring.advances == 1 and ring.write_index == 1, "the record offered after reset was lost"
     release = env.release_cycles[-1]
     after = [cycle - release for cycle in env.take_cycles if cycle >= release]
-    assert after and after[0] == 3, f"the first record after reset was taken {after[:1]} cycles in"
+    # Two cycles of the engine after the cycle in which the unit's reset stage releases
+    assert after and after[0] == 4, f"the first record after reset was taken {after[:1]} cycles in"
     env.check_memory()
 
 

@@ -1,6 +1,7 @@
 rtl/bk_pkg.sv
 rtl/bk_sync.sv
 rtl/bk_reset_sync.sv
+rtl/bk_reset_stage.sv
 rtl/bk_async_fifo.sv
 rtl/bk_fe_write.sv
 rtl/bk_fe_read.sv

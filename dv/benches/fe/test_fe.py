@@ -21,6 +21,9 @@ ACC_BITS = 24
 # Core cycles from the pop decision to frame_start, as documented for bk_fe
 POP_LEAD = 2
 
+# Core cycles after rst_n rises that the unit stays in reset (its registered reset stage)
+RESET_STAGE_CYCLES = 1
+
 # fe_clk edges after a core reset release whose samples may or may not be written
 SETTLE_EDGES = 3
 
@@ -269,6 +272,7 @@ class Ingress:
         dut = self.dut
         fc = self.frame_cycles
         in_reset = True
+        stage_left = RESET_STAGE_CYCLES
         reset_time = 0
         previous = None
         # dc_shift is read in the last cycle of a frame and used for the next one
@@ -276,10 +280,14 @@ class Ingress:
         while True:
             await FallingEdge(dut.clk)
             await ReadOnly()
-            if not int(dut.rst_n.value):
-                if not in_reset:
-                    reset_time = self.now()
-                in_reset = True
+            if not int(dut.rst_n.value) or stage_left:
+                if not int(dut.rst_n.value):
+                    if not in_reset:
+                        reset_time = self.now()
+                    in_reset = True
+                    stage_left = RESET_STAGE_CYCLES
+                else:
+                    stage_left -= 1
                 active = [name for name in CONTROL_OUTPUTS if int(getattr(dut, name).value)]
                 if active:
                     self.fail(f"{self.now()}: {', '.join(active)} high during core reset")

@@ -1,5 +1,6 @@
 // The acquisition path bench with the job queue proof's properties bound in
 rtl/bk_pkg.sv
+rtl/bk_reset_stage.sv
 rtl/bk_acq_pkg.sv
 rtl/bk_corr_pkg.sv
 rtl/bk_ram_1rw_macros.sv

@@ -1,5 +1,6 @@
 // The correlator with the lane entry proof's properties bound in
 rtl/bk_pkg.sv
+rtl/bk_reset_stage.sv
 rtl/bk_ram_1rw_macros.sv
 rtl/bk_ram_1r1w_macros.sv
 rtl/bk_ram_1rw.sv

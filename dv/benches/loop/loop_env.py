@@ -13,6 +13,8 @@ from structs import Package
 from tbutil import start_from_random_state
 
 CLOCK_NS = 2
+# Cycles after rst_n rises that the unit stays in reset (its registered reset stage)
+RESET_STAGE_CYCLES = 1
 SLOTS = 112
 INDEX_MASK = (1 << 48) - 1
 
@@ -174,6 +176,7 @@ class LoopBench:
     async def _engine(self):
         dut = self.dut
         in_reset = True
+        stage_left = RESET_STAGE_CYCLES
         while True:
             await FallingEdge(dut.clk)
             self.total_cycles += 1
@@ -183,6 +186,7 @@ class LoopBench:
                 self.reset_request = None
                 self._lose_in_flight()
                 in_reset = True
+                stage_left = RESET_STAGE_CYCLES
                 continue
             if in_reset:
                 self._reset_cycle()
@@ -191,6 +195,11 @@ class LoopBench:
                     if self.reset_left <= 0:
                         self.reset_left = None
                         cocotb.start_soon(self._release())
+                if int(dut.rst_n.value) and stage_left:
+                    # The unit leaves reset one cycle after rst_n, behind its registered reset stage
+                    stage_left -= 1
+                    self._reset_cycle(held=True)
+                    continue
                 if int(dut.rst_n.value):
                     in_reset = False
                     self.cycle = 0
@@ -215,14 +224,14 @@ class LoopBench:
         self.busy.clear()
         self.presented = None
 
-    def _reset_cycle(self):
+    def _reset_cycle(self, held=False):
         dut = self.dut
-        if int(dut.rst_n.value):
+        if int(dut.rst_n.value) and not held:
             return
         for name in ("job_ready", "out_valid"):
             value = getattr(dut, name).value
             if not value.is_resolvable or int(value):
-                raise ProtocolError(f"{name} is {value} while rst_n is low")
+                raise ProtocolError(f"{name} is {value} while the unit is in reset")
         # Offer a job and a write-back in reset, neither of which may be taken
         if self.jobs:
             self._drive_job(self.jobs[0])
