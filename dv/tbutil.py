@@ -11,16 +11,12 @@ async def start_from_random_state(dut, clocks, resets):
     starts high can fire a clock edge, and every assertion on it, before the test drives anything. An
     asynchronous reset acts only on its falling edge here, so each reset is driven high and then low.
     The resets are left asserted.
-
-    The resets fall 100 ps in, ahead of the first edge of a clock that is already running. A unit's
-    assertions follow its registered reset stage, and Verilator evaluates them with the values from
-    before the edge, so a reset that fell on that edge would leave them enabled on random state.
     """
     for name in clocks:
         getattr(dut, name).value = Immediate(0)
     for name in resets:
         getattr(dut, name).value = Immediate(1)
-    await Timer(100, unit="ps")
+    await Timer(1, unit="ns")
     for name in resets:
         getattr(dut, name).value = 0
     await Timer(1, unit="ns")

@@ -27,6 +27,7 @@ module bk_fe
     input  logic                                        fe_valid,
     input  logic   [     FE_DATA_W-1:0]                 fe_data,
     input  logic   [    DC_SHIFT_W-1:0]                 dc_shift,
+    input  logic                                        core_enable,
     input  logic   [   NUM_STREAMS-1:0][   BLANK_W-1:0] blank_threshold,
     input  logic   [   NUM_STREAMS-1:0][   BLANK_W-1:0] blank_hold,
     input  logic   [      WINDOW_W-1:0]                 window_length,
@@ -38,6 +39,7 @@ module bk_fe
     output logic                                        frame_start,
     output logic   [ FRAME_CYCLE_W-1:0]                 frame_cycle,
     output frame_t                                      frame,
+    output frame_t                                      lane_frame,
     output logic                                        underflow_pulse,
     output logic                                        overflow_pulse,
     output logic                                        gap_pulse,
@@ -112,6 +114,8 @@ module bk_fe
   logic gap_start;
   logic [NUM_STREAMS-1:0] blanked;
   logic [NUM_STREAMS-1:0] blank_start;
+  logic [HIST_COUNT_W-1:0] hist_count;
+  logic frame_enable;
   logic window_event_valid;
   event_t window_event;
 
@@ -263,12 +267,32 @@ module bk_fe
     end
   end
 
+  // Soft enable of the lanes, taken at frame boundaries so that a frame never changes in the middle.
+  // While it is off the lanes and the capture see blank frames, and the ingress statistics above
+  // still see the samples.
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      frame_enable <= 1'b0;
+    end else if (frame_last) begin
+      frame_enable <= core_enable;
+    end
+  end
+
   always_comb begin
     frame         = '0;
     frame.index   = index;
     frame.blank   = frame_blank;
     frame.blanked = frame_blanked;
     frame.stream  = frame_stream;
+  end
+
+  always_comb begin
+    lane_frame = frame;
+    if (!frame_enable) begin
+      lane_frame.blank   = 1'b1;
+      lane_frame.blanked = 1'b0;
+      lane_frame.stream  = '0;
+    end
   end
 
   // Histograms and stuck bits
@@ -285,7 +309,7 @@ module bk_fe
       .window_length  (window_length),
       .window_restart (window_restart),
       .read_bin       (hist_read_bin),
-      .read_count     (hist_read_data),
+      .read_count     (hist_count),
       .window_sequence(window_sequence),
       .valid          (window_valid),
       .end_index      (window_end),
@@ -296,6 +320,16 @@ module bk_fe
       .event_valid    (window_event_valid),
       .window_event   (window_event)
   );
+
+  // Histogram read port
+  // The selected bin is registered so that the host's read does not cross this unit in one cycle
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      hist_read_data <= '0;
+    end else begin
+      hist_read_data <= hist_count;
+    end
+  end
 
   // Events towards the queue
   bk_fe_events #(

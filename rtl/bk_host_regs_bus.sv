@@ -4,7 +4,8 @@
 // first. Each access runs through decode, execute and, for resources owned by other units (commit,
 // job push, code RAM, slot status, acquisition results), a wait for that unit before the response.
 // The decode itself sits with the registers, which return mapped, read value, refusal and remote
-// kind for the address held here.
+// kind for the address held here. A value that another unit registers from the held address (the
+// histogram bins of bk_fe) is taken in the execute cycle instead of the decode cycle.
 module bk_host_regs_bus
   import bk_pkg::*;
   import bk_host_regs_pkg::*;
@@ -49,6 +50,8 @@ module bk_host_regs_bus
     output logic                      refused_exec,
     input  logic                      mapped_comb,
     input  logic    [AXIL_DATA_W-1:0] local_read_comb,
+    input  logic                      execute_read,
+    input  logic    [AXIL_DATA_W-1:0] execute_read_data,
     input  logic                      refuse_comb,
     input  remote_e                   remote_comb,
     input  logic    [   REASON_W-1:0] reason_comb,
@@ -246,7 +249,7 @@ module bk_host_regs_bus
             state  <= ACCESS_WAIT;
           end else begin
             resp      <= RESP_OKAY;
-            read_word <= op_write ? '0 : local_read_q;
+            read_word <= op_write ? '0 : execute_read ? execute_read_data : local_read_q;
             state     <= ACCESS_RESPOND;
           end
         end

@@ -13,7 +13,6 @@ module bk_host_regs_global
     localparam int unsigned NUM_COUNTERS = 16,
     localparam int unsigned WINDOW_W = 24,
     localparam int unsigned HIST_ADDR_W = 7,
-    localparam int unsigned HIST_COUNT_W = 24,
     localparam int unsigned FE_IRQ_SOURCES = 6
 ) (
     input logic clk,
@@ -51,7 +50,7 @@ module bk_host_regs_global
     input  logic [              31:0]       stuck_status,
     input  logic [              31:0]       stuck_level,
     output logic [   HIST_ADDR_W-1:0]       hist_read_bin,
-    input  logic [  HIST_COUNT_W-1:0]       hist_read_data,
+    output logic                            hist_word,
     input  logic [FE_IRQ_SOURCES-1:0]       fe_irq,
 
     input  logic                 event_pushed,
@@ -158,6 +157,7 @@ module bk_host_regs_global
   logic [NUM_COUNTERS-1:0][31:0] counter_words;
 
   assign hist_read_bin = global_word[HIST_ADDR_W-1:0];
+  assign hist_word = global_word[7];
 
   // Read value of the held word
   always_comb begin
@@ -218,7 +218,8 @@ module bk_host_regs_global
         end else if (global_word[7:2] == W_BLANK_COUNT[7:2]) begin
           read_data = blank_count[global_word[1:0]];
         end else if (global_word[7]) begin
-          read_data[HIST_COUNT_W-1:0] = hist_read_data;
+          // The bin's count arrives registered a cycle later, and the bus engine takes it then
+          read_data = '0;
         end else begin
           mapped = 1'b0;
         end

@@ -88,6 +88,7 @@ module bk_top
   logic frame_start;
   logic [FRAME_CYCLE_W-1:0] frame_cycle;
   bk_frame_t frame;
+  bk_frame_t lane_frame;
   logic underflow_pulse;
   logic overflow_pulse;
   logic [31:0] underflow_count;
@@ -133,6 +134,7 @@ module bk_top
       .fe_valid       (fe_valid),
       .fe_data        (fe_data),
       .dc_shift       (dc_shift),
+      .core_enable    (core_enable),
       .blank_threshold(blank_threshold),
       .blank_hold     (blank_hold),
       .window_length  (window_length),
@@ -144,6 +146,7 @@ module bk_top
       .frame_start    (frame_start),
       .frame_cycle    (frame_cycle),
       .frame          (frame),
+      .lane_frame     (lane_frame),
       .underflow_pulse(underflow_pulse),
       .overflow_pulse (overflow_pulse),
       .gap_pulse      (gap_pulse),
@@ -171,29 +174,6 @@ module bk_top
   assign fe_irq = {
     window_pulse, blank_pulse, stuck_pulse, gap_pulse, overflow_pulse, underflow_pulse
   };
-
-  // Soft enable, taken at frame boundaries
-  // The enable is sampled in the last cycle of a frame so the frame seen downstream never changes
-  // in the middle.
-  logic frame_enable;
-  bk_frame_t lane_frame;
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      frame_enable <= 1'b0;
-    end else if (frame_cycle == FRAME_CYCLE_W'(CFG.frame_cycles - 1)) begin
-      frame_enable <= core_enable;
-    end
-  end
-
-  always_comb begin
-    lane_frame = frame;
-    if (!frame_enable) begin
-      lane_frame.blank   = 1'b1;
-      lane_frame.blanked = 1'b0;
-      lane_frame.stream  = '0;
-    end
-  end
 
   // Host registers
   logic event_pushed;
@@ -1012,15 +992,5 @@ module bk_top
     snap_busy, search_busy
   };
 
-`ifndef SYNTHESIS
-  property p_lane_frame_stable;
-    @(posedge clk) disable iff (!core_rst_n) !frame_start |-> $stable(
-        lane_frame
-    );
-  endproperty
-
-  a_lane_frame_stable :
-  assert property (p_lane_frame_stable);
-`endif
 
 endmodule

@@ -8,3 +8,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
 
 // bk_pkg holds the constants and helpers of every unit, and one build uses only some of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/bk_pkg.sv"
+
+// bk_top passes on only the sample index of bk_fe's frame, which the testbenches watch whole; the
+// lanes and the capture take the enabled copy, lane_frame.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bk_top.sv" -match "*'frame'*"

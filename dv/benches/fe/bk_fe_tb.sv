@@ -53,6 +53,8 @@ module bk_fe_tb #(
       bk_pkg::BK_CFG_PRODUCT : bk_pkg::BK_CFG_TEST;
 
   bk_pkg::bk_frame_t frame;
+  // The lanes' copy of the frame; the enable is tied on here, so it equals frame
+  bk_pkg::bk_frame_t lane_frame;
   bk_pkg::bk_event_t fe_event;
 
   bk_fe #(
@@ -66,6 +68,7 @@ module bk_fe_tb #(
       .fe_valid       (fe_valid),
       .fe_data        (fe_data),
       .dc_shift       (dc_shift),
+      .core_enable    (1'b1),
       .blank_threshold(blank_threshold),
       .blank_hold     (blank_hold),
       .window_length  (window_length),
@@ -77,6 +80,7 @@ module bk_fe_tb #(
       .frame_start    (frame_start),
       .frame_cycle    (frame_cycle),
       .frame          (frame),
+      .lane_frame     (lane_frame),
       .underflow_pulse(underflow_pulse),
       .overflow_pulse (overflow_pulse),
       .gap_pulse      (gap_pulse),

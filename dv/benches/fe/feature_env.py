@@ -196,9 +196,14 @@ class FeatureBench:
         while self.reading:
             await FallingEdge(dut.clk)
         self.reading = True
+        # The count of a bin is registered, so it shows one clock edge after its address
         for address in range(HIST_WORDS):
             await FallingEdge(dut.clk)
             dut.hist_read_bin.value = address
+            await ReadOnly()
+            if int(dut.window_sequence.value) != window.sequence:
+                window.torn = True
+            await FallingEdge(dut.clk)
             await ReadOnly()
             window.histogram.append(int(dut.hist_read_data.value))
             if int(dut.window_sequence.value) != window.sequence:
