@@ -42,6 +42,18 @@ The core clock runs at 572.88 MHz, exactly 28 times the 20.46 MHz sample
 clock, and both come from one reference. Each clock domain has its own
 active-low asynchronous reset, released through a reset synchronizer.
 
+The synchronized core reset does not fan out to the units' registers
+directly. Every unit takes it at its ``rst_n`` port into a registered reset
+stage of its own (``bk_reset_stage``, one flop), and the unit's reset tree
+starts at that flop. bk_fe has one on its core side, bk_corr one that also
+serves bk_code, and bk_loop, bk_lock, bk_integ, bk_meas, bk_host_dma,
+bk_host_regs, bk_snap, bk_acq and bk_acqq one each. The stage has the same
+depth everywhere, so every unit leaves reset on the same clock edge, one
+edge after the synchronizer releases, and the net from the synchronizer
+drives one flop per unit instead of a tree across the die. The stage asserts
+at once, so a unit is in reset whenever the core reset is. No unit offers or
+accepts a transfer at its ports until its own stage has released.
+
 The core works in frames. In one frame every slot processes one sample of all
 four streams, so a frame is ``FRAME_CYCLES`` core cycles long, which is 28 in
 the product. A lane visits slot offset c in cycle c of the frame. Tests run
@@ -99,7 +111,8 @@ Shared definitions live in the package bk_pkg. It holds the configuration
 struct (lanes, slots per lane, frame cycles, PEs, queue depths) and the
 message structs that pass between units, which every module takes as type
 parameters. RAMs, synchronizers and the asynchronous FIFO sit behind wrappers
-(bk_ram_1rw, bk_ram_1r1w, bk_sync, bk_reset_sync, bk_async_fifo), so the
+(bk_ram_1rw, bk_ram_1r1w, bk_sync, bk_reset_sync, bk_reset_stage,
+bk_async_fifo), so the
 macros of the PDK can be swapped in without touching the units.
 
 Tracking

@@ -87,9 +87,30 @@ reference (28 in the product, 16 in the test build). Each domain has its own
 active-low asynchronous reset, which is asserted at once and released inside
 the design through a two-stage reset synchronizer.
 
-Counting the rising edges of ``clk`` after ``rst_n`` rises, the core logic
-leaves reset at edge 2. The frame with sample index 0 has ``frame_cycle`` 0 in
-the cycle between edges 2 and 3, and the frame timer first advances at edge 3.
+Inside the core domain the synchronized reset passes through one more
+register in each unit before it reaches the unit's logic, so all units leave
+reset on the same edge. Counting the rising edges of ``clk`` after ``rst_n``
+rises:
+
+.. list-table:: Core reset release
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - ``clk`` edge after ``rst_n`` rises
+   * - Reset synchronizer releases
+     - 2
+   * - Every unit leaves reset (its reset stage releases)
+     - 3
+   * - First frame: sample index 0, ``frame_cycle`` 0, ``frame_start`` high
+     - the cycle between edges 3 and 4
+   * - Frame timer first advances
+     - 4
+   * - ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` first high
+     - 4
+   * - A request presented in the first cycle after the release is accepted
+     - 5
+
 Counting the rising edges of ``fe_clk`` after ``fe_rst_n`` rises, the fe side
 leaves reset at edge 2. The FIFO's write side has a two-stage synchronizer of
 its own, so the first FIFO entry is written at edge 5, from ``fe_valid`` and
@@ -99,10 +120,9 @@ ignored.
 While ``rst_n`` is low every core register returns to its reset value,
 ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low,
 ``s_axil_bvalid``, ``s_axil_rvalid``, ``m_axi_awvalid`` and ``m_axi_wvalid``
-are low, and ``irq`` is low. The slave ready signals stay low for three
-``clk`` cycles after ``rst_n`` rises and are high from edge 3, so a request
-presented in the first cycle after reset is held by the master and accepted
-at edge 4. A transfer that is
+are low, and ``irq`` is low. The slave ready signals stay low for four
+``clk`` cycles after ``rst_n`` rises, so a request presented in the first
+cycle after reset is held by the master until edge 5. A transfer that is
 in progress when ``rst_n`` falls is lost and gets no response. A burst of the
 AXI4 master that is in progress when ``rst_n`` falls is cut short, so the
 interconnect and memory behind it must be reset with the core. A write

@@ -590,7 +590,7 @@ module bk_acqq
 
 `ifndef SYNTHESIS
   property p_restart_held;
-    @(posedge clk) disable iff (!rst_n) restart_valid && !restart_ready |=> restart_valid &&
+    @(posedge clk) disable iff (!unit_rst_n) restart_valid && !restart_ready |=> restart_valid &&
         $stable(
         restart
     );
@@ -599,7 +599,7 @@ module bk_acqq
   assert property (p_restart_held);
 
   property p_event_held;
-    @(posedge clk) disable iff (!rst_n) event_valid && !event_ready |=> event_valid && $stable(
+    @(posedge clk) disable iff (!unit_rst_n) event_valid && !event_ready |=> event_valid && $stable(
         event_out.kind
     ) && $stable(
         event_out.detail
@@ -609,7 +609,7 @@ module bk_acqq
   assert property (p_event_held);
 
   property p_record_held;
-    @(posedge clk) disable iff (!rst_n) record_valid && !record_ready |=> record_valid && $stable(
+    @(posedge clk) disable iff (!unit_rst_n) record_valid && !record_ready |=> record_valid && $stable(
         record
     );
   endproperty
@@ -617,7 +617,7 @@ module bk_acqq
   assert property (p_record_held);
 
   property p_capture_held;
-    @(posedge clk) disable iff (!rst_n) capture_req_valid && !capture_req_ready |=>
+    @(posedge clk) disable iff (!unit_rst_n) capture_req_valid && !capture_req_ready |=>
         capture_req_valid && $stable(
         capture_req_length
     ) && $stable(
@@ -629,7 +629,7 @@ module bk_acqq
 
   // A job that captured searches against its own capture word
   property p_search_capture_freq;
-    @(posedge clk) disable iff (!rst_n) search_valid && !reuse_used |->
+    @(posedge clk) disable iff (!unit_rst_n) search_valid && !reuse_used |->
         search_job.capture_freq == built_job.capture_freq;
   endproperty
   a_search_capture_freq :
@@ -637,20 +637,20 @@ module bk_acqq
 
   // A software job is taken only if one waits, and the queue never loses one
   property p_pop_only_waiting;
-    @(posedge clk) disable iff (!rst_n) fifo_pop |-> fifo_valid;
+    @(posedge clk) disable iff (!unit_rst_n) fifo_pop |-> fifo_valid;
   endproperty
   a_pop_only_waiting :
   assert property (p_pop_only_waiting);
 
   // Bins come in order inside a search
   property p_bins_only_searching;
-    @(posedge clk) disable iff (!rst_n) bin_valid |-> state == QUEUE_BINS;
+    @(posedge clk) disable iff (!unit_rst_n) bin_valid |-> state == QUEUE_BINS;
   endproperty
   a_bins_only_searching :
   assert property (p_bins_only_searching);
 
   property p_winner_never_falls;
-    @(posedge clk) disable iff (!rst_n) state == QUEUE_BINS && winner_valid && $past(
+    @(posedge clk) disable iff (!unit_rst_n) state == QUEUE_BINS && winner_valid && $past(
         winner_valid
     ) && $past(
         state
@@ -663,7 +663,7 @@ module bk_acqq
 
   // When both kinds wait, the kind that did not run last goes
   property p_alternate;
-    @(posedge clk) disable iff (!rst_n) state == QUEUE_IDLE && request_pending && fifo_valid |->
+    @(posedge clk) disable iff (!unit_rst_n) state == QUEUE_IDLE && request_pending && fifo_valid |->
         request_take == !last_was_reacq;
   endproperty
   a_alternate :

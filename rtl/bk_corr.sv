@@ -356,13 +356,13 @@ module bk_corr
 `ifndef SYNTHESIS
   // Not at the edge that releases the reset, as in the frame timer
   property p_frame_start_at_cycle_zero;
-    @(posedge clk) disable iff (!rst_n) rst_n |-> frame_start == (frame_cycle == '0);
+    @(posedge clk) disable iff (!unit_rst_n) unit_rst_n |-> frame_start == (frame_cycle == '0);
   endproperty
   a_frame_start_at_cycle_zero :
   assume property (p_frame_start_at_cycle_zero);
 
   property p_update_held;
-    @(posedge clk) disable iff (!rst_n) update_valid && !update_ready |=> update_valid && $stable(
+    @(posedge clk) disable iff (!unit_rst_n) update_valid && !update_ready |=> update_valid && $stable(
         update
     );
   endproperty
@@ -370,7 +370,7 @@ module bk_corr
   assume property (p_update_held);
 
   property p_dump_held;
-    @(posedge clk) disable iff (!rst_n) dump_valid && !dump_ready |=> dump_valid && $stable(
+    @(posedge clk) disable iff (!unit_rst_n) dump_valid && !dump_ready |=> dump_valid && $stable(
         dump
     );
   endproperty

@@ -665,7 +665,7 @@ module bk_loop
 `ifndef SYNTHESIS
   // Handshakes
   property p_out_held;
-    @(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
+    @(posedge clk) disable iff (!unit_rst_n) out_valid && !out_ready |=> out_valid && $stable(
         out
     );
   endproperty
@@ -673,19 +673,19 @@ module bk_loop
   assert property (p_out_held);
 
   property p_ready_on_grid;
-    @(posedge clk) disable iff (!rst_n) job_ready |-> phase == '0;
+    @(posedge clk) disable iff (!unit_rst_n) job_ready |-> phase == '0;
   endproperty
   a_ready_on_grid :
   assert property (p_ready_on_grid);
 
   property p_one_job_per_grid;
-    @(posedge clk) disable iff (!rst_n) accept |=> (!accept) [* GRID - 1];
+    @(posedge clk) disable iff (!unit_rst_n) accept |=> (!accept) [* GRID - 1];
   endproperty
   a_one_job_per_grid :
   assert property (p_one_job_per_grid);
 
   property p_job_known;
-    @(posedge clk) disable iff (!rst_n) accept |-> !$isunknown(
+    @(posedge clk) disable iff (!unit_rst_n) accept |-> !$isunknown(
         {job_dump, job_mode, job_rel_mode, job_pull_in_set, job_track_set}
     );
   endproperty
@@ -693,38 +693,38 @@ module bk_loop
   assert property (p_job_known);
 
   property p_job_role;
-    @(posedge clk) disable iff (!rst_n) accept |-> job_dump.role != ROLE_OFF;
+    @(posedge clk) disable iff (!unit_rst_n) accept |-> job_dump.role != ROLE_OFF;
   endproperty
   a_job_role :
   assert property (p_job_role);
 
   property p_job_slot_range;
-    @(posedge clk) disable iff (!rst_n) accept |-> 32'(job_dump.slot) < NUM_SLOTS;
+    @(posedge clk) disable iff (!unit_rst_n) accept |-> 32'(job_dump.slot) < NUM_SLOTS;
   endproperty
   a_job_slot_range :
   assert property (p_job_slot_range);
 
   property p_verdict_slot_range;
-    @(posedge clk) disable iff (!rst_n) wb_valid |-> 32'(wb_slot) < NUM_SLOTS;
+    @(posedge clk) disable iff (!unit_rst_n) wb_valid |-> 32'(wb_slot) < NUM_SLOTS;
   endproperty
   a_verdict_slot_range :
   assert property (p_verdict_slot_range);
 
   property p_ctx_count;
-    @(posedge clk) disable iff (!rst_n) ctx_count <= (CTX_W + 1)'(NUM_CTX);
+    @(posedge clk) disable iff (!unit_rst_n) ctx_count <= (CTX_W + 1)'(NUM_CTX);
   endproperty
   a_ctx_count :
   assert property (p_ctx_count);
 
   property p_done_in_use;
-    @(posedge clk) disable iff (!rst_n) out_valid |-> ctx_count != '0;
+    @(posedge clk) disable iff (!unit_rst_n) out_valid |-> ctx_count != '0;
   endproperty
   a_done_in_use :
   assert property (p_done_in_use);
 
   // The fixed schedule puts every CORDIC and multiplier result in its step
   property p_prompt_step;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
       result_prompt |->
         pipe_valid[STEP_PROMPT_OUT] && pipe_ctx[STEP_PROMPT_OUT] == result_ctx;
   endproperty
@@ -732,7 +732,7 @@ module bk_loop
   assert property (p_prompt_step);
 
   property p_slave_step;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
       result_slave |->
         pipe_valid[STEP_SLAVE_OUT] && pipe_ctx[STEP_SLAVE_OUT] == result_ctx;
   endproperty
@@ -740,7 +740,7 @@ module bk_loop
   assert property (p_slave_step);
 
   property p_early_step;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
       result_early |->
         pipe_valid[STEP_EARLY_OUT] && pipe_ctx[STEP_EARLY_OUT] == result_ctx;
   endproperty
@@ -748,7 +748,7 @@ module bk_loop
   assert property (p_early_step);
 
   property p_late_step;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
       result_late |->
         pipe_valid[STEP_LATE_OUT] && pipe_ctx[STEP_LATE_OUT] == result_ctx;
   endproperty
@@ -756,7 +756,7 @@ module bk_loop
   assert property (p_late_step);
 
   property p_ratio_step;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
       result_ratio |->
         pipe_valid[STEP_RATIO_OUT] && pipe_ctx[STEP_RATIO_OUT] == result_ctx;
   endproperty
@@ -764,13 +764,13 @@ module bk_loop
   assert property (p_ratio_step);
 
   property p_every_ratio_arrives;
-    @(posedge clk) disable iff (!rst_n) pipe_valid[STEP_RATIO_OUT] |-> result_ratio;
+    @(posedge clk) disable iff (!unit_rst_n) pipe_valid[STEP_RATIO_OUT] |-> result_ratio;
   endproperty
   a_every_ratio_arrives :
   assert property (p_every_ratio_arrives);
 
   property p_sums_on_step;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
       acc_done == pipe_valid[STEP_ACC_DONE] && vel_done == pipe_valid[STEP_VEL_DONE]
       && carr_done == pipe_valid[STEP_CARR_DONE] && rel_done == pipe_valid[STEP_REL_DONE]
       && rel_out_done == pipe_valid[STEP_REL_OUT_DONE] && code_done == pipe_valid[STEP_RATE_SUM]
@@ -780,14 +780,14 @@ module bk_loop
   assert property (p_sums_on_step);
 
   property p_aid_step;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
       pipe_valid[STEP_CODE_SUM] |-> mac_out_valid && mac_out_tag == 4'(WORD_AID);
   endproperty
   a_aid_step :
   assert property (p_aid_step);
 
   property p_carr_term_step;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
       pipe_valid[STEP_ISSUE_PLL_K3 + MAC_LATENCY] |-> mac_out_valid && mac_out_tag == 4'(WORD_PLL_K3);
   endproperty
   a_carr_term_step :

@@ -8,12 +8,24 @@ module bk_reset_stage (
     output logic rst_n_out
 );
 
+  logic stage_q;
+
   always_ff @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
-      rst_n_out <= 1'b0;
+      stage_q <= 1'b0;
     end else begin
-      rst_n_out <= 1'b1;
+      stage_q <= 1'b1;
     end
   end
+
+  // In Verilator an asynchronous reset acts only at its falling edge, and from random power-up
+  // state the input may start low with no edge. That model therefore also gates the output with
+  // the input, which is what the flop does in silicon, so the unit is in reset whenever its input
+  // is.
+`ifdef VERILATOR
+  assign rst_n_out = stage_q && rst_n_in;
+`else
+  assign rst_n_out = stage_q;
+`endif
 
 endmodule

@@ -517,8 +517,8 @@ async def axil_after_reset(dut):
     dut.rst_n.value = 1
     result = await port.complete(read=True, write=True, limit=100)
     for key in ("ar_cycle", "aw_cycle", "w_cycle"):
-        if result[key] > 4:
-            errors.append(f"{key[:2]} accepted {result[key]} cycles after reset, at most 3 cycles of "
+        if result[key] > 5:
+            errors.append(f"{key[:2]} accepted {result[key]} cycles after reset, at most 4 cycles of "
                           f"ready low are allowed")
     if result["bresp"] != OKAY or result["rresp"] != OKAY:
         errors.append(f"responses after reset: bresp {result['bresp']}, rresp {result['rresp']}")
@@ -532,7 +532,7 @@ async def axil_after_reset(dut):
     dut.rst_n.value = 1
     port.present_read(header.value("BK_ID"))
     result = await port.complete(read=True, limit=100)
-    if result["ar_cycle"] > 4 or result["rdata"] != header.value("BK_ID_VALUE") or result["rresp"] != OKAY:
+    if result["ar_cycle"] > 5 or result["rdata"] != header.value("BK_ID_VALUE") or result["rresp"] != OKAY:
         errors.append(f"ID read in the first cycle after reset: {result}")
     value, rresp = await port.read(scratch)
     if value != 0:

@@ -399,7 +399,7 @@ async def dma_reset_mid_burst(dut):
             errors.append(f"during core reset: {held}")
             break
 
-    # Read of ID presented together with the release of reset; ready must come at edge 3, taken at edge 4
+    # Read of ID presented together with the release of reset; ready must come at edge 4, taken at edge 5
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
     dut.s_axil_araddr.value = reg("ID")
@@ -426,8 +426,8 @@ async def dma_reset_mid_burst(dut):
 
     # The AXI4-Lite master's R sink saw that response too; it is not one of its own reads
     tb.axil.read_if.r_channel.clear()
-    if taken_at != 4 or data != (reg("ID_VALUE"), 0):
-        errors.append(f"first-cycle read: taken at edge {taken_at} (expected 4), data {data}")
+    if taken_at != 5 or data != (reg("ID_VALUE"), 0):
+        errors.append(f"first-cycle read: taken at edge {taken_at} (expected 5), data {data}")
 
     # Everything starts again from reset values
     registers = {name: await tb.firmware.read(name, records.RING_MEAS) for name in

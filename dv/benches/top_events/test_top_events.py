@@ -736,8 +736,8 @@ async def reset_core_alone(dut):
     dut.s_axil_bready.value = 0
     dut.m_axi_bresp.value = 0
     tb.axil.write_if.b_channel.clear()
-    if taken != {"s_axil_awready": 4, "s_axil_wready": 4} or response is None or response[1] != 0:
-        errors.append(f"first-cycle write: taken at edges {taken} (expected 4), response {response}")
+    if taken != {"s_axil_awready": 5, "s_axil_wready": 5} or response is None or response[1] != 0:
+        errors.append(f"first-cycle write: taken at edges {taken} (expected 5), response {response}")
 
     # Reset values, the written scratch word, and the late error response ignored
     values = {name: await firmware.read(name) for name in
