@@ -399,8 +399,23 @@ module bk_meas_build
     end
   end
 
+  // Head of the FIFO, registered so that the record port comes from a flop. It follows the entry
+  // that the read pointer will name after this cycle, or the record written there now.
+  logic [PTR_W-1:0] read_next;
+
+  assign read_next = entry_read + PTR_W'(record_taken);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record <= '0;
+    end else if (second_valid && entry_write == read_next) begin
+      record <= built;
+    end else begin
+      record <= entries[read_next];
+    end
+  end
+
   assign record_valid = fill != '0;
-  assign record = entries[entry_read];
 
 `ifndef SYNTHESIS
   property p_band_held;
