@@ -890,7 +890,8 @@ Late counters
 
 bk_integ counts, per slot, the ``LATE_UPDATE`` events that bk_corr offers and
 the queue takes or drops, which gives ``SLOT_STATUS_LATE``. A count shows an
-event two cycles after the queue takes it. An event lost inside
+event two cycles after the queue takes it, and a status read returns the
+count as it stood one cycle before the response. An event lost inside
 bk_corr (its own ``event_drop_count``) is missing from the per-slot count.
 
 Slips

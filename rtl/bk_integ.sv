@@ -149,8 +149,27 @@ module bk_integ
 
   localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
 
+  // Threshold words, band ratio and band partners, registered at the port because they feed deep
+  // compares and products. A write takes effect one cycle later, which software cannot tell from a
+  // write a cycle later.
   bk_limits_t limits;
-  assign limits = unpack_limits(thresholds[8:0]);
+  logic [31:0] band_ratio_q;
+  logic [NUM_PARTNERS-1:0] partner_enable_q;
+  logic [NUM_PARTNERS-1:0][PAIR_W-1:0] partner_pair_q;
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      limits           <= unpack_limits('0);
+      band_ratio_q     <= '0;
+      partner_enable_q <= '0;
+      partner_pair_q   <= '0;
+    end else begin
+      limits           <= unpack_limits(thresholds[8:0]);
+      band_ratio_q     <= band_ratio;
+      partner_enable_q <= partner_enable;
+      partner_pair_q   <= partner_pair;
+    end
+  end
 
   // Epoch of the status copies
   logic epoch_valid;
@@ -472,10 +491,10 @@ module bk_integ
       .rsp_epoch     (rsp_epoch),
       .rsp_epoch_ok  (rsp_epoch_ok),
       .slot_band     (slot_band),
-      .band_ratio    (band_ratio),
+      .band_ratio    (band_ratio_q),
       .band_tol      (limits.band_tol),
-      .partner_enable(partner_enable),
-      .partner_pair  (partner_pair)
+      .partner_enable(partner_enable_q),
+      .partner_pair  (partner_pair_q)
   );
 
   // Status as of the epoch for bk_meas
@@ -576,6 +595,7 @@ module bk_integ
   logic [GEN_W-1:0] host_generation;
   logic host_config_pending;
   logic host_restart_pending;
+  logic [31:0] host_late_count;
 
   assign read_req[READER_HOST] = host_busy && !host_entry_asked;
   assign read_slot[READER_HOST] = host_slot;
@@ -596,8 +616,12 @@ module bk_integ
       host_generation      <= '0;
       host_config_pending  <= 1'b0;
       host_restart_pending <= 1'b0;
+      host_late_count      <= '0;
     end else begin
       host_corr_sample <= host_busy && !host_corr_asked && !writer_lookup && !tail_lookup;
+      // The slot's late count is registered ahead of the response, so that the 112-way select
+      // does not reach the port
+      host_late_count  <= 32'(host_index) < SLOTS ? late_counts[host_index] : '0;
       if (host_status_req_valid && !host_busy) begin
         host_busy        <= 1'b1;
         host_slot        <= host_status_req_slot;
@@ -651,7 +675,7 @@ module bk_integ
     host_status_rsp.freq_lock = shown && host_entry.freq_lock;
     host_status_rsp.cn0 = usable ? host_entry.cn0 : '0;
     host_status_rsp.slip_count = usable ? host_entry.slip_count : '0;
-    host_status_rsp.late_count = 32'(host_index) < SLOTS ? late_counts[host_index] : '0;
+    host_status_rsp.late_count = host_late_count;
   end
 
   // Event queue

@@ -53,8 +53,17 @@ module bk_lock
   localparam int unsigned CTX_PTR_W = $clog2(CTX_DEPTH);
   localparam int unsigned ENTRIES = 2;
 
+  // Threshold words, registered at the port because they feed deep compares in the pipeline. A
+  // write takes effect one cycle later, which software cannot tell from a write a cycle later.
   bk_limits_t limits;
-  assign limits = unpack_limits(thresholds[8:0]);
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      limits <= unpack_limits('0);
+    end else begin
+      limits <= unpack_limits(thresholds[8:0]);
+    end
+  end
 
   // Words 9 to 15 are reserved, and the loop output fields below are used by no lock step
   logic unused_inputs;
@@ -215,8 +224,75 @@ module bk_lock
   // Entry fill and hand-over
   assign entry_complete = entry_busy[out_tag] && master_done[out_tag] &&
       (slave_done[out_tag] || !entry[out_tag].ctx.pair);
-  assign result_valid = entry_complete;
-  assign result = entry[out_tag];
+
+  // Registered head of the entries
+  // The result port shows entry[out_tag] from registers of its own, which take the same writes as
+  // the entries, so the wide select by out_tag ends at a register instead of the port.
+  logic pop;
+  logic head_tag;
+  logic head_new;
+  logic head_master_done;
+  logic head_slave_done;
+  logic head_complete;
+  result_t head_next;
+
+  assign pop = result_valid && result_ready;
+  assign head_tag = out_tag ^ pop;
+  assign head_new = take && alloc == head_tag;
+
+  always_comb begin
+    head_master_done = !head_new && master_done[head_tag];
+    head_slave_done  = !head_new && slave_done[head_tag];
+    if (done_valid && done_tag == head_tag) begin
+      if (done_slave) begin
+        head_slave_done = 1'b1;
+      end else begin
+        head_master_done = 1'b1;
+      end
+    end
+    head_complete = (head_new || entry_busy[head_tag]) && head_master_done &&
+        (head_slave_done || !(head_new ? job_ctx.pair : entry[head_tag].ctx.pair));
+  end
+
+  always_comb begin
+    head_next = pop ? entry[head_tag] : result;
+    if (head_new) begin
+      head_next.ctx              = job_ctx;
+      head_next.carr_freq        = loop_out.carr_freq;
+      head_next.code_rate        = loop_out.code_rate;
+      head_next.rel_freq         = loop_out.rel_freq;
+      head_next.rel_phase_step   = loop_out.rel_phase_step;
+      head_next.rel_disc         = loop_out.rel_disc;
+      head_next.loop_state_error = loop_out.state_error;
+      head_next.slave            = '0;
+    end
+    if (done_valid && done_tag == head_tag) begin
+      if (done_slave) begin
+        head_next.slave = done_result;
+      end else begin
+        head_next.master       = done_result;
+        head_next.freq_lock    = done_freq_lock;
+        head_next.bit_sync     = done_bit_sync;
+        head_next.sec_sync     = done_sec_sync;
+        head_next.sync         = done_sync;
+        head_next.epoch_adjust = done_epoch_adjust;
+        head_next.sec_adjust   = done_sec_adjust;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      result_valid <= 1'b0;
+    end else begin
+      result_valid <= head_complete;
+    end
+  end
+
+  // The head's data needs no reset, as result_valid guards it
+  always_ff @(posedge clk) begin
+    result <= head_next;
+  end
 
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
@@ -318,6 +394,19 @@ module bk_lock
   endproperty
   a_result_matches_context :
   assert property (p_result_matches_context);
+
+  // The registered head equals the entry that out_tag names
+  property p_head_valid;
+    @(posedge clk) disable iff (!unit_rst_n) result_valid == entry_complete;
+  endproperty
+  a_head_valid :
+  assert property (p_head_valid);
+
+  property p_head_is_entry;
+    @(posedge clk) disable iff (!unit_rst_n) result_valid |-> result == entry[out_tag];
+  endproperty
+  a_head_is_entry :
+  assert property (p_head_is_entry);
 
   property p_result_held;
     @(posedge clk) disable iff (!unit_rst_n) result_valid && !result_ready |=> result_valid && $stable(
