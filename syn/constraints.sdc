@@ -73,14 +73,20 @@ set receiver_share [expr {$core_period - $sender_share - $wire_allowance}]
 
 # For hold the sender guarantees at least 30 ps from the clock at its registers to the output pin,
 # and the receiver takes that as its earliest input, with no credit for the wire. The kit's flops
-# take at least 34 ps from clock to output at the fast corner (DFFHQNx1 at its smallest load), so a
-# registered output meets the guarantee without hold buffers.
+# take at least 34 ps from clock to output at the fast corner (DFFHQNx1 at its smallest load), and
+# an output fed from an input changes no sooner than that input, so every output keeps the
+# guarantee by construction. The outputs are not held to it in the unit's own layout, because the
+# port clock's latency there is one figure for both corners, near the WC tree's late arrival. With
+# an output minimum of -30, bk_fe's trial layout missed hold at BC by 58.4 ps on frame_start, whose
+# register saw its clock at 106 ps against a port clock latency of 196 ps. Their minimum stays at
+# 50 ps, as before the budgets.
 set sender_hold 30
+set output_hold 50
 
 set_input_delay -clock $core_port_clock -max [expr {$core_period - $receiver_share}] $core_inputs
 set_input_delay -clock $core_port_clock -min $sender_hold $core_inputs
 set_output_delay -clock $core_port_clock -max [expr {$core_period - $sender_share}] $core_outputs
-set_output_delay -clock $core_port_clock -min [expr {-$sender_hold}] $core_outputs
+set_output_delay -clock $core_port_clock -min $output_hold $core_outputs
 
 # Sample port budget
 # The sample port faces the front end, whose timing the fe_clk period leaves far from critical.
