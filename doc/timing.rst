@@ -13,9 +13,59 @@ Constraints
 
 ``syn/constraints.sdc`` holds every constraint, and the same file serves
 ``bk_top`` and each unit that is laid out as its own top. It finds the ports
-by name, so every top gets the same clocks and port delays:
+by name, so every top gets the same clocks and port delays.
 
-.. list-table::
+Port budgets
+~~~~~~~~~~~~
+
+Units are laid out one at a time, so a path that crosses from one unit to
+another is never timed whole by layout. We therefore split the period at
+every core port into three shares that add up to one period: the sender's
+share from the clock at its register to its output pin, an allowance for the
+wire between the two units, and the receiver's share from its input pin to
+the setup of its register. The same split holds at every core port, in both
+directions.
+
+.. list-table:: Core port budget (ps)
+   :header-rows: 1
+   :widths: 50 20
+
+   * - Share
+     - Setup
+   * - Sender, register to output pin
+     - 350
+   * - Wire between the units
+     - 150
+   * - Receiver, input pin to register setup
+     - 1,245.6
+   * - Period
+     - 1,745.6
+
+For a unit laid out alone this gives ``set_output_delay -max 1395.6`` on
+every core output (the period less the sender's share) and
+``set_input_delay -max 500`` on every core input (the sender's share and the
+wire). The sender's share holds a flop, the buffer that drives the pin and a
+few gates, which is what the rule that unit outputs come from registers
+allows. The receiver keeps most of the period, because units often decode a
+request or a ready signal before it reaches a register.
+
+Hold is budgeted apart from setup. The sender guarantees that an output does
+not change until 30 ps after the clock at its registers, and the receiver
+counts on no more, with no credit for the wire, so every core input has
+``set_input_delay -min 30``. The guarantee holds by construction. The kit's
+flops take at least 34 ps from clock to output at the fast corner (DFFHQNx1
+at its smallest load), and an output that an input drives changes no sooner
+than that input. We meant the sender's own layout to check it too, with
+``set_output_delay -min -30``, but the trial layout of ``bk_fe`` showed that
+this cannot work with the port clocks below. Layout gives the port clock one
+latency for both corners, close to the late arrival of the WC tree, and the
+hold check at an output captures at that latency. At BC the clock reached
+the register of ``frame_start`` at 106 ps against a port clock latency of
+196 ps, so the output missed hold by 58.4 ps and every output would have
+needed buffers worth the WC skew of the tree. The outputs therefore keep the
+minimum of 50 ps that they had before the budgets.
+
+.. list-table:: Port delays of a unit laid out alone (ps)
    :header-rows: 1
    :widths: 35 20 15 15
 
@@ -23,18 +73,59 @@ by name, so every top gets the same clocks and port delays:
      - Clock
      - Maximum delay
      - Minimum delay
+   * - every core input
+     - ``clk_ports``
+     - 500
+     - 30
+   * - every core output
+     - ``clk_ports``
+     - 1,395.6
+     - 50
    * - ``fe_valid``, ``fe_data`` and ``fe_rst_n``
-     - ``fe_clk`` (``fe_clk_ports`` in a unit)
+     - ``fe_clk_ports``
      - 12,000
      - 1,000
-   * - every other input and every output
-     - ``clk`` (``clk_ports`` in a unit)
-     - 500
-     - 50
 
-A unit without ``fe_clk`` has only ``clk`` ports, so the ingress flags that
+``bk_top`` takes the same figures against ``clk`` and ``fe_clk``. A unit
+without ``fe_clk`` has only core ports, so the ingress flags that
 ``bk_integ`` takes (``fe_overflow``, for example) and the ingress interrupt
 sources of ``bk_host_regs`` are timed as core inputs.
+
+The wire allowance rests on the crossing paths of the full-size synthesis
+estimate (``make synth`` at ``b3f306e``, before the budgets changed). With the
+units kept apart, the estimate splits each crossing path between the units
+and times the part between their pins in ``bk_top``. The longest such parts
+were these:
+
+.. list-table:: Crossing paths in ``bk_top`` by the full-size estimate (``make synth`` at ``b3f306e``)
+   :header-rows: 1
+   :widths: 55 15 30
+
+   * - Path
+     - Delay (ps)
+     - Made of
+   * - ``u_corr/commit_ready`` to ``u_acqq/commit_taken``
+     - 75.5
+     - 48.7 of wire and buffer, 26.8 in the glue's AND of the handshake
+   * - ``s_axil_wvalid`` to ``u_host/s_axil_wvalid``
+     - 44.6
+     - port buffer and wire
+   * - ``m_axi_wready`` to ``u_dma/m_axi_wready``
+     - 41.2
+     - port buffer and wire
+   * - ``u_host/s_axil_bvalid`` to ``s_axil_bvalid``
+     - 38.2
+     - wire and port buffer
+   * - Core reset synchronizer to ``u_integ/rst_n``
+     - 25.8
+     - inverter after the synchronizer flop
+
+The estimate places no unit, so it does not know how far apart two units
+are. We took 150 ps, twice the longest crossing part above, so that a wire
+across the die with its repeaters still fits.
+
+Clocks of the port delays
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 At ``bk_top`` the port delays count from the ideal edge of ``clk`` or
 ``fe_clk``. A unit laid out alone stands for a block whose ports face the
@@ -50,19 +141,193 @@ came to 100.8 ps and 191.2 ps. We made this change because an input that
 launched 50 ps after the ideal edge reached sinks whose clock arrived some
 400 ps later, and hold repair then had to fill that gap with buffers:
 ``bk_integ`` missed hold on 6,698 port-fed endpoints, by up to 316 ps, and
-``bk_meas`` took 10,065 hold buffers. The minimum and maximum delays are the
-same as at ``bk_top``, and nothing else is relaxed.
+``bk_meas`` took 10,065 hold buffers.
+
+The budgets keep these clocks. Each share counts from the clock at the
+registers on its own side of the crossing, and with every unit's tree built
+to the same insertion delay that is the same edge on both sides. Against the
+ideal edge the sender's share would have to hold its own clock tree as well.
 
 Both clocks come from one reference, but every signal that crosses between
 them goes through the asynchronous FIFO or a synchronizer wrapper, so the two
 clock domains (each with its virtual clock) are declared asynchronous and no
 path between them is timed.
 
-There is one exception besides the clock groups. At ``bk_top`` the reset
-ports are false paths, because they reach only the reset synchronizers, whose
-first stage is allowed to go metastable. A unit laid out alone has the
-synchronized reset at its ``rst_n`` port, so there it is timed like any other
-input. There are no multicycle paths.
+Resets
+~~~~~~
+
+At ``bk_top`` the reset ports are false paths, because they reach only the
+reset synchronizers, whose first stage is allowed to go metastable. A unit
+laid out alone has the synchronized core reset at its ``rst_n`` port, which
+feeds only the unit's registered reset stage (architecture, Clocks and the sample frame), so
+there it is timed like any other core input. The stage means that the net
+from the synchronizer drives one flop per unit. Before it, that net fanned
+out to every register of every unit, and the estimate of the whole design
+had it 23.0 ps behind its budget at ``u_integ/rst_n``.
+
+In ``bk_fe`` laid out alone, ``fe_rst_n`` is the output of the sample-side
+synchronizer of ``bk_top``, and it enters the core domain only at the first
+stage of two reset synchronizers (the unit's own and the read side of the
+FIFO). Synthesis timed that entry as data, 40 ps behind, across the clock
+groups, and it does not take a false path that ends at a clock. The SDC
+therefore cuts every path from the ``fe_rst_n`` port of ``bk_fe``. That
+also leaves its release into the sample-side write registers (``bk_fe_write``) untimed
+in the unit alone. ``bk_top`` times that release from the register of its
+synchronizer, in the 48,876 ps of ``fe_clk``. No other reset port of a unit
+feeds only a synchronizer. There are no multicycle paths.
+
+Port audit
+~~~~~~~~~~
+
+Every unit output must come from a flop, or from a short cone on flops that
+fits the sender's share, and every input must reach its registers within the
+receiver's share. ``make port-audit`` checks this mechanically. It
+synthesizes each unit alone at its layout size under the budgets and lists
+the port paths that miss them, by the synthesis estimate of the layout and
+by the path report before repair. An input that reaches an output through
+logic alone can never meet the budgets of a unit laid out alone, because it
+starts 500 ps after the edge and must leave 350 ps after it.
+
+The table lists every port path that the audit found behind its share, at
+the RTL of ``3ba6405`` (the reset stage and the budgets, before the fixes),
+and what became of it. Figures are the estimate's slack in picoseconds where
+the estimate showed the path, and otherwise the slack before repair (marked
+"b.r."), which takes ideal clocks and unbuffered nets. ``bk_host_dma``,
+``bk_host_regs`` and ``bk_acqq`` had no port path behind its share.
+
+.. list-table:: Port paths behind their shares (``make port-audit``)
+   :header-rows: 1
+   :widths: 14 36 12 38
+
+   * - Unit
+     - Path
+     - Slack (ps)
+     - Outcome
+   * - ``bk_fe``
+     - ``hist_read_bin`` to ``hist_read_data``, through the bin select
+     - -399.0
+     - fixed: the count is registered in ``bk_fe`` and the register block
+       takes it in its execute cycle, so a read takes as many cycles as
+       before
+   * - ``bk_fe``
+     - ``u_events.event_valid`` to ``event_valid``, a flop with 28 loads
+     - -78.7
+     - no change: after the fixes above, the synthesis of the trial
+       layout met the clock with 6 ps to spare without it among its latest
+       paths, and its trial layout met setup
+   * - ``bk_fe``
+     - ``fe_rst_n`` into the read side's reset synchronizer
+     - -40.1
+     - constrained as asynchronous (Resets, above)
+   * - ``bk_snap``
+     - ``segment_valid`` to ``capture_req_ready``, through logic
+     - -158.5 b.r.
+     - fixed: the ready comes from a register that follows the idle state
+       of the cycle before
+   * - ``bk_snap``
+     - ``took`` to ``segment_ready``, through the replay's hold
+     - -17.6
+     - exception: sender's share 370 ps
+   * - ``bk_meas``
+     - ``u_build.entry_read`` to ``record``, the output FIFO's read select
+     - -17.5
+     - fixed: the FIFO head is a register, with the same cycle behaviour
+   * - ``bk_lock``
+     - ``out_tag`` to ``result_valid`` and ``result``, the select of the
+       two result entries
+     - -111.9
+     - fixed: a registered head takes the same writes as the entries
+   * - ``bk_lock``
+     - ``thresholds`` to lock stage 6
+     - -48.5
+     - fixed: the threshold words are registered at the port
+   * - ``bk_integ``
+     - ``host_slot`` to ``host_status_rsp``, the 112-way select of the
+       late counts
+     - -197.0
+     - fixed: the count is registered before the response, which shows
+       it as it stood one cycle earlier (integrity specification)
+   * - ``bk_integ``
+     - ``thresholds``, ``band_ratio`` and ``partner_pair`` into the tail,
+       the band check and the status reads
+     - -36.8, -483.0 b.r.
+     - fixed: the words are registered at the port
+   * - ``bk_integ``
+     - event inputs of the five sources to their ``*_event_ready``, through
+       the arbiter
+     - -189.0
+     - exception: a feedthrough of 240 ps
+   * - ``bk_integ``
+     - ``meas_status_req_valid`` to ``meas_status_req_ready``,
+       ``reacq_ready`` to ``lock_ready``, ``loop_job_ready`` to
+       ``ctx_valid``
+     - -190.7, -181.3, -171.8 b.r.
+     - exception: feedthroughs, budgeted at 240 ps like the event readies
+   * - ``bk_integ``
+     - ``u_band.state`` to ``band_ready``, and the tail's state to
+       ``corr_status_slot`` through the lookup select (found after the fixes
+       above, at ``a2e53f9``)
+     - -51.0, -44.2
+     - exception: sender's share 405 ps
+   * - ``bk_integ``
+     - ``corr_event`` into the event queue's drop count
+     - -12.3 b.r.
+     - exception: receiver's share 1,260 ps
+   * - ``bk_integ``
+     - ``corr_status_generation`` into the update writer's discard count
+     - -13.7 b.r.
+     - case for the writer's owner
+   * - ``bk_code``
+     - ``lane_read`` to ``code_req_ready``, through the port arbitration
+     - -81.7
+     - fixed: the ready comes from registers only, so a host access waits
+       one cycle after the one before, which the register block never
+       asks for sooner
+   * - ``bk_code``
+     - code RAM read to ``lane_chips``, the row select behind the macros
+     - -41.3
+     - exception: sender's share 395 ps
+   * - ``bk_code``
+     - ``acq_code_restart`` into the acquisition code register
+     - -24.4
+     - exception: receiver's share 1,275 ps
+   * - ``bk_acq``
+     - ``u_head.job`` to ``bin_result``, the hypothesis adds of the closed
+       bin
+     - -66.7
+     - exception: sender's share 420 ps
+   * - ``bk_acq``
+     - ``replay_valid`` to ``acq_code_restart``, through logic
+     - -31.8
+     - exception: a feedthrough of 90 ps
+   * - ``bk_corr_lane``
+     - ``r7`` to ``flag_update``, ``r9`` to ``overrun_slot``, ``r6`` to
+       ``commit_parity_slot``, the retire FIFO's read to ``fifo_data``
+     - -100.5, -27.8
+     - exception: these ports face the blocks that the lanes share inside
+       ``bk_corr``, which the layout of the whole ``bk_corr`` times whole
+   * - ``bk_corr_lane``
+     - ``code_parity_error`` to ``code_error``, through logic
+     - -42.5
+     - exception, as the row above
+   * - ``bk_loop``
+     - ``ctx_head`` to ``out``, the select of the context entries
+     - -92.9
+     - case for the loop's owner
+
+A feedthrough of F ps leaves the unit that its output feeds a receiver's
+share of 1,095.6 - F ps, and an exception on a sender's share of S ps leaves
+the receiver 1,595.6 - S ps. These are the budgets that the neighbours of
+each exception must keep. The layouts of ``bk_integ``, ``bk_acq``,
+``bk_corr_lane`` and ``bk_snap`` cannot close under the plain budgets while
+their exceptions stand.
+
+The glue of ``bk_top`` is wiring but for three pieces of logic. The lane
+enable and its register moved into ``bk_fe``. Two remain: the AND of
+``commit_valid`` and ``commit_ready`` into ``commit_taken`` of ``bk_integ``
+and ``bk_acqq`` (the commit path, which the design review keeps open), and
+the register that sums the parity counts of ``bk_corr``, ``bk_lock`` and
+``bk_integ`` for the counter registers.
 
 Full-size synthesis
 -------------------
@@ -242,8 +507,9 @@ commit path has not been fixed. ``commit_ready`` is formed in
 ``bk_corr_config`` from the offered restart and the commit's slot, and
 registering ``commit_taken`` in the glue would let a commit that is taken in
 the cycle before the queue decides on its handoff miss the cancel. The reset
-path is the fan-out of the synchronized reset to the units, which layout
-buffers.
+path was the fan-out of the synchronized reset to every register of the
+units, which the registered reset stage of each unit has since replaced
+(Constraints, Resets).
 
 Registered outputs still miss their port budget in most units, by up to 37 ps
 (the event output of ``bk_corr``, 43 ps before it lost its reset). Each of
