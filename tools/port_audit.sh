@@ -33,7 +33,7 @@ for unit in "$@"; do
       | grep -v "^port audit"
     echo "-- inputs behind the receiver share before repair"
     sed -n '/^port audit: inputs before repair/,/^port audit: end/p' "$log" \
-      | grep "^Startpoint\|^Endpoint"
+      | grep "^Startpoint\|^Endpoint" | paste -d' ' - - | sed 's/, rising edge of [a-z_]*$//; s/ Startpoint/, from/'
   } > "$unit_dir/ports.txt"
   cat "$unit_dir/ports.txt"
 done
