@@ -103,13 +103,28 @@ module bk_snap
   logic [WORD_LANE_W-1:0] lane;
   logic [WORD_ADDR_W-1:0] word_addr;
   logic replay_busy;
+  logic capture_ready_q;
 
   assign take = frame_start && (armed || taking);
   assign group_last = position == 3'(DECIMATION - 1);
   assign capturing = armed || taking || took || looked_up || multiplied || wiped || summed ||
       rounded || store;
-  assign capture_req_ready = alive && !capturing && !replay_busy && !segment_valid;
+  assign capture_req_ready = alive && capture_ready_q;
   assign busy = capturing || replay_busy;
+
+  // Capture ready, from registers only
+  // It follows the idle state of the cycle before and drops for the cycle after a request is taken,
+  // so the request no longer waits on segment_valid in the same cycle. A segment and a capture
+  // request never meet, because the job queue asks for a capture only after the last search has
+  // delivered its bins (asserted below).
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      capture_ready_q <= 1'b0;
+    end else begin
+      capture_ready_q <= !capturing && !replay_busy && !segment_valid &&
+          !(capture_req_valid && capture_req_ready);
+    end
+  end
 
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
@@ -357,6 +372,12 @@ module bk_snap
   endproperty
   a_capture_length :
   assert property (p_capture_length);
+
+  property p_capture_alone;
+    @(posedge clk) disable iff (!unit_rst_n) capture_req_valid && capture_req_ready |-> !segment_valid;
+  endproperty
+  a_capture_alone :
+  assert property (p_capture_alone);
 
   property p_capture_held;
     @(posedge clk) disable iff (!unit_rst_n)
