@@ -280,9 +280,10 @@ the estimate showed the path, and otherwise the slack before repair (marked
    * - ``bk_code``
      - ``lane_read`` to ``code_req_ready``, through the port arbitration
      - -81.7
-     - fixed: the ready comes from registers only, so a host access waits
-       one cycle after the one before, which the register block never
-       asks for sooner
+     - exception: a feedthrough of 130 ps. A ready from registers alone
+       took a waiting request one cycle after the held one finished, and
+       the correlator bench checks that it is taken in that same cycle, so
+       the change was taken out again
    * - ``bk_code``
      - code RAM read to ``lane_chips``, the row select behind the macros
      - -41.3
@@ -310,6 +311,18 @@ the estimate showed the path, and otherwise the slack before repair (marked
      - ``code_parity_error`` to ``code_error``, through logic
      - -42.5
      - exception, as the row above
+   * - ``bk_corr``
+     - lane ``r6`` to ``state_error_valid``, at the test size of 4 slots per
+       lane
+     - -102.8
+     - exception: sender's share 455 ps
+   * - ``bk_corr``
+     - ``commit`` to ``commit_ready`` and ``restart`` to
+       ``restart_ready``, feedthroughs in the configuration block, and
+       ``u_config.visit_valid`` to ``state_error_slot``
+     - -315.9, -331.3, -45.0
+     - case for the configuration block's owner (the commit path of the
+       design review)
    * - ``bk_loop``
      - ``ctx_head`` to ``out``, the select of the context entries
      - -92.9

@@ -97,9 +97,7 @@ module bk_code
   logic [CODE_RAM_W-1:0] host_word;
   logic host_done;
 
-  // Ready comes from registers only, so a new request waits for the cycle after the held one is
-  // done. The register block has at most one code access outstanding, so that costs it nothing.
-  assign code_req_ready = alive && !host_held;
+  assign code_req_ready = alive && (!host_held || host_done);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
