@@ -331,9 +331,11 @@ the estimate showed the path, and otherwise the slack before repair (marked
 A feedthrough of F ps leaves the unit that its output feeds a receiver's
 share of 1,095.6 - F ps, and an exception on a sender's share of S ps leaves
 the receiver 1,595.6 - S ps. These are the budgets that the neighbours of
-each exception must keep. The layouts of ``bk_integ``, ``bk_acq``,
-``bk_corr_lane`` and ``bk_snap`` cannot close under the plain budgets while
-their exceptions stand.
+each exception must keep. ``syn/constraints.sdc`` holds the plain split
+only, so the layouts of the units with a feedthrough (``bk_integ``,
+``bk_code``, ``bk_acq``, ``bk_corr_lane`` and ``bk_corr``) cannot close until
+the feedthrough is removed, and the other exceptions show as negative slack
+of their size.
 
 The glue of ``bk_top`` is wiring but for three pieces of logic. The lane
 enable and its register moved into ``bk_fe``. Two remain: the AND of
