@@ -196,16 +196,15 @@ class FeatureBench:
         while self.reading:
             await FallingEdge(dut.clk)
         self.reading = True
-        # The count of a bin is registered, so it shows one clock edge after its address
-        for address in range(HIST_WORDS):
+        # The count of a bin is registered, so it shows one clock edge after its address, and the
+        # reads are pipelined one word apart
+        for address in range(HIST_WORDS + 1):
             await FallingEdge(dut.clk)
-            dut.hist_read_bin.value = address
+            if address < HIST_WORDS:
+                dut.hist_read_bin.value = address
             await ReadOnly()
-            if int(dut.window_sequence.value) != window.sequence:
-                window.torn = True
-            await FallingEdge(dut.clk)
-            await ReadOnly()
-            window.histogram.append(int(dut.hist_read_data.value))
+            if address > 0:
+                window.histogram.append(int(dut.hist_read_data.value))
             if int(dut.window_sequence.value) != window.sequence:
                 window.torn = True
         self.reading = False
