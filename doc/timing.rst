@@ -241,6 +241,12 @@ the estimate showed the path, and otherwise the slack before repair (marked
      - ``thresholds`` to lock stage 6
      - -48.5
      - fixed: the threshold words are registered at the port
+   * - ``bk_lock``
+     - ``u_nav.symbols`` to ``nav_packet``, the packet select of the
+       symbol buffer (not in the audit's lists; a trial layout missed it by
+       5.0 ps at WC)
+     - -5.0
+     - exception: sender's share 360 ps
    * - ``bk_integ``
      - ``host_slot`` to ``host_status_rsp``, the 112-way select of the
        late counts
