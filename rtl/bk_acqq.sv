@@ -80,6 +80,15 @@ module bk_acqq
     input acq_bin_t bin_result
 );
 
+  // Registered reset stage
+  logic unit_rst_n;
+
+  bk_reset_stage u_reset_stage (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   localparam int unsigned LEVEL_W = $clog2(CFG.job_depth + 1);
   localparam int unsigned PRODUCT_W = 48;
   localparam int unsigned HALF_W = PRODUCT_W / 2;
@@ -122,7 +131,7 @@ module bk_acqq
       .commit_t (commit_t)
   ) u_fifo (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
       .push_valid   (job_valid),
       .push_ready   (job_ready),
       .push_job     (job),
@@ -155,7 +164,7 @@ module bk_acqq
       .reacq_t (reacq_t)
   ) u_requests (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .reacq_valid    (reacq_valid),
       .reacq_ready    (reacq_ready),
       .reacq          (reacq),
@@ -208,7 +217,7 @@ module bk_acqq
       .acq_job_t(acq_job_t)
   ) u_build (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .start          (state == QUEUE_TAKE),
       .reacq          (job_reacq),
       .software_job   (software_job),
@@ -296,8 +305,8 @@ module bk_acqq
 
   assign scaled_winner = {8'b0, winner.best_power, 8'b0};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       test_step <= '0;
     end else begin
       test_step <= {test_step[TEST_STEPS-2:0], state == QUEUE_BINS && bin_valid && bin_last};
@@ -337,7 +346,7 @@ module bk_acqq
 
   bk_acqq_handoff u_handoff (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
       .start        (handoff_start),
       .first_sample (first_sample),
       .hypothesis   (winner.best_hyp),
@@ -425,8 +434,8 @@ module bk_acqq
   assign acq_busy = state != QUEUE_IDLE;
 
   // Job sequence
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       state          <= QUEUE_IDLE;
       last_was_reacq <= 1'b0;
       job_reacq      <= 1'b0;
@@ -581,7 +590,7 @@ module bk_acqq
 
 `ifndef SYNTHESIS
   property p_restart_held;
-    @(posedge clk) disable iff (!rst_n) restart_valid && !restart_ready |=> restart_valid &&
+    @(posedge clk) disable iff (!unit_rst_n) restart_valid && !restart_ready |=> restart_valid &&
         $stable(
         restart
     );
@@ -590,7 +599,7 @@ module bk_acqq
   assert property (p_restart_held);
 
   property p_event_held;
-    @(posedge clk) disable iff (!rst_n) event_valid && !event_ready |=> event_valid && $stable(
+    @(posedge clk) disable iff (!unit_rst_n) event_valid && !event_ready |=> event_valid && $stable(
         event_out.kind
     ) && $stable(
         event_out.detail
@@ -600,7 +609,7 @@ module bk_acqq
   assert property (p_event_held);
 
   property p_record_held;
-    @(posedge clk) disable iff (!rst_n) record_valid && !record_ready |=> record_valid && $stable(
+    @(posedge clk) disable iff (!unit_rst_n) record_valid && !record_ready |=> record_valid && $stable(
         record
     );
   endproperty
@@ -608,7 +617,7 @@ module bk_acqq
   assert property (p_record_held);
 
   property p_capture_held;
-    @(posedge clk) disable iff (!rst_n) capture_req_valid && !capture_req_ready |=>
+    @(posedge clk) disable iff (!unit_rst_n) capture_req_valid && !capture_req_ready |=>
         capture_req_valid && $stable(
         capture_req_length
     ) && $stable(
@@ -620,7 +629,7 @@ module bk_acqq
 
   // A job that captured searches against its own capture word
   property p_search_capture_freq;
-    @(posedge clk) disable iff (!rst_n) search_valid && !reuse_used |->
+    @(posedge clk) disable iff (!unit_rst_n) search_valid && !reuse_used |->
         search_job.capture_freq == built_job.capture_freq;
   endproperty
   a_search_capture_freq :
@@ -628,20 +637,20 @@ module bk_acqq
 
   // A software job is taken only if one waits, and the queue never loses one
   property p_pop_only_waiting;
-    @(posedge clk) disable iff (!rst_n) fifo_pop |-> fifo_valid;
+    @(posedge clk) disable iff (!unit_rst_n) fifo_pop |-> fifo_valid;
   endproperty
   a_pop_only_waiting :
   assert property (p_pop_only_waiting);
 
   // Bins come in order inside a search
   property p_bins_only_searching;
-    @(posedge clk) disable iff (!rst_n) bin_valid |-> state == QUEUE_BINS;
+    @(posedge clk) disable iff (!unit_rst_n) bin_valid |-> state == QUEUE_BINS;
   endproperty
   a_bins_only_searching :
   assert property (p_bins_only_searching);
 
   property p_winner_never_falls;
-    @(posedge clk) disable iff (!rst_n) state == QUEUE_BINS && winner_valid && $past(
+    @(posedge clk) disable iff (!unit_rst_n) state == QUEUE_BINS && winner_valid && $past(
         winner_valid
     ) && $past(
         state
@@ -654,7 +663,7 @@ module bk_acqq
 
   // When both kinds wait, the kind that did not run last goes
   property p_alternate;
-    @(posedge clk) disable iff (!rst_n) state == QUEUE_IDLE && request_pending && fifo_valid |->
+    @(posedge clk) disable iff (!unit_rst_n) state == QUEUE_IDLE && request_pending && fifo_valid |->
         request_take == !last_was_reacq;
   endproperty
   a_alternate :

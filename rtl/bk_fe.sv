@@ -27,6 +27,7 @@ module bk_fe
     input  logic                                        fe_valid,
     input  logic   [     FE_DATA_W-1:0]                 fe_data,
     input  logic   [    DC_SHIFT_W-1:0]                 dc_shift,
+    input  logic                                        core_enable,
     input  logic   [   NUM_STREAMS-1:0][   BLANK_W-1:0] blank_threshold,
     input  logic   [   NUM_STREAMS-1:0][   BLANK_W-1:0] blank_hold,
     input  logic   [      WINDOW_W-1:0]                 window_length,
@@ -38,6 +39,7 @@ module bk_fe
     output logic                                        frame_start,
     output logic   [ FRAME_CYCLE_W-1:0]                 frame_cycle,
     output frame_t                                      frame,
+    output frame_t                                      lane_frame,
     output logic                                        underflow_pulse,
     output logic                                        overflow_pulse,
     output logic                                        gap_pulse,
@@ -60,6 +62,15 @@ module bk_fe
     output event_t                                      fe_event,
     output logic                                        primed
 );
+
+  // Registered reset stage
+  logic unit_rst_n;
+
+  bk_reset_stage u_reset_stage (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
 
   localparam int unsigned FIFO_DEPTH_LOG2 = 4;
   localparam int unsigned PRIME_LEVEL = 8;
@@ -103,6 +114,8 @@ module bk_fe
   logic gap_start;
   logic [NUM_STREAMS-1:0] blanked;
   logic [NUM_STREAMS-1:0] blank_start;
+  logic [HIST_COUNT_W-1:0] hist_count;
+  logic frame_enable;
   logic window_event_valid;
   event_t window_event;
 
@@ -112,7 +125,7 @@ module bk_fe
   // overflow. The FIFO combines the two resets itself.
   bk_reset_sync u_core_to_fe_reset (
       .clk      (fe_clk),
-      .rst_n_in (rst_n),
+      .rst_n_in (unit_rst_n),
       .rst_n_out(core_run_fe)
   );
 
@@ -123,7 +136,7 @@ module bk_fe
   );
 
   assign fe_either_rst_n   = fe_rst_n && core_run_fe;
-  assign core_either_rst_n = rst_n && fe_run_core;
+  assign core_either_rst_n = unit_rst_n && fe_run_core;
 
   // Sample side
   bk_fe_write u_write (
@@ -150,7 +163,7 @@ module bk_fe
       .wr_full (wr_full),
       .wr_level(wr_level),
       .rd_clk  (clk),
-      .rd_rst_n(rst_n),
+      .rd_rst_n(unit_rst_n),
       .rd_en   (rd_en),
       .rd_data (rd_entry),
       .rd_empty(rd_empty),
@@ -163,7 +176,7 @@ module bk_fe
       .POP_LEAD(POP_LEAD)
   ) u_timer (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n),
       .frame_cycle(frame_cycle),
       .frame_start(frame_start),
       .frame_last (frame_last),
@@ -178,7 +191,7 @@ module bk_fe
       .COUNT_W    (FE_COUNT_W)
   ) u_read (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .either_rst_n   (core_either_rst_n),
       .pop            (pop),
       .rd_empty       (rd_empty),
@@ -204,7 +217,7 @@ module bk_fe
   // Pulse blanking, decided in the last cycle of the frame
   bk_fe_blank u_blank (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
       .load         (entry_load),
       .entry_blank  (entry_blank),
       .entry_stream (entry_stream),
@@ -224,7 +237,7 @@ module bk_fe
         .SHIFT_W(DC_SHIFT_W)
     ) u_dc_i (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (unit_rst_n),
         .load     (entry_load),
         .blank    (entry_blank || blanked[s]),
         .sample   (entry_stream[s].i),
@@ -236,7 +249,7 @@ module bk_fe
         .SHIFT_W(DC_SHIFT_W)
     ) u_dc_q (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (unit_rst_n),
         .load     (entry_load),
         .blank    (entry_blank || blanked[s]),
         .sample   (entry_stream[s].q),
@@ -246,11 +259,22 @@ module bk_fe
   end
 
   // Frame register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       frame_blank <= 1'b1;
     end else if (frame_last) begin
       frame_blank <= entry_blank;
+    end
+  end
+
+  // Soft enable of the lanes, taken at frame boundaries so that a frame never changes in the middle.
+  // While it is off the lanes and the capture see blank frames, and the ingress statistics above
+  // still see the samples.
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      frame_enable <= 1'b0;
+    end else if (frame_last) begin
+      frame_enable <= core_enable;
     end
   end
 
@@ -262,12 +286,21 @@ module bk_fe
     frame.stream  = frame_stream;
   end
 
+  always_comb begin
+    lane_frame = frame;
+    if (!frame_enable) begin
+      lane_frame.blank   = 1'b1;
+      lane_frame.blanked = 1'b0;
+      lane_frame.stream  = '0;
+    end
+  end
+
   // Histograms and stuck bits
   bk_fe_window #(
       .event_t(event_t)
   ) u_window (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .load           (entry_load),
       .entry_blank    (entry_blank),
       .entry_stream   (entry_stream),
@@ -276,7 +309,7 @@ module bk_fe
       .window_length  (window_length),
       .window_restart (window_restart),
       .read_bin       (hist_read_bin),
-      .read_count     (hist_read_data),
+      .read_count     (hist_count),
       .window_sequence(window_sequence),
       .valid          (window_valid),
       .end_index      (window_end),
@@ -288,12 +321,22 @@ module bk_fe
       .window_event   (window_event)
   );
 
+  // Histogram read port
+  // The selected bin is registered so that the host's read does not cross this unit in one cycle
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      hist_read_data <= '0;
+    end else begin
+      hist_read_data <= hist_count;
+    end
+  end
+
   // Events towards the queue
   bk_fe_events #(
       .event_t(event_t)
   ) u_events (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .index          (index),
       .gap_event_off  (gap_event_off),
       .blank_event_off(blank_event_off),
@@ -308,7 +351,7 @@ module bk_fe
 
 `ifndef SYNTHESIS
   property p_frame_stable;
-    @(posedge clk) disable iff (!rst_n) !frame_start |-> $stable(
+    @(posedge clk) disable iff (!unit_rst_n) !frame_start |-> $stable(
         frame_blank
     ) && $stable(
         frame_stream
@@ -320,13 +363,13 @@ module bk_fe
   assert property (p_frame_stable);
 
   property p_blank_frame_is_zero;
-    @(posedge clk) disable iff (!rst_n) frame.blank || frame.blanked |-> frame.stream == '0;
+    @(posedge clk) disable iff (!unit_rst_n) frame.blank || frame.blanked |-> frame.stream == '0;
   endproperty
   a_blank_frame_is_zero :
   assert property (p_blank_frame_is_zero);
 
   property p_blanked_not_blank;
-    @(posedge clk) disable iff (!rst_n) !(frame.blank && frame.blanked);
+    @(posedge clk) disable iff (!unit_rst_n) !(frame.blank && frame.blanked);
   endproperty
   a_blanked_not_blank :
   assert property (p_blanked_not_blank);
@@ -345,13 +388,13 @@ module bk_fe
   assert property (p_fifo_empty_in_core_reset);
 
   property p_load_at_boundary;
-    @(posedge clk) disable iff (!rst_n) entry_load == frame_last;
+    @(posedge clk) disable iff (!unit_rst_n) entry_load == frame_last;
   endproperty
   a_load_at_boundary :
   assert property (p_load_at_boundary);
 
   property p_pop_leads_frame;
-    @(posedge clk) disable iff (!rst_n) pop |-> ##POP_LEAD frame_start;
+    @(posedge clk) disable iff (!unit_rst_n) pop |-> ##POP_LEAD frame_start;
   endproperty
   a_pop_leads_frame :
   assert property (p_pop_leads_frame);

@@ -151,6 +151,15 @@ module bk_host_regs
     input  acq_bin_t                    result_rsp
 );
 
+  // Registered reset stage
+  logic unit_rst_n;
+
+  bk_reset_stage u_reset_stage (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   localparam int unsigned SLOTS = CFG.lanes * CFG.slots_per_lane;
 
   // Held access
@@ -172,6 +181,7 @@ module bk_host_regs
   logic in_results;
   logic in_code;
   logic [7:0] global_word;
+  logic hist_word;
   logic [5:0] dma_word;
   logic [5:0] acq_word;
   logic [8:0] slot_word;
@@ -232,64 +242,66 @@ module bk_host_regs
       .acq_job_t (acq_job_t),
       .acq_bin_t (acq_bin_t)
   ) u_bus (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_axil_awaddr   (s_axil_awaddr),
-      .s_axil_awprot   (s_axil_awprot),
-      .s_axil_awvalid  (s_axil_awvalid),
-      .s_axil_awready  (s_axil_awready),
-      .s_axil_wdata    (s_axil_wdata),
-      .s_axil_wstrb    (s_axil_wstrb),
-      .s_axil_wvalid   (s_axil_wvalid),
-      .s_axil_wready   (s_axil_wready),
-      .s_axil_bresp    (s_axil_bresp),
-      .s_axil_bvalid   (s_axil_bvalid),
-      .s_axil_bready   (s_axil_bready),
-      .s_axil_araddr   (s_axil_araddr),
-      .s_axil_arprot   (s_axil_arprot),
-      .s_axil_arvalid  (s_axil_arvalid),
-      .s_axil_arready  (s_axil_arready),
-      .s_axil_rdata    (s_axil_rdata),
-      .s_axil_rresp    (s_axil_rresp),
-      .s_axil_rvalid   (s_axil_rvalid),
-      .s_axil_rready   (s_axil_rready),
-      .op_write        (op_write),
-      .word_addr       (word_addr),
-      .write_data      (write_data),
-      .strobe_full     (strobe_full),
-      .decode_cycle    (decode_cycle),
-      .write_exec      (write_exec),
-      .refused_exec    (refused_exec),
-      .mapped_comb     (mapped_comb),
-      .local_read      (local_read),
-      .refuse_comb     (refuse_comb),
-      .remote_comb     (remote_comb),
-      .reason_comb     (reason_comb),
-      .reason_q        (reason_q),
-      .commit_valid    (commit_valid),
-      .commit_ready    (commit_ready),
-      .commit          (commit),
-      .first_cfg       (first_cfg),
-      .second_cfg      (second_cfg),
-      .apply_index     (apply_index),
-      .job_valid       (job_valid),
-      .job_ready       (job_ready),
-      .job             (job),
-      .staged_job      (staged_job),
-      .code_req_valid  (code_req_valid),
-      .code_req_ready  (code_req_ready),
-      .code_req        (code_req),
-      .code_rsp_valid  (code_rsp_valid),
-      .code_rsp        (code_rsp),
-      .status_req_valid(status_req_valid),
-      .status_req_slot (status_req_slot),
-      .status_rsp_valid(status_rsp_valid),
-      .status_rsp      (status_rsp),
-      .status_index    (status_index),
-      .result_req_valid(result_req_valid),
-      .result_req_bin  (result_req_bin),
-      .result_rsp_valid(result_rsp_valid),
-      .result_rsp      (result_rsp)
+      .clk              (clk),
+      .rst_n            (unit_rst_n),
+      .s_axil_awaddr    (s_axil_awaddr),
+      .s_axil_awprot    (s_axil_awprot),
+      .s_axil_awvalid   (s_axil_awvalid),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_wdata     (s_axil_wdata),
+      .s_axil_wstrb     (s_axil_wstrb),
+      .s_axil_wvalid    (s_axil_wvalid),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_bresp     (s_axil_bresp),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (s_axil_bready),
+      .s_axil_araddr    (s_axil_araddr),
+      .s_axil_arprot    (s_axil_arprot),
+      .s_axil_arvalid   (s_axil_arvalid),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (s_axil_rready),
+      .op_write         (op_write),
+      .word_addr        (word_addr),
+      .write_data       (write_data),
+      .strobe_full      (strobe_full),
+      .decode_cycle     (decode_cycle),
+      .write_exec       (write_exec),
+      .refused_exec     (refused_exec),
+      .mapped_comb      (mapped_comb),
+      .local_read       (local_read),
+      .execute_read     (in_global && hist_word),
+      .execute_read_data(AXIL_DATA_W'(hist_read_data)),
+      .refuse_comb      (refuse_comb),
+      .remote_comb      (remote_comb),
+      .reason_comb      (reason_comb),
+      .reason_q         (reason_q),
+      .commit_valid     (commit_valid),
+      .commit_ready     (commit_ready),
+      .commit           (commit),
+      .first_cfg        (first_cfg),
+      .second_cfg       (second_cfg),
+      .apply_index      (apply_index),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job              (job),
+      .staged_job       (staged_job),
+      .code_req_valid   (code_req_valid),
+      .code_req_ready   (code_req_ready),
+      .code_req         (code_req),
+      .code_rsp_valid   (code_rsp_valid),
+      .code_rsp         (code_rsp),
+      .status_req_valid (status_req_valid),
+      .status_req_slot  (status_req_slot),
+      .status_rsp_valid (status_rsp_valid),
+      .status_rsp       (status_rsp),
+      .status_index     (status_index),
+      .result_req_valid (result_req_valid),
+      .result_req_bin   (result_req_bin),
+      .result_rsp_valid (result_rsp_valid),
+      .result_rsp       (result_rsp)
   );
 
   // Global, ingress, interrupt, event, counter and epoch registers
@@ -298,7 +310,7 @@ module bk_host_regs
       .event_t(event_t)
   ) u_global (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .global_word    (global_word),
       .op_write       (op_write),
       .write_data     (write_data),
@@ -329,7 +341,7 @@ module bk_host_regs
       .stuck_status   (stuck_status),
       .stuck_level    (stuck_level),
       .hist_read_bin  (hist_read_bin),
-      .hist_read_data (hist_read_data),
+      .hist_word      (hist_word),
       .fe_irq         (fe_irq),
       .event_pushed   (event_pushed),
       .event_dropped  (event_dropped),
@@ -359,7 +371,7 @@ module bk_host_regs
   // DMA rings
   bk_host_regs_dma u_dma (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (unit_rst_n),
       .dma_word        (dma_word),
       .op_write        (op_write),
       .write_data      (write_data),
@@ -385,7 +397,7 @@ module bk_host_regs
       .acq_job_t(acq_job_t)
   ) u_acq (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .acq_word       (acq_word),
       .op_write       (op_write),
       .write_data     (write_data),
@@ -412,7 +424,7 @@ module bk_host_regs
       .CFG(CFG)
   ) u_slot (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n),
       .write_en      (write_exec && in_slot),
       .word          (slot_word),
       .write_data    (write_data),
@@ -432,7 +444,7 @@ module bk_host_regs
       .sec_entry_t(sec_entry_t)
   ) u_tables (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n),
       .write_en      (write_exec && in_tables),
       .write_word    (word_addr[9:0]),
       .write_data    (write_data),
@@ -457,8 +469,8 @@ module bk_host_regs
   logic [AXIL_DATA_W-1:0] slot_read_q;
   logic [AXIL_DATA_W-1:0] tables_read_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       global_read_q <= '0;
       dma_read_q    <= '0;
       acq_read_q    <= '0;
@@ -557,12 +569,12 @@ module bk_host_regs
 
 `ifndef SYNTHESIS
   a_one_window :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!unit_rst_n) $onehot0(
       {in_global, in_dma, in_acq, in_slot, in_tables, in_results, in_code}
   ));
 
   a_refusal_counted_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !(commit_refused && push_refused));
+  assert property (@(posedge clk) disable iff (!unit_rst_n) !(commit_refused && push_refused));
 `endif
 
 endmodule

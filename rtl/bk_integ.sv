@@ -138,17 +138,45 @@ module bk_integ
     output logic [31:0] discard_count
 );
 
+  // Registered reset stage
+  logic unit_rst_n;
+
+  bk_reset_stage u_reset_stage (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
 
+  // Threshold words, band ratio and band partners, registered at the port because they feed deep
+  // compares and products. A write takes effect one cycle later, which software cannot tell from a
+  // write a cycle later.
   bk_limits_t limits;
-  assign limits = unpack_limits(thresholds[8:0]);
+  logic [31:0] band_ratio_q;
+  logic [NUM_PARTNERS-1:0] partner_enable_q;
+  logic [NUM_PARTNERS-1:0][PAIR_W-1:0] partner_pair_q;
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      limits           <= unpack_limits('0);
+      band_ratio_q     <= '0;
+      partner_enable_q <= '0;
+      partner_pair_q   <= '0;
+    end else begin
+      limits           <= unpack_limits(thresholds[8:0]);
+      band_ratio_q     <= band_ratio;
+      partner_enable_q <= partner_enable;
+      partner_pair_q   <= partner_pair;
+    end
+  end
 
   // Epoch of the status copies
   logic epoch_valid;
   logic [SAMPLE_INDEX_W-1:0] epoch_sample;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       epoch_valid  <= 1'b0;
       epoch_sample <= '0;
     end else if (epoch_taken) begin
@@ -184,8 +212,8 @@ module bk_integ
           track_set: commit.second.track_set
       };
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       chain_cfg <= '0;
     end else if (commit_taken && 32'(commit.slot) < SLOTS) begin
       chain_cfg[commit.slot[SLOT_INDEX_W-1:0]] <= first_fields;
@@ -254,8 +282,8 @@ module bk_integ
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       parity_pending <= '0;
       band_pending   <= '0;
     end else begin
@@ -288,7 +316,7 @@ module bk_integ
       .CFG(CFG)
   ) u_status (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (unit_rst_n),
       .read_req        (read_req),
       .read_slot       (read_slot),
       .read_grant      (read_grant),
@@ -317,7 +345,7 @@ module bk_integ
       .ctx_t (ctx_t)
   ) u_head (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               (unit_rst_n),
       .dump_valid          (dump_valid),
       .dump_ready          (dump_ready),
       .dump                (dump),
@@ -367,7 +395,7 @@ module bk_integ
       .reacq_t (reacq_t)
   ) u_tail (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (unit_rst_n),
       .lock_valid        (lock_valid),
       .lock_ready        (lock_ready),
       .lock_result       (lock_result),
@@ -409,8 +437,8 @@ module bk_integ
       .parity_count      (tail_parity_count)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       lost_map <= '0;
     end else if (lost_valid) begin
       lost_map[lost_slot[SLOT_INDEX_W-1:0]] <= lost_value;
@@ -425,7 +453,7 @@ module bk_integ
       .update_t(update_t)
   ) u_writer (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (unit_rst_n),
       .in_valid          (tail_update_valid),
       .in_update         (tail_update),
       .room              (writer_room),
@@ -444,7 +472,7 @@ module bk_integ
       .CFG(CFG)
   ) u_band (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n),
       .band_valid    (band_valid),
       .band_ready    (band_ready),
       .band_slot     (band_slot),
@@ -463,10 +491,10 @@ module bk_integ
       .rsp_epoch     (rsp_epoch),
       .rsp_epoch_ok  (rsp_epoch_ok),
       .slot_band     (slot_band),
-      .band_ratio    (band_ratio),
+      .band_ratio    (band_ratio_q),
       .band_tol      (limits.band_tol),
-      .partner_enable(partner_enable),
-      .partner_pair  (partner_pair)
+      .partner_enable(partner_enable_q),
+      .partner_pair  (partner_pair_q)
   );
 
   // Status as of the epoch for bk_meas
@@ -477,8 +505,8 @@ module bk_integ
   assign read_slot[READER_MEAS] = meas_status_req_slot;
   assign meas_status_req_ready  = read_grant[READER_MEAS];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       meas_status_rsp_valid <= 1'b0;
       meas_status_rsp       <= '0;
       read_parity_count     <= '0;
@@ -505,8 +533,8 @@ module bk_integ
 
   // A failed check of an epoch copy is counted one cycle after the read, because the parity tree
   // behind the RAM leaves no time for the count's carry chain
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       read_parity_bad <= 1'b0;
     end else begin
       read_parity_bad <= rsp_valid && rsp_reader == READER_MEAS && rsp_epoch_bad;
@@ -514,8 +542,8 @@ module bk_integ
   end
 
   // The sum is registered here, so the host's counter path starts at a register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       parity_count <= '0;
     end else begin
       parity_count <= tail_parity_count + read_parity_count;
@@ -532,8 +560,8 @@ module bk_integ
   logic late_counted;
   logic [SLOT_INDEX_W-1:0] late_index;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       late_counted <= 1'b0;
       late_index   <= '0;
     end else begin
@@ -542,8 +570,8 @@ module bk_integ
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       late_counts <= '0;
     end else if (late_counted) begin
       late_counts[late_index] <= (32'(late_index) < SLOTS ? late_counts[late_index] : '0) + 32'd1;
@@ -567,13 +595,14 @@ module bk_integ
   logic [GEN_W-1:0] host_generation;
   logic host_config_pending;
   logic host_restart_pending;
+  logic [31:0] host_late_count;
 
   assign read_req[READER_HOST] = host_busy && !host_entry_asked;
   assign read_slot[READER_HOST] = host_slot;
   assign corr_status_slot = tail_lookup ? tail_lookup_slot : writer_lookup ? writer_slot : host_slot;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       host_busy            <= 1'b0;
       host_slot            <= '0;
       host_entry_asked     <= 1'b0;
@@ -587,8 +616,12 @@ module bk_integ
       host_generation      <= '0;
       host_config_pending  <= 1'b0;
       host_restart_pending <= 1'b0;
+      host_late_count      <= '0;
     end else begin
       host_corr_sample <= host_busy && !host_corr_asked && !writer_lookup && !tail_lookup;
+      // The slot's late count is registered ahead of the response, so that the 112-way select
+      // does not reach the port
+      host_late_count  <= 32'(host_index) < SLOTS ? late_counts[host_index] : '0;
       if (host_status_req_valid && !host_busy) begin
         host_busy        <= 1'b1;
         host_slot        <= host_status_req_slot;
@@ -642,7 +675,7 @@ module bk_integ
     host_status_rsp.freq_lock = shown && host_entry.freq_lock;
     host_status_rsp.cn0 = usable ? host_entry.cn0 : '0;
     host_status_rsp.slip_count = usable ? host_entry.slip_count : '0;
-    host_status_rsp.late_count = 32'(host_index) < SLOTS ? late_counts[host_index] : '0;
+    host_status_rsp.late_count = host_late_count;
   end
 
   // Event queue
@@ -654,7 +687,7 @@ module bk_integ
       .event_t(event_t)
   ) u_events (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
       .sample_index (sample_index),
       .fe_underflow (fe_underflow),
       .fe_overflow  (fe_overflow),
@@ -688,8 +721,8 @@ module bk_integ
 
   // The push and drop flags reach the host's interrupt bits one cycle late. The queue's grant
   // comes late in the cycle, so they are registered here instead of crossing to the host.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       event_pushed  <= 1'b0;
       event_dropped <= 1'b0;
     end else begin
@@ -716,19 +749,19 @@ module bk_integ
 
 `ifndef SYNTHESIS
   property p_host_status_one_request;
-    @(posedge clk) disable iff (!rst_n) host_status_req_valid |-> !host_busy;
+    @(posedge clk) disable iff (!unit_rst_n) host_status_req_valid |-> !host_busy;
   endproperty
   a_host_status_one_request :
   assert property (p_host_status_one_request);
 
   property p_dump_held;
-    @(posedge clk) disable iff (!rst_n) dump_valid && !dump_ready |=> dump_valid;
+    @(posedge clk) disable iff (!unit_rst_n) dump_valid && !dump_ready |=> dump_valid;
   endproperty
   a_dump_held :
   assert property (p_dump_held);
 
   property p_lost_map_masters;
-    @(posedge clk) disable iff (!rst_n) lost_valid && lost_value |-> 32'(lost_slot) < SLOTS;
+    @(posedge clk) disable iff (!unit_rst_n) lost_valid && lost_value |-> 32'(lost_slot) < SLOTS;
   endproperty
   a_lost_map_masters :
   assert property (p_lost_map_masters);

@@ -40,17 +40,26 @@ module bk_lock
     output logic [31:0] parity_count
 );
 
+  // Registered reset stage
+  logic unit_rst_n;
+
+  bk_reset_stage u_reset_stage (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   localparam int unsigned CTX_DEPTH = 4;
   localparam int unsigned CTX_PTR_W = $clog2(CTX_DEPTH);
   localparam int unsigned ENTRIES = 2;
 
-  // The threshold words are registered on entry, because they come from flops in bk_host_regs and
-  // stage 5 had no room left for the wire between the units
+  // Threshold words, registered at the port because they feed deep compares in the pipeline. A
+  // write takes effect one cycle later, which software cannot tell from a write a cycle later.
   bk_limits_t limits;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      limits <= '0;
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      limits <= unpack_limits('0);
     end else begin
       limits <= unpack_limits(thresholds[8:0]);
     end
@@ -71,8 +80,8 @@ module bk_lock
 
   assign job_ctx = ctx_queue[ctx_head];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       ctx_head  <= '0;
       ctx_tail  <= '0;
       ctx_level <= '0;
@@ -129,7 +138,7 @@ module bk_lock
   logic close_bit_sync;
   logic close_sec_sync;
 
-  assign loop_ready = rst_n && ctx_level != '0 && !entry_busy[alloc] && !slave_issue;
+  assign loop_ready = unit_rst_n && ctx_level != '0 && !entry_busy[alloc] && !slave_issue;
   assign take = loop_valid && loop_ready;
 
   // Parts of the taken job
@@ -157,8 +166,8 @@ module bk_lock
     issue_valid = take || slave_issue;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       slave_issue <= 1'b0;
       slave_part  <= '0;
     end else begin
@@ -183,7 +192,7 @@ module bk_lock
       .sec_entry_t(sec_entry_t)
   ) u_part (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (unit_rst_n),
       .issue_valid      (issue_valid),
       .issue            (issue),
       .limits           (limits),
@@ -215,11 +224,78 @@ module bk_lock
   // Entry fill and hand-over
   assign entry_complete = entry_busy[out_tag] && master_done[out_tag] &&
       (slave_done[out_tag] || !entry[out_tag].ctx.pair);
-  assign result_valid = entry_complete;
-  assign result = entry[out_tag];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // Registered head of the entries
+  // The result port shows entry[out_tag] from registers of its own, which take the same writes as
+  // the entries, so the wide select by out_tag ends at a register instead of the port.
+  logic pop;
+  logic head_tag;
+  logic head_new;
+  logic head_master_done;
+  logic head_slave_done;
+  logic head_complete;
+  result_t head_next;
+
+  assign pop = result_valid && result_ready;
+  assign head_tag = out_tag ^ pop;
+  assign head_new = take && alloc == head_tag;
+
+  always_comb begin
+    head_master_done = !head_new && master_done[head_tag];
+    head_slave_done  = !head_new && slave_done[head_tag];
+    if (done_valid && done_tag == head_tag) begin
+      if (done_slave) begin
+        head_slave_done = 1'b1;
+      end else begin
+        head_master_done = 1'b1;
+      end
+    end
+    head_complete = (head_new || entry_busy[head_tag]) && head_master_done &&
+        (head_slave_done || !(head_new ? job_ctx.pair : entry[head_tag].ctx.pair));
+  end
+
+  always_comb begin
+    head_next = pop ? entry[head_tag] : result;
+    if (head_new) begin
+      head_next.ctx              = job_ctx;
+      head_next.carr_freq        = loop_out.carr_freq;
+      head_next.code_rate        = loop_out.code_rate;
+      head_next.rel_freq         = loop_out.rel_freq;
+      head_next.rel_phase_step   = loop_out.rel_phase_step;
+      head_next.rel_disc         = loop_out.rel_disc;
+      head_next.loop_state_error = loop_out.state_error;
+      head_next.slave            = '0;
+    end
+    if (done_valid && done_tag == head_tag) begin
+      if (done_slave) begin
+        head_next.slave = done_result;
+      end else begin
+        head_next.master       = done_result;
+        head_next.freq_lock    = done_freq_lock;
+        head_next.bit_sync     = done_bit_sync;
+        head_next.sec_sync     = done_sec_sync;
+        head_next.sync         = done_sync;
+        head_next.epoch_adjust = done_epoch_adjust;
+        head_next.sec_adjust   = done_sec_adjust;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      result_valid <= 1'b0;
+    end else begin
+      result_valid <= head_complete;
+    end
+  end
+
+  // The head's data needs no reset, as result_valid guards it
+  always_ff @(posedge clk) begin
+    result <= head_next;
+  end
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       entry_busy  <= '0;
       master_done <= '0;
       slave_done  <= '0;
@@ -278,7 +354,7 @@ module bk_lock
       .record_t(record_t)
   ) u_nav (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n),
       .word_valid    (word_valid),
       .word_slot     (word_slot),
       .word_index    (word_index),
@@ -296,8 +372,8 @@ module bk_lock
       .drop_count    (nav_drop_count)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       parity_count <= '0;
     end else if (row_error) begin
       parity_count <= parity_count + 32'd1;
@@ -307,20 +383,33 @@ module bk_lock
 `ifndef SYNTHESIS
   // bk_loop never holds more than four jobs, so contexts never overflow
   property p_ctx_no_overflow;
-    @(posedge clk) disable iff (!rst_n) ctx_valid |-> ctx_level < (CTX_PTR_W + 1)'(CTX_DEPTH) || take;
+    @(posedge clk) disable iff (!unit_rst_n) ctx_valid |-> ctx_level < (CTX_PTR_W + 1)'(CTX_DEPTH) || take;
   endproperty
   a_ctx_no_overflow :
   assert property (p_ctx_no_overflow);
 
   property p_result_matches_context;
-    @(posedge clk) disable iff (!rst_n) take |-> loop_out.slot == job_ctx.slot &&
+    @(posedge clk) disable iff (!unit_rst_n) take |-> loop_out.slot == job_ctx.slot &&
         loop_out.generation == job_ctx.generation;
   endproperty
   a_result_matches_context :
   assert property (p_result_matches_context);
 
+  // The registered head equals the entry that out_tag names
+  property p_head_valid;
+    @(posedge clk) disable iff (!unit_rst_n) result_valid == entry_complete;
+  endproperty
+  a_head_valid :
+  assert property (p_head_valid);
+
+  property p_head_is_entry;
+    @(posedge clk) disable iff (!unit_rst_n) result_valid |-> result == entry[out_tag];
+  endproperty
+  a_head_is_entry :
+  assert property (p_head_is_entry);
+
   property p_result_held;
-    @(posedge clk) disable iff (!rst_n) result_valid && !result_ready |=> result_valid && $stable(
+    @(posedge clk) disable iff (!unit_rst_n) result_valid && !result_ready |=> result_valid && $stable(
         result
     );
   endproperty
@@ -328,7 +417,7 @@ module bk_lock
   assert property (p_result_held);
 
   property p_done_into_busy_entry;
-    @(posedge clk) disable iff (!rst_n) done_valid |-> entry_busy[done_tag];
+    @(posedge clk) disable iff (!unit_rst_n) done_valid |-> entry_busy[done_tag];
   endproperty
   a_done_into_busy_entry :
   assert property (p_done_into_busy_entry);

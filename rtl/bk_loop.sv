@@ -30,6 +30,15 @@ module bk_loop
     input  logic                                                    wb_accept
 );
 
+  // Registered reset stage
+  logic unit_rst_n;
+
+  bk_reset_stage u_reset_stage (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(unit_rst_n)
+  );
+
   localparam int unsigned NUM_SLOTS = CFG.lanes * CFG.slots_per_lane;
   localparam int unsigned SLOT_INDEX_W = $clog2(NUM_SLOTS);
   localparam int unsigned SLOT_FLAGS = 2 ** SLOT_INDEX_W;
@@ -118,8 +127,8 @@ module bk_loop
   assign out_valid = ctx_done[ctx_head];
   assign pop       = out_valid && out_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       running   <= 1'b0;
       phase     <= '0;
       ctx_head  <= '0;
@@ -142,8 +151,8 @@ module bk_loop
   logic             pipe_valid[PIPE_LEN];
   logic [CTX_W-1:0] pipe_ctx  [PIPE_LEN];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       pipe_valid <= '{default: 1'b0};
     end else begin
       pipe_valid[0] <= accept;
@@ -174,8 +183,8 @@ module bk_loop
   assign job_slot     = job_dump.slot[SLOT_INDEX_W-1:0];
   assign verdict_slot = wb_slot[SLOT_INDEX_W-1:0];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       slot_committed <= '0;
       slot_known     <= '0;
       slot_chained   <= '0;
@@ -213,7 +222,7 @@ module bk_loop
       .DEPTH(RAM_DEPTH)
   ) u_state_ram (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .re   (state_re),
       .raddr(state_raddr),
       .rdata(state_rdata),
@@ -309,7 +318,7 @@ module bk_loop
 
   bk_loop_disc u_disc (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (unit_rst_n),
       .load            (accept),
       .prompt_i        (job_dump.prompt_i),
       .prompt_q        (job_dump.prompt_q),
@@ -397,7 +406,7 @@ module bk_loop
 
   bk_loop_gains u_gains (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (unit_rst_n),
       .coef_sets   (coef_sets),
       .issue       (gain_issue),
       .issue_word  (gain_word),
@@ -461,7 +470,7 @@ module bk_loop
 
   bk_loop_filter u_filter (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n),
       .term_valid   (mac_out_valid),
       .term_word    (mac_out_tag),
       .term_value   (mac_out_term),
@@ -593,8 +602,8 @@ module bk_loop
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       ctx_done <= '0;
     end else begin
       if (pipe_valid[STEP_FINAL]) begin
@@ -619,8 +628,8 @@ module bk_loop
     new_state.parity     = 1'b0;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       state_we <= 1'b0;
     end else begin
       state_we <= pipe_valid[STEP_FINAL];
@@ -659,7 +668,7 @@ module bk_loop
 `ifndef SYNTHESIS
   // Handshakes
   property p_out_held;
-    @(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
+    @(posedge clk) disable iff (!unit_rst_n) out_valid && !out_ready |=> out_valid && $stable(
         out
     );
   endproperty
@@ -667,19 +676,19 @@ module bk_loop
   assert property (p_out_held);
 
   property p_ready_on_grid;
-    @(posedge clk) disable iff (!rst_n) job_ready |-> phase == '0;
+    @(posedge clk) disable iff (!unit_rst_n) job_ready |-> phase == '0;
   endproperty
   a_ready_on_grid :
   assert property (p_ready_on_grid);
 
   property p_one_job_per_grid;
-    @(posedge clk) disable iff (!rst_n) accept |=> (!accept) [* GRID - 1];
+    @(posedge clk) disable iff (!unit_rst_n) accept |=> (!accept) [* GRID - 1];
   endproperty
   a_one_job_per_grid :
   assert property (p_one_job_per_grid);
 
   property p_job_known;
-    @(posedge clk) disable iff (!rst_n) accept |-> !$isunknown(
+    @(posedge clk) disable iff (!unit_rst_n) accept |-> !$isunknown(
         {job_dump, job_mode, job_rel_mode, job_pull_in_set, job_track_set}
     );
   endproperty
@@ -687,38 +696,38 @@ module bk_loop
   assert property (p_job_known);
 
   property p_job_role;
-    @(posedge clk) disable iff (!rst_n) accept |-> job_dump.role != ROLE_OFF;
+    @(posedge clk) disable iff (!unit_rst_n) accept |-> job_dump.role != ROLE_OFF;
   endproperty
   a_job_role :
   assert property (p_job_role);
 
   property p_job_slot_range;
-    @(posedge clk) disable iff (!rst_n) accept |-> 32'(job_dump.slot) < NUM_SLOTS;
+    @(posedge clk) disable iff (!unit_rst_n) accept |-> 32'(job_dump.slot) < NUM_SLOTS;
   endproperty
   a_job_slot_range :
   assert property (p_job_slot_range);
 
   property p_verdict_slot_range;
-    @(posedge clk) disable iff (!rst_n) wb_valid |-> 32'(wb_slot) < NUM_SLOTS;
+    @(posedge clk) disable iff (!unit_rst_n) wb_valid |-> 32'(wb_slot) < NUM_SLOTS;
   endproperty
   a_verdict_slot_range :
   assert property (p_verdict_slot_range);
 
   property p_ctx_count;
-    @(posedge clk) disable iff (!rst_n) ctx_count <= (CTX_W + 1)'(NUM_CTX);
+    @(posedge clk) disable iff (!unit_rst_n) ctx_count <= (CTX_W + 1)'(NUM_CTX);
   endproperty
   a_ctx_count :
   assert property (p_ctx_count);
 
   property p_done_in_use;
-    @(posedge clk) disable iff (!rst_n) out_valid |-> ctx_count != '0;
+    @(posedge clk) disable iff (!unit_rst_n) out_valid |-> ctx_count != '0;
   endproperty
   a_done_in_use :
   assert property (p_done_in_use);
 
   // The fixed schedule puts every CORDIC and multiplier result in its step
   property p_prompt_step;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
       result_prompt |->
         pipe_valid[STEP_PROMPT_OUT] && pipe_ctx[STEP_PROMPT_OUT] == result_ctx;
   endproperty
@@ -726,7 +735,7 @@ module bk_loop
   assert property (p_prompt_step);
 
   property p_slave_step;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
       result_slave |->
         pipe_valid[STEP_SLAVE_OUT] && pipe_ctx[STEP_SLAVE_OUT] == result_ctx;
   endproperty
@@ -734,7 +743,7 @@ module bk_loop
   assert property (p_slave_step);
 
   property p_early_step;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
       result_early |->
         pipe_valid[STEP_EARLY_OUT] && pipe_ctx[STEP_EARLY_OUT] == result_ctx;
   endproperty
@@ -742,7 +751,7 @@ module bk_loop
   assert property (p_early_step);
 
   property p_late_step;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
       result_late |->
         pipe_valid[STEP_LATE_OUT] && pipe_ctx[STEP_LATE_OUT] == result_ctx;
   endproperty
@@ -750,7 +759,7 @@ module bk_loop
   assert property (p_late_step);
 
   property p_ratio_step;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
       result_ratio |->
         pipe_valid[STEP_RATIO_OUT] && pipe_ctx[STEP_RATIO_OUT] == result_ctx;
   endproperty
@@ -758,13 +767,13 @@ module bk_loop
   assert property (p_ratio_step);
 
   property p_every_ratio_arrives;
-    @(posedge clk) disable iff (!rst_n) pipe_valid[STEP_RATIO_OUT] |-> result_ratio;
+    @(posedge clk) disable iff (!unit_rst_n) pipe_valid[STEP_RATIO_OUT] |-> result_ratio;
   endproperty
   a_every_ratio_arrives :
   assert property (p_every_ratio_arrives);
 
   property p_sums_on_step;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
       acc_done == pipe_valid[STEP_ACC_DONE] && vel_done == pipe_valid[STEP_VEL_DONE]
       && carr_done == pipe_valid[STEP_CARR_DONE] && rel_done == pipe_valid[STEP_REL_DONE]
       && rel_out_done == pipe_valid[STEP_REL_OUT_DONE] && code_done == pipe_valid[STEP_RATE_SUM]
@@ -774,14 +783,14 @@ module bk_loop
   assert property (p_sums_on_step);
 
   property p_aid_step;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
       pipe_valid[STEP_CODE_SUM] |-> mac_out_valid && mac_out_tag == 4'(WORD_AID);
   endproperty
   a_aid_step :
   assert property (p_aid_step);
 
   property p_carr_term_step;
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!unit_rst_n)
       pipe_valid[STEP_ISSUE_PLL_K3 + MAC_LATENCY] |-> mac_out_valid && mac_out_tag == 4'(WORD_PLL_K3);
   endproperty
   a_carr_term_step :
@@ -797,8 +806,8 @@ module bk_loop
   logic [SLOT_FLAGS-1:0] slot_in_flight;
   logic [SLOT_FLAGS-1:0] slot_awaiting_verdict;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       order_queue.delete();
       slot_in_flight        <= '0;
       slot_awaiting_verdict <= '0;
