@@ -65,12 +65,14 @@ for unit in "${units[@]}"; do
     golden_x=dont_care
   fi
 
-  # Two clocks (bk_fe) need control_rule off; crossings are then left to the synchronizer checks
+  # control_rule is off for every unit. Each unit drives its asynchronous resets from its own reset
+  # stage flop, and with the rule on eqcheck finds no partner for that flop in the reference and
+  # ends with no answer (exit 2). Two clocks (bk_fe) need it off too. Glitches on the resets and
+  # the crossings between the clocks are then left to the reset stage and synchronizer wrappers.
   clocks="'clk'"
-  extra=""
+  extra="control_rule: off"
   if grep -q "input.*fe_clk" "$check/in/ref.v"; then
     clocks="'clk', 'fe_clk'"
-    extra="control_rule: off"
   fi
   cat > "$check/job.yaml" <<EOF
 input_paths:
