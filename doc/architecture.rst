@@ -192,9 +192,9 @@ buffer for the navigation ring.
 
 With all 112 slots dumping on one sample, the last job leaves its FIFO within
 1,792 cycles, and a chain latency under 2,000 cycles lands every update within
-about 3,800 of the 7,168 cycles that 256 samples allow. At 4 slots per lane,
-16 jobs must land within 1,024 cycles, which limits the chain latency to about
-700 cycles.
+about 3,800 of the 7,168 cycles that 256 samples allow. At 4 slots per lane
+the frame is padded to 16 cycles, so 256 samples are 4,096 cycles. The 16 jobs
+leave their FIFOs within 256 cycles, which leaves the chain about 3,800 cycles.
 
 Measurement epochs
 ------------------
