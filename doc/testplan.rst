@@ -348,6 +348,13 @@ checks its own rule against the scenario's truth. Slips are phase ramps on the s
 carrier, written by the scenario's ``--slip`` option, because a whole-cycle step of the signal
 itself is invisible to any discriminator.
 
+A slip counts as flagged when one of the slave's records from the ramp's start up to the second
+epoch after its half-cycle moment carries the slip flag. The bk_integ bench also counts a flag
+from the fault's start. The innovation test fires at a quarter cycle of error, so a ramp of 0.3 cycle per dump is
+often flagged in the epoch before its half-cycle moment. Such an early record counts only when the
+slave's ``SLIP`` event comes from a dump at or after the ramp's start, so a flag from the clean dumps
+before the ramp cannot pass for the slip.
+
 A short code period is 635 samples (31 us), so 45 dB-Hz at 1 ms integration gives the same SNR per
 dump as 60.1 dB-Hz here. The blockage test runs at that C/N0. The slip and blockage tests load the
 integrity document's default threshold words. The slip test runs at 65 dB-Hz, like the other tests,
@@ -358,8 +365,8 @@ to pull in and re-locked after a slip only after tens of dumps, too long for a t
 Test                           Checks                                                               Bench
 =============================  ===================================================================  =============
 ``slip_sizes``                 slips of 0.5, 1, 2 and 3 cycles on a tracking pair, each flagged in  ``top_track``
-                               the slave's record within two epochs of its half-cycle moment, and
-                               no flag in the clean epochs between them
+                               the slave's record by the second epoch after its half-cycle moment,
+                               and no flag in the clean epochs between them
 ``slip_limit``                 slips of exactly 1 cycle and of 1.25 cycles of both signs, the       ``top_track``
                                slip target's limit and just above it, each flagged within two
                                epochs, and a quarter-cycle step below the limit that is compared
@@ -450,9 +457,10 @@ cycles each).
        TRACK) carry no flag
      - 73,075
    * - ``slip_limit``
-     - known issue. On bk_loop that still reads the coefficient exponent as unsigned, the master's
-       dumps differ from the chain model's from its second dump on, and the slave is not valid
-       before any of the four slips
+     - the ramps of +1.0 and +1.25 cycles are flagged by the innovation test in the epoch before
+       their half-cycle moments (45,835 and 56,075 against 46,077 and 56,077), the -1.25 cycle ramp
+       in the first epoch after it (66,315), and the quarter-cycle step in the second (76,555). 24
+       clean epochs (39 slave dumps in TRACK) carry no flag
      - 93,000
    * - ``pull_in_doppler``
      - known issue. On the same bk_loop the master reaches TRACK after 10 dumps and 63 slave records
@@ -497,10 +505,10 @@ cycles each).
 ``slip_sizes``, ``slip_master_antenna`` and ``band_check_step`` were run on the current RTL
 and gave the figures above (``slip_limit`` then ran on the satellite of ``slip_sizes``), and there ``half_cycle_wrap`` and ``nav_bit_sync`` pass and
 ``blockage_short`` still fails as listed. The other rows come from runs on the RTL before the change that stops a LOST job's
-reacquisition request once a restart is written to its slot, and its model. ``slip_limit`` and
-``pull_in_doppler`` in their present form were run on the current RTL, whose bk_loop does not yet
-read the coefficient exponent as signed. The tests of the first table that have no row here
-were not run for this table.
+reacquisition request once a restart is written to its slot, and its model. ``slip_limit`` was
+run on the current RTL, whose bk_loop reads the coefficient exponent as signed. ``pull_in_doppler``
+in its present form was run on the RTL before that change. The tests of the first table that have
+no row here were not run for this table.
 
 A master finds secondary-code sync only with a window of ``Ls`` phase-locked dumps that ends with
 the code, so from its first locked dump a 128-chip code syncs after 128 to 255 more dumps, and the

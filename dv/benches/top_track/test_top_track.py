@@ -107,17 +107,27 @@ async def slip_run(dut, name, sizes, required=lambda cycles: True, antenna=1, sp
     errors, events, decoded, model, log, last = await finish_run(tb, run, run.lag + samples)
     slave = run.pairs[0].slave
 
-    # Each slip flagged in one of the first two epochs from its half-cycle moment
+    # Each slip flagged from its start to the second epoch after its half-cycle moment
     lines = []
     slave_records = [record for record in decoded if record.slot == slave]
+    slave_slips = [item["index"] for item in events if item["kind"] == integ.EV_SLIP and item["slot"] == slave]
     outcomes = []
     for start, length, cycles, _, _ in slips:
+        onset = start + run.lag
         moment = slip_moment(start, length, cycles) + run.lag
-        before = [record for record in slave_records if record.index < start + run.lag]
+        before = [record for record in slave_records if record.index < onset]
         after = [record for record in slave_records if record.index >= moment][:2]
         tracking = bool(before) and before[-1].valid
-        hit = any(record.slip or (antenna == 0 and not record.valid) for record in after)
-        lines.append(f"slip of {cycles:+} cycles at sample {moment}: pair tracking {tracking}, epochs "
+
+        # The innovation test can fire before the half-cycle moment (at 0.25 cycle of error). Such
+        # an early record counts only with a SLIP event of the slave from a dump after the start,
+        # so a flag from the clean dumps before it cannot pass for this slip.
+        early = [record for record in slave_records if onset <= record.index < moment]
+        early_hit = any(record.slip and any(onset <= index <= record.index for index in slave_slips)
+                        for record in early)
+        hit = early_hit or any(record.slip or (antenna == 0 and not record.valid) for record in after)
+        lines.append(f"slip of {cycles:+} cycles at sample {moment}: pair tracking {tracking}, epochs before "
+                     f"the moment {[(record.index, record.slip, record.valid) for record in early]}, epochs "
                      f"{[(record.index, record.slip, record.valid) for record in after]}, flagged {hit}")
         if not tracking:
             errors.append(f"the slave was not valid before the slip of {cycles} cycles at {moment}")

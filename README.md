@@ -131,7 +131,7 @@ being read again. A long test marked so has not been run again.
 | Blockage end to end at the top level, partly blocked first dump (1 ms blockage, short code) | invalid one dump late, back in TRACK at the 11th clear dump | `make test BENCH=top_track TESTCASE=blockage_short` |
 | Blockage end to end at the top level, blockage from a code epoch, `LOSS_DUMPS` 8 | slave DEGRADED at the first blocked dump, LOST 7 dumps later, SEED at the 5th clear dump and TRACK at the 12th, master in TRACK throughout | `make test BENCH=top_acq TESTCASE=recovery_slave_blockage` |
 | Slips end to end at the top level (0.5, 1, 2 and 3 cycles on a tracking pair, 65 dB-Hz) | 4 of 4 flagged within two epochs, no flag in 11 clean epochs | `make test BENCH=top_track TESTCASE=slip_sizes` |
-| Slips at the one-cycle limit, and on the master's antenna | +1, +1.25 and -1.25 cycles each flagged in the first epoch, no flag in 14 clean epochs; on the master's antenna +1 flagged in the second epoch and -2 in the first, no flag in 38 clean epochs | `make test BENCH=top_track TESTCASE=slip_limit` (and `slip_master_antenna`) |
+| Slips at the one-cycle limit, and on the master's antenna | +1 and +1.25 cycles flagged by the innovation test in the epoch before their half-cycle moments and -1.25 in the first epoch after it, no flag in 24 clean epochs; on the master's antenna +1 flagged in the second epoch and -2 in the first, no flag in 38 clean epochs | `make test BENCH=top_track TESTCASE=slip_limit` (and `slip_master_antenna`) |
 | Between-band check with an L1 and an L5 pair of one satellite | a step on one band flags both slaves in the next epoch with one `SLIP` event each; a slipped, coasting or re-seeded L5 slave never flags the L1 slave (earlier RTL for the last two) | `make test BENCH=top_track TESTCASE=band_check_step` (and `band_check_slip`, `band_check_coast`) |
 | Symbol packets against the generator and the model | 23 data symbols with bit sync, 10 symbols of a 10-bit secondary code and one symbol of a 128-bit secondary code, every packet equal to the model's (earlier RTL for the last two); the long run of a 128-bit secondary code, one 128-period symbol equal to the model and the data bit (300,066 samples, earlier RTL) | `make test BENCH=top_track TESTCASE=nav_bit_sync` (and `nav_secondary_10`, `nav_secondary_128_short`), `make test-long BENCH=top_track TESTCASE=nav_secondary_128` |
 | C/N0 estimate, 30 to 50 dB-Hz at 1 and 20 periods | mean error within 0.84 dB at 1 ms and 0.31 dB at 20 periods | `make test BENCH=integ TESTCASE=integ_cn0_accuracy` |
