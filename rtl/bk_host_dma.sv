@@ -116,7 +116,7 @@ module bk_host_dma
   // Drop events
   logic [NUM_RINGS-1:0] event_held;
   logic [NUM_RINGS-1:0][SAMPLE_INDEX_W-1:0] event_index;
-  logic [NUM_RINGS-1:0] event_pick;
+  logic [NUM_RINGS-1:0] event_ring;
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
     bk_host_dma_ring u_ring (
@@ -285,49 +285,70 @@ module bk_host_dma
   assign dma_outstanding = outstanding;
 
   // Drop events, one held per ring
-  // A drop while its ring's event still waits adds no event.
-  always_comb begin
-    event_pick = '0;
+  // A drop while its ring's event still waits adds no event. The presented event and its ring are
+  // registers, formed a cycle ahead for both answers of the queue's ready, so the event port comes
+  // from flops and an event stays as presented until it is taken.
+  function automatic logic [NUM_RINGS-1:0] lowest_ring(input logic [NUM_RINGS-1:0] held);
+    lowest_ring = '0;
     for (int r = NUM_RINGS - 1; r >= 0; r--) begin
-      if (event_held[r]) begin
-        event_pick = '0;
-        event_pick[r] = 1'b1;
+      if (held[r]) begin
+        lowest_ring = '0;
+        lowest_ring[r] = 1'b1;
       end
+    end
+  endfunction
+
+  function automatic event_t ring_event(input logic [NUM_RINGS-1:0] ring,
+                                        input logic [NUM_RINGS-1:0][SAMPLE_INDEX_W-1:0] index);
+    ring_event = '0;
+    ring_event.kind = EV_RING_DROP;
+    for (int unsigned r = 0; r < NUM_RINGS; r++) begin
+      if (ring[r]) begin
+        ring_event.detail = EVENT_DETAIL_W'(r);
+        ring_event.index  = index[r];
+      end
+    end
+  endfunction
+
+  logic [NUM_RINGS-1:0] new_drop;
+  logic [NUM_RINGS-1:0][SAMPLE_INDEX_W-1:0] index_next;
+  logic [NUM_RINGS-1:0] held_if_taken;
+  logic [NUM_RINGS-1:0] held_if_waiting;
+  logic [NUM_RINGS-1:0] ring_if_taken;
+  logic [NUM_RINGS-1:0] ring_if_waiting;
+
+  assign new_drop = ~event_held & ring_dropped;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RINGS; r++) begin
+      index_next[r] = new_drop[r] ? sample_index : event_index[r];
     end
   end
 
-  // The valid flag is a register of its own, so the queue's grant sees no gate in front of it.
-  // Both of its next values are formed ahead of the queue's ready, which only picks one.
-  logic [NUM_RINGS-1:0] held_if_taken;
-  logic [NUM_RINGS-1:0] held_if_waiting;
-
-  assign held_if_taken   = (event_held & ~event_pick) | (~event_held & ring_dropped);
-  assign held_if_waiting = event_held | ring_dropped;
+  assign held_if_taken   = (event_held & ~event_ring) | new_drop;
+  assign held_if_waiting = event_held | new_drop;
+  assign ring_if_taken   = lowest_ring(held_if_taken);
+  assign ring_if_waiting = event_valid ? event_ring : lowest_ring(held_if_waiting);
 
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
       event_held  <= '0;
+      event_ring  <= '0;
       event_valid <= 1'b0;
       event_index <= '0;
     end else begin
-      event_held  <= event_ready ? held_if_taken : held_if_waiting;
-      event_valid <= event_ready ? held_if_taken != '0 : held_if_waiting != '0;
-      for (int unsigned r = 0; r < NUM_RINGS; r++) begin
-        if (!event_held[r] && ring_dropped[r]) begin
-          event_index[r] <= sample_index;
-        end
-      end
+      event_held  <= event_valid && event_ready ? held_if_taken : held_if_waiting;
+      event_ring  <= event_valid && event_ready ? ring_if_taken : ring_if_waiting;
+      event_valid <= event_valid && event_ready ? held_if_taken != '0 : held_if_waiting != '0;
+      event_index <= index_next;
     end
   end
 
-  always_comb begin
-    event_out = '0;
-    event_out.kind = EV_RING_DROP;
-    for (int unsigned r = 0; r < NUM_RINGS; r++) begin
-      if (event_pick[r]) begin
-        event_out.detail = EVENT_DETAIL_W'(r);
-        event_out.index  = event_index[r];
-      end
+  always_ff @(posedge clk) begin
+    if (event_valid && event_ready) begin
+      event_out <= ring_event(ring_if_taken, index_next);
+    end else if (!event_valid) begin
+      event_out <= ring_event(ring_if_waiting, index_next);
     end
   end
 
@@ -439,6 +460,14 @@ module bk_host_dma
   endproperty
   a_event_held :
   assert property (p_event_held);
+
+  property p_event_ring_held;
+    @(posedge clk) disable iff (!unit_rst_n) event_valid == (event_ring != '0) && $onehot0(
+        event_ring
+    ) && (event_ring & ~event_held) == '0;
+  endproperty
+  a_event_ring_held :
+  assert property (p_event_ring_held);
 `endif
 
 endmodule
