@@ -260,7 +260,7 @@ class LoopModel:
         parity_error = flags.parity_error
         stored = flags.committed
         usable = (flags.known and not parity_error and stored is not None
-                  and stored.gen == dump["generation"])
+                  and not dump.get("restarted") and stored.gen == dump["generation"])
         if usable:
             state = stored
         else:
