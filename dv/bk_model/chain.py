@@ -182,8 +182,9 @@ class ChainModel:
 
     def _build(self, epoch):
         snapshots = sorted(epoch.snapshots, key=lambda item: item.slot)
+        # A marked slave is left out of the band stream, so its pair counts as not seen
         for snapshot in snapshots:
-            if snapshot.role == lane.ROLE_SLAVE:
+            if snapshot.role == lane.ROLE_SLAVE and not snapshot.restarted:
                 self.integ.band_phase(snapshot.slot, snapshot.rel_phase)
         epoch.verdict = self.integ.band_end()
         for snapshot in snapshots:
@@ -198,7 +199,9 @@ class ChainModel:
                 rel_phase=snapshot.rel_phase,
                 cn0=status["cn0"], slip_count=status["slip_count"],
                 lock_time=(epoch.index - status["lock_start"]) & INDEX_MASK if locked else 0,
-                valid=status["valid"], slip=status["slip"] | (epoch.verdict >> snapshot.slot) & 1,
+                valid=status["valid"] & (1 - snapshot.restarted),
+                slip=(status["slip"] | (epoch.verdict >> snapshot.slot) & 1
+                      | (snapshot.role == lane.ROLE_SLAVE and snapshot.restarted)),
                 phase_lock=status["phase_lock"], bit_sync=status["bit_sync"],
                 sec_sync=status["sec_sync"], state=status["state"], generation=status["generation"])
             epoch.records.append(record)

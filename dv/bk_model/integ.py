@@ -412,7 +412,7 @@ class IntegModel:
 
         master = self.status[slot]
         master_entry_bad = self.status_bad[slot]
-        restart_master = (master is None or master.role == ROLE_SLAVE
+        restart_master = (bool(dump.get("restarted")) or master is None or master.role == ROLE_SLAVE
                           or master.generation != dump["generation"])
         parity_master = self.parity_pending[slot]
         self.parity_pending[slot] = False
@@ -424,8 +424,8 @@ class IntegModel:
         if pair:
             slave = self.status[slot + 1]
             slave_entry_bad = self.status_bad[slot + 1]
-            restart_slave = (restart_master or slave is None or slave.role != ROLE_SLAVE
-                             or slave.generation != dump["generation"])
+            restart_slave = (restart_master or bool(dump.get("slave_restarted")) or slave is None
+                             or slave.role != ROLE_SLAVE or slave.generation != dump["generation"])
             parity_slave = self.parity_pending[slot + 1]
             band_slip = self.slip_pending[slot + 1]
             self.parity_pending[slot + 1] = False

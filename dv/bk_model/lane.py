@@ -133,6 +133,7 @@ class SlotState:
     late_q: int = 0
     generation: int = 0
     degraded: int = 0
+    restarted: int = 0
 
     def clear_accumulators(self):
         for name in ACCUMULATORS:
@@ -187,10 +188,12 @@ class Dump:
     sec_count: int
     sec_sync: int
     full_periods: int
+    restarted: int = 0
+    slave_restarted: int = 0
     lane: int = 0
     push_cycle: int = 0
 
-    FIELDS = ("slot", "role", "generation", "index", "periods", "samples", "degraded",
+    FIELDS = ("slot", "role", "generation", "restarted", "slave_restarted", "index", "periods", "samples", "degraded",
               "early_i", "early_q", "prompt_i", "prompt_q", "late_i", "late_q", "slave_i", "slave_q",
               "carr_freq", "code_rate", "rel_freq", "sec_count", "sec_sync", "full_periods")
 
@@ -205,12 +208,14 @@ class Snapshot:
     carr_freq: int
     code_rate: int
     rel_phase: int
+    restarted: int = 0
     lane: int = 0
     cycle: int = 0
     index: int = 0
     increments: list = None
 
-    FIELDS = ("slot", "role", "chip", "chip_frac", "carr_phase", "carr_freq", "code_rate", "rel_phase")
+    FIELDS = ("slot", "role", "restarted", "chip", "chip_frac", "carr_phase", "carr_freq", "code_rate",
+              "rel_phase")
 
     def key(self):
         return tuple(getattr(self, name) for name in self.FIELDS)
@@ -572,6 +577,7 @@ class Correlator:
         state.rel_freq = wrap32(slot.config.rel_freq)
         state.clear_accumulators()
         state.degraded = 0
+        state.restarted = 1
 
     # Channel-state parity
 
@@ -799,6 +805,8 @@ class Correlator:
         if not running:
             if config.role != ROLE_SLAVE:
                 self._stop(slot)
+            else:
+                state.restarted = 1
             self._snapshot(slot, lane, frame, read_cycle, None)
             self._end_commits(slot, lane, read_cycle, False, pair_forward)
             return forward
@@ -871,7 +879,9 @@ class Correlator:
                 late_i=wrap32(state.late_i), late_q=wrap32(state.late_q),
                 slave_i=0, slave_q=0, carr_freq=state.carr_freq, code_rate=state.code_rate,
                 rel_freq=0, sec_count=state.sec_count, sec_sync=state.sec_sync,
-                full_periods=state.full_periods, lane=lane, push_cycle=read_cycle + READ_TO_DUMP)
+                full_periods=state.full_periods, restarted=state.restarted, lane=lane,
+                push_cycle=read_cycle + READ_TO_DUMP)
+            state.restarted = 0
             state.periods_done = 0
             state.samples = 0
             state.clear_accumulators()
@@ -907,7 +917,8 @@ class Correlator:
         if self._epoch(frame):
             self._uncertain_output(slot, f"snapshot at sample {index}")
             snapshot = Snapshot(slot.number, config.role, state.chip, state.chip_frac, state.carr_phase,
-                                state.carr_freq, state.code_rate, 0, increments=list(slot.increments))
+                                state.carr_freq, state.code_rate, 0, state.restarted,
+                                increments=list(slot.increments))
 
         own_at_dump = dump is not None and commit is not None
         if own_at_dump and pair_commit:
@@ -964,6 +975,7 @@ class Correlator:
         state.sec_sync = 0
         state.full_periods = 0
         state.degraded = 0
+        state.restarted = 1
         state.clear_accumulators()
         state.carr_freq = restart.carr_freq
         state.code_rate = restart.code_rate
@@ -991,6 +1003,8 @@ class Correlator:
             self._init_slave(slot)
         if running and forward.uncertain:
             slot.uncertain = True
+        if not running:
+            state.restarted = 1
 
         if running:
             if forward.rel_freq is not None:
@@ -1014,11 +1028,13 @@ class Correlator:
                 dump.slave_q = wrap32(state.prompt_q)
                 dump.rel_freq = state.rel_freq
                 dump.degraded |= state.degraded
+                dump.slave_restarted = state.restarted
                 dump.push_cycle = read_cycle + READ_TO_DUMP
                 self.dumps.append(dump)
                 state.prompt_i = 0
                 state.prompt_q = 0
                 state.degraded = 0
+                state.restarted = 0
         snapshot = None
         if self._epoch(frame):
             self._uncertain_output(slot, f"snapshot at sample {index}")
@@ -1026,9 +1042,11 @@ class Correlator:
                 master_next = (forward.carr_phase + forward.carr_freq) & MASK64
                 snapshot = Snapshot(slot.number, ROLE_SLAVE, forward.chip, forward.chip_frac,
                                     (master_next + sext(state.rel_phase, 48)) & MASK64,
-                                    forward.carr_freq, forward.code_rate, sext(state.rel_phase, 48))
+                                    forward.carr_freq, forward.code_rate, sext(state.rel_phase, 48),
+                                    state.restarted)
             else:
-                snapshot = Snapshot(slot.number, ROLE_SLAVE, 0, 0, 0, 0, 0, sext(state.rel_phase, 48))
+                snapshot = Snapshot(slot.number, ROLE_SLAVE, 0, 0, 0, 0, 0, sext(state.rel_phase, 48),
+                                    state.restarted)
 
         self._end_commits(slot, lane, read_cycle, own is not None and running and forward.dumped, forward)
         if snapshot is not None:
@@ -1067,7 +1085,7 @@ class Correlator:
         if snapshot is None:
             role = slot.config.role
             rel = sext(slot.state.rel_phase, 48) if role == ROLE_SLAVE else 0
-            snapshot = Snapshot(slot.number, role, 0, 0, 0, 0, 0, rel)
+            snapshot = Snapshot(slot.number, role, 0, 0, 0, 0, 0, rel, slot.state.restarted)
         snapshot.lane = lane
         snapshot.cycle = read_cycle + READ_TO_SNAPSHOT
         snapshot.index = frame.index
