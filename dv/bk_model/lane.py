@@ -193,8 +193,8 @@ class Dump:
     lane: int = 0
     push_cycle: int = 0
 
-    FIELDS = ("slot", "role", "generation", "restarted", "slave_restarted", "index", "periods", "samples", "degraded",
-              "early_i", "early_q", "prompt_i", "prompt_q", "late_i", "late_q", "slave_i", "slave_q",
+    FIELDS = ("slot", "role", "generation", "restarted", "slave_restarted", "index", "periods", "samples",
+              "degraded", "early_i", "early_q", "prompt_i", "prompt_q", "late_i", "late_q", "slave_i", "slave_q",
               "carr_freq", "code_rate", "rel_freq", "sec_count", "sec_sync", "full_periods")
 
 

@@ -1,10 +1,12 @@
 """Slips, blockage, the between-band check and navigation symbols at the top, against the chain model and truth."""
 
+from dataclasses import replace
+
 import cocotb
 import numpy as np
 
-from bk_model import integ, records
-from chain_env import compare_records, record_invariants, reg, report
+from bk_model import integ, lane, records
+from chain_env import compare_records, hz_word, record_invariants, reg, report
 from track_env import (CN0_BLOCKAGE_RUN, EPOCH_PERIOD, MEAS_BASE, NAV_BASE, PERIOD,
                        SAMPLE_RATE, compare_events, default_thresholds, decode, health, make_scenario,
                        model_check, nav_symbols, nav_words, ring_records, seed_of, short_code_thresholds,
@@ -631,4 +633,298 @@ async def relative_phase_long(dut):
     else:
         errors.append("no slave record after lock")
     tb.write_result("relative_phase_long.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors + lines)
+
+
+# Restart mark
+
+MARK_SETTLE = 50_000
+
+
+def slave_config(pair):
+    return lane.SlotConfig(role=lane.ROLE_SLAVE, antenna=1, band=pair.band)
+
+
+def code_epochs(run, band, not_before, count=16):
+    """Code epochs of the band's signal from not_before on, as bench sample indices, with the code rate."""
+    scenario = run.scenario
+    length = scenario.code(band)["length"]
+    line, rate = scenario.code_epoch_after(not_before - run.lag, 0, band)
+    return [int(round(line + n * length / rate)) + run.lag for n in range(count)], rate
+
+
+def epochs_between(run, low, high):
+    """Epoch samples e with low <= e < high."""
+    period = run.epoch_period
+    first = run.first_epoch + max(0, -(-(low - run.first_epoch) // period)) * period
+    return list(range(first, high, period))
+
+
+def pair_dumps(log, master):
+    return sorted(dump["index"] for dump in log.dumps if dump["slot"] == master)
+
+
+def mark_finish(tb, run, events):
+    """Like finish_run, for a run whose slots change role: records are grouped by epoch index."""
+    async def finish(until):
+        await tb.wait_until(until)
+        errors = await health(tb)
+        events.extend(await tb.firmware.pop_events(limit=256))
+        found = await ring_records(tb, records.RING_MEAS, MEAS_BASE)
+        model, log, last, model_errors = await model_check(tb, run)
+        errors += model_errors + compare_records(found, model.records, last)
+        errors += compare_events(events, model.events, last - 64)
+        decoded = decode(found)
+        by_epoch = {}
+        for record in decoded:
+            by_epoch.setdefault(record.index, []).append(record)
+        for group in by_epoch.values():
+            errors += record_invariants(group, len(group), run.epoch_period)[0]
+        return errors, decoded, model, log, last
+    return finish
+
+
+def restart_job_errors(events, master, index, slave_too=True):
+    """The STATE events of a restart job of the pair dump at `index`."""
+    errors = []
+    wanted = [(master, integ.CH_PULL_IN)] + ([(master + 1, integ.SL_WAIT_MASTER)] if slave_too else [])
+    for slot, state in wanted:
+        changes = [change for change in state_changes(events, slot) if change[0] == index]
+        if not changes or changes[-1][2] != state or changes[-1][3] != integ.REASON_RESTART:
+            errors.append(f"slot {slot}: STATE events at the dump {index} are {changes}, expected a change to "
+                          f"{state} with reason {integ.REASON_RESTART}")
+    return errors
+
+
+def marked_record_errors(decoded, slot, low, high, role):
+    """Records of the slot with low <= epoch < high must have VALID 0, and a slave's SLIP 1."""
+    errors = []
+    for record in decoded:
+        if record.slot != slot or not low <= record.index < high:
+            continue
+        if record.valid or (role == lane.ROLE_SLAVE and not record.slip):
+            errors.append(f"slot {slot} epoch {record.index} between {low} and the dump at {high}: VALID "
+                          f"{record.valid} SLIP {record.slip}")
+    return errors
+
+
+@cocotb.test()
+async def restart_mark_start(dut):
+    """A START commit to a tracking L5 master: records up to its next dump are not valid, the slave's slip."""
+    samples = MARK_SETTLE + 12_000
+    tb = await start_bench(dut, samples + 30_000, "restart_mark_start")
+    scenario = make_scenario("restart_mark_start", STRONG_CN0, samples + 4000)
+    await band_pairs(tb, scenario)
+    thresholds = short_code_thresholds(dump_snr(STRONG_CN0))
+    thresholds.band_tol = BAND_TOL_TIGHT
+    run = await start_pairs(tb, scenario, [0, 1], STRONG_CN0, thresholds)
+    pair = run.pairs[1]
+    events = []
+    finish = mark_finish(tb, run, events)
+
+    # Restart at a code epoch with an epoch before the first dump after it
+    await tb.wait_until(run.start + MARK_SETTLE)
+    events.extend(await tb.firmware.pop_events(limit=256))
+    now = int(tb.dut.frame_index.value)
+    candidates, rate = code_epochs(run, pair.band, now + 1000)
+    apply_index = next(candidate for candidate in candidates
+                       if epochs_between(run, candidate + 50, candidate + PERIOD - 100))
+    doppler = scenario.truth_at("carrier_freq", apply_index - run.lag, 0, 0, pair.band)
+    master = replace(pair.setup.master, carr_freq=hz_word(doppler + 1.0), code_rate=int(round(rate * 2 ** 32)))
+    await tb.firmware.commit(pair.master, master, slave_config(pair), True, apply_index)
+
+    errors, decoded, model, log, last = await finish(apply_index + 8 * PERIOD)
+    dumps = pair_dumps(log, pair.master)
+    after = [index for index in dumps if index >= apply_index]
+    lines = [f"restart of slot {pair.master} applied at {apply_index}, next pair dumps {after[:2]}",
+             f"slave STATE changes {state_changes(events, pair.slave)}",
+             f"partner slave STATE changes {state_changes(events, 1)}"]
+    before = [record for record in decoded if record.slot == pair.slave and record.index < apply_index]
+    if not before or not before[-1].valid:
+        errors.append("the L5 slave was not valid before the restart")
+    if not after:
+        errors.append("no pair dump after the restart")
+    else:
+        first = after[0]
+        marked = [record for record in decoded if apply_index <= record.index < first]
+        lines.append(f"records in the marked span {[(r.index, r.slot, r.valid, r.slip) for r in marked]}")
+        if not any(record.slot == pair.slave for record in marked):
+            errors.append(f"no slave record between the restart at {apply_index} and the dump at {first}")
+        errors += marked_record_errors(decoded, pair.master, apply_index, first, lane.ROLE_MASTER)
+        errors += marked_record_errors(decoded, pair.slave, apply_index, first, lane.ROLE_SLAVE)
+        partner = [record.index for record in decoded if record.slot == 1 and apply_index <= record.index < first
+                   + 3 * run.epoch_period and (record.slip or not record.valid)]
+        if partner:
+            errors.append(f"the partner L1 slave is flagged or invalid at epochs {partner}")
+        band_slips = [item for item in events if item["kind"] == integ.EV_SLIP
+                      and (item["detail"] & 0xF) == integ.CAUSE_BETWEEN_BAND]
+        if band_slips:
+            errors.append(f"between-band SLIP events {band_slips}")
+        errors += restart_job_errors(events, pair.master, first)
+    tb.write_result("restart_mark_start.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors + lines)
+
+
+async def repair_after(tb, run, pair, log, not_before, configs):
+    """Writes a commit without START so it applies at the master's dump just before an epoch.
+
+    The pair dumps once a code period, so the dump that takes the commit is predicted from the
+    last one in the log; returns the predicted dump.
+    """
+    dumps = pair_dumps(log, pair.master)
+    last = dumps[-1]
+    number = max(1, -(-(not_before - last) // PERIOD))
+    while not epochs_between(run, last + number * PERIOD + 50, last + (number + 1) * PERIOD - 100):
+        number += 1
+    target = last + number * PERIOD
+    await tb.wait_until(target - PERIOD + 60)
+    await tb.firmware.commit(pair.master, *configs, False, 0)
+    return target
+
+
+@cocotb.test()
+async def restart_mark_slave_init(dut):
+    """A slave turned OFF and re-paired, then a master made SINGLE and re-paired, both without START."""
+    reseed_wait = 12_000
+    samples = MARK_SETTLE + 2 * (3 * PERIOD + 4 * EPOCH_PERIOD + reseed_wait)
+    tb = await start_bench(dut, samples + 30_000, "restart_mark_slave_init")
+    scenario = make_scenario("restart_mark_slave_init", STRONG_CN0, samples + 4000)
+    thresholds = short_code_thresholds(dump_snr(STRONG_CN0))
+    run = await start_pairs(tb, scenario, [1], STRONG_CN0, thresholds, masters=[2])
+    pair = run.pairs[0]
+    master = pair.setup.master
+    events = []
+    finish = mark_finish(tb, run, events)
+    firmware = tb.firmware
+
+    # Slave OFF at its next pair dump, re-paired later
+    await tb.wait_until(run.start + MARK_SETTLE)
+    events.extend(await firmware.pop_events(limit=256))
+    await firmware.commit(pair.slave, lane.SlotConfig(), None, False, 0)
+    off_written = int(tb.dut.frame_index.value)
+    await tb.wait_until(off_written + 4 * EPOCH_PERIOD)
+    log = await tb.read_log()
+    repair_a = await repair_after(tb, run, pair, log, off_written + 4 * EPOCH_PERIOD, (master, slave_config(pair)))
+
+    # Master SINGLE with its slave idle, re-paired later
+    await tb.wait_until(repair_a + reseed_wait)
+    events.extend(await firmware.pop_events(limit=256))
+    await firmware.commit(pair.master, replace(master, role=lane.ROLE_SINGLE), None, False, 0)
+    single_written = int(tb.dut.frame_index.value)
+    await tb.wait_until(single_written + 4 * EPOCH_PERIOD)
+    events.extend(await firmware.pop_events(limit=256))
+    log = await tb.read_log()
+    repair_b = await repair_after(tb, run, pair, log, single_written + 4 * EPOCH_PERIOD,
+                                  (master, slave_config(pair)))
+
+    errors, decoded, model, log, last = await finish(repair_b + reseed_wait)
+    dumps = pair_dumps(log, pair.master)
+    slave_changes = state_changes(events, pair.slave)
+    master_changes = state_changes(events, pair.master)
+    reseeds = [item["index"] for item in events if item["kind"] == integ.EV_SLIP and item["slot"] == pair.slave
+               and (item["detail"] & 0xF) == integ.CAUSE_RESEED]
+    lines = [f"OFF written at {off_written}, re-pair predicted at the dump {repair_a}",
+             f"SINGLE written at {single_written}, re-pair predicted at the dump {repair_b}",
+             f"slave STATE changes {slave_changes}", f"master STATE changes {master_changes}",
+             f"re-seed SLIP events {reseeds}"]
+    before = [record for record in decoded if record.slot == pair.slave and record.index < off_written]
+    if not before or not before[-1].valid:
+        errors.append("the slave was not valid before it was turned OFF")
+
+    single_dumps = [dump["index"] for dump in log.dumps if dump["slot"] == pair.master
+                    and dump["role"] == lane.ROLE_SINGLE and dump["index"] > single_written]
+    for label, repair, idle_from in (("re-pair after OFF", repair_a, repair_a),
+                                     ("re-pair after SINGLE", repair_b, single_dumps[0] if single_dumps else None)):
+        taken = next((index for index in dumps if abs(index - repair) <= PERIOD // 4), None)
+        if taken is None:
+            errors.append(f"{label}: no master dump near the predicted {repair}")
+            continue
+        if idle_from == repair:
+            idle_from = taken
+        first_pair = next((index for index in dumps if index > taken), None)
+        if first_pair is None or idle_from is None:
+            errors.append(f"{label}: no pair dump after {repair} or no SINGLE dump")
+            continue
+        marked = [record for record in decoded if record.slot == pair.slave and idle_from < record.index < first_pair]
+        lines.append(f"{label}: slave records before the pair dump {first_pair} "
+                     f"{[(r.index, r.valid, r.slip) for r in marked]}")
+        if not marked:
+            errors.append(f"{label}: no slave record between {idle_from} and the pair dump {first_pair}")
+        errors += marked_record_errors(decoded, pair.slave, idle_from + 1, first_pair, lane.ROLE_SLAVE)
+        waiting = [change for change in slave_changes if change[0] == first_pair]
+        if not waiting or waiting[-1][2] != integ.SL_WAIT_MASTER or waiting[-1][3] != integ.REASON_RESTART:
+            errors.append(f"{label}: slave STATE events at the pair dump {first_pair} are {waiting}")
+        if any(change[0] == first_pair for change in master_changes):
+            errors.append(f"{label}: the master changed state at the pair dump {first_pair}")
+        seeded = [index for index in reseeds if index > first_pair]
+        if not seeded:
+            errors.append(f"{label}: no re-seed slip of the slave after {first_pair}")
+        still_invalid = [record.index for record in decoded if record.slot == pair.slave and record.valid
+                         and first_pair <= record.index < (seeded[0] if seeded else first_pair)]
+        if still_invalid:
+            errors.append(f"{label}: slave valid before its re-seed at epochs {still_invalid}")
+    tb.write_result("restart_mark_slave_init.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors + lines)
+
+
+@cocotb.test()
+async def restart_mark_sixteen(dut):
+    """Sixteen START commits to a tracking master between two of its dumps give a restart job."""
+    spacing = 100
+    samples = MARK_SETTLE + 16 * spacing + 10_000
+    tb = await start_bench(dut, samples + 30_000, "restart_mark_sixteen")
+    scenario = make_scenario("restart_mark_sixteen", STRONG_CN0, samples + 4000)
+    thresholds = short_code_thresholds(dump_snr(STRONG_CN0))
+    run = await start_pairs(tb, scenario, [1], STRONG_CN0, thresholds, masters=[2])
+    pair = run.pairs[0]
+    events = []
+    finish = mark_finish(tb, run, events)
+    firmware = tb.firmware
+
+    # Starts from just after a dump, each applying before the next is written
+    await tb.wait_until(run.start + MARK_SETTLE)
+    events.extend(await firmware.pop_events(limit=256))
+    log = await tb.read_log()
+    last_dump = pair_dumps(log, pair.master)[-1]
+    await tb.wait_until(last_dump + 40)
+    applied = []
+    for number in range(16):
+        now = int(tb.dut.frame_index.value)
+        if number == 15:
+            candidates, rate = code_epochs(run, pair.band, now + 60)
+            apply_index = candidates[0]
+            doppler = scenario.truth_at("carrier_freq", apply_index - run.lag, 0, 0, pair.band)
+            master = replace(pair.setup.master, carr_freq=hz_word(doppler + 1.0),
+                             code_rate=int(round(rate * 2 ** 32)))
+        else:
+            apply_index = now + 60
+            master = pair.setup.master
+        await firmware.commit(pair.master, master, slave_config(pair), True, apply_index)
+        applied.append(apply_index)
+        await tb.wait_until(max(apply_index + 20, now + spacing))
+
+    errors, decoded, model, log, last = await finish(applied[-1] + 10 * PERIOD)
+    dumps = [dump for dump in log.dumps if dump["slot"] == pair.master]
+    old = [dump for dump in dumps if dump["index"] <= last_dump][-1]
+    between = [dump["index"] for dump in dumps if last_dump < dump["index"] < applied[-1]]
+    after = [dump for dump in dumps if dump["index"] >= applied[-1]]
+    lines = [f"starts applied at {applied}", f"last dump before them {last_dump}, generation {old['generation']}",
+             f"dumps between the starts {between}",
+             f"first dump after them {after[0]['index'] if after else None}, "
+             f"generation {after[0]['generation'] if after else None}",
+             f"master STATE changes {state_changes(events, pair.master)}"]
+    if between:
+        errors.append(f"the master dumped between the starts at {between}")
+    if not after:
+        errors.append("no dump after the last start")
+    else:
+        first = after[0]
+        if first["generation"] != old["generation"]:
+            errors.append(f"the first dump after the starts carries generation {first['generation']}, not the "
+                          f"old {old['generation']}, so the run does not show the wrap")
+        errors += restart_job_errors(events, pair.master, first["index"])
+        job = next((job for job in model.jobs_of(pair.master) if job.dump["index"] == first["index"]), None)
+        if job is None or job.mode != integ.LOOP_PULL_IN:
+            errors.append(f"the model's job of the dump {first['index']} is not a restart job")
+    tb.write_result("restart_mark_sixteen.txt", "\n".join(lines) + "\n")
     assert not errors, report(errors + lines)
