@@ -1450,3 +1450,97 @@ async def corr_event_timing(dut):
     drops = {name: outcome(shifts)[0] for name, shifts in variants.items()}
     dut._log.info(f"events made {kinds}, dropped {nominal[0]}; drops with shifted arrivals {drops}")
     bench.report()
+
+
+@cocotb.test()
+async def corr_restart_mark(dut):
+    """The restarted mark in dumps and snapshots: restarts, slave initialization at once and at a dump, idle slaves."""
+    bench = await start_bench(dut, 150000)
+    rng = bench.rng
+    rate = stimulus.rate_for(127, 520)
+    now = bench.index_now()
+    start = now + 60
+    single = gold_single(rng)
+    master = gold_single(rng, lane.ROLE_MASTER)
+    slave = stimulus.random_slave(rng, master)
+    bench.commit(0, single, start=True, apply_index=start)
+    for slot in (2, 4):
+        bench.commit(slot, master, slave, pair=True, start=True, apply_index=start)
+    bench.commit(6, single, start=True, apply_index=start)
+    bench.arm_epoch(start + 100)
+    await bench.until_index(start + 2 * 520 + 40)
+
+    # Restarts at an epoch sample, a master made SINGLE, a single paired with an OFF slot at its dump
+    restart_at = bench.index_now() + 150
+    bench.restart(0, restart_at, single.carr_freq, rate)
+    bench.commit(2, master, slave, pair=True, start=True, apply_index=restart_at)
+    bench.commit(4, replace(master, role=lane.ROLE_SINGLE))
+    bench.commit(6, replace(single, role=lane.ROLE_MASTER), stimulus.random_slave(rng, single), pair=True)
+    bench.arm_epoch(restart_at)
+    for epoch in range(restart_at + 200, restart_at + 3200, 310):
+        bench.arm_epoch(epoch)
+    await bench.until_index(restart_at + 1700)
+    bench.commit(4, master, slave, pair=True)
+    await bench.until_index(restart_at + 3300)
+    await bench.finish()
+
+    def snapshots(slot):
+        found = []
+        for entry in bench.snapshots:
+            if entry.value["slot"] == slot:
+                offset = entry.cycle - lane.READ_TO_SNAPSHOT - bench.frame_origin - slot % SLOTS_PER_LANE
+                found.append(dict(entry.value, index=offset // FRAME_CYCLES))
+        return found
+
+    # Marked from a restart until the next dump
+    for slot, pair in ((0, False), (2, True)):
+        dumps = dumps_of(bench, slot)
+        for applied in (start, restart_at):
+            after = [d for d in dumps if lane.index_diff(d["index"], applied) > 0]
+            if len(after) < 2:
+                bench.expect(False, f"slot {slot}: fewer than two dumps after the restart at {applied}")
+                continue
+            bench.expect(after[0]["restarted"] == 1 and after[0]["slave_restarted"] == int(pair),
+                         f"slot {slot}: first dump after the restart at {applied} carries {after[0]['restarted']}, "
+                         f"{after[0]['slave_restarted']}")
+            bench.expect(after[1]["restarted"] == 0 and after[1]["slave_restarted"] == 0,
+                         f"slot {slot}: second dump after the restart at {applied} is still marked")
+            for part in (slot, slot + 1) if pair else (slot,):
+                marked = [s for s in snapshots(part) if 0 <= lane.index_diff(s["index"], applied)
+                          and lane.index_diff(s["index"], after[0]["index"]) < 0]
+                bench.expect(marked and all(s["restarted"] == 1 for s in marked),
+                             f"slot {part}: snapshots between the restart at {applied} and its dump {marked}")
+    at_restart = snapshot_of(bench, 0, restart_at)
+    bench.expect(at_restart is not None and at_restart["restarted"] == 1,
+                 f"slot 0 snapshot at its restart sample {restart_at}: {at_restart}")
+
+    # Idle slave while its master is SINGLE, marked into the first pair dump after the re-pair
+    dumps = dumps_of(bench, 4)
+    singles = [d["index"] for d in dumps if d["role"] == lane.ROLE_SINGLE]
+    repaired = [d for d in dumps if singles and lane.index_diff(d["index"], singles[-1]) > 0]
+    bench.expect(singles and repaired, f"slot 4 dumps {[(d['index'], d['role']) for d in dumps]}")
+    if singles and repaired:
+        idle = [s for s in snapshots(5) if lane.index_diff(s["index"], singles[0]) > 0
+                and lane.index_diff(s["index"], repaired[0]["index"]) < 0]
+        bench.expect(idle and all(s["restarted"] == 1 and s["role"] == lane.ROLE_SLAVE for s in idle),
+                     f"slot 5 snapshots while idle {idle}")
+        bench.expect(repaired[0]["role"] == lane.ROLE_MASTER and repaired[0]["slave_restarted"] == 1
+                     and repaired[0]["restarted"] == 0, f"slot 4 first pair dump after the re-pair {repaired[0]}")
+
+    # OFF slave initialized at the end of its master's dump visit
+    dumps = dumps_of(bench, 6)
+    pairs = [d for d in dumps if d["role"] == lane.ROLE_MASTER]
+    singles = [d["index"] for d in dumps if d["role"] == lane.ROLE_SINGLE
+               and (not pairs or lane.index_diff(d["index"], pairs[0]["index"]) < 0)]
+    bench.expect(pairs and singles, f"slot 6 dumps {[(d['index'], d['role']) for d in dumps]}")
+    if pairs and singles:
+        bench.expect(pairs[0]["slave_restarted"] == 1 and pairs[0]["restarted"] == 0,
+                     f"slot 6 first pair dump {pairs[0]}")
+        joined = [s for s in snapshots(7) if lane.index_diff(s["index"], singles[-1]) > 0
+                  and lane.index_diff(s["index"], pairs[0]["index"]) < 0]
+        bench.expect(all(s["restarted"] == 1 and s["role"] == lane.ROLE_SLAVE for s in joined),
+                     f"slot 7 snapshots before its first pair dump {joined}")
+        at_dump = snapshot_of(bench, 7, singles[-1])
+        bench.expect(at_dump is None or (at_dump["role"] == lane.ROLE_OFF and at_dump["restarted"] == 0),
+                     f"slot 7 snapshot at the dump that initialized it {at_dump}")
+    bench.report()
