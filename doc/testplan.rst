@@ -28,6 +28,15 @@ Unit benches
        restart is taken, with its record held back, leaves that record with ``HANDOFF`` set and
        ``CANCELLED`` clear. All against the model.
      - ``acqq``
+   * - ``corr_restart_mark``
+     - The ``restarted`` mark of dumps and snapshots. A single and a pair are started and restarted
+       (once at an epoch sample), a pair's master is made SINGLE and re-paired, and a single is
+       paired with an OFF slot at its dump. The first dump after each restart is marked for both
+       parts and the next is not, snapshots between a restart and that dump are marked, an idle
+       slave's snapshots are marked, and a slave initialized at its master's dump shows the mark
+       from the next snapshot and in its first pair dump. Every dump and snapshot against the lane
+       model.
+     - ``corr``
    * - ``acqq_reset``, ``acqq_request_after_restart`` on the four-state simulator
      - The bench's clock runs before its reset, so every assertion, the RAM wrappers' among them,
        meets unknown state before the reset. Run by ``make formal``.
@@ -392,6 +401,23 @@ Test                           Checks                                           
 ``data_edge_in_integration``   data bits of 2 periods whose edges fall a quarter into a period:     ``top_track``
                                the pair stays in TRACK, never slips and stays within 0.1 cycle of
                                truth
+``restart_mark_start``         a start of the tracking L5 master at a code epoch chosen so that an  ``top_track``
+                               epoch falls before its next dump: those records have VALID 0 for
+                               master and slave and SLIP 1 for the slave, the L1 partner slave is
+                               neither flagged nor invalid, no between-band slip is queued, and
+                               the next pair job takes the master to PULL_IN and the slave to
+                               WAIT_MASTER with reason 2
+``restart_mark_slave_init``    a tracking pair's slave turned OFF and re-paired without START,      ``top_track``
+                               then its master made SINGLE and re-paired without START: the
+                               slave's records from the re-pair (or from the SINGLE dump) to the
+                               next pair dump have VALID 0 and SLIP 1, that job takes the slave to
+                               WAIT_MASTER with reason 2 and leaves the master alone, and the
+                               slave is not valid again before its re-seed slip (cause 3)
+``restart_mark_sixteen``       16 starts of a tracking master about 100 samples apart between two   ``top_track``
+                               of its dumps: the first dump after them carries the old
+                               generation, and its job is a restart job (PULL_IN and WAIT_MASTER
+                               with reason 2, lock rows and loop state from the dump's words as
+                               in the model)
 =============================  ===================================================================  =============
 
 Each rule of the tracking part of the test plan is checked as below.
@@ -412,6 +438,10 @@ packets, with bit sync and with secondary codes of 10 and   ``nav_secondary_128_
 128 chips                                                   ``nav_secondary_128``
 A relative phase at the half-cycle wrap never slips         ``half_cycle_wrap``
 A data-bit edge inside a master's integration               ``data_edge_in_integration``
+Records from a restart or slave initialization to the next  ``restart_mark_start``,
+dump are not valid, and a slave's slip                      ``restart_mark_slave_init``
+Any number of restarts between two jobs gives a restart     ``restart_mark_sixteen``
+job
 ==========================================================  ==========================================
 
 A slip on the master's antenna moves the relative phase as much as one on the secondary antenna,
