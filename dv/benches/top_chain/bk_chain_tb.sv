@@ -179,13 +179,13 @@ module bk_chain_tb #(
       if (dut.u_corr.dump_valid && dut.u_corr.dump_ready) begin
         $fwrite(
             log_handle,
-            "D %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
-            cycle, corr_dump.slot, corr_dump.role, corr_dump.generation, corr_dump.index,
-            corr_dump.periods, corr_dump.samples, corr_dump.degraded, corr_dump.early_i,
-            corr_dump.early_q, corr_dump.prompt_i, corr_dump.prompt_q, corr_dump.late_i,
-            corr_dump.late_q, corr_dump.slave_i, corr_dump.slave_q, corr_dump.carr_freq,
-            corr_dump.code_rate, corr_dump.rel_freq, corr_dump.sec_count, corr_dump.sec_sync,
-            corr_dump.full_periods);
+            "D %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+            cycle, corr_dump.slot, corr_dump.role, corr_dump.generation, corr_dump.restarted,
+            corr_dump.slave_restarted, corr_dump.index, corr_dump.periods, corr_dump.samples,
+            corr_dump.degraded, corr_dump.early_i, corr_dump.early_q, corr_dump.prompt_i,
+            corr_dump.prompt_q, corr_dump.late_i, corr_dump.late_q, corr_dump.slave_i,
+            corr_dump.slave_q, corr_dump.carr_freq, corr_dump.code_rate, corr_dump.rel_freq,
+            corr_dump.sec_count, corr_dump.sec_sync, corr_dump.full_periods);
       end
       if (dut.u_corr.update_valid && dut.u_corr.update_ready) begin
         $fwrite(log_handle, "U %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle,

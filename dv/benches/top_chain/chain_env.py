@@ -247,9 +247,9 @@ class ChainLog:
     updates: list = field(default_factory=list)
     line_count: int = 0
 
-    DUMP_FIELDS = ("cycle", "slot", "role", "generation", "index", "periods", "samples", "degraded",
-                   "early_i", "early_q", "prompt_i", "prompt_q", "late_i", "late_q", "slave_i", "slave_q",
-                   "carr_freq", "code_rate", "rel_freq", "sec_count", "sec_sync", "full_periods")
+    DUMP_FIELDS = ("cycle", "slot", "role", "generation", "restarted", "slave_restarted", "index", "periods",
+                   "samples", "degraded", "early_i", "early_q", "prompt_i", "prompt_q", "late_i", "late_q",
+                   "slave_i", "slave_q", "carr_freq", "code_rate", "rel_freq", "sec_count", "sec_sync", "full_periods")
     UPDATE_FIELDS = ("cycle", "frame_index", "slot", "generation", "apply_index", "carr_freq", "code_rate",
                      "rel_freq", "rel_phase_step", "epoch_adjust", "sec_adjust", "sec_sync", "full_periods")
     SIGNED = {"early_i", "early_q", "prompt_i", "prompt_q", "late_i", "late_q", "slave_i", "slave_q",
