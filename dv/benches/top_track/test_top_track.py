@@ -752,10 +752,13 @@ async def restart_mark_start(dut):
             errors.append(f"no slave record between the restart at {apply_index} and the dump at {first}")
         errors += marked_record_errors(decoded, pair.master, apply_index, first, lane.ROLE_MASTER)
         errors += marked_record_errors(decoded, pair.slave, apply_index, first, lane.ROLE_SLAVE)
+        partner_before = [record for record in decoded if record.slot == 1 and record.index < apply_index]
+        partner_valid = bool(partner_before) and partner_before[-1].valid
         partner = [record.index for record in decoded if record.slot == 1 and apply_index <= record.index < first
-                   + 3 * run.epoch_period and (record.slip or not record.valid)]
+                   + 3 * run.epoch_period and (record.slip or (partner_valid and not record.valid))]
         if partner:
-            errors.append(f"the partner L1 slave is flagged or invalid at epochs {partner}")
+            errors.append(f"the partner L1 slave is flagged, or invalid after being valid, at epochs {partner}")
+        lines.append(f"partner L1 slave valid before the restart {partner_valid}")
         band_slips = [item for item in events if item["kind"] == integ.EV_SLIP
                       and (item["detail"] & 0xF) == integ.CAUSE_BETWEEN_BAND]
         if band_slips:
