@@ -1471,13 +1471,17 @@ async def corr_restart_mark(dut):
     await bench.until_index(start + 2 * 520 + 40)
 
     # Restarts at an epoch sample, a master made SINGLE, a single paired with an OFF slot at its dump
-    restart_at = bench.index_now() + 150
+    written = bench.index_now()
+    restart_at = written + 150
     bench.restart(0, restart_at, single.carr_freq, rate)
     bench.commit(2, master, slave, pair=True, start=True, apply_index=restart_at)
     bench.commit(4, replace(master, role=lane.ROLE_SINGLE))
     bench.commit(6, replace(single, role=lane.ROLE_MASTER), stimulus.random_slave(rng, single), pair=True)
-    bench.arm_epoch(restart_at)
-    for epoch in range(restart_at + 200, restart_at + 3200, 310):
+
+    # Epochs at the restart sample, at the first dump after it and at slot 6's joining dump
+    pair_dump = epoch_samples(restart_at, 127, rate, 1)[0]
+    join_at = next(index for index in epoch_samples(start, 127, rate, 8) if index > written + 2)
+    for epoch in sorted({restart_at, pair_dump, join_at} | set(range(restart_at + 200, restart_at + 3200, 310))):
         bench.arm_epoch(epoch)
     await bench.until_index(restart_at + 1700)
     bench.commit(4, master, slave, pair=True)
@@ -1513,6 +1517,10 @@ async def corr_restart_mark(dut):
     at_restart = snapshot_of(bench, 0, restart_at)
     bench.expect(at_restart is not None and at_restart["restarted"] == 1,
                  f"slot 0 snapshot at its restart sample {restart_at}: {at_restart}")
+    for slot in (0, 2, 3):
+        at_dump = snapshot_of(bench, slot, pair_dump)
+        bench.expect(at_dump is not None and at_dump["restarted"] == 0,
+                     f"slot {slot} snapshot at its dump sample {pair_dump}: {at_dump}")
 
     # Idle slave while its master is SINGLE, marked into the first pair dump after the re-pair
     dumps = dumps_of(bench, 4)
@@ -1540,7 +1548,8 @@ async def corr_restart_mark(dut):
                   and lane.index_diff(s["index"], pairs[0]["index"]) < 0]
         bench.expect(all(s["restarted"] == 1 and s["role"] == lane.ROLE_SLAVE for s in joined),
                      f"slot 7 snapshots before its first pair dump {joined}")
-        at_dump = snapshot_of(bench, 7, singles[-1])
-        bench.expect(at_dump is None or (at_dump["role"] == lane.ROLE_OFF and at_dump["restarted"] == 0),
+        bench.expect(singles[-1] == join_at, f"slot 6 joined its slave at {singles[-1]}, not at {join_at}")
+        at_dump = snapshot_of(bench, 7, join_at)
+        bench.expect(at_dump is not None and at_dump["role"] == lane.ROLE_OFF and at_dump["restarted"] == 0,
                      f"slot 7 snapshot at the dump that initialized it {at_dump}")
     bench.report()
