@@ -678,8 +678,12 @@ def mark_finish(tb, run, events):
         by_epoch = {}
         for record in decoded:
             by_epoch.setdefault(record.index, []).append(record)
+        # An idle slave reports zeros for its code phase, so only a running slave is held to its master's
         for group in by_epoch.values():
-            errors += record_invariants(group, len(group), run.epoch_period)[0]
+            roles = {record.slot: record.role for record in group}
+            running = [record for record in group if record.role != lane.ROLE_SLAVE
+                       or roles.get(record.slot - 1) == lane.ROLE_MASTER]
+            errors += record_invariants(running, len(running), run.epoch_period)[0]
         return errors, decoded, model, log, last
     return finish
 
