@@ -639,6 +639,10 @@ async def relative_phase_long(dut):
 # Restart mark
 
 MARK_SETTLE = 50_000
+# Scenario lengths whose pairs are known to track at seed 1. The generator draws the geometry by
+# length, so the tests take these lengths and run for as long as they need.
+MARK_BAND_SAMPLES = 55_000 + int(1 / SLIP_PER_DUMP * PERIOD) + 12_000
+MARK_PAIR_SAMPLES = MARK_SETTLE + 2 * (3 * PERIOD + 4 * EPOCH_PERIOD + 12_000)
 
 
 def slave_config(pair):
@@ -715,9 +719,9 @@ def marked_record_errors(decoded, slot, low, high, role):
 @cocotb.test()
 async def restart_mark_start(dut):
     """A START commit to a tracking L5 master: records up to its next dump are not valid, the slave's slip."""
-    samples = MARK_SETTLE + 12_000
-    tb = await start_bench(dut, samples + 30_000, "restart_mark_start")
-    scenario = make_scenario("restart_mark_start", STRONG_CN0, samples + 4000)
+    settle = 57_000
+    tb = await start_bench(dut, settle + 12_000 + 30_000, "restart_mark_start")
+    scenario = make_scenario("restart_mark_start", STRONG_CN0, MARK_BAND_SAMPLES + 4000)
     await band_pairs(tb, scenario)
     thresholds = short_code_thresholds(dump_snr(STRONG_CN0))
     thresholds.band_tol = BAND_TOL_TIGHT
@@ -727,7 +731,7 @@ async def restart_mark_start(dut):
     finish = mark_finish(tb, run, events)
 
     # Restart at a code epoch with an epoch before the first dump after it
-    await tb.wait_until(run.start + MARK_SETTLE)
+    await tb.wait_until(run.lag + settle)
     events.extend(await tb.firmware.pop_events(limit=256))
     now = int(tb.dut.frame_index.value)
     candidates, rate = code_epochs(run, pair.band, now + 1000)
@@ -758,6 +762,8 @@ async def restart_mark_start(dut):
         errors += marked_record_errors(decoded, pair.slave, apply_index, first, lane.ROLE_SLAVE)
         partner_before = [record for record in decoded if record.slot == 1 and record.index < apply_index]
         partner_valid = bool(partner_before) and partner_before[-1].valid
+        if not partner_valid:
+            errors.append("the partner L1 slave was not valid before the restart")
         partner = [record.index for record in decoded if record.slot == 1 and apply_index <= record.index < first
                    + 3 * run.epoch_period and (record.slip or (partner_valid and not record.valid))]
         if partner:
@@ -793,7 +799,7 @@ async def repair_after(tb, run, pair, log, not_before, configs):
 async def restart_mark_slave_init(dut):
     """A slave turned OFF and re-paired, then a master made SINGLE and re-paired, both without START."""
     reseed_wait = 12_000
-    samples = MARK_SETTLE + 2 * (3 * PERIOD + 4 * EPOCH_PERIOD + reseed_wait)
+    samples = MARK_PAIR_SAMPLES
     tb = await start_bench(dut, samples + 30_000, "restart_mark_slave_init")
     scenario = make_scenario("restart_mark_slave_init", STRONG_CN0, samples + 4000)
     thresholds = short_code_thresholds(dump_snr(STRONG_CN0))
@@ -880,7 +886,7 @@ async def restart_mark_sixteen(dut):
     spacing = 100
     samples = MARK_SETTLE + 16 * spacing + 10_000
     tb = await start_bench(dut, samples + 30_000, "restart_mark_sixteen")
-    scenario = make_scenario("restart_mark_sixteen", STRONG_CN0, samples + 4000)
+    scenario = make_scenario("restart_mark_sixteen", STRONG_CN0, MARK_PAIR_SAMPLES + 4000)
     thresholds = short_code_thresholds(dump_snr(STRONG_CN0))
     run = await start_pairs(tb, scenario, [1], STRONG_CN0, thresholds, masters=[2])
     pair = run.pairs[0]
@@ -920,6 +926,9 @@ async def restart_mark_sixteen(dut):
              f"first dump after them {after[0]['index'] if after else None}, "
              f"generation {after[0]['generation'] if after else None}",
              f"master STATE changes {state_changes(events, pair.master)}"]
+    tracking = [change for change in state_changes(events, pair.master) if change[0] < applied[0]]
+    if not tracking or tracking[-1][2] != integ.CH_TRACK:
+        errors.append("the master was not in TRACK before the starts")
     if between:
         errors.append(f"the master dumped between the starts at {between}")
     if not after:
