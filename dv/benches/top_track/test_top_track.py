@@ -639,8 +639,8 @@ async def relative_phase_long(dut):
 # Restart mark
 
 MARK_SETTLE = 50_000
-# Scenario lengths whose pairs are known to track at seed 1. The generator draws the geometry by
-# length, so the tests take these lengths and run for as long as they need.
+# The band test takes the satellite and scenario length of band_check_slip, whose pairs both track
+# before sample 55,000, without its slip. The generator draws the geometry by length.
 MARK_BAND_SAMPLES = 55_000 + int(1 / SLIP_PER_DUMP * PERIOD) + 12_000
 MARK_PAIR_SAMPLES = MARK_SETTLE + 2 * (3 * PERIOD + 4 * EPOCH_PERIOD + 12_000)
 
@@ -721,7 +721,8 @@ async def restart_mark_start(dut):
     """A START commit to a tracking L5 master: records up to its next dump are not valid, the slave's slip."""
     settle = 57_000
     tb = await start_bench(dut, settle + 12_000 + 30_000, "restart_mark_start")
-    scenario = make_scenario("restart_mark_start", STRONG_CN0, MARK_BAND_SAMPLES + 4000)
+    scenario = make_scenario("restart_mark_start", STRONG_CN0, MARK_BAND_SAMPLES + 4000,
+                             seed=seed_of("band_check_slip", "restart_mark_start"))
     await band_pairs(tb, scenario)
     thresholds = short_code_thresholds(dump_snr(STRONG_CN0))
     thresholds.band_tol = BAND_TOL_TIGHT
