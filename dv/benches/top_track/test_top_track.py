@@ -669,7 +669,7 @@ def pair_dumps(log, master):
 
 
 def mark_finish(tb, run, events):
-    """Like finish_run, for a run whose slots change role: records are grouped by epoch index."""
+    """Like finish_run, for a run whose slots change role: records are taken an epoch at a time in ring order."""
     async def finish(until):
         await tb.wait_until(until)
         errors = await health(tb)
@@ -679,11 +679,17 @@ def mark_finish(tb, run, events):
         errors += model_errors + compare_records(found, model.records, last)
         errors += compare_events(events, model.events, last - 64)
         decoded = decode(found)
-        by_epoch = {}
+        groups = []
         for record in decoded:
-            by_epoch.setdefault(record.index, []).append(record)
+            if groups and groups[-1][0].index == record.index:
+                groups[-1].append(record)
+            else:
+                groups.append([record])
+        indices = [group[0].index for group in groups]
+        if len(set(indices)) != len(indices):
+            errors.append(f"the records of one epoch are not together in the ring: epochs {indices}")
         # An idle slave reports zeros for its code phase, so only a running slave is held to its master's
-        for group in by_epoch.values():
+        for group in groups:
             roles = {record.slot: record.role for record in group}
             running = [record for record in group if record.role != lane.ROLE_SLAVE
                        or roles.get(record.slot - 1) == lane.ROLE_MASTER]
