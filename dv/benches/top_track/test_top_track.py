@@ -10,7 +10,7 @@ from bk_model import loop as lm
 from chain_env import compare_records, hz_word, record_invariants, reg, report
 from track_env import (CN0_BLOCKAGE_RUN, EPOCH_PERIOD, MEAS_BASE, NAV_BASE, PERIOD,
                        SAMPLE_RATE, compare_events, default_thresholds, decode, health, make_scenario,
-                       model_check, nav_symbols, nav_words, ring_records, short_code_thresholds,
+                       model_check, nav_symbols, nav_words, ring_records, seed_of, short_code_thresholds,
                        start_bench, start_pairs, state_changes)
 
 STRONG_CN0 = 65.0
