@@ -43,6 +43,10 @@ module bk_acqq_build
   localparam logic [BIN_W-1:0] BINS_MAX = BIN_W'(MAX_BINS);
   localparam logic [16:0] CAPTURE_MAX = 17'(CAPTURE_SAMPLES);
   localparam int unsigned SPAN_W = LENGTH_W + 1;
+  localparam int unsigned SUM_W = 32;
+  localparam int unsigned SUM_LOW_W = SUM_W / 2;
+  localparam int unsigned TRIAL_LOW_W = 17;
+  localparam int unsigned TRIAL_HIGH_W = REMAINDER_W - TRIAL_LOW_W;
 
   typedef enum logic [3:0] {
     BUILD_IDLE     = 4'd0,
@@ -68,6 +72,7 @@ module bk_acqq_build
   logic [CODE_RATE_W-1:0] divisor;
   logic [16:0] hyp_end;
   logic [SPAN_W-1:0] span;
+  logic first_term;
 
   // Zero counts are taken as one, and bins are capped at the result file's size
   function automatic acq_job_t effective(input acq_job_t raw);
@@ -100,7 +105,7 @@ module bk_acqq_build
     return result;
   endfunction
 
-  // Reacquisition job before its period and centre are known
+  // Reacquisition job before its rate, period and centre are known
   // Only the code and stream settings of the kept config are read.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic acq_job_t assemble(
@@ -117,7 +122,7 @@ module bk_acqq_build
     result.code_length    = kept.code_length;
     result.lfsr1_init     = kept.lfsr1_init;
     result.lfsr2_init     = kept.lfsr2_init;
-    result.code_rate      = (rate << 2) + rate;
+    result.code_rate      = rate;
     result.center_freq    = freq;
     result.capture_freq   = freq;
     result.hyp_start      = '0;
@@ -139,6 +144,20 @@ module bk_acqq_build
       end
     end
     return lane;
+  endfunction
+
+  // Carry-select sum: both upper halves are formed beside the lower one, which then picks. The
+  // 32-bit ripple sum of synthesis took nearly the whole period.
+  function automatic logic [SUM_W-1:0] sum_select(input logic [SUM_W-1:0] a,
+                                                  input logic [SUM_W-1:0] b, input logic carry);
+    logic [SUM_LOW_W:0] low;
+    logic [SUM_W-SUM_LOW_W-1:0] high;
+    logic [SUM_W-SUM_LOW_W-1:0] high_carry;
+    low = (SUM_LOW_W + 1)'(a[SUM_LOW_W-1:0]) + (SUM_LOW_W + 1)'(b[SUM_LOW_W-1:0]) +
+        (SUM_LOW_W + 1)'(carry);
+    high = a[SUM_W-1:SUM_LOW_W] + b[SUM_W-1:SUM_LOW_W];
+    high_carry = a[SUM_W-1:SUM_LOW_W] + b[SUM_W-1:SUM_LOW_W] + 1'b1;
+    return {low[SUM_LOW_W] ? high_carry : high, low[SUM_LOW_W-1:0]};
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -192,16 +211,30 @@ module bk_acqq_build
   // first, so a whole period that needs more than 16 bits clamps.
   logic overflow;
   logic [REMAINDER_W-1:0] shifted;
-  logic [REMAINDER_W:0] difference;
+  logic [TRIAL_LOW_W:0] difference_low;
+  logic [TRIAL_HIGH_W:0] difference_high;
+  logic [TRIAL_HIGH_W:0] difference_high_borrow;
+  logic [TRIAL_HIGH_W:0] trial_high;
+  logic [REMAINDER_W-1:0] trial;
+  logic below;
 
   assign shifted = {remainder[REMAINDER_W-2:0], 1'b1};
   assign quotient_whole = quotient[QUOTIENT_W-1:PERIOD_FRACTION_W];
 
-  // The trial subtraction of a step is registered and its borrow picks the new remainder in the
-  // next cycle. Subtract and select in one cycle missed the clock at the slow corner.
+  // The trial subtraction of a step is registered as a carry select, the low half with its borrow
+  // and the high half for either borrow, and the next cycle picks the high half and then the new
+  // remainder. The whole 33-bit subtraction in one cycle missed the clock at the slow corner.
   always_ff @(posedge clk) begin
-    difference <= {1'b0, shifted} - {2'b0, divisor};
+    difference_low <= {1'b0, shifted[TRIAL_LOW_W-1:0]} - {1'b0, divisor[TRIAL_LOW_W-1:0]};
+    difference_high <= {1'b0, shifted[REMAINDER_W-1:TRIAL_LOW_W]} -
+        (TRIAL_HIGH_W + 1)'(divisor[CODE_RATE_W-1:TRIAL_LOW_W]);
+    difference_high_borrow <= {1'b0, shifted[REMAINDER_W-1:TRIAL_LOW_W]} -
+        (TRIAL_HIGH_W + 1)'(divisor[CODE_RATE_W-1:TRIAL_LOW_W]) - 1'b1;
   end
+
+  assign trial_high = difference_low[TRIAL_LOW_W] ? difference_high_borrow : difference_high;
+  assign trial = {trial_high[TRIAL_HIGH_W-1:0], difference_low[TRIAL_LOW_W-1:0]};
+  assign below = trial_high[TRIAL_HIGH_W];
 
   always_ff @(posedge clk) begin
     case (state)
@@ -215,13 +248,21 @@ module bk_acqq_build
           period_excess <= '0;
         end
       end
+      // A reacquisition job's rate, five times the slot's, is formed here to keep the add off the
+      // request read
       BUILD_LOAD: begin
-        divisor       <= job.code_rate;
+        if (reacq) begin
+          job.code_rate <= sum_select(job.code_rate << 2, job.code_rate, 1'b0);
+          divisor       <= sum_select(job.code_rate << 2, job.code_rate, 1'b0);
+        end else begin
+          divisor <= job.code_rate;
+        end
         remainder     <= REMAINDER_W'({job.code_length - 1'b1, 16'hFFFF});
         quotient      <= '0;
         divide_step   <= 5'(DIVIDE_STEPS);
         divide_select <= 1'b0;
         count         <= job.coherent;
+        first_term    <= 1'b1;
       end
       BUILD_CHECK: begin
         overflow <= job.code_length == '0 || divisor == '0 || remainder >= REMAINDER_W'(divisor);
@@ -232,8 +273,8 @@ module bk_acqq_build
         end
         if (divide_step != '0 && divide_select) begin
           divide_step <= divide_step - 1'b1;
-          if (!difference[REMAINDER_W]) begin
-            remainder <= difference[REMAINDER_W-1:0];
+          if (!below) begin
+            remainder <= trial;
             quotient  <= {quotient[QUOTIENT_W-2:0], 1'b1};
           end else begin
             remainder <= shifted;
@@ -257,20 +298,26 @@ module bk_acqq_build
       end
       BUILD_CENTER: begin
         if (count != '0) begin
-          job.center_freq <= job.center_freq - job.bin_step;
+          job.center_freq <= sum_select(job.center_freq, ~job.bin_step, 1'b1);
           count           <= count - 1'b1;
         end else begin
-          count <= job.coherent;
+          count      <= job.coherent;
+          first_term <= 1'b1;
         end
       end
+
+      // Each length starts from its first term, flagged when the count is loaded
       BUILD_COHERENT: begin
-        coherent_length <= (count == job.coherent ? '0 : coherent_length) +
-            LENGTH_W'(job.period_samples);
+        coherent_length <= sum_select(
+            first_term ? '0 : coherent_length, LENGTH_W'(job.period_samples), 1'b0
+        );
         count <= count == 8'd1 ? job.noncoherent : count - 1'b1;
+        first_term <= count == 8'd1;
       end
       BUILD_TOTAL: begin
-        total_length <= (count == job.noncoherent ? '0 : total_length) + coherent_length;
+        total_length <= sum_select(first_term ? '0 : total_length, coherent_length, 1'b0);
         count        <= count - 1'b1;
+        first_term   <= 1'b0;
         hyp_end      <= 17'(job.hyp_start) + 17'(job.hyp_count) - 17'd1;
       end
       BUILD_SPAN: begin
