@@ -633,25 +633,41 @@ module bk_loop
     end
   end
 
-  // Result
+  // Result, a registered copy of the head entry
+  //
+  // The copy is loaded every cycle from the context that is at the head in the next cycle, so the
+  // port is driven from flops. The code rate that the final step writes reaches the context a cycle
+  // after the context is marked done, so the copy takes it from the filter directly.
+  logic      [CTX_W-1:0] head_next;
+  loop_out_t             head_entry;
+
+  assign head_next = pop ? ctx_head + 1'b1 : ctx_head;
+
   always_comb begin
-    out                = '0;
-    out.slot           = ctx_slot[ctx_head];
-    out.role           = ctx_role[ctx_head];
-    out.generation     = ctx_generation[ctx_head];
-    out.index          = ctx_index[ctx_head];
-    out.carr_disc      = ctx_carr_disc[ctx_head];
-    out.freq_disc      = ctx_freq_disc[ctx_head];
-    out.code_disc      = ctx_code_disc[ctx_head];
-    out.rel_disc       = ctx_rel_disc[ctx_head];
-    out.prompt_mag     = ctx_prompt_mag[ctx_head];
-    out.slave_mag      = ctx_slave_mag[ctx_head];
-    out.carr_freq      = ctx_carr_freq[ctx_head];
-    out.code_rate      = ctx_code_rate[ctx_head];
-    out.rel_freq       = ctx_rel_freq[ctx_head];
-    out.rel_phase_step = ctx_rel_step[ctx_head];
-    out.prompt_angle   = ctx_angle[ctx_head];
-    out.state_error    = ctx_state_error[ctx_head];
+    head_entry                = '0;
+    head_entry.slot           = ctx_slot[head_next];
+    head_entry.role           = ctx_role[head_next];
+    head_entry.generation     = ctx_generation[head_next];
+    head_entry.index          = ctx_index[head_next];
+    head_entry.carr_disc      = ctx_carr_disc[head_next];
+    head_entry.freq_disc      = ctx_freq_disc[head_next];
+    head_entry.code_disc      = ctx_code_disc[head_next];
+    head_entry.rel_disc       = ctx_rel_disc[head_next];
+    head_entry.prompt_mag     = ctx_prompt_mag[head_next];
+    head_entry.slave_mag      = ctx_slave_mag[head_next];
+    head_entry.carr_freq      = ctx_carr_freq[head_next];
+    head_entry.code_rate      = ctx_code_rate[head_next];
+    head_entry.rel_freq       = ctx_rel_freq[head_next];
+    head_entry.rel_phase_step = ctx_rel_step[head_next];
+    head_entry.prompt_angle   = ctx_angle[head_next];
+    head_entry.state_error    = ctx_state_error[head_next];
+    if (pipe_valid[STEP_FINAL] && final_ctx == head_next && ctx_mode[final_ctx] != LOOP_COAST) begin
+      head_entry.code_rate = rate_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out <= head_entry;
   end
 
 `ifndef SYNTHESIS
