@@ -64,8 +64,7 @@ module bk_cordic
   logic        [  Z_W-1:0] stage_z     [STAGES];
   logic                    stage_down  [STAGES];
 
-  // Sum with a carry in, as two halves with the upper one chosen by the lower carry. The split keeps
-  // the iteration's add short behind the high fan-out of the sign of y.
+  // Sum with a carry in, as two halves with the upper one chosen by the lower carry
   localparam int unsigned HALF_W = XY_W / 2;
 
   function automatic logic [XY_W-1:0] select_add(input logic [XY_W-1:0] a, input logic [XY_W-1:0] b,
@@ -115,10 +114,10 @@ module bk_cordic
     logic signed [XY_W-1:0] shifted_y;
     logic                   round_x;
     logic                   round_y;
-    logic signed [XY_W-1:0] x_operand;
-    logic signed [XY_W-1:0] y_operand;
-    logic                   x_carry;
-    logic                   y_carry;
+    logic signed [XY_W-1:0] x_plus;
+    logic signed [XY_W-1:0] x_minus;
+    logic signed [XY_W-1:0] y_plus;
+    logic signed [XY_W-1:0] y_minus;
     logic signed [XY_W-1:0] next_x;
     logic signed [XY_W-1:0] next_y;
     logic        [ Z_W-1:0] next_z;
@@ -146,13 +145,15 @@ module bk_cordic
       assign round_y = stage_y[i][i-1];
     end
 
-    // The rounding bit goes in as the carry, so that each update is a single add
-    assign x_operand = y_negative ? ~shifted_y : shifted_y;
-    assign x_carry   = y_negative ? !round_y : round_y;
-    assign y_operand = y_negative ? shifted_x : ~shifted_x;
-    assign y_carry   = y_negative ? round_x : !round_x;
-    assign next_x    = stage_linear[i] ? stage_x[i] : select_add(stage_x[i], x_operand, x_carry);
-    assign next_y    = select_add(stage_y[i], y_operand, y_carry);
+    // The rounding bit goes in as the carry, so that each update is a single add. Both directions
+    // are summed and the sign of y picks one afterwards, because its fan-out of 40 in front of the
+    // adders missed the clock.
+    assign x_plus  = select_add(stage_x[i], shifted_y, round_y);
+    assign x_minus = select_add(stage_x[i], ~shifted_y, !round_y);
+    assign y_plus  = select_add(stage_y[i], shifted_x, round_x);
+    assign y_minus = select_add(stage_y[i], ~shifted_x, !round_x);
+    assign next_x  = stage_linear[i] ? stage_x[i] : y_negative ? x_minus : x_plus;
+    assign next_y  = y_negative ? y_plus : y_minus;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
