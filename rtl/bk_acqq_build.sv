@@ -306,19 +306,22 @@ module bk_acqq_build
         end
       end
 
-      // Each length starts from its first term, flagged when the count is loaded
+      // Each length starts at its first term, flagged when the count is loaded, and the flag picks
+      // after the add
       BUILD_COHERENT: begin
-        coherent_length <= sum_select(
-            first_term ? '0 : coherent_length, LENGTH_W'(job.period_samples), 1'b0
+        coherent_length <= first_term ? LENGTH_W'(job.period_samples) : sum_select(
+            coherent_length, LENGTH_W'(job.period_samples), 1'b0
         );
         count <= count == 8'd1 ? job.noncoherent : count - 1'b1;
         first_term <= count == 8'd1;
       end
       BUILD_TOTAL: begin
-        total_length <= sum_select(first_term ? '0 : total_length, coherent_length, 1'b0);
-        count        <= count - 1'b1;
-        first_term   <= 1'b0;
-        hyp_end      <= 17'(job.hyp_start) + 17'(job.hyp_count) - 17'd1;
+        total_length <= first_term ? coherent_length : sum_select(
+            total_length, coherent_length, 1'b0
+        );
+        count <= count - 1'b1;
+        first_term <= 1'b0;
+        hyp_end <= 17'(job.hyp_start) + 17'(job.hyp_count) - 17'd1;
       end
       BUILD_SPAN: begin
         span   <= SPAN_W'({hyp_end, 1'b0}) + SPAN_W'(total_length);
