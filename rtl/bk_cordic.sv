@@ -114,10 +114,6 @@ module bk_cordic
     logic signed [XY_W-1:0] shifted_y;
     logic                   round_x;
     logic                   round_y;
-    logic signed [XY_W-1:0] x_plus;
-    logic signed [XY_W-1:0] x_minus;
-    logic signed [XY_W-1:0] y_plus;
-    logic signed [XY_W-1:0] y_minus;
     logic signed [XY_W-1:0] next_x;
     logic signed [XY_W-1:0] next_y;
     logic        [ Z_W-1:0] next_z;
@@ -145,15 +141,28 @@ module bk_cordic
       assign round_y = stage_y[i][i-1];
     end
 
-    // The rounding bit goes in as the carry, so that each update is a single add. Both directions
-    // are summed and the sign of y picks one afterwards, because its fan-out of 40 in front of the
-    // adders missed the clock.
-    assign x_plus  = select_add(stage_x[i], shifted_y, round_y);
-    assign x_minus = select_add(stage_x[i], ~shifted_y, !round_y);
-    assign y_plus  = select_add(stage_y[i], shifted_x, round_x);
-    assign y_minus = select_add(stage_y[i], ~shifted_x, !round_x);
-    assign next_x  = stage_linear[i] ? stage_x[i] : y_negative ? x_minus : x_plus;
-    assign next_y  = y_negative ? y_plus : y_minus;
+    // The rounding bit goes in as the carry, so that each update is a single add
+    if (i == 0) begin : g_operand_select
+      assign next_x = stage_linear[i] ? stage_x[i] : select_add(
+          stage_x[i], y_negative ? ~shifted_y : shifted_y, y_negative
+      );
+      assign next_y = select_add(stage_y[i], y_negative ? shifted_x : ~shifted_x, !y_negative);
+    end else begin : g_direction_select
+      // Both directions are summed and the sign of y picks one afterwards, because its fan-out of
+      // 40 in front of the adders missed the clock. The first iteration keeps the select in front,
+      // where x + y and y + x are one sum and synthesis made a single ripple add of the pair.
+      logic signed [XY_W-1:0] x_plus;
+      logic signed [XY_W-1:0] x_minus;
+      logic signed [XY_W-1:0] y_plus;
+      logic signed [XY_W-1:0] y_minus;
+
+      assign x_plus  = select_add(stage_x[i], shifted_y, round_y);
+      assign x_minus = select_add(stage_x[i], ~shifted_y, !round_y);
+      assign y_plus  = select_add(stage_y[i], shifted_x, round_x);
+      assign y_minus = select_add(stage_y[i], ~shifted_x, !round_x);
+      assign next_x  = stage_linear[i] ? stage_x[i] : y_negative ? x_minus : x_plus;
+      assign next_y  = y_negative ? y_plus : y_minus;
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
