@@ -38,7 +38,7 @@ module bk_corr_check
   bk_slot_cfg_t config_read;
   update_entry_t update_read;
   restart_entry_t restart_read;
-  logic [CONFIG_W-1:0] own_shadow_rdata;
+  bk_slot_cfg_t own_shadow_read;
   logic [LOW_W:0] update_low;
   logic [LOW_W:0] restart_low;
   logic active1;
@@ -47,7 +47,8 @@ module bk_corr_check
   assign config_read = config_rdata[CONFIG_W-2:0];
   assign update_read = update_rdata[UPDATE_W-2:0];
   assign restart_read = restart_rdata[RESTART_W-2:0];
-  assign own_shadow_rdata = r1_offset[0] ? shadow_odd_rdata : shadow_even_rdata;
+  assign own_shadow_read = r1_offset[0] ? shadow_odd_rdata[CONFIG_W-2:0] :
+      shadow_even_rdata[CONFIG_W-2:0];
   assign update_low = {1'b0, r1_index[LOW_W-1:0]} - {1'b0, update_read.apply_index[LOW_W-1:0]};
   assign restart_low = {1'b0, r1_index[LOW_W-1:0]} - {1'b0, restart_read.apply_index[LOW_W-1:0]};
   assign active1 = r1_flags.role != ROLE_OFF;
@@ -64,7 +65,7 @@ module bk_corr_check
     checked.next_role = r1_next_role;
     checked.state = state_read;
     checked.active = config_read;
-    checked.own_shadow = own_shadow_rdata[CONFIG_W-2:0];
+    checked.own_shadow = own_shadow_read;
     checked.pair_shadow = shadow_odd_rdata[CONFIG_W-2:0];
     checked.update = update_read;
     checked.restart = restart_read;
@@ -72,7 +73,9 @@ module bk_corr_check
     checked.config_bad = r1_valid && active1 && ^config_rdata;
     checked.update_bad = r1_valid && r1_flags.update_pending && ^update_rdata;
     checked.restart_bad = r1_valid && r1_flags.restart_pending && ^restart_rdata;
-    checked.own_shadow_bad = ^own_shadow_rdata;
+    // The parity of both shadow words is formed before the pick, to keep the wide fan-out of the
+    // offset bit out of the parity tree
+    checked.own_shadow_bad = r1_offset[0] ? ^shadow_odd_rdata : ^shadow_even_rdata;
     checked.pair_shadow_bad = ^shadow_odd_rdata;
     checked.update_current = update_read.generation == r1_flags.generation;
   end
