@@ -50,6 +50,8 @@ module bk_lock_part
 
   localparam int unsigned STAGES = 13;
   localparam int unsigned LEVEL_W = LOG_W + 4;
+  localparam int unsigned LEVEL_TABLE_W = LOG_W - 5;
+  localparam int unsigned LEVEL_UPPER_W = LEVEL_W - LEVEL_TABLE_W;
   localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
   localparam logic signed [15:0] SOFT_MAX = 16'sd127;
   localparam int unsigned CN0_OFFSET = 17443;
@@ -90,6 +92,14 @@ module bk_lock_part
     row_t row;
   } stored_row_t;
 
+  // Power level in parts: the table part of the sum with its carry, and the upper part for either
+  // carry
+  typedef struct packed {
+    logic [LEVEL_TABLE_W:0]   lower;
+    logic [LEVEL_UPPER_W-1:0] upper;
+    logic [LEVEL_UPPER_W-1:0] upper_carry;
+  } level_parts_t;
+
   // Everything a part carries down the pipeline
   typedef struct packed {
     bk_lock_part_t in;
@@ -111,8 +121,8 @@ module bk_lock_part
     logic [31:0] below;
     logic [4:0] lead_below;
     logic [4:0] lead_old_n;
-    logic [LEVEL_W-1:0] drop_level;
-    logic [LEVEL_W-1:0] ok_level;
+    level_parts_t drop_level;
+    level_parts_t ok_level;
     logic power_test;
     logic [3:0] start_shift;
     logic power_drop;
@@ -251,24 +261,27 @@ module bk_lock_part
 
   // A power level: the log of the deviation plus a threshold. The table part of the log arrives
   // late, behind the shift by the leading one, so the upper part of the sum is formed for both
-  // carries from the leading one and the threshold alone, and the low carry picks one.
-  function automatic logic [LEVEL_W-1:0] level_sum(input logic [31:0] x, input logic [4:0] p,
-                                                   input logic [15:0] offset);
-    localparam int unsigned TABLE_W = LOG_W - 5;
-    localparam int unsigned UPPER_W = LEVEL_W - TABLE_W;
-    logic [TABLE_W-1:0] log_lower;
+  // carries from the leading one and the threshold alone. The parts are registered and the low
+  // carry picks in the next stage, because the pick in the same stage still missed the clock.
+  function automatic level_parts_t level_sum(input logic [31:0] x, input logic [4:0] p,
+                                             input logic [15:0] offset);
+    level_parts_t parts;
+    logic [LEVEL_TABLE_W-1:0] log_lower;
     logic [LEVEL_W-1:0] wide_offset;
-    logic [UPPER_W-1:0] log_upper;
-    logic [UPPER_W-1:0] upper;
-    logic [UPPER_W-1:0] upper_carry;
-    logic [  TABLE_W:0] lower;
-    log_lower = TABLE_W'(log2_finish(x, p));
+    logic [LEVEL_UPPER_W-1:0] log_upper;
+    log_lower = LEVEL_TABLE_W'(log2_finish(x, p));
     wide_offset = LEVEL_W'(offset);
-    log_upper = UPPER_W'(x == '0 ? 5'd0 : p);
-    upper = log_upper + wide_offset[LEVEL_W-1:TABLE_W];
-    upper_carry = log_upper + wide_offset[LEVEL_W-1:TABLE_W] + 1'b1;
-    lower = {1'b0, log_lower} + {1'b0, wide_offset[TABLE_W-1:0]};
-    return {lower[TABLE_W] ? upper_carry : upper, lower[TABLE_W-1:0]};
+    log_upper = LEVEL_UPPER_W'(x == '0 ? 5'd0 : p);
+    parts.upper = log_upper + wide_offset[LEVEL_W-1:LEVEL_TABLE_W];
+    parts.upper_carry = log_upper + wide_offset[LEVEL_W-1:LEVEL_TABLE_W] + 1'b1;
+    parts.lower = {1'b0, log_lower} + {1'b0, wide_offset[LEVEL_TABLE_W-1:0]};
+    return parts;
+  endfunction
+
+  function automatic logic [LEVEL_W-1:0] level_pick(input level_parts_t parts);
+    return {
+      parts.lower[LEVEL_TABLE_W] ? parts.upper_carry : parts.upper, parts.lower[LEVEL_TABLE_W-1:0]
+    };
   endfunction
 
   // Discriminator index, PLI and the signs
@@ -343,8 +356,8 @@ module bk_lock_part
     logic [32:0] magnitude;
     w = stage[3];
     log_below = LEVEL_W'(log2_finish(w.below, w.lead_below));
-    w.power_drop = w.power_test && log_below > w.drop_level;
-    w.power_ok = !w.power_test || log_below <= w.ok_level;
+    w.power_drop = w.power_test && log_below > level_pick(w.drop_level);
+    w.power_ok = !w.power_test || log_below <= level_pick(w.ok_level);
     w.frozen = w.in.degraded || w.in.head_state == CH_DEGRADED || w.in.head_state == CH_LOST ||
         w.power_drop;
     magnitude = w.mag_diff < 0 ? unsigned'(-w.mag_diff) : unsigned'(w.mag_diff);
