@@ -331,13 +331,26 @@ Reacquisition jobs
 ~~~~~~~~~~~~~~~~~~
 
 bk_acqq keeps one request bit per slot, so requests cannot overflow. A request
-from bk_integ is always taken and sets the slot's bit, unless a restart of the
-slot (a commit with ``start`` to the slot or its pair, or a handoff restart) was
-taken in the same cycle or in the five cycles before. Such a request is
-dropped, because bk_integ read the slot's generation too early to see that
-restart, and the restart answers the loss (see the integrity specification,
-Reacquisition). A second request for a slot whose bit is already set merges
-with it.
+from bk_integ is always taken. It carries the generation that bk_integ read for
+the slot, and it sets the slot's bit only if that generation equals the slot's
+present generation as bk_acqq knows it. Otherwise it is dropped, because a
+restart was written after bk_integ read the generation, and that restart
+answers the loss (see the integrity specification, Reacquisition). A second
+request for a slot whose bit is already set merges with it.
+
+bk_acqq keeps its own copy of every slot's generation, 4 bits a slot, cleared
+by reset as bk_corr's are. Each restart notice from bk_corr
+(``restart_written_valid``) writes ``restart_written_generation`` into the copy
+of ``restart_written_slot``. The present generation in a cycle is the notice's
+generation when a notice for the request's slot arrives in that cycle, and the
+copy otherwise, so it equals bk_corr's current generation of the slot in that
+cycle. bk_corr's generation counts every restart taken two cycles or more
+before, and a restart notice that arrives after the request clears the bit
+again, so every restart taken after bk_integ's read either drops the request
+or clears it. For example, with bk_integ's read in cycle 96 of a request taken
+in cycle 100, a handoff taken in cycle 97 (notice in 99) or 98 (notice in 100)
+drops the request, and one taken in 99 or later clears it with its notice in
+101 or later.
 
 A reacquisition job is built from the request, from the slot's configuration
 as last committed, and from ``reacq_settings``. bk_acqq keeps its own copy of
@@ -468,17 +481,33 @@ the cycle of F, which is under 5 samples at 28 cycles a sample, well inside the
 1,024-sample lead. The restart's generation field is 0, because bk_corr
 supplies it.
 
-A handoff is cancelled by any commit or restart to the target slot taken
-after the job was queued and before bk_acqq offers its restart. bk_corr takes
-no commit while a restart is offered, so nothing can slip in between. For a
-software job, queued means the cycle its push was taken. For a reacquisition job it is
-the cycle the request was taken, and a later merged request queues it again.
-A commit with ``pair`` set touches ``slot`` and ``slot + 1``, a commit with
-``start`` set is also a restart, and a handoff restart of another job counts
-too. A commit or restart in the same cycle as the push or request does not
-cancel. A cancelled job still runs and reports. A restart to a slot also
-clears the slot's request bit (the slot was restarted, so it is no longer
-waiting for reacquisition).
+bk_acqq sees what bk_corr has written through two notices, both straight from
+bk_corr's registers. A commit notice (``commit_taken`` with ``commit``)
+arrives in the cycle the commit is written, one cycle after bk_corr took it. A
+restart notice (``restart_written_valid`` with its slot, pair flag and
+generation) arrives in the cycle after a restart is written, for a commit with
+``start`` and for a handoff alike. A handoff is cancelled by any notice that
+touches the target slot after the job was queued and up to the cycle in which
+bk_acqq decides whether the handoff stands. For a software job, queued means
+the cycle its push was taken. For a reacquisition job it is the cycle the
+request was taken, and a later merged request queues it again. A commit with
+``pair`` set touches ``slot`` and ``slot + 1``, and a restart notice with
+``restart_written_pair`` set touches both too. A notice in the same cycle as
+the push or request does not cancel. A cancelled job still runs and reports.
+A restart notice for a slot also clears the slot's request bit (the slot was
+restarted, so it is no longer waiting for reacquisition).
+
+The decision takes one cycle D, the cycle after the handoff words are ready.
+In D bk_acqq raises ``restart_hold`` and looks at its cancel bit and at the
+notices of D, all of them registers, and either offers the restart from
+D + 1 or goes on to the cancel event. ``restart_hold`` stays high until the
+restart is taken, and bk_corr takes no commit while it is high. A commit taken
+by bk_corr in D - 1 or earlier is therefore seen by the decision, and one
+offered later is taken only after the restart, so its notice comes after the
+handoff is done and touches nothing. The interface specification, Where
+requests meet, gives the outcome for a commit offered in each cycle from D - 4
+to D + 4. A handoff restart notice of the job itself arrives after the job
+has handed off and does not touch it.
 
 A failed reacquisition job, or one whose handoff was cancelled, leaves the
 request bit clear. bk_integ asks again after ``REACQ_DELAY`` samples while the
@@ -670,49 +699,56 @@ Parameters ``CFG``, ``acq_job_t``, ``acq_bin_t``, ``commit_t``
 ``reacq_t`` (``bk_pkg::bk_reacq_t``), ``event_t`` (``bk_pkg::bk_event_t``)
 and ``record_t`` (``bk_pkg::bk_record_t``).
 
-==========================  ===  ===============  ====================================================
-Port                        Dir  Width or type    Meaning
-==========================  ===  ===============  ====================================================
-``clk``, ``rst_n``          in   1                core clock and reset
-``sample_index``            in   48               current sample index
-``job_valid``               in   1                software push, valid/ready
-``job_ready``               out  1                the FIFO holds fewer than 8 jobs
-``job``                     in   ``acq_job_t``    the pushed job
-``job_queue_level``         out  4                jobs in the FIFO, 0 to 8
-``job_queue_full``          out  1                level is 8
-``acq_busy``                out  1                a job runs, from its start to its record
-``capture_valid``           out  1                ``ACQ_STATUS.CAPTURE_VALID``
-``capture_reacq``           out  1                the last capture was made by reacquisition
-``capture_stream``          out  2                its stream
-``reacq_valid``             in   1                request from bk_integ, valid/ready
-``reacq_ready``             out  1                high except in and just after reset
-``reacq``                   in   ``reacq_t``      slot, index, carrier and code words
-``lost_map``                in   ``SLOTS``        LOST masters and singles
-``reacq_settings``          in   ``acq_job_t``    bins, step, integration, shift, threshold, ratio
-                                                  of reacquisition jobs
-``commit_taken``            in   1                bk_corr took ``commit`` this cycle
-``commit``                  in   ``commit_t``     that commit
-``restart_valid``           out  1                handoff, valid/ready
-``restart_ready``           in   1
-``restart``                 out  ``restart_t``    slot, apply index, carrier and code words
-``event_valid``             out  1                event, valid/ready
-``event_ready``             in   1
-``event_out``               out  ``event_t``
-``record_valid``            out  1                result record, valid/ready
-``record_ready``            in   1
-``record``                  out  ``record_t``
-``acq_done``                out  1                pulse with each new record
-``job_count``               out  32
-``handoff_count``           out  32
-``cancel_count``            out  32
-``capture_req_*``           out                   to bk_snap (``capture_req_ready`` in)
-``capture_done``            in   1                from bk_snap
-``capture_index``           in   48               from bk_snap
-``search_*``                out                   to bk_acq (``search_ready`` in)
-``bin_valid``               in   1                from bk_acq
-``bin_last``                in   1
-``bin_result``              in   ``acq_bin_t``
-==========================  ===  ===============  ====================================================
+================================  ===  ===============  ====================================================
+Port                              Dir  Width or type    Meaning
+================================  ===  ===============  ====================================================
+``clk``, ``rst_n``                in   1                core clock and reset
+``sample_index``                  in   48               current sample index
+``job_valid``                     in   1                software push, valid/ready
+``job_ready``                     out  1                the FIFO holds fewer than 8 jobs
+``job``                           in   ``acq_job_t``    the pushed job
+``job_queue_level``               out  4                jobs in the FIFO, 0 to 8
+``job_queue_full``                out  1                level is 8
+``acq_busy``                      out  1                a job runs, from its start to its record
+``capture_valid``                 out  1                ``ACQ_STATUS.CAPTURE_VALID``
+``capture_reacq``                 out  1                the last capture was made by reacquisition
+``capture_stream``                out  2                its stream
+``reacq_valid``                   in   1                request from bk_integ, valid/ready
+``reacq_ready``                   out  1                high except in and just after reset
+``reacq``                         in   ``reacq_t``      slot, index, carrier and code words, generation
+``lost_map``                      in   ``SLOTS``        LOST masters and singles
+``reacq_settings``                in   ``acq_job_t``    bins, step, integration, shift, threshold, ratio
+                                                        of reacquisition jobs
+``commit_taken``                  in   1                bk_corr ``commit_written_valid``, a commit written
+                                                        this cycle
+``commit``                        in   ``commit_t``     bk_corr ``commit_written``, that commit
+``restart_written_valid``         in   1                from bk_corr, a restart was written last cycle
+``restart_written_slot``          in   7                its slot
+``restart_written_pair``          in   1                it came from a pair commit
+``restart_written_generation``    in   4                the slot's generation after it
+``restart_valid``                 out  1                handoff, valid/ready
+``restart_ready``                 in   1
+``restart``                       out  ``restart_t``    slot, apply index, carrier and code words
+``restart_hold``                  out  1                to bk_corr, from the handoff decision until the
+                                                        restart is taken
+``event_valid``                   out  1                event, valid/ready
+``event_ready``                   in   1
+``event_out``                     out  ``event_t``
+``record_valid``                  out  1                result record, valid/ready
+``record_ready``                  in   1
+``record``                        out  ``record_t``
+``acq_done``                      out  1                pulse with each new record
+``job_count``                     out  32
+``handoff_count``                 out  32
+``cancel_count``                  out  32
+``capture_req_*``                 out                   to bk_snap (``capture_req_ready`` in)
+``capture_done``                  in   1                from bk_snap
+``capture_index``                 in   48               from bk_snap
+``search_*``                      out                   to bk_acq (``search_ready`` in)
+``bin_valid``                     in   1                from bk_acq
+``bin_last``                      in   1
+``bin_result``                    in   ``acq_bin_t``
+================================  ===  ===============  ====================================================
 
 Where requests meet
 -------------------
@@ -724,10 +760,13 @@ Push while the FIFO holds 8, a job leaving in that cycle   not taken (``job_read
 Reacquisition and software jobs both waiting               they start alternately, reacquisition first
                                                            after reset
 Request for a slot whose bit is set                        merged, and the job counts as queued again
-Request and a commit to its slot in one cycle              the request stands and is not cancelled
-Request 0 to 5 cycles after a restart of its slot          the request is dropped
-Commit or restart to a target after its job was queued     the handoff is cancelled and reported
-Restart to a slot with its request bit set                 the bit is cleared
+Request and a commit notice of its slot in one cycle       the request stands and is not cancelled
+Request carrying a generation other than the slot's        the request is dropped
+Commit or restart to a target after its job was queued     the handoff is cancelled and reported, if the
+                                                           notice arrives by the decision cycle
+Restart notice of a slot with its request bit set          the bit is cleared
+Request and a restart notice of its slot in one cycle      the request is compared with the notice's
+                                                           generation, so it is dropped
 Reacquisition capture while reuse jobs wait                they capture again and say so
 Reuse job longer than the last capture                     it captures again and says so
 Two bins with the same best power                          the lower bin wins
@@ -735,7 +774,8 @@ Host read of a result entry while it is written            old or new entry
 Push and request taken in one cycle with no job running    the software job starts, because the choice sees a
                                                            push in the next cycle and a request from the third
 Second request for a slot before its job starts            its carrier and code words replace the first ones
-Commit taken while bk_acqq offers a handoff restart        no effect on the handoff (bk_corr takes none then)
+Commit offered from the decision until the restart is      taken after the restart, no effect on the handoff
+taken
 =========================================================  ==============================================
 
 .. end of acquisition specification

@@ -158,12 +158,13 @@ Port                               Dir   Width or type            Meaning
 ``corr_status_restart_pending``    in    1                        bk_corr ``status_restart_pending``
 ``state_error_valid``              in    ``LANES``                bk_corr channel-state parity reports
 ``state_error_slot``               in    ``LANES`` x 7            slot of each report
-``commit_taken``                   in    1                        bk_corr took a commit this cycle
-``commit``                         in    ``commit_t``             that commit
+``commit_taken``                   in    1                        bk_corr ``commit_written_valid``
+``commit``                         in    ``commit_t``             bk_corr ``commit_written``
 **reacquisition**
 ``reacq_valid``                    out   1                        reacquisition request offered
 ``reacq_ready``                    in    1                        bk_acqq took it
-``reacq``                          out   ``reacq_t``              slot, sample index, carrier and code words
+``reacq``                          out   ``reacq_t``              slot, sample index, carrier and code words,
+                                                                  generation
 ``reacq_delay``                    in    32                       ``REACQ_DELAY`` register
 ``lost_map``                       out   ``SLOTS``                bit s is 1 while slot s is a LOST master or
                                                                   single
@@ -279,7 +280,8 @@ Chain copy of the slot config
 
 bk_corr keeps the active configs, but the chain needs a few fields of them
 for every job. bk_integ therefore keeps its own copy of these fields per slot,
-written in the cycle bk_corr takes a commit (``commit_taken``): from
+written in the cycle bk_corr writes a commit (``commit_taken``, one cycle
+after bk_corr took it): from
 ``first`` into ``commit.slot`` and, when ``pair`` is 1, from ``second`` into
 ``commit.slot + 1``. The copy is cleared by reset.
 
@@ -997,17 +999,21 @@ a cancelled handoff.
 The tail reads the generation on bk_corr's status port in its compare cycle,
 four cycles before it offers the request, and bk_corr's generation changes two
 cycles after bk_corr takes the restart. So the tail sees every restart taken
-at least six cycles before its request is taken, and the job queue covers the
-rest. bk_acqq drops a request taken in the same cycle as a restart of its slot
-(a handoff on its restart port or a commit with ``START`` to the slot or its
-pair) or in any of the five cycles after that restart. The restart answers the
-loss, so nothing is lost by the drop. For example, a handoff restart taken in
-cycle 100 drops a request for its slot taken in cycles 100 to 105, and a
-request taken in cycle 106 stands. The tail makes no such request, because its
-compare for it, in cycle 102, already sees the new generation. A restart taken
-after the request clears it as before. The ``acqq_request_after_restart`` test
-takes a request in the cycle of a host start and of a handoff, in each of the
-five cycles after them, and in the sixth, where it must stand.
+at least six cycles before its request, and the job queue must catch the rest.
+The request therefore carries the generation the tail read (``generation``,
+which equals the job's, since the tail asks only when the two are equal), and
+bk_acqq drops a request whose generation differs from the slot's present
+generation in the cycle it is taken, and clears one when a restart notice of
+the slot arrives later (see the acquisition specification, Reacquisition
+jobs). The restart answers the loss, so nothing is lost by the drop. For
+example, a handoff restart taken in cycle 100 changes bk_corr's generation in
+cycle 102. A request that the tail read in cycle 101 and offers in 105 carries
+the old generation and is dropped, one read in 102 or later is never made, and
+one taken in cycle 100 or 101 is cleared by the restart notice in 102. The
+rule does not depend on the tail's schedule, so a tail that read one cycle
+earlier would be caught the same way. The ``acqq_request_after_restart`` test
+takes a request in the cycle of a host start and of a handoff and in each of
+the six cycles after them, and checks every one against the compare.
 
 Bit s of ``lost_map`` is set by a status write of slot s as a master or single
 in LOST, and cleared by any other write of that entry and by reset. It keeps
@@ -1106,7 +1112,8 @@ bk_meas status read of a slot whose first job after    the copy, which equals th
 the epoch is being written
 Tail, writer and host readback on bk_corr's status     tail first, then the writer, and the host read
 port                                                   waits
-Restart of a slot and the tail's request for it        a request taken 0 to 5 cycles after is dropped
+Restart of a slot and the tail's request for it        a request carrying a generation other than the
+                                                       slot's is dropped, a later restart clears it
 Two event sources in one cycle                         lower type first, the other holds
 Event pop and a new event in one cycle                 both happen
 Taken event and a full queue with a pop in one cycle   dropped and counted
@@ -1117,8 +1124,10 @@ Limits
 
 Only the slaves detect slips. A master has no slip count of its own.
 
-The generation is 4 bits, as in the loop processor, so a slot whose generation
-moves on by a multiple of 16 between two of its jobs looks unchanged.
+The generation is 4 bits, as in the loop processor. bk_corr lets a slot's
+generation step at most once per 32 samples (see the tracking specification,
+Restarts), so it comes back to a value only after more than 416 samples, and
+no job, stored update or request of the older use is still on its way then.
 
 A navigation packet waits in its bank until the builder reads it. If the DMA
 port stalls for as long as a slot takes to fill its other bank (48 symbols),

@@ -744,7 +744,11 @@ replaces it. A later restart replaces an earlier restart that has not yet
 applied.
 
 The write response of ``COMMIT`` is returned once the correlator has taken the
-commit, which is within a few cycles.
+commit. That is normally within a few cycles, but a commit waits while the job
+queue decides on or offers a handoff restart, and a commit with ``START``
+waits while its slot's generation has already stepped in the current block of
+32 samples (see Loop updates and channel states), which can take up to 32
+samples.
 
 Slot status
 ~~~~~~~~~~~
@@ -868,11 +872,14 @@ the model must follow them exactly.
 A restart steps the slot's generation by one when it is written, unless a
 restart written earlier is still pending for the slot. In that case the new
 restart replaces the pending one and takes its generation, so any number of
-restarts written before one applies move the generation by one. Software must
-not apply 16 or more restarts to one slot within 256 samples, because the
-4-bit generation would then come round while a loop update from before them is
-still on its way. A loop update carries the generation of the dump it came
-from. An update whose generation
+restarts written before one applies move the generation by one. A slot's
+generation steps at most once per block of 32 samples (block ``floor(k / 32)``
+of sample index k). A commit with ``START`` or a handoff to a slot whose
+generation has already stepped in the current block waits until the block
+ends, so the 4-bit generation cannot come round while a loop update from
+before the steps is still on its way. The exact rule and its margin are in
+the tracking specification, Restarts. A loop update carries the generation of
+the dump it came from. An update whose generation
 differs from the slot's current generation is discarded by the update writer,
 and a stored update whose generation differs from the slot's current
 generation when it falls due is discarded by the lane. Its sequence bit is
@@ -894,9 +901,10 @@ fails, or its handoff is cancelled, and the slot is still LOST, the request is
 set again after ``REACQ_DELAY`` samples, counted from the last request at the
 slot's dumps. Once a restart has been written to the slot (a passing handoff
 or a start), the slot asks for nothing more until that restart applies, so a
-passing job is not followed by a second one. The job queue drops a request
-taken in the cycle in which a restart of its slot is taken, or in the five
-cycles after it. ``REACQ_DELAY`` should be longer
+passing job is not followed by a second one. A request carries the slot's
+generation as the integrity manager read it, and the job queue drops a request
+whose slot's generation has moved since, or clears it when a restart is
+written after it. ``REACQ_DELAY`` should be longer
 than a reacquisition job, so that the request is not set again while its job
 still runs. When reacquisition jobs and software
 jobs both wait, they are started alternately, beginning with whichever kind
@@ -1128,7 +1136,12 @@ code period in input samples) and k the smallest count that puts it at least 1,0
 the sample index at hand-off. A commit or restart written to the target slot
 after the job was pushed cancels the handoff (the job still runs and reports,
 and a ``HANDOFF_CANCEL`` event is queued). A commit written before the push is
-applied together with the handoff's restart at the latest.
+applied together with the handoff's restart at the latest. The queue decides
+whether the handoff stands in one cycle, after the handoff words are ready. A
+commit written up to that cycle cancels the handoff. The correlator takes no
+commit from that cycle until the handoff's restart is taken, so a later commit
+is written after the restart and never cancels it (see Where requests meet,
+Commit and the handoff decision).
 
 A job asking for reuse runs on the last capture only if that capture was made
 by a software job on the same stream. Otherwise it captures again and its
@@ -1199,7 +1212,10 @@ Reacquisition capture while reuse jobs wait                the reuse jobs captur
 Reacquisition and software jobs both waiting               they start alternately
 Reacquisition settings write while such a job runs         the running job keeps the settings it started with
 Restart written to a LOST slot with a request pending      the restart clears the reacquisition request
-Request taken 0 to 5 cycles after a restart of its slot    the request is dropped, as the restart answers the loss
+Request whose slot's generation moved after it was read    the request is dropped, as the restart answers the loss
+Commit around the queue's handoff decision                 cancelled if written up to the decision, otherwise
+                                                           written after the handoff's restart (see below)
+Restart to a slot whose generation stepped in this block   waits until the 32-sample block ends
 Host code RAM write and the acquisition code copy          order free (old or new word)
 Between-band slip and a job of that slave in the chain     a pending flag is set, folded in by the next job
 Host code RAM access and a lane read in one cycle          lane first, the host waits at most 4 frames
@@ -1227,5 +1243,45 @@ Histogram read while a window is published                 order free, each word
                                                            tells)
 Gap or blank event while the previous one still waits      merged into the waiting event
 =========================================================  ========================================================
+
+Commit and the handoff decision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The job queue decides whether a passing job's handoff stands in one cycle D,
+the first cycle after its handoff words are ready. From D until the cycle K in
+which the correlator takes the handoff's restart, the queue holds
+``restart_hold`` high, and the correlator takes no commit. K is D + 1 when the
+restart is taken at once. A commit taken in cycle T is written and seen by the
+queue in T + 1. The table gives, for a commit without ``START`` to the target
+slot that the host offers in cycle D + j with nothing else waiting, the cycle
+it is taken and the outcome, for a handoff taken at once (K = D + 1). Job
+records are those of the acquisition result record, and every row leaves the
+commit applied.
+
+=====  ===========  =========  =============================================================
+j      Taken        Written    Outcome
+=====  ===========  =========  =============================================================
+-4     D - 4        D - 3      cancelled: ``CANCELLED`` = 1, ``HANDOFF`` = 0,
+                               ``HANDOFF_CANCEL`` event, no restart offered
+-3     D - 3        D - 2      cancelled, as above
+-2     D - 2        D - 1      cancelled, as above
+-1     D - 1        D          cancelled, as above (the decision sees it)
+0      D + 2        D + 3      handed off: ``HANDOFF`` = 1, ``CANCELLED`` = 0, ``HANDOFF``
+                               event. The restart is written in D + 2, the commit after it
+1      D + 2        D + 3      handed off, as for j = 0
+2      D + 2        D + 3      handed off, as for j = 0
+3      D + 3        D + 4      handed off, the commit does not touch the job
+4      D + 4        D + 5      handed off, as for j = 3
+=====  ===========  =========  =============================================================
+
+When the restart waits (K later than D + 1), every commit offered from D to K
+is taken in K + 1. When the decision is to cancel, because an earlier commit
+or restart touched the target, the queue offers no restart, ``restart_hold``
+falls in D + 1 and a commit offered from D on is taken in D + 1 or its own
+cycle. A job is never both handed off and cancelled, and no commit is lost
+between the two. A commit with ``START`` follows the same table from the
+cycle it is taken, which can be later because of the visit hold and the
+32-sample block of its slot. Its restart, written after the handoff's, then
+replaces it.
 
 .. end of interface specification

@@ -38,6 +38,13 @@ Port                            Dir  Width or type                  Meaning     
 ``restart_valid``               in   1                              handoff restart offered                         valid/ready
 ``restart_ready``               out  1                              restart taken
 ``restart``                     in   ``restart_t``                  slot, apply index, carrier and code rate
+``restart_hold``                in   1                              the job queue decides on or offers a handoff    level
+``commit_written_valid``        out  1                              a commit is written this cycle                  pulse, no ready
+``commit_written``              out  ``commit_t``                   that commit, as taken
+``restart_written_valid``       out  1                              a restart was written last cycle                pulse, no ready
+``restart_written_slot``        out  7                              its slot
+``restart_written_pair``        out  1                              it came from a pair commit with ``start``
+``restart_written_generation``  out  4                              the slot's generation after the write
 ``update_valid``                in   1                              loop update offered                             valid/ready
 ``update_ready``                out  1                              update taken
 ``update``                      in   ``update_t``                   loop update
@@ -89,10 +96,23 @@ Port                            Dir  Width or type                  Meaning     
 
 While ``rst_n`` is low, and in the first cycle after it rises, every ready and
 every valid output is low. The counters wrap and are cleared only by reset.
-``commit_ready`` is low in any cycle in which ``restart_valid`` is high, so a
-handoff and a commit offered together are taken handoff first. A commit with
-``start`` and a handoff are also held while their slot's visit is in flight
-(see Restarts). ``update_ready`` has no other condition.
+``commit_ready`` is low in any cycle in which ``restart_valid`` or
+``restart_hold`` is high, so a handoff and a commit offered together are taken
+handoff first, and no commit is taken in the cycle in which the job queue
+decides whether a commit has cancelled its handoff (see the acquisition
+specification, Handoff). A commit with ``start`` and a handoff are also held
+while their slot's visit is in flight and while their slot's generation has
+already stepped in the current block (see Restarts). ``update_ready`` has no
+other condition.
+
+The two notices tell the job queue and the integrity manager what bk_corr has
+written, and both come straight from registers. A commit taken in cycle T
+appears on ``commit_written`` in cycle T + 1, the cycle in which it is written.
+A restart taken in cycle T (a commit with ``start`` or a handoff) is written in
+T + 1 and appears on ``restart_written_valid`` in T + 2, together with the
+generation that the slot's current generation shows from T + 2 on, which is
+the bumped value or, for a restart that replaced a pending one, the unchanged
+value.
 ``code_req_ready`` is described under Code RAM access.
 
 The unit expects what the host interface guarantees: commits that pass the
@@ -524,12 +544,34 @@ Without it, a restart written while the visit that applies the pending one is
 in flight would see the flag still set and keep a generation that the lane has
 just made current.
 
-The generation steps at most once per restart that a lane has applied, and
-a slot applies at most one restart per frame. It therefore comes round only
-after 16 restarts of one slot have applied, and an update from a dump before
-them would look current again. Handoffs are far slower than that, and software
-must not apply 16 restarts to one slot within 256 samples (the life of a loop
-update from its dump to its apply sample).
+The generation steps at most once per restart that a lane has applied, but a
+restart whose apply index has passed applies at the slot's next visit, so
+without a limit 16 steps could follow each other within a few samples, and an
+update from a dump before them would look current again. We therefore allow a
+slot's generation to step at most once per block of 32 samples. The block of a
+cycle is ``floor(k / 32)``, with k the sample index on the ``frame`` port in
+that cycle. Each slot has a *stepped* bit, set at the end of a cycle in which a
+restart write steps the slot's generation, and cleared for every slot at the
+end of the last cycle of a block (``frame_cycle`` = ``FRAME_CYCLES - 1`` with k
+mod 32 = 31), where the clear wins over a set. ``commit_ready`` for a commit
+with ``start`` and ``restart_ready`` stay low while the bit of the offered
+slot is set, whether or not this restart would step the generation. A
+restart taken in the cycle of a step (before the bit is seen) finds the step's
+restart pending and does not step again.
+
+So two steps of one slot always fall in different blocks, and the 15 steps
+that follow a generation's last use span more than 13 blocks, 416 samples.
+Every dump of generation g is made before the restart of generation g + 1
+applies, which is before the step after it is written, so its loop update
+falls due, and is discarded if still stored, at least 160 samples before the
+generation can come back to g. The margin also covers an update that reaches
+the lane up to 160 samples late. For example, host starts of slot 5 offered in
+every cycle from sample 1,000 on, each with an apply index in the past, are
+taken at most once per block (samples 1,000, 1,024, 1,056 and so on, each
+applying at its next visit), and the generation of a dump at sample 999 comes
+back only at sample 1,472, well after that dump's update fell due at
+sample 1,255. A wait lasts at most 32 samples, and the 1,024-sample lead of a
+handoff is not endangered by it.
 
 A visit that sees a pending restart with k at or after its apply sample applies
 it. If the slot has a commit pending, the commit applies first (see below).
@@ -790,7 +832,8 @@ Status read port
 ``status_slot`` selects a slot. In the next cycle ``status_role`` shows its
 active role, ``status_generation`` its current generation (bumped by every
 restart written, so it can be ahead of the generation in its dumps), and the
-two pending flags.
+two pending flags. The generation shown in cycle T + 1 is the one the slot
+had in cycle T, so it counts every restart taken up to cycle T - 2.
 
 Test access
 -----------
