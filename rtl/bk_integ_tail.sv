@@ -117,6 +117,7 @@ module bk_integ_tail
   logic slave_stamp_before;
   logic reacq_due;
   logic restart_written;
+  logic [GEN_W-1:0] read_generation;
   step_t master_step;
   step_t slave_step;
   logic accepted;
@@ -463,6 +464,7 @@ module bk_integ_tail
       slave_stamp_before  <= 1'b0;
       reacq_due           <= 1'b0;
       restart_written     <= 1'b0;
+      read_generation     <= '0;
       master_done         <= '0;
       accepted_done       <= 1'b0;
       slave_done          <= '0;
@@ -500,6 +502,7 @@ module bk_integ_tail
         TAIL_MASTER: begin
           slave_stamp_before <= at_or_before(slave_old.stamp, epoch_sample);
           restart_written <= current_generation != ctx.generation;
+          read_generation <= current_generation;
           master_done <= master_step;
           accepted_done <= accepted;
           state <= TAIL_SLAVE;
@@ -634,16 +637,19 @@ module bk_integ_tail
   end
 
   // Reacquisition request, held until taken
+  // It carries the generation read four cycles before the offer, so the queue can drop a request
+  // that a restart written since then has already answered.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reacq_valid <= 1'b0;
       reacq       <= '0;
     end else if (state == TAIL_WRITE_MASTER && reacq_request) begin
-      reacq_valid     <= 1'b1;
-      reacq.slot      <= ctx.slot;
-      reacq.index     <= ctx.index;
-      reacq.carr_freq <= ctx.carr_freq;
-      reacq.code_rate <= ctx.code_rate;
+      reacq_valid      <= 1'b1;
+      reacq.slot       <= ctx.slot;
+      reacq.index      <= ctx.index;
+      reacq.carr_freq  <= ctx.carr_freq;
+      reacq.code_rate  <= ctx.code_rate;
+      reacq.generation <= read_generation;
     end else if (reacq_ready) begin
       reacq_valid <= 1'b0;
     end

@@ -379,12 +379,13 @@ package bk_pkg;
     logic [SAMPLE_INDEX_W-1:0] lock_start;
   } bk_meas_status_t;
 
-  // Reacquisition request of a LOST master or single
+  // Reacquisition request of a LOST master or single, with the slot's generation as read
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic [SAMPLE_INDEX_W-1:0] index;
     logic signed [CARR_FREQ_W-1:0] carr_freq;
     logic [CODE_RATE_W-1:0] code_rate;
+    logic [GEN_W-1:0] generation;
   } bk_reacq_t;
 
 endpackage
