@@ -97,6 +97,11 @@ module bk_corr
   flag_update_t [LANES-1:0] flag_update;
   entry_write_t [LANES-1:0] entry_write;
   logic write_discard;
+  logic block_end;
+
+  // Last cycle of a block of samples, for the generation step limit
+  assign block_end = 32'(frame_cycle) == CFG.frame_cycles - 1 &&
+      frame.index[STEP_BLOCK_W-1:0] == '1;
 
   bk_corr_config #(
       .CFG      (CFG),
@@ -107,6 +112,7 @@ module bk_corr
       .clk                   (clk),
       .rst_n                 (rst_n),
       .frame_cycle           (frame_cycle),
+      .block_end             (block_end),
       .commit_valid          (commit_valid),
       .commit_ready          (commit_ready),
       .commit                (commit),

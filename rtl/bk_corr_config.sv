@@ -3,7 +3,8 @@
 // Every transfer taken in cycle T is written in cycle T + 1: the shadow, update or restart entry in
 // its lane's RAM and the matching flag here. The lanes read the flags in each visit's read cycle and
 // hand back clears, sequence records and role changes in S6. A write to a slot whose visit is between
-// its read cycle and S6 keeps that visit from clearing the flag it has just set again.
+// its read cycle and S6 keeps that visit from clearing the flag it has just set again. A slot's
+// generation steps at most once per block of samples.
 module bk_corr_config
   import bk_pkg::*;
   import bk_corr_pkg::*;
@@ -20,6 +21,7 @@ module bk_corr_config
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic         [FRAME_CYCLE_W-1:0] frame_cycle,
+    input  logic                             block_end,
     input  logic                             commit_valid,
     output logic                             commit_ready,
     input  commit_t                          commit,
@@ -54,15 +56,18 @@ module bk_corr_config
     end
   end
 
-  // A handoff offered in the same cycle goes first. A restart write waits while its slot's visit
-  // is between the read cycle and S6, so that the restart flag it meets is settled and tells
-  // exactly whether an earlier restart is still pending.
+  // A handoff offered in the same cycle goes first. A restart write waits while its slot's visit is between the read cycle
+  // and S6, so that the restart flag it meets is settled and tells exactly whether an earlier
+  // restart is still pending. It also waits while its slot's generation has stepped in this block.
   logic commit_held;
   logic restart_held;
+  logic commit_stepped;
+  logic restart_stepped;
 
-  assign commit_ready  = alive && !restart_valid && !commit_held;
-  assign restart_ready = alive && !restart_held;
-  assign update_ready  = alive;
+  assign commit_ready = alive && !restart_valid && !commit_held &&
+      !(commit_valid && commit.start && commit_stepped);
+  assign restart_ready = alive && !restart_held && !(restart_valid && restart_stepped);
+  assign update_ready = alive;
 
   // Taken transfers, written one cycle later
   // The handoff's generation and the update's sequence bit are made here, so their input fields go unread
@@ -184,6 +189,37 @@ module bk_corr_config
 
   assign restart_generation = restart_slot_pending ? restart_slot_generation :
       restart_slot_generation + 1'b1;
+
+  // Generation steps, one per slot and block
+  // A generation that came round within 256 samples would let an update of its earlier use pass
+  // as current. With one step per 32-sample block, fifteen steps take more than 416 samples.
+  logic [SLOTS-1:0] stepped;
+  logic step_write;
+
+  assign step_write = restart_write && restart_slot_valid && !restart_slot_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stepped <= '0;
+    end else if (block_end) begin
+      stepped <= '0;
+    end else if (step_write) begin
+      stepped[restart_index] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    commit_stepped  = 1'b0;
+    restart_stepped = 1'b0;
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      if (32'(commit.slot) == i) begin
+        commit_stepped = stepped[i];
+      end
+      if (32'(restart.slot) == i) begin
+        restart_stepped = stepped[i];
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
@@ -414,6 +450,42 @@ module bk_corr_config
   endproperty
   a_one_restart_write :
   assert property (p_one_restart_write);
+
+  // No update is accepted with a generation that has come round. The dumps of a generation's use
+  // are all made by the time the generation steps two further, so its present use must begin more
+  // than an update's life after that point of its previous use.
+  logic [31:0] sample_count;
+  logic [31:0] use_began[SLOTS][2**GEN_W];
+  logic [31:0] dumps_over[SLOTS][2**GEN_W];
+  logic [SLOTS-1:0][2**GEN_W-1:0] dumps_over_known;
+  logic [GEN_W-1:0] settled_generation;
+
+  assign settled_generation = restart_generation - GEN_W'(2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_count <= '0;
+      dumps_over_known <= '0;
+    end else begin
+      if (32'(frame_cycle) == FRAME_CYCLES - 1) begin
+        sample_count <= sample_count + 1;
+      end
+      if (step_write) begin
+        use_began[restart_index][restart_generation] <= sample_count;
+        dumps_over[restart_index][settled_generation] <= sample_count;
+        dumps_over_known[restart_index][settled_generation] <= 1'b1;
+      end
+    end
+  end
+
+  property p_update_generation_fresh;
+    @(posedge clk) disable iff (!rst_n) update_accepted &&
+        dumps_over_known[update_index][update_q.generation] |->
+        use_began[update_index][update_q.generation] -
+        dumps_over[update_index][update_q.generation] > UPDATE_DELAY;
+  endproperty
+  a_update_generation_fresh :
+  assert property (p_update_generation_fresh);
 
   // Lane requests come from the visit whose read cycle was six cycles ago
   for (genvar l = 0; l < LANES; l++) begin : g_check

@@ -9,6 +9,7 @@ package bk_corr_pkg;
   localparam int unsigned WIPE_W = 11;
   localparam int unsigned TABLE_ID_W = 3;
   localparam int unsigned COUNT_W = 32;
+  localparam int unsigned STEP_BLOCK_W = 5;
   localparam int unsigned CODE_RAM_W = CODE_WORD_CHIPS + 2;
   localparam int unsigned WORDS_PER_CODE = MEM_CODE_CHIPS / CODE_WORD_CHIPS;
   localparam int unsigned PERIODS_MAX = (1 << PERIODS_W) - 1;

@@ -62,6 +62,12 @@ module bk_corr_entries_formal
   assign frame.blanked = blanked;
   assign frame.stream  = stream;
 
+  // Last cycle of a block of samples, as bk_corr makes it
+  logic block_end;
+
+  assign block_end = frame_cycle == FRAME_CYCLE_W'(FRAME - 1) &&
+      frame.index[STEP_BLOCK_W-1:0] == '1;
+
   // Units
   logic commit_ready;
   logic restart_ready;
@@ -81,6 +87,7 @@ module bk_corr_entries_formal
       .clk                   (clk),
       .rst_n                 (rst_n),
       .frame_cycle           (frame_cycle),
+      .block_end             (block_end),
       .commit_valid          (commit_valid),
       .commit_ready          (commit_ready),
       .commit                (commit),
