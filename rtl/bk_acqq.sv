@@ -4,7 +4,9 @@
 // wait they start alternately. A job captures or reuses the last capture, runs the search, keeps
 // the winner over the bins as they arrive and tests it by multiplication. A passing job with a
 // target writes a restart unless a commit or restart to that slot has cancelled it, then reports
-// through its events and one result record.
+// through its events and one result record. Commits and restarts are seen through the
+// correlator's notices, and the handoff is decided in a cycle of its own while the correlator
+// holds back commits, so the decision sees only registers.
 module bk_acqq
   import bk_pkg::*;
   import bk_acq_pkg::*;
@@ -42,9 +44,15 @@ module bk_acqq
     input logic    commit_taken,
     input commit_t commit,
 
+    input logic              restart_written_valid,
+    input logic [SLOT_W-1:0] restart_written_slot,
+    input logic              restart_written_pair,
+    input logic [ GEN_W-1:0] restart_written_generation,
+
     output logic     restart_valid,
     input  logic     restart_ready,
     output restart_t restart,
+    output logic     restart_hold,
 
     output logic   event_valid,
     input  logic   event_ready,
@@ -100,6 +108,7 @@ module bk_acqq
     QUEUE_TEST     = 4'd7,
     QUEUE_HANDOFF  = 4'd8,
     QUEUE_COMPUTE  = 4'd13,
+    QUEUE_DECIDE   = 4'd14,
     QUEUE_RESTART  = 4'd9,
     QUEUE_EVENT    = 4'd10,
     QUEUE_DONE     = 4'd11,
@@ -114,28 +123,27 @@ module bk_acqq
   acq_job_t fifo_job;
   logic fifo_cancel;
   logic [LEVEL_W-1:0] fifo_level;
-  logic handoff_taken;
 
   bk_acqq_fifo #(
       .CFG      (CFG),
       .acq_job_t(acq_job_t),
       .commit_t (commit_t)
   ) u_fifo (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push_valid   (job_valid),
-      .push_ready   (job_ready),
-      .push_job     (job),
-      .pop          (fifo_pop),
-      .head_valid   (fifo_valid),
-      .head_job     (fifo_job),
-      .head_cancel  (fifo_cancel),
-      .commit_taken (commit_taken),
-      .commit       (commit),
-      .handoff_taken(handoff_taken),
-      .handoff_slot (restart.slot),
-      .level        (fifo_level),
-      .full         (job_queue_full)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (job_valid),
+      .push_ready  (job_ready),
+      .push_job    (job),
+      .pop         (fifo_pop),
+      .head_valid  (fifo_valid),
+      .head_job    (fifo_job),
+      .head_cancel (fifo_cancel),
+      .commit_taken(commit_taken),
+      .commit      (commit),
+      .restart_seen(restart_written_valid),
+      .restart_slot(restart_written_slot),
+      .level       (fifo_level),
+      .full        (job_queue_full)
   );
 
   assign job_queue_level = 4'(fifo_level);
@@ -154,23 +162,25 @@ module bk_acqq
       .commit_t(commit_t),
       .reacq_t (reacq_t)
   ) u_requests (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .reacq_valid    (reacq_valid),
-      .reacq_ready    (reacq_ready),
-      .reacq          (reacq),
-      .lost_map       (lost_map),
-      .commit_taken   (commit_taken),
-      .commit         (commit),
-      .handoff_taken  (handoff_taken),
-      .handoff_slot   (restart.slot),
-      .pending        (request_pending),
-      .pending_slot   (request_slot),
-      .take           (request_take),
-      .taken_cancel   (request_cancel),
-      .taken_carr_freq(request_carr_freq),
-      .taken_code_rate(request_code_rate),
-      .taken_config   (request_config)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .reacq_valid       (reacq_valid),
+      .reacq_ready       (reacq_ready),
+      .reacq             (reacq),
+      .lost_map          (lost_map),
+      .commit_taken      (commit_taken),
+      .commit            (commit),
+      .restart_seen      (restart_written_valid),
+      .restart_slot      (restart_written_slot),
+      .restart_pair      (restart_written_pair),
+      .restart_generation(restart_written_generation),
+      .pending           (request_pending),
+      .pending_slot      (request_slot),
+      .take              (request_take),
+      .taken_cancel      (request_cancel),
+      .taken_carr_freq   (request_carr_freq),
+      .taken_code_rate   (request_code_rate),
+      .taken_config      (request_config)
   );
 
   // Choosing the next job
@@ -351,7 +361,7 @@ module bk_acqq
   );
 
   assign restart_valid = state == QUEUE_RESTART;
-  assign handoff_taken = restart_valid && restart_ready;
+  assign restart_hold  = state == QUEUE_DECIDE || state == QUEUE_RESTART;
 
   always_comb begin
     restart             = '0;
@@ -372,7 +382,8 @@ module bk_acqq
   assign target_slot = job_reacq ? job_slot : software_job.target_slot;
   assign touch = target_valid && ((commit_taken && (commit.slot == target_slot ||
       (commit.pair && commit.slot + 1'b1 == target_slot))) ||
-      (handoff_taken && restart.slot == target_slot));
+      (restart_written_valid && (restart_written_slot == target_slot ||
+      (restart_written_pair && restart_written_slot + 1'b1 == target_slot))));
 
   // Events: the handoff or its cancel, then done
   logic cancel_event;
@@ -539,8 +550,14 @@ module bk_acqq
 
         QUEUE_COMPUTE: begin
           if (handoff_done) begin
-            state <= cancel || touch ? QUEUE_EVENT : QUEUE_RESTART;
+            state <= QUEUE_DECIDE;
           end
+        end
+
+        // The correlator takes no commit from here until the restart is taken, so a notice that
+        // misses this decision belongs to a commit written after the restart.
+        QUEUE_DECIDE: begin
+          state <= cancel || touch ? QUEUE_EVENT : QUEUE_RESTART;
         end
 
         QUEUE_RESTART: begin
@@ -651,6 +668,28 @@ module bk_acqq
   endproperty
   a_winner_never_falls :
   assert property (p_winner_never_falls);
+
+  // A job is never both handed off and cancelled, and a touch seen by the decision stops the restart
+  property p_handed_or_cancelled;
+    @(posedge clk) disable iff (!rst_n) record_valid |-> !(record.word0[54] && record.word0[55]);
+  endproperty
+  a_handed_or_cancelled :
+  assert property (p_handed_or_cancelled);
+
+  property p_decision_sees_touch;
+    @(posedge clk) disable iff (!rst_n) state == QUEUE_DECIDE && (cancel || touch) |=>
+        !restart_valid;
+  endproperty
+  a_decision_sees_touch :
+  assert property (p_decision_sees_touch);
+
+  property p_hold_covers_offer;
+    @(posedge clk) disable iff (!rst_n) restart_valid |-> restart_hold && $past(
+        restart_hold
+    );
+  endproperty
+  a_hold_covers_offer :
+  assert property (p_hold_covers_offer);
 
   // When both kinds wait, the kind that did not run last goes
   property p_alternate;

@@ -25,8 +25,8 @@ module bk_acqq_fifo
     /* verilator lint_off UNUSEDSIGNAL */
     input commit_t              commit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                 handoff_taken,
-    input logic    [SLOT_W-1:0] handoff_slot,
+    input logic                 restart_seen,
+    input logic    [SLOT_W-1:0] restart_slot,
 
     output logic [LEVEL_W-1:0] level,
     output logic               full
@@ -60,12 +60,12 @@ module bk_acqq_fifo
   assign head_valid = level != '0;
   assign head_job = jobs[read_index];
 
-  // A commit to the target or its pair slot, or a handoff restart to it
+  // A commit to the target or its pair slot, or a restart written to it
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       touched[e] = jobs[e].target_valid && ((commit_taken && (jobs[e].target_slot == commit.slot ||
           (commit.pair && jobs[e].target_slot == commit.slot + 1'b1))) ||
-          (handoff_taken && jobs[e].target_slot == handoff_slot));
+          (restart_seen && jobs[e].target_slot == restart_slot));
     end
   end
 

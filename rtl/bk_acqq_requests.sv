@@ -4,8 +4,8 @@
 // and stream settings is written from every commit, so a job can be built without asking the
 // correlator. The next slot is the first pending one after the last served, found from registered
 // bits one cycle later, so the queue checks the bit again in the cycle it takes the slot. A request
-// that comes in the cycle of a restart of its slot, or up to RESTART_WINDOW cycles after it, is
-// dropped, because the integrity tail read the slot's generation too early to see that restart.
+// whose generation is no longer the slot's is dropped, because a restart written after the
+// integrity tail read the generation has already answered the loss.
 module bk_acqq_requests
   import bk_pkg::*;
 #(
@@ -28,8 +28,10 @@ module bk_acqq_requests
     /* verilator lint_off UNUSEDSIGNAL */
     input commit_t              commit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                 handoff_taken,
-    input logic    [SLOT_W-1:0] handoff_slot,
+    input logic                 restart_seen,
+    input logic    [SLOT_W-1:0] restart_slot,
+    input logic                 restart_pair,
+    input logic    [ GEN_W-1:0] restart_generation,
 
     output logic              pending,
     output logic [SLOT_W-1:0] pending_slot,
@@ -42,11 +44,6 @@ module bk_acqq_requests
 );
 
   localparam int unsigned REQUEST_W = CARR_FREQ_W + CODE_RATE_W;
-
-  // The tail reads the generation in its compare cycle, four cycles before it offers the request,
-  // and the correlator's generation lags its restart port by two cycles. A restart taken in the
-  // cycle of the request or in the five cycles before is therefore one that the tail missed.
-  localparam int unsigned RESTART_WINDOW = 5;
 
   // Fields of a slot config kept for reacquisition
   typedef struct packed {
@@ -79,51 +76,39 @@ module bk_acqq_requests
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      logic hit;
-      hit = commit_taken && (32'(commit.slot) == s || (commit.pair && 32'(commit.slot) + 1 == s));
-      touch_commit[s] = hit;
-      touch_restart[s] = (hit && commit.start) || (handoff_taken && 32'(handoff_slot) == s);
+      touch_commit[s] = commit_taken &&
+          (32'(commit.slot) == s || (commit.pair && 32'(commit.slot) + 1 == s));
+      touch_restart[s] = restart_seen &&
+          (32'(restart_slot) == s || (restart_pair && 32'(restart_slot) + 1 == s));
     end
   end
 
-  // Restarts of this cycle and the window before it, as a start (slot or pair) and a handoff
-  typedef struct packed {
-    logic valid;
-    logic [SLOT_W-1:0] slot;
-    logic pair;
-  } restart_seen_t;
-
-  restart_seen_t start_now;
-  restart_seen_t handoff_now;
-  restart_seen_t [RESTART_WINDOW-1:0] recent_starts;
-  restart_seen_t [RESTART_WINDOW-1:0] recent_handoffs;
-
-  assign start_now   = '{valid: commit_taken && commit.start, slot: commit.slot, pair: commit.pair};
-  assign handoff_now = '{valid: handoff_taken, slot: handoff_slot, pair: 1'b0};
+  // Generation of every slot as the correlator has it, with the step of this cycle
+  logic [SLOTS-1:0][GEN_W-1:0] generation;
+  logic [GEN_W-1:0] present_generation;
+  logic request_stale;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      recent_starts   <= '0;
-      recent_handoffs <= '0;
-    end else begin
-      recent_starts   <= {recent_starts[RESTART_WINDOW-2:0], start_now};
-      recent_handoffs <= {recent_handoffs[RESTART_WINDOW-2:0], handoff_now};
+      generation <= '0;
+    end else if (restart_seen && 32'(restart_slot) < SLOTS) begin
+      generation[restart_slot[SLOT_INDEX_W-1:0]] <= restart_generation;
     end
   end
-
-  function automatic logic restarted(input restart_seen_t seen, input logic [SLOT_W-1:0] slot);
-    return seen.valid && (seen.slot == slot || (seen.pair && seen.slot + SLOT_W'(1) == slot));
-  endfunction
-
-  logic request_late;
 
   always_comb begin
-    request_late = restarted(start_now, reacq.slot) || restarted(handoff_now, reacq.slot);
-    for (int age = 0; age < RESTART_WINDOW; age++) begin
-      request_late |= restarted(recent_starts[age], reacq.slot);
-      request_late |= restarted(recent_handoffs[age], reacq.slot);
+    present_generation = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (32'(reacq.slot) == s) begin
+        present_generation = generation[s];
+      end
+    end
+    if (restart_seen && restart_slot == reacq.slot) begin
+      present_generation = restart_generation;
     end
   end
+
+  assign request_stale = reacq.generation != present_generation;
 
   // Request and cancel bits
   logic request_accepted;
@@ -134,7 +119,7 @@ module bk_acqq_requests
   logic take_ok;
   logic [SLOT_INDEX_W-1:0] pending_index;
 
-  assign request_accepted = reacq_valid && reacq_ready && 32'(reacq.slot) < SLOTS && !request_late;
+  assign request_accepted = reacq_valid && reacq_ready && 32'(reacq.slot) < SLOTS && !request_stale;
 
   always_comb begin
     arriving = '0;
@@ -321,6 +306,12 @@ module bk_acqq_requests
   endproperty
   a_request_slot :
   assert property (p_request_slot);
+
+  property p_restart_slot;
+    @(posedge clk) disable iff (!rst_n) restart_seen |-> 32'(restart_slot) < SLOTS;
+  endproperty
+  a_restart_slot :
+  assert property (p_restart_slot);
 
   property p_reacq_held;
     @(posedge clk) disable iff (!rst_n) reacq_valid && !reacq_ready |=> reacq_valid && $stable(

@@ -4,7 +4,8 @@
 // its lane's RAM and the matching flag here. The lanes read the flags in each visit's read cycle and
 // hand back clears, sequence records and role changes in S6. A write to a slot whose visit is between
 // its read cycle and S6 keeps that visit from clearing the flag it has just set again. A slot's
-// generation steps at most once per block of samples.
+// generation steps at most once per block of samples, and the commits and restarts written are
+// announced from registers to the job queue and the integrity manager.
 module bk_corr_config
   import bk_pkg::*;
   import bk_corr_pkg::*;
@@ -28,6 +29,7 @@ module bk_corr_config
     input  logic                             restart_valid,
     output logic                             restart_ready,
     input  restart_t                         restart,
+    input  logic                             restart_hold,
     input  logic                             update_valid,
     output logic                             update_ready,
     input  update_t                          update,
@@ -39,7 +41,13 @@ module bk_corr_config
     output bk_role_e                         status_role,
     output logic         [        GEN_W-1:0] status_generation,
     output logic                             status_config_pending,
-    output logic                             status_restart_pending
+    output logic                             status_restart_pending,
+    output logic                             commit_written_valid,
+    output commit_t                          commit_written,
+    output logic                             restart_written_valid,
+    output logic         [       SLOT_W-1:0] restart_written_slot,
+    output logic                             restart_written_pair,
+    output logic         [        GEN_W-1:0] restart_written_generation
 );
 
   localparam int unsigned STALE_STAGES = 7;
@@ -56,7 +64,8 @@ module bk_corr_config
     end
   end
 
-  // A handoff offered in the same cycle goes first. A restart write waits while its slot's visit is between the read cycle
+  // A handoff offered in the same cycle goes first, and no commit is taken while the job queue
+  // decides on its handoff. A restart write waits while its slot's visit is between the read cycle
   // and S6, so that the restart flag it meets is settled and tells exactly whether an earlier
   // restart is still pending. It also waits while its slot's generation has stepped in this block.
   logic commit_held;
@@ -64,7 +73,7 @@ module bk_corr_config
   logic commit_stepped;
   logic restart_stepped;
 
-  assign commit_ready = alive && !restart_valid && !commit_held &&
+  assign commit_ready = alive && !restart_valid && !restart_hold && !commit_held &&
       !(commit_valid && commit.start && commit_stepped);
   assign restart_ready = alive && !restart_held && !(restart_valid && restart_stepped);
   assign update_ready = alive;
@@ -218,6 +227,24 @@ module bk_corr_config
       if (32'(restart.slot) == i) begin
         restart_stepped = stepped[i];
       end
+    end
+  end
+
+  // Notices of the writes, straight from registers
+  assign commit_written_valid = commit_write;
+  assign commit_written = commit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_written_valid      <= 1'b0;
+      restart_written_slot       <= '0;
+      restart_written_pair       <= 1'b0;
+      restart_written_generation <= '0;
+    end else begin
+      restart_written_valid      <= restart_write && restart_slot_valid;
+      restart_written_slot       <= restart_slot;
+      restart_written_pair       <= !handoff_write && commit_q.pair;
+      restart_written_generation <= restart_generation;
     end
   end
 

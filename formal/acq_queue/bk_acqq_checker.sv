@@ -21,6 +21,10 @@ module bk_acqq_checker
     input reacq_t                reacq,
     input logic                  commit_taken,
     input commit_t               commit,
+    input logic                  restart_written_valid,
+    input logic     [SLOT_W-1:0] restart_written_slot,
+    input logic                  restart_written_pair,
+    input logic     [ GEN_W-1:0] restart_written_generation,
     input logic                  restart_valid,
     input logic                  restart_ready,
     input restart_t              restart,
@@ -52,15 +56,14 @@ module bk_acqq_checker
   assign record_taken = record_valid && record_ready;
   assign any_start = software_start || reacq_start;
 
-  function automatic logic touches(input logic [SLOT_W-1:0] slot);
-    return (commit_taken && (commit.slot == slot || (commit.pair && commit.slot + 1'b1 == slot))) ||
-        (handoff && restart.slot == slot);
+  function automatic logic restarts(input logic [SLOT_W-1:0] slot);
+    return restart_written_valid && (restart_written_slot == slot ||
+        (restart_written_pair && restart_written_slot + 1'b1 == slot));
   endfunction
 
-  function automatic logic restarts(input logic [SLOT_W-1:0] slot);
-    return (commit_taken && commit.start &&
-        (commit.slot == slot || (commit.pair && commit.slot + 1'b1 == slot))) ||
-        (handoff && restart.slot == slot);
+  function automatic logic touches(input logic [SLOT_W-1:0] slot);
+    return (commit_taken && (commit.slot == slot || (commit.pair && commit.slot + 1'b1 == slot))) ||
+        restarts(slot);
   endfunction
 
   // Software jobs in push order, each with its cancel bit
@@ -101,35 +104,35 @@ module bk_acqq_checker
     end
   end
 
-  // Cycles since each slot's last restart, up to the window in which a request is dropped
-  localparam int unsigned RESTART_WINDOW = 5;
-
-  logic [SLOTS-1:0][2:0] restart_age;
-  logic [SLOTS-1:0] restart_recent;
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      restart_recent[s] = restarts(SLOT_W'(s)) ||
-          (restart_age[s] != '0 && 32'(restart_age[s]) <= RESTART_WINDOW);
-    end
-  end
+  // Generations as the notices give them, and the one a request is compared with
+  logic [SLOTS-1:0][GEN_W-1:0] generation;
+  logic [GEN_W-1:0] present_generation;
+  logic request_current;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      restart_age <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (restarts(SLOT_W'(s))) begin
-          restart_age[s] <= 3'd1;
-        end else if (restart_age[s] != '0 && 32'(restart_age[s]) <= RESTART_WINDOW) begin
-          restart_age[s] <= restart_age[s] + 3'd1;
-        end
-      end
+      generation <= '0;
+    end else if (restart_written_valid && 32'(restart_written_slot) < SLOTS) begin
+      generation[restart_written_slot[SLOT_INDEX_W-1:0]] <= restart_written_generation;
     end
   end
 
-  // Reacquisition requests, one bit per slot. A request taken with a restart of its slot or up to
-  // five cycles after one is dropped.
+  always_comb begin
+    present_generation = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (32'(reacq.slot) == s) begin
+        present_generation = generation[s];
+      end
+    end
+    if (restart_written_valid && restart_written_slot == reacq.slot) begin
+      present_generation = restart_written_generation;
+    end
+  end
+
+  assign request_current = reacq.generation == present_generation;
+
+  // Reacquisition requests, one bit per slot. A request whose generation is not the slot's present
+  // one is dropped.
   logic [SLOTS-1:0] owed;
   logic [SLOTS-1:0] owed_touched;
 
@@ -139,7 +142,7 @@ module bk_acqq_checker
       owed_touched <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (request && 32'(reacq.slot) == s && !restart_recent[s]) begin
+        if (request && 32'(reacq.slot) == s && request_current) begin
           owed[s] <= 1'b1;
           owed_touched[s] <= 1'b0;
         end else begin
@@ -209,9 +212,7 @@ module bk_acqq_checker
         if (handoff) begin
           running_handed <= 1'b1;
         end
-        if (running_target_valid && !restart_valid && !running_handed && touches(
-                running_target
-            )) begin
+        if (running_target_valid && !running_handed && touches(running_target)) begin
           running_touched <= 1'b1;
         end
       end
@@ -259,6 +260,10 @@ module bk_acqq_checker
   a_cancel_recorded :
   assert property (@(posedge clk) disable iff (!rst_n)
       running && record_valid |-> record.word0[55] == (running_target_valid && running_touched));
+
+  a_not_handed_and_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_valid |-> !(record.word0[54] && record.word0[55]));
 
   a_handoff_recorded :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -23,6 +23,8 @@ module bk_acqq_formal
     input logic       commit_taken,
     input bk_commit_t commit,
 
+    input logic [GEN_W-1:0] restart_written_generation,
+
     input logic restart_ready,
     input logic event_ready,
     input logic record_ready,
@@ -57,6 +59,10 @@ module bk_acqq_formal
   logic reacq_ready;
   logic restart_valid;
   bk_restart_t restart;
+  logic restart_hold;
+  logic restart_written_valid;
+  logic [SLOT_W-1:0] restart_written_slot;
+  logic restart_written_pair;
   logic event_valid;
   bk_event_t event_out;
   logic record_valid;
@@ -78,54 +84,59 @@ module bk_acqq_formal
   bk_acqq #(
       .CFG(CFG)
   ) dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .sample_index      (sample_index),
-      .job_valid         (job_valid),
-      .job_ready         (job_ready),
-      .job               (job),
-      .job_queue_level   (job_queue_level),
-      .job_queue_full    (job_queue_full),
-      .acq_busy          (acq_busy),
-      .capture_valid     (capture_valid),
-      .capture_reacq     (capture_reacq),
-      .capture_stream    (capture_stream),
-      .reacq_valid       (reacq_valid),
-      .reacq_ready       (reacq_ready),
-      .reacq             (reacq),
-      .lost_map          (lost_map),
-      .reacq_settings    (reacq_settings),
-      .commit_taken      (commit_taken),
-      .commit            (commit),
-      .restart_valid     (restart_valid),
-      .restart_ready     (restart_ready),
-      .restart           (restart),
-      .event_valid       (event_valid),
-      .event_ready       (event_ready),
-      .event_out         (event_out),
-      .record_valid      (record_valid),
-      .record_ready      (record_ready),
-      .record            (record),
-      .acq_done          (acq_done),
-      .job_count         (job_count),
-      .handoff_count     (handoff_count),
-      .cancel_count      (cancel_count),
-      .capture_req_valid (capture_req_valid),
-      .capture_req_ready (capture_req_ready),
-      .capture_req_stream(capture_req_stream),
-      .capture_req_shift (capture_req_shift),
-      .capture_req_length(capture_req_length),
-      .capture_done      (capture_done),
-      .capture_index     (capture_index),
-      .search_valid      (search_valid),
-      .search_ready      (search_ready),
-      .search_job        (search_job),
-      .search_coherent   (search_coherent),
-      .search_total      (search_total),
-      .search_cyclic     (search_cyclic),
-      .bin_valid         (bin_valid),
-      .bin_last          (bin_last),
-      .bin_result        (bin_result)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .sample_index              (sample_index),
+      .job_valid                 (job_valid),
+      .job_ready                 (job_ready),
+      .job                       (job),
+      .job_queue_level           (job_queue_level),
+      .job_queue_full            (job_queue_full),
+      .acq_busy                  (acq_busy),
+      .capture_valid             (capture_valid),
+      .capture_reacq             (capture_reacq),
+      .capture_stream            (capture_stream),
+      .reacq_valid               (reacq_valid),
+      .reacq_ready               (reacq_ready),
+      .reacq                     (reacq),
+      .lost_map                  (lost_map),
+      .reacq_settings            (reacq_settings),
+      .commit_taken              (commit_taken),
+      .commit                    (commit),
+      .restart_written_valid     (restart_written_valid),
+      .restart_written_slot      (restart_written_slot),
+      .restart_written_pair      (restart_written_pair),
+      .restart_written_generation(restart_written_generation),
+      .restart_valid             (restart_valid),
+      .restart_ready             (restart_ready),
+      .restart                   (restart),
+      .restart_hold              (restart_hold),
+      .event_valid               (event_valid),
+      .event_ready               (event_ready),
+      .event_out                 (event_out),
+      .record_valid              (record_valid),
+      .record_ready              (record_ready),
+      .record                    (record),
+      .acq_done                  (acq_done),
+      .job_count                 (job_count),
+      .handoff_count             (handoff_count),
+      .cancel_count              (cancel_count),
+      .capture_req_valid         (capture_req_valid),
+      .capture_req_ready         (capture_req_ready),
+      .capture_req_stream        (capture_req_stream),
+      .capture_req_shift         (capture_req_shift),
+      .capture_req_length        (capture_req_length),
+      .capture_done              (capture_done),
+      .capture_index             (capture_index),
+      .search_valid              (search_valid),
+      .search_ready              (search_ready),
+      .search_job                (search_job),
+      .search_coherent           (search_coherent),
+      .search_total              (search_total),
+      .search_cyclic             (search_cyclic),
+      .bin_valid                 (bin_valid),
+      .bin_last                  (bin_last),
+      .bin_result                (bin_result)
   );
 
   // Job starts as the queue makes them
@@ -189,9 +200,40 @@ module bk_acqq_formal
     assume (!commit.pair || !commit.slot[0]);
   end
 
-  // The lanes take no commit while a handoff restart is offered
+  // The correlator takes no commit while the queue holds, so no commit notice follows a cycle of
+  // restart_hold. Restart notices come a cycle after the commit notice of a start and two cycles
+  // after a handoff is taken, with any generation.
+  logic hold_before;
+  logic start_before;
+  logic [SLOT_W-1:0] start_before_slot;
+  logic start_before_pair;
+  logic [1:0] handoff_before;
+  logic [1:0][SLOT_W-1:0] handoff_before_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_before <= 1'b0;
+      start_before <= 1'b0;
+      start_before_slot <= '0;
+      start_before_pair <= 1'b0;
+      handoff_before <= '0;
+      handoff_before_slot <= '0;
+    end else begin
+      hold_before <= restart_hold;
+      start_before <= commit_taken && commit.start;
+      start_before_slot <= commit.slot;
+      start_before_pair <= commit.pair;
+      handoff_before <= {handoff_before[0], restart_valid && restart_ready};
+      handoff_before_slot <= {handoff_before_slot[0], restart.slot};
+    end
+  end
+
+  assign restart_written_valid = start_before || handoff_before[1];
+  assign restart_written_slot  = handoff_before[1] ? handoff_before_slot[1] : start_before_slot;
+  assign restart_written_pair  = !handoff_before[1] && start_before_pair;
+
   always_comb begin
-    assume (!(commit_taken && restart_valid));
+    assume (!(commit_taken && hold_before));
   end
 
   // Capture and search units answer only what they were asked
@@ -221,16 +263,15 @@ module bk_acqq_formal
     assume (!bin_valid || searching);
   end
 
-  // Touches of a slot: a commit to it or its pair slot, or a handoff restart to it
-  function automatic logic touches(input logic [SLOT_W-1:0] slot);
-    return (commit_taken && (commit.slot == slot || (commit.pair && commit.slot + 1'b1 == slot))) ||
-        (handoff && restart.slot == slot);
+  // Touches of a slot: a commit notice or a restart notice of it or its pair slot
+  function automatic logic restarts(input logic [SLOT_W-1:0] slot);
+    return restart_written_valid && (restart_written_slot == slot ||
+        (restart_written_pair && restart_written_slot + 1'b1 == slot));
   endfunction
 
-  function automatic logic restarts(input logic [SLOT_W-1:0] slot);
-    return (commit_taken && commit.start &&
-        (commit.slot == slot || (commit.pair && commit.slot + 1'b1 == slot))) ||
-        (handoff && restart.slot == slot);
+  function automatic logic touches(input logic [SLOT_W-1:0] slot);
+    return (commit_taken && (commit.slot == slot || (commit.pair && commit.slot + 1'b1 == slot))) ||
+        restarts(slot);
   endfunction
 
   // Software books
@@ -288,35 +329,25 @@ module bk_acqq_formal
     end
   end
 
-  // Cycles since each slot's last restart, up to the window in which a request is dropped
-  localparam int unsigned RESTART_WINDOW = 5;
-
-  logic [SLOTS-1:0][2:0] restart_age;
-  logic [SLOTS-1:0] restart_recent;
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      restart_recent[s] = restarts(SLOT_W'(s)) ||
-          (restart_age[s] != '0 && 32'(restart_age[s]) <= RESTART_WINDOW);
-    end
-  end
+  // Generations as the notices give them, and the one a request is compared with
+  logic [SLOTS-1:0][GEN_W-1:0] generation;
+  logic [GEN_W-1:0] present_generation;
+  logic request_current;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      restart_age <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (restarts(SLOT_W'(s))) begin
-          restart_age[s] <= 3'd1;
-        end else if (restart_age[s] != '0 && 32'(restart_age[s]) <= RESTART_WINDOW) begin
-          restart_age[s] <= restart_age[s] + 3'd1;
-        end
-      end
+      generation <= '0;
+    end else if (restart_written_valid) begin
+      generation[restart_written_slot[1:0]] <= restart_written_generation;
     end
   end
 
-  // Reacquisition books, one request bit per slot. A request taken with a restart of its slot or
-  // up to five cycles after one is dropped.
+  assign present_generation = restart_written_valid && restart_written_slot == reacq.slot ?
+      restart_written_generation : generation[reacq.slot[1:0]];
+  assign request_current = reacq.generation == present_generation;
+
+  // Reacquisition books, one request bit per slot. A request whose generation is not the slot's
+  // present one is dropped.
   logic [SLOTS-1:0] owed;
   logic [SLOTS-1:0] owed_touched;
 
@@ -326,7 +357,7 @@ module bk_acqq_formal
       owed_touched <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (request && 32'(reacq.slot) == s && !restart_recent[s]) begin
+        if (request && 32'(reacq.slot) == s && request_current) begin
           owed[s] <= 1'b1;
           owed_touched[s] <= 1'b0;
         end else begin
@@ -387,44 +418,19 @@ module bk_acqq_formal
         if (handoff) begin
           running_handed <= 1'b1;
         end
-        if (running_target_valid && !restart_valid && !running_handed && touches(
-                running_target
-            )) begin
+        if (running_target_valid && !running_handed && touches(running_target)) begin
           running_touched <= 1'b1;
         end
       end
     end
   end
 
-  // Induction lemmas for PDR: the queue's restart history agrees with the books' ages, and every
-  // request bit the queue holds is owed
-  logic [SLOTS-1:0][RESTART_WINDOW-1:0] history_hit;
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      for (int k = 0; k < RESTART_WINDOW; k++) begin
-        history_hit[s][k] = (dut.u_requests.recent_starts[k].valid &&
-            (32'(dut.u_requests.recent_starts[k].slot) == s || (dut.u_requests.recent_starts[k].pair &&
-            32'(dut.u_requests.recent_starts[k].slot) + 1 == s))) ||
-            (dut.u_requests.recent_handoffs[k].valid && 32'(dut.u_requests.recent_handoffs[k].slot) == s);
-      end
-    end
-  end
-
+  // Induction lemmas for PDR: the queue's generation copy agrees with the books', and every request
+  // bit the queue holds is owed
   for (genvar s = 0; s < SLOTS; s++) begin : g_lemmas
-    l_age_in_history :
+    l_generation_copy :
     assert property (@(posedge clk) disable iff (!rst_n)
-        restart_age[s] == '0 || 32'(restart_age[s]) > RESTART_WINDOW ||
-        history_hit[s][restart_age[s]-3'd1]);
-
-    l_age_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(restart_age[s]) <= RESTART_WINDOW + 1);
-
-    for (genvar k = 0; k < RESTART_WINDOW; k++) begin : g_ages
-      l_history_in_age :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !history_hit[s][k] || (restart_age[s] != '0 && 32'(restart_age[s]) <= k + 1));
-    end
+        dut.u_requests.generation[s] == generation[s]);
 
     l_requested_owed :
     assert property (@(posedge clk) disable iff (!rst_n) !dut.u_requests.requested[s] || owed[s]);
@@ -483,6 +489,12 @@ module bk_acqq_formal
       !(running && record_valid) || !record.word0[54] ||
       (running_target_valid && !(running_known && running_touched)));
 
+  // A commit notice in the decision cycle or before it cancels, none can come while the restart
+  // is offered, and no job is both handed off and cancelled
+  a_not_handed_and_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !record_valid || !(record.word0[54] && record.word0[55]));
+
   // Reachability
   c_software_after_full :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -506,9 +518,12 @@ module bk_acqq_formal
   ));
 
   c_request_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) request && !request_current);
+
+  c_commit_at_decision :
   cover property (@(posedge clk) disable iff (!rst_n)
-      request && restart_recent[reacq.slot[1:0]] && !restarts(
-      reacq.slot
+      running && dut.state == 4'd14 && commit_taken && touches(
+      running_target
   ));
 
 endmodule

@@ -84,31 +84,44 @@ module bk_corr_entries_formal
   bk_corr_config #(
       .CFG(CFG)
   ) config_unit (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .frame_cycle           (frame_cycle),
-      .block_end             (block_end),
-      .commit_valid          (commit_valid),
-      .commit_ready          (commit_ready),
-      .commit                (commit),
-      .restart_valid         (restart_valid),
-      .restart_ready         (restart_ready),
-      .restart               (restart),
-      .update_valid          (update_valid),
-      .update_ready          (update_ready),
-      .update                (update),
-      .flags                 (flags),
-      .flag_update           (flag_update),
-      .entry_write           (entry_write),
-      .update_discard        (update_discard),
-      .status_slot           ('0),
-      .status_role           (status_role),
-      .status_generation     (status_generation),
-      .status_config_pending (status_config_pending),
-      .status_restart_pending(status_restart_pending)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .frame_cycle               (frame_cycle),
+      .block_end                 (block_end),
+      .commit_valid              (commit_valid),
+      .commit_ready              (commit_ready),
+      .commit                    (commit),
+      .restart_valid             (restart_valid),
+      .restart_ready             (restart_ready),
+      .restart                   (restart),
+      .restart_hold              (1'b0),
+      .update_valid              (update_valid),
+      .update_ready              (update_ready),
+      .update                    (update),
+      .flags                     (flags),
+      .flag_update               (flag_update),
+      .entry_write               (entry_write),
+      .update_discard            (update_discard),
+      .status_slot               ('0),
+      .status_role               (status_role),
+      .status_generation         (status_generation),
+      .status_config_pending     (status_config_pending),
+      .status_restart_pending    (status_restart_pending),
+      .commit_written_valid      (commit_written_valid),
+      .commit_written            (commit_written),
+      .restart_written_valid     (restart_written_valid),
+      .restart_written_slot      (restart_written_slot),
+      .restart_written_pair      (restart_written_pair),
+      .restart_written_generation(restart_written_generation)
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
+  logic commit_written_valid;
+  bk_commit_t commit_written;
+  logic restart_written_valid;
+  logic [SLOT_W-1:0] restart_written_slot;
+  logic restart_written_pair;
+  logic [GEN_W-1:0] restart_written_generation;
   logic code_read;
   logic [CODE_ADDR_W-1:0] code_addr;
   logic fifo_not_empty;

@@ -2,8 +2,11 @@
 module bk_acqq_tb
   import bk_pkg::*;
 #(
+    // Cycles between the integrity tail's generation read and its request offer
+    parameter int unsigned READ_LEAD = 4,
     localparam bk_cfg_t CFG = BK_CFG_TEST,
     localparam int unsigned SLOTS = CFG.lanes * CFG.slots_per_lane,
+    localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS),
     localparam int unsigned LOG_DEPTH = 256,
     localparam int unsigned LOG_W = $clog2(LOG_DEPTH)
 ) (
@@ -45,6 +48,10 @@ module bk_acqq_tb
 
     output logic restart_valid,
     output logic restart_ready,
+    output logic restart_hold,
+    output logic restart_written_valid,
+    output logic [SLOT_W-1:0] restart_written_slot,
+    output logic [GEN_W-1:0] restart_written_generation,
     output logic event_valid,
     output logic event_ready,
     output logic record_valid,
@@ -87,7 +94,6 @@ module bk_acqq_tb
 
   assign job_in = bk_acq_job_t'(job);
   assign settings = bk_acq_job_t'(reacq_settings);
-  assign reacq_in = bk_reacq_t'(reacq);
   assign commit_in = bk_commit_t'(commit);
 
   // Cycle count
@@ -135,6 +141,84 @@ module bk_acqq_tb
   assign event_ready = !stall[1] || stall_hash[4:3] == 2'd0;
   assign record_ready = !stall[2] || stall_hash[7:6] == 2'd0;
 
+  // Stand-in for the correlator's generations, as if every restart applied before the next one
+  // A commit notice with start is a restart written in that cycle, and a handoff taken in cycle K is
+  // written in K + 1. Either steps the slot's generation and is noticed one cycle after its write.
+  // A commit written in the cycle of a handoff's write is noticed one cycle later still.
+  if (READ_LEAD < 1) begin : g_bad_lead
+    $error("READ_LEAD must be at least 1, got %0d", READ_LEAD);
+  end
+
+  logic [SLOTS-1:0][GEN_W-1:0] generation;
+  logic [READ_LEAD:1][SLOTS-1:0][GEN_W-1:0] generation_read;
+  logic handoff_write;
+  logic [SLOT_W-1:0] handoff_write_slot;
+  logic start_waiting;
+  logic [SLOT_W-1:0] start_waiting_slot;
+  logic start_waiting_pair;
+  logic start_write;
+  logic [SLOT_W-1:0] start_write_slot;
+  logic start_write_pair;
+  logic restart_written_pair;
+
+  always_comb begin
+    start_write = start_waiting || (commit_taken && commit_in.start);
+    start_write_slot = start_waiting ? start_waiting_slot : commit_in.slot;
+    start_write_pair = start_waiting ? start_waiting_pair : commit_in.pair;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      generation <= '0;
+      generation_read <= '0;
+      handoff_write <= 1'b0;
+      handoff_write_slot <= '0;
+      start_waiting <= 1'b0;
+      start_waiting_slot <= '0;
+      start_waiting_pair <= 1'b0;
+      restart_written_valid <= 1'b0;
+      restart_written_slot <= '0;
+      restart_written_pair <= 1'b0;
+      restart_written_generation <= '0;
+    end else begin
+      handoff_write <= restart_valid && restart_ready;
+      handoff_write_slot <= restart.slot;
+      generation_read[1] <= generation;
+      for (int k = 2; k <= READ_LEAD; k++) begin
+        generation_read[k] <= generation_read[k-1];
+      end
+      restart_written_valid <= handoff_write || start_write;
+      start_waiting <= 1'b0;
+      if (handoff_write) begin
+        generation[handoff_write_slot[SLOT_INDEX_W-1:0]] <= generation[handoff_write_slot[SLOT_INDEX_W-1:0]] + 1'b1;
+        restart_written_slot <= handoff_write_slot;
+        restart_written_pair <= 1'b0;
+        restart_written_generation <= generation[handoff_write_slot[SLOT_INDEX_W-1:0]] + 1'b1;
+        if (commit_taken && commit_in.start) begin
+          start_waiting <= 1'b1;
+          start_waiting_slot <= commit_in.slot;
+          start_waiting_pair <= commit_in.pair;
+        end
+      end else if (start_write) begin
+        generation[start_write_slot[SLOT_INDEX_W-1:0]] <= generation[start_write_slot[SLOT_INDEX_W-1:0]] + 1'b1;
+        restart_written_slot <= start_write_slot;
+        restart_written_pair <= start_write_pair;
+        restart_written_generation <= generation[start_write_slot[SLOT_INDEX_W-1:0]] + 1'b1;
+      end
+      if (start_waiting && commit_taken && commit_in.start) begin
+        start_waiting <= 1'b1;
+        start_waiting_slot <= commit_in.slot;
+        start_waiting_pair <= commit_in.pair;
+      end
+    end
+  end
+
+  // Requests carry the generation their slot had READ_LEAD cycles before, as the tail reads it
+  always_comb begin
+    reacq_in = bk_reacq_t'(reacq);
+    reacq_in.generation = generation_read[READ_LEAD][reacq_in.slot[SLOT_INDEX_W-1:0]];
+  end
+
   // Units
   logic [1:0] capture_req_stream;
   logic [2:0] capture_req_shift;
@@ -159,55 +243,60 @@ module bk_acqq_tb
   bk_acqq #(
       .CFG(CFG)
   ) u_acqq (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .sample_index      (sample_index),
-      .job_valid         (job_valid),
-      .job_ready         (job_ready),
-      .job               (job_in),
-      .job_queue_level   (job_queue_level),
-      .job_queue_full    (job_queue_full),
-      .acq_busy          (acq_busy),
-      .capture_valid     (capture_valid),
-      .capture_reacq     (capture_reacq),
-      .capture_stream    (capture_stream),
-      .reacq_valid       (reacq_valid),
-      .reacq_ready       (reacq_ready),
-      .reacq             (reacq_in),
-      .lost_map          (lost_map),
-      .reacq_settings    (settings),
-      .commit_taken      (commit_taken),
-      .commit            (commit_in),
-      .restart_valid     (restart_valid),
-      .restart_ready     (restart_ready),
-      .restart           (restart),
-      .event_valid       (event_valid),
-      .event_ready       (event_ready),
-      .event_out         (event_out),
-      .record_valid      (record_valid),
-      .record_ready      (record_ready),
-      .record            (record),
-      .acq_done          (acq_done),
-      .job_count         (job_count),
-      .handoff_count     (handoff_count),
-      .cancel_count      (cancel_count),
-      .capture_req_valid (capture_req_valid),
-      .capture_req_ready (capture_req_ready),
-      .capture_req_stream(capture_req_stream),
-      .capture_req_shift (capture_req_shift),
-      .capture_req_length(capture_req_length),
-      .capture_req_freq  (capture_req_freq),
-      .capture_done      (capture_done),
-      .capture_index     (capture_index),
-      .search_valid      (search_valid),
-      .search_ready      (search_ready),
-      .search_job        (search_job),
-      .search_coherent   (search_coherent),
-      .search_total      (search_total),
-      .search_cyclic     (search_cyclic),
-      .bin_valid         (bin_valid),
-      .bin_last          (bin_last),
-      .bin_result        (bin_result)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .sample_index              (sample_index),
+      .job_valid                 (job_valid),
+      .job_ready                 (job_ready),
+      .job                       (job_in),
+      .job_queue_level           (job_queue_level),
+      .job_queue_full            (job_queue_full),
+      .acq_busy                  (acq_busy),
+      .capture_valid             (capture_valid),
+      .capture_reacq             (capture_reacq),
+      .capture_stream            (capture_stream),
+      .reacq_valid               (reacq_valid),
+      .reacq_ready               (reacq_ready),
+      .reacq                     (reacq_in),
+      .lost_map                  (lost_map),
+      .reacq_settings            (settings),
+      .commit_taken              (commit_taken),
+      .commit                    (commit_in),
+      .restart_written_valid     (restart_written_valid),
+      .restart_written_slot      (restart_written_slot),
+      .restart_written_pair      (restart_written_pair),
+      .restart_written_generation(restart_written_generation),
+      .restart_valid             (restart_valid),
+      .restart_ready             (restart_ready),
+      .restart                   (restart),
+      .restart_hold              (restart_hold),
+      .event_valid               (event_valid),
+      .event_ready               (event_ready),
+      .event_out                 (event_out),
+      .record_valid              (record_valid),
+      .record_ready              (record_ready),
+      .record                    (record),
+      .acq_done                  (acq_done),
+      .job_count                 (job_count),
+      .handoff_count             (handoff_count),
+      .cancel_count              (cancel_count),
+      .capture_req_valid         (capture_req_valid),
+      .capture_req_ready         (capture_req_ready),
+      .capture_req_stream        (capture_req_stream),
+      .capture_req_shift         (capture_req_shift),
+      .capture_req_length        (capture_req_length),
+      .capture_req_freq          (capture_req_freq),
+      .capture_done              (capture_done),
+      .capture_index             (capture_index),
+      .search_valid              (search_valid),
+      .search_ready              (search_ready),
+      .search_job                (search_job),
+      .search_coherent           (search_coherent),
+      .search_total              (search_total),
+      .search_cyclic             (search_cyclic),
+      .bin_valid                 (bin_valid),
+      .bin_last                  (bin_last),
+      .bin_result                (bin_result)
   );
 
   bk_snap u_snap (

@@ -367,10 +367,14 @@ async def request_after(bench, slot, cycles):
 
 @cocotb.test()
 async def acqq_request_after_restart(dut):
-    """A request taken with a restart of its slot or up to 5 cycles after it is dropped, one 6 cycles after it stands.
+    """Requests taken 0 to 6 cycles after a restart of their slot, against the generation compare.
 
-    The integrity tail reads the generation 4 cycles before it offers a request, and the correlator
-    shows a restart 2 cycles after taking it, so a restart in those cycles reaches the queue only.
+    The bench stamps each request with the generation its slot had 4 cycles before, as the
+    integrity tail reads it, and the queue sees a restart's generation one cycle after its write. A
+    start is written in the cycle of its commit notice, so requests 1 to 4 cycles later carry the
+    old generation and are dropped, one in the notice's own cycle is cleared by the restart notice,
+    and those 5 and 6 cycles later stand. A handoff taken in cycle K is written in K + 1, so requests
+    in K and K + 1 are cleared, those in K + 2 to K + 5 are dropped and the one in K + 6 stands.
     """
     bench = await start_bench(dut, 900_000)
     rng = bench.rng
@@ -389,10 +393,10 @@ async def acqq_request_after_restart(dut):
             await request_after(bench, slot, delay)
         gap = bench.requests[-1][0] - bench.commits[-1][0]
         assert gap == delay, f"slot {slot}: the request came {gap} cycles after the start, not {delay}"
-    await bench.wait_records(1)
+    await bench.wait_records(2)
     await bench.quiet(5000)
-    bench.expect(to_int(dut.record_count) == 1, f"{to_int(dut.record_count)} jobs ran after the starts, "
-                                                f"expected 1 for slot {start_slots[-1]}")
+    bench.expect(to_int(dut.record_count) == 2, f"{to_int(dut.record_count)} jobs ran after the starts, "
+                                                f"expected 2 for slots {start_slots[-2:]}")
 
     # Handoff restarts of passing jobs, the request in the handoff's cycle or `delay` cycles after it
     for number, (slot, delay) in enumerate(zip(handoff_slots, delays)):
@@ -409,10 +413,10 @@ async def acqq_request_after_restart(dut):
         gap = bench.requests[-1][0] - handoff
         assert gap == delay, f"slot {slot}: the request came {gap} cycles after the handoff, not {delay}"
         await bench.wait_records(done + 1)
-    await bench.wait_records(len(handoff_slots) + 2)
+    await bench.wait_records(len(handoff_slots) + 3)
     await bench.quiet(5000)
-    bench.expect(to_int(dut.record_count) == len(handoff_slots) + 2,
-                 f"{to_int(dut.record_count)} jobs ran, expected {len(handoff_slots) + 2}")
+    bench.expect(to_int(dut.record_count) == len(handoff_slots) + 3,
+                 f"{to_int(dut.record_count)} jobs ran, expected {len(handoff_slots) + 3}")
 
     logs = bench.logs()
     records = bench.check(logs, bench.replay(logs), "requests after restarts")
@@ -420,7 +424,7 @@ async def acqq_request_after_restart(dut):
     bench.expect([slot for slot, _ in handoffs] == handoff_slots,
                  f"handoffs to {handoffs}, expected one to each of {handoff_slots}")
     order = kinds(records)
-    wanted = [("R", start_slots[-1])] + [("S", 1)] * len(handoff_slots) + [("R", handoff_slots[-1])]
+    wanted = [("R", slot) for slot in start_slots[-2:]] + [("S", 1)] * len(handoff_slots) + [("R", handoff_slots[-1])]
     bench.expect(order == wanted, f"jobs ran in the order {order}, expected {wanted}")
     bench.verdict()
 

@@ -233,7 +233,7 @@ class CorrBench:
 
     def _drive_idle_inputs(self):
         dut = self.dut
-        for name in ("frame_start", "commit_valid", "restart_valid", "update_valid", "code_req_valid",
+        for name in ("frame_start", "commit_valid", "restart_valid", "restart_hold", "update_valid", "code_req_valid",
                      "epoch_arm", "acq_copy_start", "acq_code_restart", "acq_code_advance"):
             getattr(dut, name).value = 0
         for name in ("frame_cycle", "frame", "commit", "restart", "update", "code_req", "epoch_index",

@@ -26,11 +26,11 @@ async def start_bench(dut, cycles):
 
 
 async def commit_between_handoffs(bench, slot, config, **options):
-    """A commit, held back while a handoff restart is offered, as the lanes do."""
+    """A commit, held back while the queue decides on or offers a handoff restart, as the correlator does."""
     dut = bench.dut
     while True:
         await ReadOnly()
-        if dut.restart_valid.value != 1:
+        if dut.restart_valid.value != 1 and dut.restart_hold.value != 1:
             break
         await FallingEdge(dut.clk)
     await FallingEdge(dut.clk)
