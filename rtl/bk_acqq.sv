@@ -142,6 +142,7 @@ module bk_acqq
       .commit      (commit),
       .restart_seen(restart_written_valid),
       .restart_slot(restart_written_slot),
+      .restart_pair(restart_written_pair),
       .level       (fifo_level),
       .full        (job_queue_full)
   );

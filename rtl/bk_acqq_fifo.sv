@@ -27,6 +27,7 @@ module bk_acqq_fifo
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                 restart_seen,
     input logic    [SLOT_W-1:0] restart_slot,
+    input logic                 restart_pair,
 
     output logic [LEVEL_W-1:0] level,
     output logic               full
@@ -65,7 +66,8 @@ module bk_acqq_fifo
     for (int e = 0; e < DEPTH; e++) begin
       touched[e] = jobs[e].target_valid && ((commit_taken && (jobs[e].target_slot == commit.slot ||
           (commit.pair && jobs[e].target_slot == commit.slot + 1'b1))) ||
-          (restart_seen && jobs[e].target_slot == restart_slot));
+          (restart_seen && (jobs[e].target_slot == restart_slot ||
+          (restart_pair && jobs[e].target_slot == restart_slot + 1'b1))));
     end
   end
 
