@@ -476,7 +476,7 @@ with a shift-and-subtract loop, one dividend bit per two cycles (the low half
 of the trial subtraction is registered in the first, and the second forms the
 high half and selects), and divides the code rate by 5 alongside.
 The 59 dividend bits take 118 cycles, and the handoff words are ready 127
-cycles after the handoff starts. The restart is offered about 135 cycles after
+cycles after the handoff starts. The restart is offered about 136 cycles after (one of them the decision cycle)
 the cycle of F, which is under 5 samples at 28 cycles a sample, well inside the
 1,024-sample lead. The restart's generation field is 0, because bk_corr
 supplies it.

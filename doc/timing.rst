@@ -238,10 +238,14 @@ second run are these:
 
 Where such a path crosses a unit boundary, the estimate splits it between two
 port budgets, so these figures are rougher than those inside a unit. The
-commit path has not been fixed. ``commit_ready`` is formed in
-``bk_corr_config`` from the offered restart and the commit's slot, and
-registering ``commit_taken`` in the glue would let a commit that is taken in
-the cycle before the queue decides on its handoff miss the cancel. The reset
+commit path figure is of the RTL before the path was redesigned, and it
+has not been measured again. ``commit_ready`` was formed in
+``bk_corr_config`` from the offered restart and the commit's slot and ANDed
+with ``commit_valid`` in the glue into the queue's cancel logic. The queue now
+takes commits and restarts from registered notices of ``bk_corr`` and decides
+on its handoff in a cycle of its own while ``bk_corr`` takes no commit, so
+``commit_ready`` goes to the host alone (see the acquisition specification,
+Handoff). The reset
 path is the fan-out of the synchronized reset to the units, which layout
 buffers.
 
