@@ -54,7 +54,11 @@ module bk_chain_tb #(
     input  logic        m_axi_bvalid,
     output logic        m_axi_bready,
 
-    output logic irq
+    output logic irq,
+
+    // Handoff decision and commits taken, for tests that place commits around the decision
+    output logic restart_hold,
+    output logic commit_taken
 );
 
   initial cycle = '0;
@@ -122,6 +126,9 @@ module bk_chain_tb #(
       .m_axi_bready  (m_axi_bready),
       .irq           (irq)
   );
+
+  assign restart_hold = dut.u_corr.restart_hold;
+  assign commit_taken = dut.u_corr.commit_valid && dut.u_corr.commit_ready;
 
   // Correlator ports of the chain
   bk_pkg::bk_frame_t   corr_frame;
