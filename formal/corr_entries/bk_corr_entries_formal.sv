@@ -81,6 +81,16 @@ module bk_corr_entries_formal
   logic status_config_pending;
   logic status_restart_pending;
 
+  // Notices of the writes, not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic commit_written_valid;
+  bk_commit_t commit_written;
+  logic restart_written_valid;
+  logic [SLOT_W-1:0] restart_written_slot;
+  logic restart_written_pair;
+  logic [GEN_W-1:0] restart_written_generation;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   bk_corr_config #(
       .CFG(CFG)
   ) config_unit (
@@ -116,12 +126,6 @@ module bk_corr_entries_formal
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic commit_written_valid;
-  bk_commit_t commit_written;
-  logic restart_written_valid;
-  logic [SLOT_W-1:0] restart_written_slot;
-  logic restart_written_pair;
-  logic [GEN_W-1:0] restart_written_generation;
   logic code_read;
   logic [CODE_ADDR_W-1:0] code_addr;
   logic fifo_not_empty;
