@@ -36,6 +36,7 @@ module bk_corr
     input  logic                                           restart_valid,
     output logic                                           restart_ready,
     input  restart_t                                       restart,
+    input  logic                                           restart_hold,
     input  logic                                           update_valid,
     output logic                                           update_ready,
     input  update_t                                        update,
@@ -69,6 +70,13 @@ module bk_corr
     output logic         [          GEN_W-1:0]             status_generation,
     output logic                                           status_config_pending,
     output logic                                           status_restart_pending,
+    // Notices of writes
+    output logic                                           commit_written_valid,
+    output commit_t                                        commit_written,
+    output logic                                           restart_written_valid,
+    output logic         [         SLOT_W-1:0]             restart_written_slot,
+    output logic                                           restart_written_pair,
+    output logic         [          GEN_W-1:0]             restart_written_generation,
     // Counters
     output logic         [        COUNT_W-1:0]             overrun_count,
     output logic         [        COUNT_W-1:0]             late_count,
@@ -106,6 +114,11 @@ module bk_corr
   flag_update_t [LANES-1:0] flag_update;
   entry_write_t [LANES-1:0] entry_write;
   logic write_discard;
+  logic block_end;
+
+  // Last cycle of a block of samples, for the generation step limit
+  assign block_end = 32'(frame_cycle) == CFG.frame_cycles - 1 &&
+      frame.index[STEP_BLOCK_W-1:0] == '1;
 
   bk_corr_config #(
       .CFG      (CFG),
@@ -113,27 +126,35 @@ module bk_corr
       .restart_t(restart_t),
       .update_t (update_t)
   ) u_config (
-      .clk                   (clk),
-      .rst_n                 (unit_rst_n),
-      .frame_cycle           (frame_cycle),
-      .commit_valid          (commit_valid),
-      .commit_ready          (commit_ready),
-      .commit                (commit),
-      .restart_valid         (restart_valid),
-      .restart_ready         (restart_ready),
-      .restart               (restart),
-      .update_valid          (update_valid),
-      .update_ready          (update_ready),
-      .update                (update),
-      .flags                 (flags),
-      .flag_update           (flag_update),
-      .entry_write           (entry_write),
-      .update_discard        (write_discard),
-      .status_slot           (status_slot),
-      .status_role           (status_role),
-      .status_generation     (status_generation),
-      .status_config_pending (status_config_pending),
-      .status_restart_pending(status_restart_pending)
+      .clk                       (clk),
+      .rst_n                     (unit_rst_n),
+      .frame_cycle               (frame_cycle),
+      .block_end                 (block_end),
+      .commit_valid              (commit_valid),
+      .commit_ready              (commit_ready),
+      .commit                    (commit),
+      .restart_valid             (restart_valid),
+      .restart_ready             (restart_ready),
+      .restart                   (restart),
+      .restart_hold              (restart_hold),
+      .update_valid              (update_valid),
+      .update_ready              (update_ready),
+      .update                    (update),
+      .flags                     (flags),
+      .flag_update               (flag_update),
+      .entry_write               (entry_write),
+      .update_discard            (write_discard),
+      .status_slot               (status_slot),
+      .status_role               (status_role),
+      .status_generation         (status_generation),
+      .status_config_pending     (status_config_pending),
+      .status_restart_pending    (status_restart_pending),
+      .commit_written_valid      (commit_written_valid),
+      .commit_written            (commit_written),
+      .restart_written_valid     (restart_written_valid),
+      .restart_written_slot      (restart_written_slot),
+      .restart_written_pair      (restart_written_pair),
+      .restart_written_generation(restart_written_generation)
   );
 
   // Code unit

@@ -62,6 +62,12 @@ module bk_corr_entries_formal
   assign frame.blanked = blanked;
   assign frame.stream  = stream;
 
+  // Last cycle of a block of samples, as bk_corr makes it
+  logic block_end;
+
+  assign block_end = frame_cycle == FRAME_CYCLE_W'(FRAME - 1) &&
+      frame.index[STEP_BLOCK_W-1:0] == '1;
+
   // Units
   logic commit_ready;
   logic restart_ready;
@@ -75,30 +81,48 @@ module bk_corr_entries_formal
   logic status_config_pending;
   logic status_restart_pending;
 
+  // Notices of the writes, not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic commit_written_valid;
+  bk_commit_t commit_written;
+  logic restart_written_valid;
+  logic [SLOT_W-1:0] restart_written_slot;
+  logic restart_written_pair;
+  logic [GEN_W-1:0] restart_written_generation;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   bk_corr_config #(
       .CFG(CFG)
   ) config_unit (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .frame_cycle           (frame_cycle),
-      .commit_valid          (commit_valid),
-      .commit_ready          (commit_ready),
-      .commit                (commit),
-      .restart_valid         (restart_valid),
-      .restart_ready         (restart_ready),
-      .restart               (restart),
-      .update_valid          (update_valid),
-      .update_ready          (update_ready),
-      .update                (update),
-      .flags                 (flags),
-      .flag_update           (flag_update),
-      .entry_write           (entry_write),
-      .update_discard        (update_discard),
-      .status_slot           ('0),
-      .status_role           (status_role),
-      .status_generation     (status_generation),
-      .status_config_pending (status_config_pending),
-      .status_restart_pending(status_restart_pending)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .frame_cycle               (frame_cycle),
+      .block_end                 (block_end),
+      .commit_valid              (commit_valid),
+      .commit_ready              (commit_ready),
+      .commit                    (commit),
+      .restart_valid             (restart_valid),
+      .restart_ready             (restart_ready),
+      .restart                   (restart),
+      .restart_hold              (1'b0),
+      .update_valid              (update_valid),
+      .update_ready              (update_ready),
+      .update                    (update),
+      .flags                     (flags),
+      .flag_update               (flag_update),
+      .entry_write               (entry_write),
+      .update_discard            (update_discard),
+      .status_slot               ('0),
+      .status_role               (status_role),
+      .status_generation         (status_generation),
+      .status_config_pending     (status_config_pending),
+      .status_restart_pending    (status_restart_pending),
+      .commit_written_valid      (commit_written_valid),
+      .commit_written            (commit_written),
+      .restart_written_valid     (restart_written_valid),
+      .restart_written_slot      (restart_written_slot),
+      .restart_written_pair      (restart_written_pair),
+      .restart_written_generation(restart_written_generation)
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
