@@ -635,6 +635,11 @@ class JobQueue:
                 self.requests.pop(target, None)
                 self.restarted[target] = cycle
 
+    def handoff_decided(self, cycle):
+        """The running job's cancel decision was taken in `cycle`. A later commit leaves it alone."""
+        if self.running is not None:
+            self.running.handed = True
+
     def handoff_written(self, slot, cycle):
         """The running job's restart was taken. It cancels other jobs, and nothing cancels it now."""
         if self.running is not None:

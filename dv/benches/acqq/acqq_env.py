@@ -306,7 +306,7 @@ class AcqqBench:
 
     # Model replay
 
-    def replay(self, logs, slot_copies=None):
+    def replay(self, logs, slot_copies=None, decisions=(), seen_in_decision_cycle=False):
         """Runs the job queue model through the bench's inputs and the design's job boundaries.
 
         Returns one expectation per job in start order. The design's own timing (capture sample,
@@ -334,6 +334,9 @@ class AcqqBench:
             inputs.append((cycle, -1, "settings", settings))
         for restart in logs["restart"]:
             inputs.append((restart["cycle"], 4, "handoff", restart["slot"]))
+        # A commit taken in the decision's own cycle is seen by it only if it sorts first
+        for cycle in decisions:
+            inputs.append((cycle, 3 if seen_in_decision_cycle else 1.5, "decision", None))
         ends = [entry["cycle"] for entry in logs["record"]]
         inputs.sort(key=lambda item: (item[0], item[1]))
 
@@ -373,6 +376,8 @@ class AcqqBench:
                 queue.settings = value
             elif kind == "handoff":
                 queue.handoff_written(value, cycle)
+            elif kind == "decision":
+                queue.handoff_decided(cycle)
             # Everything taken in one cycle is seen together by the next choice
             if position + 1 == len(inputs) or inputs[position + 1][0] != cycle:
                 start_job()
@@ -441,6 +446,8 @@ class AcqqBench:
                               f"expected {want['capture_status']}")
             if seen["words"][7] != 0 or seen["words"][6] >> 16 or seen["words"][5] >> 48:
                 errors.append(f"job {number}: unlisted record bits set")
+            if seen["record"].handoff and seen["record"].cancelled:
+                errors.append(f"job {number}: record marked both HANDOFF and CANCELLED")
             search = want.get("search")
             if search is None:
                 errors.append(f"job {number}: no search request")

@@ -14,6 +14,7 @@ from acqq_env import (
     PACKAGE,
     RESET_LOW,
     ROLE_MASTER,
+    ROLE_SINGLE,
     ROLE_SLAVE,
     SLOT_CFG,
     AcqqBench,
@@ -797,4 +798,100 @@ async def acqq_capture_wipe(dut):
     bench.expect(blanks > 0, "the first capture took no blank or blanked frame")
     dut._log.info(f"{len(wanted)} segments, {sum(map(len, wanted))} replay samples compared; {blanks} zero "
                   f"input samples in the first capture, {differ} components changed by its wipe")
+    bench.verdict()
+
+
+# Cycles from the handoff restart's first offer to the cancel decision, and whether a commit taken in
+# the decision's own cycle is seen by it
+DECISION_AFTER_OFFER = 0
+COMMIT_SEEN_IN_DECISION_CYCLE = False
+SWEEP_TARGET = 6
+SWEEP_KINDS = (("single", False, False), ("single start", False, True), ("pair", True, False),
+               ("pair start", True, True))
+
+
+async def first_offer(bench, found):
+    dut = bench.dut
+    while True:
+        await FallingEdge(dut.clk)
+        if dut.restart_valid.value == 1:
+            found.append(bench.now())
+            return
+
+
+async def handoff_trial(bench, job, commit=None):
+    """One passing job for the target from a fresh reset, with an optional commit at a set cycle.
+
+    Every trial starts from the same reset and pushes the same job in the same cycle, so the
+    handoff lands in the same cycle unless the commit changes it.
+    """
+    dut = bench.dut
+    await reset_now(bench)
+    dut.rst_n.value = 1
+    forget(bench)
+    await bench.quiet(8)
+    offers = []
+    watch = cocotb.start_soon(first_offer(bench, offers))
+    await bench.push(job)
+    if commit is not None:
+        cycle, pair, start = commit
+        assert bench.now() < cycle, f"the commit for cycle {cycle} comes too late"
+        while bench.now() < cycle:
+            await FallingEdge(dut.clk)
+        config = slot_config(bench.rng, role=ROLE_MASTER if pair else ROLE_SINGLE)
+        await bench.commit(SWEEP_TARGET, config, pair=pair, start=start)
+    await bench.wait_records(1)
+    await bench.quiet(400)
+    watch.cancel()
+    return (offers[0] if offers else None), bench.logs()
+
+
+@cocotb.test()
+async def acqq_commit_around_decision(dut):
+    """A commit to the handoff's target in every cycle around the cancel decision and the restart.
+
+    A commit that the decision sees cancels the handoff and is reported. One that it does not see
+    leaves the handoff standing, and the record is never marked both handed off and cancelled.
+    """
+    bench = await start_bench(dut, 2_500_000)
+    job = small_job(stream=0, target_valid=1, target_slot=SWEEP_TARGET)
+
+    offer, logs = await handoff_trial(bench, job)
+    assert offer is not None and len(logs["restart"]) == 1, "the job without a commit did not hand off"
+    restart_cycle = logs["restart"][0]["cycle"]
+    decision = offer + DECISION_AFTER_OFFER
+    records = bench.check(logs, bench.replay(logs, decisions=[decision],
+                                             seen_in_decision_cycle=COMMIT_SEEN_IN_DECISION_CYCLE), "no commit")
+    bench.expect(records and records[0].handoff == 1, "the job without a commit did not hand off")
+    dut._log.info(f"offer in cycle {offer}, decision in {decision}, restart taken in {restart_cycle}")
+
+    first = decision - 4
+    last = max(decision, restart_cycle) + 4
+    outcomes = []
+    for name, pair, start in SWEEP_KINDS:
+        for cycle in range(first, last + 1):
+            label = f"{name} commit in cycle {cycle} ({cycle - decision:+d} from the decision)"
+            seen_offer, logs = await handoff_trial(bench, job, (cycle, pair, start))
+            records = bench.check(logs, bench.replay(logs, decisions=[decision],
+                                                     seen_in_decision_cycle=COMMIT_SEEN_IN_DECISION_CYCLE),
+                                  label)
+            seen = cycle < decision or (cycle == decision and COMMIT_SEEN_IN_DECISION_CYCLE)
+            if not records:
+                bench.expect(False, f"{label}: no record")
+                continue
+            record = records[0]
+            outcomes.append((name, cycle - decision, record.handoff, record.cancelled))
+            bench.expect((record.handoff, record.cancelled) == (int(not seen), int(seen)),
+                         f"{label}: HANDOFF {record.handoff} and CANCELLED {record.cancelled}, "
+                         f"expected {int(not seen)} and {int(seen)}")
+            restarts = [entry["cycle"] for entry in logs["restart"]]
+            bench.expect(restarts == ([] if seen else [restart_cycle]),
+                         f"{label}: restarts taken in cycles {restarts}, expected "
+                         f"{[] if seen else [restart_cycle]}")
+            if cycle < offer:
+                bench.expect(seen_offer in (None, offer), f"{label}: the restart was offered in cycle "
+                                                          f"{seen_offer}, not {offer}")
+            cancels = [event for event in logs["event"] if event["kind"] == acq.EV_HANDOFF_CANCEL]
+            bench.expect(len(cancels) == int(seen), f"{label}: {len(cancels)} HANDOFF_CANCEL events")
+    dut._log.info(f"(kind, offset, handoff, cancelled) {outcomes}")
     bench.verdict()
