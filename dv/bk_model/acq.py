@@ -21,6 +21,8 @@ DECIMATION = 5
 EXCLUSION = 2
 HANDOFF_LEAD = 1024
 RESTART_WINDOW = 5
+# A commit taken in the cycle of a handoff's cancel decision is not seen by it and applies after the restart
+COMMIT_SEEN_IN_DECISION_CYCLE = False
 PERIOD_FRACTION_BITS = 12
 NO_HYP = 0xFFFF
 COHERENT_BITS = 20

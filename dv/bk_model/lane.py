@@ -21,6 +21,10 @@ READ_TO_DUMP = 9
 READ_TO_SNAPSHOT = 10
 READ_TO_RAM = 5
 READ_TO_WRITE_BACK = 9
+# A loop update falls due this many samples after its dump, and a generation counts as in flight
+# until that long after the slot's last dump of it
+UPDATE_DELAY = 256
+DRAIN_SAMPLES = 256
 
 # Event arrival and error report cycles after the read cycle
 READ_TO_LATE_EVENT = 4
@@ -338,6 +342,9 @@ class Slot:
     uncertain: bool = False
     # Words the carrier has run on since the slot started, for the sum-of-increments check
     increments: list = field(default_factory=list)
+    # Restarts applied so far, without the wrap of the generation, and the same count at each dump
+    restart_number: int = 0
+    dump_numbers: dict = field(default_factory=dict)
 
 
 @dataclass
@@ -387,6 +394,9 @@ class Correlator:
         # Cases a test ran into that the specification leaves open, so nothing after them is predicted
         self.unspecified = []
         self.ram_busy = [set() for _ in range(lanes)]
+        # Updates applied although their dump came from before a later restart, found by counting
+        # restarts without the 4-bit wrap
+        self.stale_updates = []
         # (index, start cycle) of a frame, to place visits that have not run yet, and the cycle
         # before which every visit has run
         self.frame_reference = None
@@ -421,6 +431,10 @@ class Correlator:
         A restart written while an earlier one is still pending replaces it and keeps its
         generation, so only a restart written with none pending bumps the generation.
         """
+        return self.generation_count_at(number, cycle) & GEN_MASK
+
+    def generation_count_at(self, number, cycle):
+        """The generation as a read in `cycle` sees it, counted without the wrap."""
         slot = self.slots[number]
         count = 0
         previous = None
@@ -430,7 +444,27 @@ class Correlator:
             if previous is None or self._taken_between(slot, previous, written):
                 count += 1
             previous = (written, apply_index)
-        return count & GEN_MASK
+        return count
+
+    def restart_would_step(self, number, cycle):
+        """Whether a restart written in `cycle` steps the generation, as no earlier one is pending."""
+        slot = self.slots[number]
+        earlier = [entry for entry in slot.restart_log if entry[0] < cycle]
+        return not earlier or self._taken_between(slot, earlier[-1], cycle)
+
+    def dump_generations(self, number):
+        """(index, generation count) of every dump of the slot."""
+        return sorted(self.slots[number].dump_numbers.items())
+
+    def drain_index(self, number, count):
+        """First sample at which a restart may step the slot to generation `count`.
+
+        The generation 16 back from it is in flight until DRAIN_SAMPLES after its last dump.
+        """
+        older = [index for index, number_at in self.slots[number].dump_numbers.items() if number_at == count - 16]
+        if not older:
+            return None
+        return (max(older) + DRAIN_SAMPLES) & INDEX_MASK
 
     def _taken_between(self, slot, previous, cycle):
         """Whether a visit took the restart written as `previous` before `cycle`."""
@@ -793,6 +827,9 @@ class Correlator:
                     self._count("late", read_cycle)
                     self.events.append(Event(EV_LATE_UPDATE, slot.number, min(late, LATE_DETAIL_MAX), index,
                                              lane, read_cycle + READ_TO_LATE_EVENT))
+                source = slot.dump_numbers.get((update.apply_index - UPDATE_DELAY) & INDEX_MASK)
+                if source is not None and source != slot.restart_number:
+                    self.stale_updates.append((slot.number, update.apply_index, source, slot.restart_number))
                 self._apply_update(slot, update)
                 slot.increments.append((index, state.carr_freq, "update"))
 
@@ -872,6 +909,7 @@ class Correlator:
                 slave_i=0, slave_q=0, carr_freq=state.carr_freq, code_rate=state.code_rate,
                 rel_freq=0, sec_count=state.sec_count, sec_sync=state.sec_sync,
                 full_periods=state.full_periods, lane=lane, push_cycle=read_cycle + READ_TO_DUMP)
+            slot.dump_numbers[index] = slot.restart_number
             state.periods_done = 0
             state.samples = 0
             state.clear_accumulators()
@@ -958,6 +996,7 @@ class Correlator:
         slot.running = True
         slot.zeroed = False
         state.generation = self.generation_at(slot.number, restart.written + 1)
+        slot.restart_number = self.generation_count_at(slot.number, restart.written + 1)
         state.periods_done = 0
         state.samples = 0
         state.sec_count = 0

@@ -801,10 +801,9 @@ async def acqq_capture_wipe(dut):
     bench.verdict()
 
 
-# Cycles from the handoff restart's first offer to the cancel decision, and whether a commit taken in
-# the decision's own cycle is seen by it
+# Cycles from the handoff restart's first offer to the cancel decision
 DECISION_AFTER_OFFER = 0
-COMMIT_SEEN_IN_DECISION_CYCLE = False
+COMMIT_SEEN_IN_DECISION_CYCLE = acq.COMMIT_SEEN_IN_DECISION_CYCLE
 SWEEP_TARGET = 6
 SWEEP_KINDS = (("single", False, False), ("single start", False, True), ("pair", True, False),
                ("pair start", True, True))

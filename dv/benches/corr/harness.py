@@ -600,6 +600,9 @@ class CorrBench:
             self.errors.append(f"the test let slots read code words it never wrote: {self.model.unknown_reads[:4]}")
         if self.model.unspecified:
             self.errors.append(f"the test ran into cases the specification leaves open: {self.model.unspecified[:4]}")
+        if self.model.stale_updates:
+            self.errors.append(f"(slot, apply index, restarts at its dump, restarts now) of updates the lane model "
+                               f"applied across a restart: {self.model.stale_updates[:4]}")
         self.check_dumps(end_cycle)
         self.check_state_errors(end_cycle)
         self.check_snapshots(end_cycle)

@@ -8,9 +8,9 @@ from cocotb.triggers import RisingEdge
 
 from bk_model import acq, ingress, integ, lane, records
 from bk_model.signal import GOLD_PAIRS, gold_bits
-from chain_env import (ChainBench, LoopPlan, build_model, check_frames, coefficient_words, compare_dumps,
-                       compare_records, compare_updates, cycle_watchdog, model_frames, reg, run_model,
-                       short_code_thresholds, wrap_signed)
+from chain_env import (ChainBench, Commit, LoopPlan, build_model, check_frames, coefficient_words, compare_dumps,
+                       compare_records, compare_updates, config_words, cycle_watchdog, model_frames, reg,
+                       run_model, short_code_thresholds, wrap_signed)
 
 SLOTS_PER_LANE = 4
 FRAME_CYCLES = 16
@@ -504,3 +504,78 @@ async def load_secondary(top, entry, chips):
         await firmware.write("SEC_CHIPS", value, entry, word)
     await firmware.write("SEC_LENGTH", len(chips), entry)
     top.secondaries[entry] = [int(chip) for chip in chips]
+
+
+def index_of_cycle(log, cycle, frame_cycles=FRAME_CYCLES):
+    """Sample index of the frame that `cycle` falls in, from the last discontinuity before it."""
+    base = None
+    for start, first in log.discontinuities:
+        if start <= cycle:
+            base = (start, first)
+    if base is None:
+        raise AssertionError(f"no frame start logged at or before cycle {cycle}")
+    return base[1] + (cycle - base[0]) // frame_cycles
+
+
+def restart_waits(model, log, slot, commits, labels):
+    """Checks each taken restart of `slot` against the drain rule of the lane model.
+
+    `commits` are the log entries (commits with start or handoff restarts) in the order taken, and
+    `labels` names each. A restart that steps to a generation whose sixteenth predecessor is in
+    flight must be taken at or after the drain sample, and one with nothing in flight must not wait.
+    Returns the errors and the list of held restarts.
+    """
+    errors = []
+    held = []
+    corr = model.corr
+    for entry, label in zip(commits, labels):
+        cycle = entry["cycle"]
+        count = corr.generation_count_at(slot, cycle + 2)
+        drain = corr.drain_index(slot, count)
+        index = index_of_cycle(log, cycle)
+        if drain is not None and lane.index_diff(drain, index) > -2:
+            held.append(label)
+            if lane.index_diff(index, drain) < 0:
+                errors.append(f"{label} taken at sample {index}, before generation {(count - 16) & lane.GEN_MASK} "
+                              f"drained at {drain}")
+            if lane.index_diff(index, drain) > 2:
+                errors.append(f"{label} taken at sample {index}, {lane.index_diff(index, drain)} samples after the "
+                              f"drain at {drain}")
+    if corr.stale_updates:
+        errors.append(f"(slot, apply index, restarts at its dump, restarts now) of updates applied across a "
+                      f"restart: {corr.stale_updates[:4]}")
+    return errors, held
+
+
+async def stage_commit(firmware, first, second, apply_index):
+    """Writes the staging words of a commit without the COMMIT write itself."""
+    for word, value in enumerate(config_words(first)):
+        await firmware.write("CFG_FIRST", value, word)
+    if second is not None:
+        for word, value in enumerate(config_words(second)):
+            await firmware.write("CFG_SECOND", value, word)
+    await firmware.write("APPLY_INDEX_LO", apply_index & 0xFFFF_FFFF)
+    await firmware.write("APPLY_INDEX_HI", (apply_index >> 32) & 0xFFFF)
+
+
+async def commit_in_cycle(top, cycle, slot, first, second, start, apply_index):
+    """Starts the COMMIT write of staged words at the rising edge that ends `cycle` of the harness count.
+
+    The write passes the register block in a fixed number of cycles when nothing holds it, so a test
+    that has measured that latency can land a commit in a chosen cycle.
+    """
+    dut = top.dut
+    now = int(dut.cycle.value)
+    if cycle - now > 4 * FRAME_CYCLES:
+        await top.wait_samples((cycle - now) // FRAME_CYCLES - 2)
+    while int(dut.cycle.value) < cycle:
+        await RisingEdge(dut.clk)
+    issued = int(dut.cycle.value)
+    pair = second is not None
+    command = slot | (reg("COMMIT_PAIR") if pair else 0) | (reg("COMMIT_START") if start else 0)
+    response = await top.tb.axil.write(reg("COMMIT"), command.to_bytes(4, "little"))
+    if int(response.resp) != 0:
+        raise AssertionError(f"commit to slot {slot} refused with response {int(response.resp)}")
+    top.tb.firmware.commits.append(Commit(slot, int(pair), int(start), apply_index & ((1 << 48) - 1),
+                                          replace(first), replace(second) if pair else lane.SlotConfig()))
+    return issued

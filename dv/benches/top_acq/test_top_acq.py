@@ -7,8 +7,9 @@ import numpy as np
 
 import acq_top
 from acq_top import (BIN_STEP_HZ, GOLD_ENTRY, IF_HZ, MEMORY_CODE, NUM_PE, PERIOD, AcqTop, Satellite,
-                     acq_events, amplitude_for, compare_acq, gold_chips, make_streams, memory_chips,
-                     ordered, pair_configs, push_job, search_job, state_changes, tail_events, write_result)
+                     acq_events, amplitude_for, compare_acq, gold_chips, hz_word, make_streams, memory_chips,
+                     ordered, pair_configs, push_job, restart_waits, search_job, state_changes, tail_events,
+                     write_result)
 from bk_model import acq, integ, lane, records
 from bk_model.signal import GOLD_PAIRS
 from chain_env import report, short_code_thresholds
@@ -901,3 +902,172 @@ async def recovery_long_integration_short(dut):
 
     await long_recovery_run(dut, "recovery_long_integration_short", first + 3 * long_dump + 56_000, shade_at,
                             2 * long_dump)
+
+
+WRAP_SLOT = 2
+
+
+@cocotb.test()
+async def acq_restart_generation_wrap(dut):
+    """Twenty commits with start to one running slot within 256 samples of its first dump.
+
+    The commit that would bring the generation back to that of the dump, whose update is still
+    stored, waits until the generation has drained. Every dump, update and record matches the model,
+    and no update is applied across a restart.
+    """
+    lines = 9_000
+    top = AcqTop(dut, BENCH, lines + 10_000, "acq_restart_generation_wrap")
+    rng = top.rng
+    chips = memory_chips(rng)
+    sat = Satellite(chips, 1, start=int(rng.integers(0, PERIOD)), doppler_hz=300.0, amplitude=amplitude_for(CN0))
+    await top.start(make_streams(lines, [sat], rng))
+    firmware = top.tb.firmware
+    await firmware.load_memory_code(WRAP_SLOT // 4, MEMORY_CODE, 1 - 2 * chips)
+    master, _ = pair_configs(1, lane.CODE_SRC_MEMORY, IF_HZ[1])
+    single = replace(master, role=lane.ROLE_SINGLE)
+    start_at = top.now() + 300
+    await firmware.commit(WRAP_SLOT, single, None, start=True, apply_index=start_at)
+
+    # The burst starts once the first dump's update has been stored
+    await top.wait_until(start_at + PERIOD + 40)
+    responses = []
+    for number in range(20):
+        word = hz_word(IF_HZ[1] + 50.0 * (number + 1))
+        before = top.now()
+        await firmware.commit(WRAP_SLOT, replace(single, carr_freq=word), None, start=True, apply_index=0)
+        responses.append(top.now() - before)
+        await top.wait_samples(2)
+    await top.wait_samples(2_500)
+    model, log, last, errors = await top.model_run([])
+
+    starts = [entry for entry in log.commits if entry["slot"] == WRAP_SLOT and entry["start"]]
+    burst = starts[1:]
+    if len(burst) != 20:
+        errors.append(f"u_corr took {len(burst)} commits of the burst, 20 written")
+    dumps = [dump for dump in model.corr.dump_generations(WRAP_SLOT) if dump[1] == 1]
+    stored = [update for cycle, update in model.updates if update["slot"] == WRAP_SLOT and dumps
+              and update["apply_index"] == dumps[-1][0] + lane.UPDATE_DELAY and burst and cycle < burst[0]["cycle"]]
+    if not stored:
+        errors.append(f"no update of the first generation was stored before the burst, so nothing was in "
+                      f"flight (dumps of it {dumps})")
+    labels = [f"commit {number} of the burst" for number in range(len(burst))]
+    wait_errors, held = restart_waits(model, log, WRAP_SLOT, burst, labels)
+    errors += wait_errors
+    if held != labels[15:16]:
+        errors.append(f"held {held}, expected only the 16th commit of the burst")
+    first_index = acq_top.index_of_cycle(log, burst[0]["cycle"]) if burst else 0
+    last_index = acq_top.index_of_cycle(log, burst[-1]["cycle"]) if burst else 0
+    summary = [f"burst from sample {first_index} to {last_index}, dumps of generation 1 at {dumps}",
+               f"commit responses in samples {responses}", f"held {held}"]
+    write_result(top.tb, "acq_restart_generation_wrap.txt", summary)
+    assert not errors, report(errors + summary)
+
+
+DECISION_OFFSETS = (-1, 0)
+DECISION_TARGET = 2
+REFERENCE_TARGET = 4
+
+
+@cocotb.test()
+async def acq_commit_at_decision(dut):
+    """A pair commit to a handoff's target landing one cycle before and in the cycle of the cancel decision.
+
+    A reference job to another pair gives the cycle of the decision after a push at a fixed sample
+    phase, and the same job at the same phase then meets a commit in a chosen cycle. The commit the
+    decision sees cancels the handoff and is reported; the one it does not see is applied after the
+    restart. Neither is lost, and no record is marked both handed off and cancelled.
+    """
+    jobs = 1 + len(DECISION_OFFSETS)
+    spacing = 12 * PERIOD
+    lines = 4_000 + jobs * spacing
+    top = AcqTop(dut, BENCH, lines + 10_000, "acq_commit_at_decision")
+    rng = top.rng
+    chips = memory_chips(rng)
+    sat = Satellite(chips, 1, start=int(rng.integers(0, PERIOD)), doppler_hz=300.0, amplitude=amplitude_for(CN0))
+    await top.start(make_streams(lines, [sat], rng))
+    firmware = top.tb.firmware
+    await firmware.load_memory_code(0, MEMORY_CODE, 1 - 2 * chips)
+    await firmware.load_memory_code(1, MEMORY_CODE, 1 - 2 * chips)
+    master, slave = pair_configs(1, lane.CODE_SRC_MEMORY, IF_HZ[1])
+    await firmware.commit(REFERENCE_TARGET, master, slave, start=False)
+    errors = []
+
+    # Latency of a COMMIT write from its first edge to u_corr
+    await acq_top.stage_commit(firmware, master, slave, 0)
+    issued = await acq_top.commit_in_cycle(top, int(dut.cycle.value) + 40, DECISION_TARGET, master, slave, False, 0)
+    log = await top.tb.read_log()
+    latency = log.commits[-1]["cycle"] - issued
+
+    # Reference job
+    first_push = top.now() + 64
+    pushes = [first_push + number * spacing for number in range(jobs)]
+    job_for = {number: search_job(master, REFERENCE_TARGET if number == 0 else DECISION_TARGET, IF_HZ[1], bins=3,
+                                  threshold=THRESHOLD, ratio=RATIO) for number in range(jobs)}
+    await push_job(top.tb, job_for[0], at_index=pushes[0])
+    await top.wait_acq_records(1, spacing - 64)
+    log = await top.tb.read_log()
+    if len(log.restarts) != 1:
+        errors.append(f"the reference job made restarts {log.restarts}")
+        assert not errors, report(errors)
+    lead = log.restarts[0]["cycle"] - log.frame_cycle(pushes[0], acq_top.FRAME_CYCLES)
+
+    # The same job at the same phase, with a commit in a chosen cycle
+    planned = {}
+    for number, offset in enumerate(DECISION_OFFSETS, 1):
+        await push_job(top.tb, job_for[number], at_index=pushes[number])
+        moved = replace(master, carr_freq=hz_word(IF_HZ[1] + 20.0 * number))
+        await acq_top.stage_commit(firmware, moved, slave, 0)
+        log = await top.tb.read_log()
+        decision = log.frame_cycle(pushes[number], acq_top.FRAME_CYCLES) + lead
+        target = decision + offset
+        await acq_top.commit_in_cycle(top, target - latency, DECISION_TARGET, moved, slave, False, 0)
+        planned[number] = (decision, target, offset)
+        await top.wait_acq_records(number + 1, spacing - 64)
+
+    await top.wait_until(pushes[-1] + spacing)
+    found = await top.acq_records()
+    events = await firmware.pop_events()
+    log = await top.tb.read_log()
+    wanted_restarts = []
+    wanted_events = []
+    outcomes = []
+    for number, record in enumerate(found):
+        job = job_for[number]
+        seen = False
+        if number in planned:
+            decision, target, offset = planned[number]
+            taken = [entry["cycle"] for entry in log.commits if entry["slot"] == DECISION_TARGET
+                     and decision - 64 < entry["cycle"] < decision + 64]
+            if taken != [target]:
+                errors.append(f"job {number}: the commit was taken in cycles {taken}, planned for {target}")
+            seen = offset < 0 or (offset == 0 and acq.COMMIT_SEEN_IN_DECISION_CYCLE)
+            outcomes.append((offset, record.handoff, record.cancelled))
+        wanted, restart, job_events = top.expected(job, chips, record, number=number, cancelled=seen)
+        errors += compare_acq(record, wanted, f"job {number}")
+        if record.handoff and record.cancelled:
+            errors.append(f"job {number} is marked both handed off and cancelled")
+        if (record.handoff, record.cancelled) != (int(not seen), int(seen)):
+            errors.append(f"job {number}: HANDOFF {record.handoff}, CANCELLED {record.cancelled}, "
+                          f"expected {int(not seen)} and {int(seen)}")
+        if restart is not None:
+            wanted_restarts.append(restart)
+        wanted_events += job_events
+    if len(found) != jobs:
+        errors.append(f"{len(found)} acquisition records, {jobs} expected")
+    if acq_events(events) != wanted_events:
+        errors.append(f"acquisition events {acq_events(events)}, expected {wanted_events}")
+    for number, (decision, target, offset) in planned.items():
+        restarts = [entry["cycle"] for entry in log.restarts if entry["slot"] == DECISION_TARGET
+                    and decision - 64 < entry["cycle"] < decision + 64]
+        seen = offset < 0 or (offset == 0 and acq.COMMIT_SEEN_IN_DECISION_CYCLE)
+        wanted = [] if seen else [decision]
+        if restarts != wanted:
+            errors.append(f"job {number}: handoff restarts reached u_corr in cycles {restarts}, expected {wanted}")
+
+    # The chain model with every commit and restart that u_corr took
+    model, log, last, model_errors = await top.model_run(wanted_restarts)
+    errors += model_errors
+    summary = [f"commit latency {latency} cycles, decision {lead} cycles after the push's sample",
+               f"(offset, handoff, cancelled) {outcomes}"] + [f"job {n}: {r}" for n, r in enumerate(found)]
+    write_result(top.tb, "acq_commit_at_decision.txt", summary)
+    assert not errors, report(errors + summary)
