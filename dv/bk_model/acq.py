@@ -20,9 +20,12 @@ JOB_DEPTH = 8
 DECIMATION = 5
 EXCLUSION = 2
 HANDOFF_LEAD = 1024
-RESTART_WINDOW = 5
-# A commit taken in the cycle of a handoff's cancel decision is not seen by it and applies after the restart
-COMMIT_SEEN_IN_DECISION_CYCLE = False
+GEN_MASK = 0xF
+# bk_corr shows a restart taken in cycle T to the queue in T + 2, and a commit taken in T in T + 1
+RESTART_NOTICE_DELAY = 2
+COMMIT_NOTICE_DELAY = 1
+# The integrity tail reads the generation this many cycles before its request is taken
+TAIL_READ_LEAD = 4
 PERIOD_FRACTION_BITS = 12
 NO_HYP = 0xFFFF
 COHERENT_BITS = 20
@@ -603,15 +606,16 @@ class JobQueue:
         self.settings = settings or Job()
         self.fifo = []
         self.requests = {}
-        self.restarted = {}
         self.slot_copy = [SlotCopy() for _ in range(slots)]
         self.last_kind = "software"
         self.last_reacq_slot = slots - 1
         self.number = 0
         self.running = None
         self.capture = CaptureRecord()
+        self.generation = [0] * slots
 
-    # Inputs
+    # Inputs, each with the cycle in which bk_acqq sees it. Notices of one cycle go before a
+    # request of that cycle, and before a handoff decision of that cycle.
 
     def push(self, job, cycle):
         if len(self.fifo) >= JOB_DEPTH:
@@ -619,36 +623,43 @@ class JobQueue:
         self.fifo.append(Queued(replace(job, reacq=0), cycle))
         return True
 
-    def request(self, slot, carr_freq, code_rate, cycle):
-        # A request that comes up to RESTART_WINDOW cycles after a restart of its slot is dropped,
-        # because that restart already answers the loss. One in the same cycle is cleared by it.
-        if cycle - self.restarted.get(slot, -RESTART_WINDOW - 1) <= RESTART_WINDOW:
-            return
-        # A merged request queues the job again, so earlier commits no longer cancel it
+    def request(self, slot, carr_freq, code_rate, cycle, generation):
+        """A request carrying the generation that the tail read. Returns whether it was kept.
+
+        A request whose generation differs from the slot's present one is dropped, because a restart
+        written since the read answers the loss.
+        """
+        if (generation & GEN_MASK) != self.generation[slot]:
+            return False
+        # A merged request queues the job again, so earlier notices no longer cancel it
         self.requests[slot] = Request(carr_freq, code_rate, cycle)
+        return True
 
     def commit(self, slot, pair, start, first, cycle):
-        """A commit taken by bk_corr, `first` being a SlotCopy of its first config."""
+        """A commit notice, `first` being a SlotCopy of its first config. Its restart, if any, has a
+        notice of its own."""
         self.slot_copy[slot] = first
+        self._touch({slot, slot + 1} if pair else {slot}, cycle)
+
+    def restart_notice(self, slot, pair, generation, cycle):
+        """A restart written by bk_corr (a commit with start or a handoff), seen one cycle later."""
+        self.generation[slot] = generation & GEN_MASK
         touched = {slot, slot + 1} if pair else {slot}
         self._touch(touched, cycle)
-        if start:
-            for target in touched:
-                self.requests.pop(target, None)
-                self.restarted[target] = cycle
+        for target in touched:
+            request = self.requests.get(target)
+            if request is not None and cycle > request.queued:
+                del self.requests[target]
 
     def handoff_decided(self, cycle):
         """The running job's cancel decision was taken in `cycle`. A later commit leaves it alone."""
         if self.running is not None:
             self.running.handed = True
 
-    def handoff_written(self, slot, cycle):
-        """The running job's restart was taken. It cancels other jobs, and nothing cancels it now."""
+    def handoff_taken(self, cycle):
+        """The running job's restart was taken. Its own restart notice comes later and touches others only."""
         if self.running is not None:
             self.running.handed = True
-        self._touch({slot}, cycle)
-        self.requests.pop(slot, None)
-        self.restarted[slot] = cycle
 
     def _touch(self, touched, cycle):
         entries = list(self.fifo)

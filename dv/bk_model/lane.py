@@ -21,10 +21,10 @@ READ_TO_DUMP = 9
 READ_TO_SNAPSHOT = 10
 READ_TO_RAM = 5
 READ_TO_WRITE_BACK = 9
-# A loop update falls due this many samples after its dump, and a generation counts as in flight
-# until that long after the slot's last dump of it
+# A loop update falls due this many samples after its dump
 UPDATE_DELAY = 256
-DRAIN_SAMPLES = 256
+# A slot's generation steps at most once per block of this many samples
+STEP_BLOCK = 32
 
 # Event arrival and error report cycles after the read cycle
 READ_TO_LATE_EVENT = 4
@@ -446,25 +446,30 @@ class Correlator:
             previous = (written, apply_index)
         return count
 
-    def restart_would_step(self, number, cycle):
-        """Whether a restart written in `cycle` steps the generation, as no earlier one is pending."""
+    def stepping_writes(self, number):
+        """Write cycles of the slot's restarts that stepped its generation."""
         slot = self.slots[number]
-        earlier = [entry for entry in slot.restart_log if entry[0] < cycle]
-        return not earlier or self._taken_between(slot, earlier[-1], cycle)
+        steps = []
+        previous = None
+        for written, apply_index in slot.restart_log:
+            if previous is None or self._taken_between(slot, previous, written):
+                steps.append(written)
+            previous = (written, apply_index)
+        return steps
+
+    def stepped(self, number, cycle, block_of):
+        """The slot's stepped bit in `cycle`, with block_of giving the 32-sample block of a cycle.
+
+        The bit is set at the end of a cycle whose restart write steps the generation and cleared
+        at the end of the block's last cycle, the clear winning, so it is set from the cycle after
+        the write to the end of the write's block.
+        """
+        return any(written < cycle and block_of(written) == block_of(cycle)
+                   for written in self.stepping_writes(number))
 
     def dump_generations(self, number):
         """(index, generation count) of every dump of the slot."""
         return sorted(self.slots[number].dump_numbers.items())
-
-    def drain_index(self, number, count):
-        """First sample at which a restart may step the slot to generation `count`.
-
-        The generation 16 back from it is in flight until DRAIN_SAMPLES after its last dump.
-        """
-        older = [index for index, number_at in self.slots[number].dump_numbers.items() if number_at == count - 16]
-        if not older:
-            return None
-        return (max(older) + DRAIN_SAMPLES) & INDEX_MASK
 
     def _taken_between(self, slot, previous, cycle):
         """Whether a visit took the restart written as `previous` before `cycle`."""
@@ -1226,6 +1231,31 @@ def state_error_reports(errors):
 
 def overrun_events(dropped):
     return [Event(EV_DUMP_OVERRUN, dump.slot, dump.lane, dump.index, dump.lane, dump.push_cycle) for dump in dropped]
+
+
+def restart_take_errors(corr, number, takes, block_of, slack):
+    """Checks a slot's restart takes against the 32-sample step limit.
+
+    `takes` holds (label, offered cycle, taken cycle) of every restart of the slot in the order
+    taken. None is taken while the slot's stepped bit is set, each is taken within `slack` cycles of
+    the first cycle at or after its offer in which the bit is clear, and no block holds two steps.
+    """
+    errors = []
+    for label, offered, taken in takes:
+        if corr.stepped(number, taken, block_of):
+            errors.append(f"{label} taken in cycle {taken} of block {block_of(taken)}, while the slot's "
+                          f"generation had stepped in that block")
+        clear = offered
+        while corr.stepped(number, clear, block_of):
+            clear += 1
+        if taken - clear > slack:
+            errors.append(f"{label} offered in cycle {offered}, free from cycle {clear}, taken {taken - clear} "
+                          f"cycles later")
+    blocks = [block_of(written) for written in corr.stepping_writes(number)]
+    doubled = sorted({block for block in blocks if blocks.count(block) > 1})
+    if doubled:
+        errors.append(f"slot {number} stepped its generation twice in blocks {doubled}")
+    return errors
 
 
 def phase_from_increments(increments, end_index):

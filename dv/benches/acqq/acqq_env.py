@@ -3,6 +3,7 @@
 import random
 from dataclasses import dataclass, field, replace
 
+import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
@@ -20,6 +21,7 @@ LOG_DEPTH = 256
 BIN_LOG_DEPTH = 1024
 COPY_CYCLES = 60
 MASK32 = (1 << 32) - 1
+FAIL_ALL = 0xFFFF_FFFF
 
 PACKAGE = Package()
 JOB = PACKAGE["bk_acq_job_t"]
@@ -122,8 +124,10 @@ class Observed:
 
 
 class AcqqBench:
-    def __init__(self, dut, seed):
+    def __init__(self, dut, seed, read_lead=acq.TAIL_READ_LEAD):
         self.dut = dut
+        self.read_lead = read_lead
+        self.decisions = []
         self.rng = random.Random(seed)
         self.seed = seed
         self.sample_seed = (seed * 0x2545F491 + 7) & MASK32
@@ -162,8 +166,21 @@ class AcqqBench:
         await ClockCycles(dut.clk, 4)
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
+        cocotb.start_soon(self._watch_decisions())
         await ClockCycles(dut.clk, 4)
         await FallingEdge(dut.clk)
+
+    async def _watch_decisions(self):
+        """The first cycle of every restart_hold pulse, which is the cycle of a handoff decision."""
+        dut = self.dut
+        hold = dut.restart_hold
+        before = 0
+        while True:
+            await FallingEdge(dut.clk)
+            level = int(hold.value) if dut.rst_n.value == 1 else 0
+            if level and not before:
+                self.decisions.append(self.now())
+            before = level
 
     def now(self):
         return to_int(self.dut.cycle)
@@ -216,7 +233,22 @@ class AcqqBench:
         self.requests.append((cycle, slot, carr_freq, code_rate))
         return cycle
 
+    async def offer_commit(self, slot, first, pair=False, start=False, second=None):
+        """A commit offered from this cycle as bk_corr takes it, never while the queue holds or offers
+        a handoff, with its notice in the cycle after it is taken. Returns (taken, notice) cycles."""
+        dut = self.dut
+        while True:
+            await ReadOnly()
+            if dut.restart_hold.value == 0 and dut.restart_valid.value == 0:
+                break
+            await FallingEdge(dut.clk)
+        taken = self.now()
+        await FallingEdge(dut.clk)
+        notice = await self.commit(slot, first, pair=pair, start=start, second=second)
+        return taken, notice
+
     async def commit(self, slot, first, pair=False, start=False, second=None):
+        """Drives the commit notice of bk_corr in this cycle."""
         dut = self.dut
         second = second or slot_config(self.rng, role=ROLE_SLAVE)
         dut.commit.value = COMMIT.pack(slot=slot, pair=int(pair), start=int(start),
@@ -306,7 +338,7 @@ class AcqqBench:
 
     # Model replay
 
-    def replay(self, logs, slot_copies=None, decisions=(), seen_in_decision_cycle=False):
+    def replay(self, logs, slot_copies=None):
         """Runs the job queue model through the bench's inputs and the design's job boundaries.
 
         Returns one expectation per job in start order. The design's own timing (capture sample,
@@ -320,13 +352,38 @@ class AcqqBench:
         assert [cycle for cycle, _ in self.pushes] == logs["push"], "push cycles differ from the log"
         assert [cycle for cycle, *_ in self.requests] == logs["reacq"], "request cycles differ from the log"
 
+        # Restart notices as the harness makes them for bk_corr, with the generation it steps for every
+        # restart: the cycle after a commit notice with start, and two cycles after a handoff is taken
+        notices = []
+        for cycle, slot, pair, start, copy in self.commits:
+            if start:
+                notices.append((cycle + 1, slot, pair))
+        for restart in logs["restart"]:
+            notices.append((restart["cycle"] + acq.RESTART_NOTICE_DELAY, restart["slot"], False))
+        notices.sort()
+        self.restart_notices = []
+        counts = {}
+        for cycle, slot, pair in notices:
+            counts[slot] = (counts.get(slot, 0) + 1) & acq.GEN_MASK
+            self.restart_notices.append((cycle, slot, pair, counts[slot]))
+
+        def generation_in(slot, cycle):
+            value = 0
+            for notice_cycle, notice_slot, _, generation in self.restart_notices:
+                if notice_slot == slot and notice_cycle <= cycle:
+                    value = generation
+            return value
+
         inputs = []
         for cycle, job in self.pushes:
             inputs.append((cycle, 0, "push", job))
         for cycle, slot, carr_freq, code_rate in self.requests:
-            inputs.append((cycle, 1, "request", (slot, carr_freq, code_rate)))
+            stamp = generation_in(slot, cycle - self.read_lead)
+            inputs.append((cycle, 2, "request", (slot, carr_freq, code_rate, stamp)))
         for cycle, slot, pair, start, copy in self.commits:
-            inputs.append((cycle, 2, "commit", (slot, pair, start, copy)))
+            inputs.append((cycle, 1, "commit", (slot, pair, start, copy)))
+        for cycle, slot, pair, generation in self.restart_notices:
+            inputs.append((cycle, 1, "notice", (slot, pair, generation)))
         # Settings and the LOST map are read when a job starts, so a change goes before a request
         for cycle, lost_map in self.lost_changes:
             inputs.append((cycle, -1, "lost", lost_map))
@@ -334,9 +391,9 @@ class AcqqBench:
             inputs.append((cycle, -1, "settings", settings))
         for restart in logs["restart"]:
             inputs.append((restart["cycle"], 4, "handoff", restart["slot"]))
-        # A commit taken in the decision's own cycle is seen by it only if it sorts first
-        for cycle in decisions:
-            inputs.append((cycle, 3 if seen_in_decision_cycle else 1.5, "decision", None))
+        # Notices up to and including the decision's cycle are seen by it
+        for cycle in self.decisions:
+            inputs.append((cycle, 3, "decision", None))
         ends = [entry["cycle"] for entry in logs["record"]]
         inputs.sort(key=lambda item: (item[0], item[1]))
 
@@ -366,16 +423,18 @@ class AcqqBench:
             if kind == "push":
                 queue.push(value, cycle)
             elif kind == "request":
-                queue.request(value[0], value[1], value[2], cycle)
+                queue.request(value[0], value[1], value[2], cycle, value[3])
             elif kind == "commit":
                 slot, pair, start, copy = value
                 queue.commit(slot, pair, start, copy, cycle)
+            elif kind == "notice":
+                queue.restart_notice(value[0], value[1], value[2], cycle)
             elif kind == "lost":
                 state["lost_map"] = value
             elif kind == "settings":
                 queue.settings = value
             elif kind == "handoff":
-                queue.handoff_written(value, cycle)
+                queue.handoff_taken(cycle)
             elif kind == "decision":
                 queue.handoff_decided(cycle)
             # Everything taken in one cycle is seen together by the next choice
@@ -528,3 +587,110 @@ class AcqqBench:
         # Event stamps last, so that other faults show first in a long list
         errors = sorted(self.errors, key=lambda text: "event index" in text)
         assert not errors, f"{len(errors)} failed checks: " + "; ".join(errors[:16])
+
+
+# Shared by the job queue tests
+
+def reacq_settings(**fields):
+    settings = acq.Job(bin_count=1, bin_step=1 << 22, coherent=1, noncoherent=1, shift=1,
+                       threshold=FAIL_ALL, ratio=0)
+    return replace(settings, **fields)
+
+
+def kinds(records):
+    """Each record as ('R', target) for reacquisition or ('S', bin count) for a software job."""
+    return [("R", r.target_slot) if r.reacq else ("S", r.bin_count) for r in records]
+
+
+async def lost_slots(bench, slots, settings=None):
+    """Commits a single's config to each slot and marks it LOST."""
+    for slot in slots:
+        await bench.commit(slot, slot_config(bench.rng, code_src=acq.CODE_SRC_MEMORY))
+    bench.set_settings(settings or reacq_settings())
+    await bench.set_lost(bench.lost_map | sum(1 << slot for slot in slots))
+
+
+async def start_with_request(bench, slot, config):
+    """A start committed to `slot` and a request for it, taken in the same cycle."""
+    dut = bench.dut
+    dut.commit.value = COMMIT.pack(slot=slot, pair=0, start=1, apply_index=to_int(dut.sample_index) + 3000,
+                                   first=SLOT_CFG.pack(**config),
+                                   second=SLOT_CFG.pack(**slot_config(bench.rng, role=ROLE_SLAVE)))
+    dut.commit_taken.value = 1
+    cycle = bench.now()
+    await bench.request(slot, 0x0050_0000 + slot, (1 << 30) // 5)
+    dut.commit_taken.value = 0
+    bench.commits.append((cycle, slot, False, True, slot_copy_of(config)))
+
+
+async def request_after(bench, slot, cycles):
+    """A request for `slot` taken `cycles` cycles after the current one, where a restart was taken."""
+    if cycles > 1:
+        await bench.quiet(cycles - 1)
+    return await bench.request(slot, 0x0050_0000 + slot, (1 << 30) // 5)
+
+
+async def request_after_restart_run(bench, lead, delays):
+    """Requests taken `delays` cycles after a host start notice and after a handoff restart of their slot.
+
+    The harness stamps each request with its generation of the slot `lead` cycles before it. A
+    start's restart notice comes one cycle after its commit notice and a handoff's two cycles after
+    it is taken, so a request stands from lead + 1 cycles after a start and lead + 2 after a handoff.
+    """
+    dut = bench.dut
+    rng = bench.rng
+    delays = list(delays)
+    start_slots = list(range(len(delays)))
+    handoff_slots = [len(delays) + number for number in range(len(delays))]
+    assert handoff_slots[-1] < SLOTS, "too many delays for the slots"
+    await lost_slots(bench, start_slots + handoff_slots)
+
+    # Host starts, the request in the start's cycle or `delay` cycles after it
+    for slot, delay in zip(start_slots, delays):
+        config = slot_config(rng, code_src=acq.CODE_SRC_MEMORY)
+        if delay == 0:
+            await start_with_request(bench, slot, config)
+        else:
+            await bench.commit(slot, config, start=True)
+            await request_after(bench, slot, delay)
+        gap = bench.requests[-1][0] - bench.commits[-1][0]
+        assert gap == delay, f"slot {slot}: the request came {gap} cycles after the start, not {delay}"
+    start_stand = [slot for slot, delay in zip(start_slots, delays) if delay >= lead + 1]
+    await bench.wait_records(len(start_stand))
+    await bench.quiet(5000)
+    bench.expect(to_int(dut.record_count) == len(start_stand),
+                 f"{to_int(dut.record_count)} jobs ran after the starts, expected {len(start_stand)} for slots "
+                 f"{start_stand}")
+
+    # Handoff restarts of passing jobs, the request in the handoff's cycle or `delay` cycles after it
+    done_before = to_int(dut.record_count)
+    for number, (slot, delay) in enumerate(zip(handoff_slots, delays)):
+        done = to_int(dut.record_count)
+        await bench.push(small_job(stream=1, reuse=int(number > 0), target_valid=1, target_slot=slot))
+        while dut.restart_valid.value != 1:
+            await FallingEdge(dut.clk)
+        handoff = bench.now()
+        if delay == 0:
+            await bench.request(slot, 0x0050_0000 + slot, (1 << 30) // 5)
+        else:
+            await bench.quiet(1)
+            await request_after(bench, slot, delay)
+        gap = bench.requests[-1][0] - handoff
+        assert gap == delay, f"slot {slot}: the request came {gap} cycles after the handoff, not {delay}"
+        await bench.wait_records(done + 1)
+    handoff_stand = [slot for slot, delay in zip(handoff_slots, delays) if delay >= lead + 2]
+    total = done_before + len(handoff_slots) + len(handoff_stand)
+    await bench.wait_records(total)
+    await bench.quiet(5000)
+    bench.expect(to_int(dut.record_count) == total, f"{to_int(dut.record_count)} jobs ran, expected {total}")
+
+    logs = bench.logs()
+    records = bench.check(logs, bench.replay(logs), f"requests after restarts, read lead {lead}")
+    handoffs = [(restart["slot"], restart["cycle"]) for restart in logs["restart"]]
+    bench.expect([slot for slot, _ in handoffs] == handoff_slots,
+                 f"handoffs to {handoffs}, expected one to each of {handoff_slots}")
+    order = kinds(records)
+    wanted = [("R", slot) for slot in start_stand] + [("S", 1)] * len(handoff_slots) + \
+        [("R", slot) for slot in handoff_stand]
+    bench.expect(order == wanted, f"jobs ran in the order {order}, expected {wanted}")
+    bench.verdict()

@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from acqq_env import (
-    COMMIT,
+    FAIL_ALL,
     JOB,
     MASK32,
     NUM_PE,
@@ -18,6 +18,10 @@ from acqq_env import (
     ROLE_SLAVE,
     SLOT_CFG,
     AcqqBench,
+    kinds,
+    lost_slots,
+    reacq_settings,
+    request_after_restart_run,
     slot_config,
     mix,
     slot_copy_of,
@@ -28,7 +32,6 @@ from acqq_env import (
 from bk_model import acq
 from tbutil import watchdog
 
-FAIL_ALL = 0xFFFF_FFFF
 IQ = PACKAGE["bk_iq_t"]
 
 
@@ -37,25 +40,6 @@ async def start_bench(dut, cycles):
     bench = AcqqBench(dut, cocotb.RANDOM_SEED)
     await bench.start()
     return bench
-
-
-def reacq_settings(**fields):
-    settings = acq.Job(bin_count=1, bin_step=1 << 22, coherent=1, noncoherent=1, shift=1,
-                       threshold=FAIL_ALL, ratio=0)
-    return replace(settings, **fields)
-
-
-def kinds(records):
-    """Each record as ('R', target) for reacquisition or ('S', bin count) for a software job."""
-    return [("R", r.target_slot) if r.reacq else ("S", r.bin_count) for r in records]
-
-
-async def lost_slots(bench, slots, settings=None):
-    """Commits a single's config to each slot and marks it LOST."""
-    for slot in slots:
-        await bench.commit(slot, slot_config(bench.rng, code_src=acq.CODE_SRC_MEMORY))
-    bench.set_settings(settings or reacq_settings())
-    await bench.set_lost(bench.lost_map | sum(1 << slot for slot in slots))
 
 
 @cocotb.test()
@@ -346,84 +330,17 @@ async def acqq_cancel_during_handoff(dut):
     bench.verdict()
 
 
-async def start_with_request(bench, slot, config):
-    """A start committed to `slot` and a request for it, taken in the same cycle."""
-    dut = bench.dut
-    dut.commit.value = COMMIT.pack(slot=slot, pair=0, start=1, apply_index=to_int(dut.sample_index) + 3000,
-                                   first=SLOT_CFG.pack(**config),
-                                   second=SLOT_CFG.pack(**slot_config(bench.rng, role=ROLE_SLAVE)))
-    dut.commit_taken.value = 1
-    cycle = bench.now()
-    await bench.request(slot, 0x0050_0000 + slot, (1 << 30) // 5)
-    dut.commit_taken.value = 0
-    bench.commits.append((cycle, slot, False, True, slot_copy_of(config)))
-
-
-async def request_after(bench, slot, cycles):
-    """A request for `slot` taken `cycles` cycles after the current one, where a restart was taken."""
-    if cycles > 1:
-        await bench.quiet(cycles - 1)
-    return await bench.request(slot, 0x0050_0000 + slot, (1 << 30) // 5)
-
-
 @cocotb.test()
 async def acqq_request_after_restart(dut):
-    """A request taken with a restart of its slot or up to 5 cycles after it is dropped, one 6 cycles after it stands.
+    """Requests taken 0 to 6 cycles after a host start notice and after a handoff restart, tail read 4 cycles early.
 
-    The integrity tail reads the generation 4 cycles before it offers a request, and the correlator
-    shows a restart 2 cycles after taking it, so a restart in those cycles reaches the queue only.
+    The harness stamps each request with its generation of the slot 4 cycles before the request.
+    After a start notice in cycle c the restart notice comes in c + 1, so requests in c (cleared)
+    and c + 1 to c + 4 (compared) are dropped and those in c + 5 and c + 6 stand. After a handoff
+    taken in K the notice comes in K + 2, so requests in K to K + 5 are dropped and K + 6 stands.
     """
     bench = await start_bench(dut, 900_000)
-    rng = bench.rng
-    delays = range(7)
-    start_slots = [1 + delay for delay in delays]
-    handoff_slots = [8 + delay for delay in delays]
-    await lost_slots(bench, start_slots + handoff_slots)
-
-    # Host starts, the request in the start's cycle or `delay` cycles after it
-    for slot, delay in zip(start_slots, delays):
-        config = slot_config(rng, code_src=acq.CODE_SRC_MEMORY)
-        if delay == 0:
-            await start_with_request(bench, slot, config)
-        else:
-            await bench.commit(slot, config, start=True)
-            await request_after(bench, slot, delay)
-        gap = bench.requests[-1][0] - bench.commits[-1][0]
-        assert gap == delay, f"slot {slot}: the request came {gap} cycles after the start, not {delay}"
-    await bench.wait_records(1)
-    await bench.quiet(5000)
-    bench.expect(to_int(dut.record_count) == 1, f"{to_int(dut.record_count)} jobs ran after the starts, "
-                                                f"expected 1 for slot {start_slots[-1]}")
-
-    # Handoff restarts of passing jobs, the request in the handoff's cycle or `delay` cycles after it
-    for number, (slot, delay) in enumerate(zip(handoff_slots, delays)):
-        done = to_int(dut.record_count)
-        await bench.push(small_job(stream=1, reuse=int(number > 0), target_valid=1, target_slot=slot))
-        while dut.restart_valid.value != 1:
-            await FallingEdge(dut.clk)
-        handoff = bench.now()
-        if delay == 0:
-            await bench.request(slot, 0x0050_0000 + slot, (1 << 30) // 5)
-        else:
-            await bench.quiet(1)
-            await request_after(bench, slot, delay)
-        gap = bench.requests[-1][0] - handoff
-        assert gap == delay, f"slot {slot}: the request came {gap} cycles after the handoff, not {delay}"
-        await bench.wait_records(done + 1)
-    await bench.wait_records(len(handoff_slots) + 2)
-    await bench.quiet(5000)
-    bench.expect(to_int(dut.record_count) == len(handoff_slots) + 2,
-                 f"{to_int(dut.record_count)} jobs ran, expected {len(handoff_slots) + 2}")
-
-    logs = bench.logs()
-    records = bench.check(logs, bench.replay(logs), "requests after restarts")
-    handoffs = [(restart["slot"], restart["cycle"]) for restart in logs["restart"]]
-    bench.expect([slot for slot, _ in handoffs] == handoff_slots,
-                 f"handoffs to {handoffs}, expected one to each of {handoff_slots}")
-    order = kinds(records)
-    wanted = [("R", start_slots[-1])] + [("S", 1)] * len(handoff_slots) + [("R", handoff_slots[-1])]
-    bench.expect(order == wanted, f"jobs ran in the order {order}, expected {wanted}")
-    bench.verdict()
+    await request_after_restart_run(bench, acq.TAIL_READ_LEAD, range(7))
 
 
 @cocotb.test()
@@ -492,6 +409,7 @@ def forget(bench):
     bench.commits = []
     bench.lost_changes = [(0, bench.lost_map)]
     bench.settings_changes = [(0, bench.settings)]
+    bench.decisions = []
 
 
 @cocotb.test()
@@ -801,96 +719,95 @@ async def acqq_capture_wipe(dut):
     bench.verdict()
 
 
-# Cycles from the handoff restart's first offer to the cancel decision
-DECISION_AFTER_OFFER = 0
-COMMIT_SEEN_IN_DECISION_CYCLE = acq.COMMIT_SEEN_IN_DECISION_CYCLE
 SWEEP_TARGET = 6
-SWEEP_KINDS = (("single", False, False), ("single start", False, True), ("pair", True, False),
-               ("pair start", True, True))
+# (name, pair, start, restart stall): the stall holds restart_ready low now and then, so the
+# handoff restart is taken some cycles after the decision
+SWEEP_KINDS = (("single", False, False, 0), ("single start", False, True, 0), ("pair", True, False, 0),
+               ("pair start", True, True, 0), ("single, restart held", False, False, 1),
+               ("pair start, restart held", True, True, 1))
 
 
-async def first_offer(bench, found):
-    dut = bench.dut
-    while True:
-        await FallingEdge(dut.clk)
-        if dut.restart_valid.value == 1:
-            found.append(bench.now())
-            return
-
-
-async def handoff_trial(bench, job, commit=None):
-    """One passing job for the target from a fresh reset, with an optional commit at a set cycle.
+async def handoff_trial(bench, job, stall, commit=None):
+    """One passing job for the target from a fresh reset, with an optional commit offered in a set cycle.
 
     Every trial starts from the same reset and pushes the same job in the same cycle, so the
-    handoff lands in the same cycle unless the commit changes it.
+    decision and the handoff land in the same cycles unless the commit changes them. Returns the
+    logs and the (taken, notice) cycles of the commit.
     """
     dut = bench.dut
     await reset_now(bench)
+    dut.stall.value = stall
     dut.rst_n.value = 1
     forget(bench)
     await bench.quiet(8)
-    offers = []
-    watch = cocotb.start_soon(first_offer(bench, offers))
     await bench.push(job)
+    cycles = None
     if commit is not None:
         cycle, pair, start = commit
         assert bench.now() < cycle, f"the commit for cycle {cycle} comes too late"
         while bench.now() < cycle:
             await FallingEdge(dut.clk)
         config = slot_config(bench.rng, role=ROLE_MASTER if pair else ROLE_SINGLE)
-        await bench.commit(SWEEP_TARGET, config, pair=pair, start=start)
+        cycles = await bench.offer_commit(SWEEP_TARGET, config, pair=pair, start=start)
     await bench.wait_records(1)
     await bench.quiet(400)
-    watch.cancel()
-    return (offers[0] if offers else None), bench.logs()
+    return bench.logs(), cycles
 
 
 @cocotb.test()
 async def acqq_commit_around_decision(dut):
-    """A commit to the handoff's target in every cycle around the cancel decision and the restart.
+    """A commit to the handoff's target offered in every cycle from 4 before the decision to 4 after the restart.
 
-    A commit that the decision sees cancels the handoff and is reported. One that it does not see
-    leaves the handoff standing, and the record is never marked both handed off and cancelled.
+    Commits are taken as bk_corr takes them (never while restart_hold or a restart is up) and their
+    notices follow one cycle later. A commit taken before the decision cancels the handoff and is
+    reported. One offered from the decision until the restart is taken is taken in the cycle after
+    the restart and leaves the handoff standing, as does a later one. No record is both handed off
+    and cancelled.
     """
-    bench = await start_bench(dut, 2_500_000)
+    bench = await start_bench(dut, 4_000_000)
     job = small_job(stream=0, target_valid=1, target_slot=SWEEP_TARGET)
-
-    offer, logs = await handoff_trial(bench, job)
-    assert offer is not None and len(logs["restart"]) == 1, "the job without a commit did not hand off"
-    restart_cycle = logs["restart"][0]["cycle"]
-    decision = offer + DECISION_AFTER_OFFER
-    records = bench.check(logs, bench.replay(logs, decisions=[decision],
-                                             seen_in_decision_cycle=COMMIT_SEEN_IN_DECISION_CYCLE), "no commit")
-    bench.expect(records and records[0].handoff == 1, "the job without a commit did not hand off")
-    dut._log.info(f"offer in cycle {offer}, decision in {decision}, restart taken in {restart_cycle}")
-
-    first = decision - 4
-    last = max(decision, restart_cycle) + 4
     outcomes = []
-    for name, pair, start in SWEEP_KINDS:
-        for cycle in range(first, last + 1):
-            label = f"{name} commit in cycle {cycle} ({cycle - decision:+d} from the decision)"
-            seen_offer, logs = await handoff_trial(bench, job, (cycle, pair, start))
-            records = bench.check(logs, bench.replay(logs, decisions=[decision],
-                                                     seen_in_decision_cycle=COMMIT_SEEN_IN_DECISION_CYCLE),
-                                  label)
-            seen = cycle < decision or (cycle == decision and COMMIT_SEEN_IN_DECISION_CYCLE)
+    for name, pair, start, stall in SWEEP_KINDS:
+        logs, _ = await handoff_trial(bench, job, stall)
+        bench.check(logs, bench.replay(logs), f"{name}, no commit")
+        if len(bench.decisions) != 1 or len(logs["restart"]) != 1:
+            bench.expect(False, f"{name}: decisions {bench.decisions} and restarts {logs['restart']} without a "
+                                f"commit, expected one of each")
+            continue
+        decision = bench.decisions[0]
+        restart_cycle = logs["restart"][0]["cycle"]
+        dut._log.info(f"{name}: decision in cycle {decision}, restart taken in {restart_cycle}")
+        bench.expect(restart_cycle > decision, f"{name}: restart taken in {restart_cycle}, not after the "
+                                               f"decision in {decision}")
+
+        for offset in range(-4, restart_cycle - decision + 5):
+            cycle = decision + offset
+            label = f"{name} commit offered in D{offset:+d}"
+            logs, (taken, notice) = await handoff_trial(bench, job, stall, (cycle, pair, start))
+            records = bench.check(logs, bench.replay(logs), label)
+            seen = offset < 0
+            if offset < 0:
+                wanted_taken = cycle
+            elif cycle <= restart_cycle:
+                wanted_taken = restart_cycle + 1
+            else:
+                wanted_taken = cycle
+            bench.expect(bench.decisions == [decision], f"{label}: decisions in {bench.decisions}, "
+                                                        f"expected {decision}")
+            bench.expect(taken == wanted_taken, f"{label}: taken in D{taken - decision:+d}, expected "
+                                                f"D{wanted_taken - decision:+d}")
             if not records:
                 bench.expect(False, f"{label}: no record")
                 continue
             record = records[0]
-            outcomes.append((name, cycle - decision, record.handoff, record.cancelled))
+            outcomes.append((name, offset, taken - decision, record.handoff, record.cancelled))
             bench.expect((record.handoff, record.cancelled) == (int(not seen), int(seen)),
                          f"{label}: HANDOFF {record.handoff} and CANCELLED {record.cancelled}, "
                          f"expected {int(not seen)} and {int(seen)}")
             restarts = [entry["cycle"] for entry in logs["restart"]]
             bench.expect(restarts == ([] if seen else [restart_cycle]),
-                         f"{label}: restarts taken in cycles {restarts}, expected "
-                         f"{[] if seen else [restart_cycle]}")
-            if cycle < offer:
-                bench.expect(seen_offer in (None, offer), f"{label}: the restart was offered in cycle "
-                                                          f"{seen_offer}, not {offer}")
+                         f"{label}: restarts taken in cycles {restarts}, expected {[] if seen else [restart_cycle]}")
             cancels = [event for event in logs["event"] if event["kind"] == acq.EV_HANDOFF_CANCEL]
             bench.expect(len(cancels) == int(seen), f"{label}: {len(cancels)} HANDOFF_CANCEL events")
-    dut._log.info(f"(kind, offset, handoff, cancelled) {outcomes}")
+    dut._log.info(f"(kind, offer, taken, handoff, cancelled) relative to D: {outcomes}")
     bench.verdict()

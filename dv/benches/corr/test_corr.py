@@ -1452,46 +1452,32 @@ async def corr_event_timing(dut):
     bench.report()
 
 
-async def restart_burst(bench, slot, words, config, rate, by_commit, gap_frames=2):
-    """Restarts of `slot`, each written once the previous one has been taken and applied.
-
-    Every restart has an apply index that has passed, so it applies at the slot's next visit and steps
-    the generation. Returns (offered cycle, taken cycle) of each.
-    """
-    taken = []
-    for word in words:
-        offered = bench.cycle
-        if by_commit:
-            entry = bench.commit(slot, replace(config, carr_freq=word), start=True, apply_index=bench.index_now())
-        else:
-            entry = bench.restart(slot, bench.index_now(), word, rate)
-        while entry.taken is None:
-            await FallingEdge(bench.dut.clk)
-        taken.append((offered, entry.taken))
-        await bench.cycles(gap_frames * FRAME_CYCLES)
-    return taken
-
-
 def frame_of(bench, cycle):
     return (cycle - bench.frame_origin) // FRAME_CYCLES
 
 
+# A restart whose stepped bit is clear still waits for its slot's visit, at most this long
+VISIT_HOLD_SLACK = FRAME_CYCLES
+
+
 @cocotb.test()
 async def corr_generation_wrap(dut):
-    """Twenty restarts of one slot in 256 samples, by commit with start and by handoff restart.
+    """Twenty restarts of one slot offered within 256 samples, by commit with start, by handoff and mixed.
 
-    The restart that would bring the 4-bit generation back to that of a dump whose update is still
-    stored must wait until the generation has drained, and no other restart waits. The stored
-    update is never applied. A third slot stops at sixteen restarts, later on, so that without the
-    wait its generation would match the stored update's when that falls due.
+    A slot's generation steps at most once per 32-sample block. A restart offered while its slot has
+    stepped in the current block waits until the block ends, and one offered otherwise waits no
+    longer than the visit hold. An update of the dump before the burst is stored when the burst
+    starts and is discarded when it falls due, never applied. Dumps and counters against the model.
     """
-    bench = await start_bench(dut, 600000)
+    bench = await start_bench(dut, 900000)
     rng = bench.rng
     length, rate = 127, stimulus.rate_for(127, 600)
     now = bench.index_now()
-    slots = {5: (True, 20), 33: (False, 20), 61: (True, 16)}
+    # Slot 5 by commits offered back to back, 33 by handoffs offered back to back, 61 alternating
+    # between the two, each restart offered once the one before it was taken
+    plans = {5: ("commit", 20), 33: ("restart", 20), 61: ("mixed", 20)}
     configs = {}
-    for slot in slots:
+    for slot in plans:
         config = stimulus.random_single(rng, gold=True, secondary=0)
         config = replace(config, code_src=lane.CODE_SRC_GOLD, code_index=0, code_length=length, code_rate=rate,
                          periods=1)
@@ -1499,64 +1485,71 @@ async def corr_generation_wrap(dut):
         bench.commit(slot, config, start=True, apply_index=now + 100)
     first = epoch_samples(now + 100, length, rate, 1)[0]
 
-    async def after_dump(slot, not_before):
-        """An update of the slot's next dump after `not_before`, stored until 256 samples after it, then the burst."""
+    async def burst(slot, not_before):
+        """An update of the slot's first dump from `not_before` on, stored, and then the restarts."""
         while not [d for d in dumps_of(bench, slot) if lane.index_diff(d["index"], not_before) >= 0]:
             await FallingEdge(dut.clk)
         dump = [d for d in dumps_of(bench, slot) if lane.index_diff(d["index"], not_before) >= 0][0]
-        await bench.until_index(dump["index"] + 20)
         update = lane.Update(slot=slot, generation=dump["generation"], apply_index=dump["index"] + lane.UPDATE_DELAY,
                              carr_freq=lane.wrap32(dump["carr_freq"] + 777), code_rate=dump["code_rate"])
         entry = bench.update(update)
         while entry.taken is None:
             await FallingEdge(dut.clk)
-        by_commit, count = slots[slot]
+        how, count = plans[slot]
         words = [lane.wrap32(rng.randrange(-2**27, 2**27)) for _ in range(count)]
-        taken = await restart_burst(bench, slot, words, configs[slot], rate, by_commit)
-        return dump, update, words, taken
+        entries = []
+        pushed = bench.cycle
+        for number, word in enumerate(words):
+            by_commit = how == "commit" or (how == "mixed" and number % 2 == 0)
+            if by_commit:
+                item = bench.commit(slot, replace(configs[slot], carr_freq=word), start=True,
+                                    apply_index=bench.index_now())
+            else:
+                item = bench.restart(slot, bench.index_now(), word, rate)
+            entries.append((by_commit, item))
+            if how == "mixed":
+                while item.taken is None:
+                    await FallingEdge(dut.clk)
+        while any(item.taken is None for _, item in entries):
+            await FallingEdge(dut.clk)
+        takes = []
+        previous = pushed
+        for number, (by_commit, item) in enumerate(entries):
+            label = f"slot {slot} {'commit' if by_commit else 'restart'} {number}"
+            offered = pushed if number == 0 else previous + 1
+            takes.append((label, offered, item.taken))
+            previous = item.taken
+        return dump, update, words, takes, pushed
 
-    # Slots 5 and 33 on the first dump, on separate inputs; slot 61 once both have drained
+    # Slots 5 and 33 use separate inputs and run together; slot 61 mixes both, so it runs alone
     results = {}
-    tasks = {slot: cocotb.start_soon(after_dump(slot, first)) for slot in (5, 33)}
+    tasks = {slot: cocotb.start_soon(burst(slot, first)) for slot in (5, 33)}
     for slot, task in tasks.items():
         results[slot] = await task
-    results[61] = await after_dump(61, bench.index_now() + 300)
+    results[61] = await burst(61, bench.index_now() + 40)
     await bench.until_index(bench.index_now() + 1400)
     await bench.finish()
 
+    def block_of(cycle):
+        return frame_of(bench, cycle) // lane.STEP_BLOCK
+
     model = bench.model
-    for slot, (dump, update, words, taken) in results.items():
-        how = "commit" if slots[slot][0] else "restart"
-        base = model.generation_count_at(slot, taken[0][0])
-        for number, (offered, cycle) in enumerate(taken):
-            count = model.generation_count_at(slot, cycle + 2)
-            bench.expect(count == base + number + 1, f"slot {slot}: {how} {number} leaves generation count {count}, "
-                                                     f"expected {base + number + 1}")
-            drain = model.drain_index(slot, count)
-            index = frame_of(bench, cycle)
-            if drain is not None and lane.index_diff(drain, frame_of(bench, offered)) > 0:
-                bench.expect(lane.index_diff(index, drain) >= 0,
-                             f"slot {slot}: {how} {number} taken at sample {index}, before generation "
-                             f"{(count - 16) & lane.GEN_MASK} drained at {drain}")
-                bench.expect(lane.index_diff(index, drain) <= 2,
-                             f"slot {slot}: {how} {number} taken at sample {index}, {lane.index_diff(index, drain)} "
-                             f"samples after the drain at {drain}")
-            else:
-                bench.expect(cycle - offered <= FRAME_CYCLES,
-                             f"slot {slot}: {how} {number} waited {cycle - offered} cycles with nothing in flight")
-        held = [number for number, (offered, cycle) in enumerate(taken) if cycle - offered > FRAME_CYCLES]
-        dut._log.info(f"slot {slot} by {how}: dump at {dump['index']}, burst from sample {frame_of(bench, taken[0][1])}, "
-                      f"waits {[cycle - offered for offered, cycle in taken]} cycles")
-        bench.expect(held == [15], f"slot {slot}: {how}s {held} waited, expected only the 16th after the dump")
-        first_taken = frame_of(bench, taken[0][1])
-        last_taken = frame_of(bench, taken[-1][1])
-        bench.expect(lane.index_diff(last_taken, first_taken) < 256 + 64,
-                     f"slot {slot}: the burst took {lane.index_diff(last_taken, first_taken)} samples")
+    for slot, (dump, update, words, takes, pushed) in results.items():
+        bench.errors += lane.restart_take_errors(model, slot, takes, block_of, VISIT_HOLD_SLACK)
+        offers = [frame_of(bench, offered) for _, offered, _ in takes]
+        dut._log.info(f"slot {slot} ({plans[slot][0]}): dump at {dump['index']}, offered from sample {offers[0]}, "
+                      f"taken at samples {[frame_of(bench, taken) for _, _, taken in takes]}, "
+                      f"{len(model.stepping_writes(slot))} steps in all")
+        if plans[slot][0] != "mixed":
+            bench.expect(lane.index_diff(frame_of(bench, pushed), dump["index"]) < 256,
+                         f"slot {slot}: the restarts were offered {lane.index_diff(frame_of(bench, pushed), dump['index'])} "
+                         f"samples after the dump")
         dumps = dumps_of(bench, slot)
         bench.expect(all(d["carr_freq"] != update.carr_freq for d in dumps),
                      f"slot {slot} ran on the update of generation {dump['generation']} after {len(words)} restarts")
+        last_taken = frame_of(bench, takes[-1][2])
         later = [d for d in dumps if lane.index_diff(d["index"], last_taken) > 0]
-        final = (base + len(words)) & lane.GEN_MASK
+        final = model.generation_at(slot, bench.cycle)
         bench.expect(later and later[0]["carr_freq"] == words[-1] and later[0]["generation"] == final,
                      f"slot {slot}: first dump after the burst {later[:1]}, expected the last restart's word "
                      f"and generation {final}")

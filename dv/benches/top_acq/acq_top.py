@@ -517,34 +517,26 @@ def index_of_cycle(log, cycle, frame_cycles=FRAME_CYCLES):
     return base[1] + (cycle - base[0]) // frame_cycles
 
 
-def restart_waits(model, log, slot, commits, labels):
-    """Checks each taken restart of `slot` against the drain rule of the lane model.
+def restart_take_errors(model, log, slot, entries, labels, slack):
+    """The slot's restarts taken by u_corr against the 32-sample step limit of the lane model.
 
-    `commits` are the log entries (commits with start or handoff restarts) in the order taken, and
-    `labels` names each. A restart that steps to a generation whose sixteenth predecessor is in
-    flight must be taken at or after the drain sample, and one with nothing in flight must not wait.
-    Returns the errors and the list of held restarts.
+    The log gives the cycle each was taken but not when it was offered, so each is taken as offered
+    in the cycle after the one before it, and `slack` covers the register writes in between.
     """
-    errors = []
-    held = []
-    corr = model.corr
-    for entry, label in zip(commits, labels):
-        cycle = entry["cycle"]
-        count = corr.generation_count_at(slot, cycle + 2)
-        drain = corr.drain_index(slot, count)
-        index = index_of_cycle(log, cycle)
-        if drain is not None and lane.index_diff(drain, index) > -2:
-            held.append(label)
-            if lane.index_diff(index, drain) < 0:
-                errors.append(f"{label} taken at sample {index}, before generation {(count - 16) & lane.GEN_MASK} "
-                              f"drained at {drain}")
-            if lane.index_diff(index, drain) > 2:
-                errors.append(f"{label} taken at sample {index}, {lane.index_diff(index, drain)} samples after the "
-                              f"drain at {drain}")
-    if corr.stale_updates:
+    def block_of(cycle):
+        return index_of_cycle(log, cycle) // lane.STEP_BLOCK
+
+    takes = []
+    previous = None
+    for entry, label in zip(entries, labels):
+        offered = entry["cycle"] if previous is None else previous + 1
+        takes.append((label, offered, entry["cycle"]))
+        previous = entry["cycle"]
+    errors = lane.restart_take_errors(model.corr, slot, takes, block_of, slack)
+    if model.corr.stale_updates:
         errors.append(f"(slot, apply index, restarts at its dump, restarts now) of updates applied across a "
-                      f"restart: {corr.stale_updates[:4]}")
-    return errors, held
+                      f"restart: {model.corr.stale_updates[:4]}")
+    return errors
 
 
 async def stage_commit(firmware, first, second, apply_index):

@@ -8,7 +8,7 @@ import numpy as np
 import acq_top
 from acq_top import (BIN_STEP_HZ, GOLD_ENTRY, IF_HZ, MEMORY_CODE, NUM_PE, PERIOD, AcqTop, Satellite,
                      acq_events, amplitude_for, compare_acq, gold_chips, hz_word, make_streams, memory_chips,
-                     ordered, pair_configs, push_job, restart_waits, search_job, state_changes, tail_events,
+                     ordered, pair_configs, push_job, search_job, state_changes, tail_events,
                      write_result)
 from bk_model import acq, integ, lane, records
 from bk_model.signal import GOLD_PAIRS
@@ -905,15 +905,17 @@ async def recovery_long_integration_short(dut):
 
 
 WRAP_SLOT = 2
+# Two register writes between commits of the burst, and the slot's visit hold
+WRAP_SLACK = 64
 
 
 @cocotb.test()
 async def acq_restart_generation_wrap(dut):
-    """Twenty commits with start to one running slot within 256 samples of its first dump.
+    """Twenty commits with start to one running slot, written back to back from just after its first dump.
 
-    The commit that would bring the generation back to that of the dump, whose update is still
-    stored, waits until the generation has drained. Every dump, update and record matches the model,
-    and no update is applied across a restart.
+    The slot's generation steps at most once per 32-sample block, so each commit after the first of
+    a block waits for the block to end and is taken soon after. The first dump's update, stored when
+    the burst starts, is never applied. Dumps, updates and records against the model.
     """
     lines = 9_000
     top = AcqTop(dut, BENCH, lines + 10_000, "acq_restart_generation_wrap")
@@ -927,17 +929,20 @@ async def acq_restart_generation_wrap(dut):
     single = replace(master, role=lane.ROLE_SINGLE)
     start_at = top.now() + 300
     await firmware.commit(WRAP_SLOT, single, None, start=True, apply_index=start_at)
+    await acq_top.stage_commit(firmware, single, None, 0)
 
-    # The burst starts once the first dump's update has been stored
+    # The burst starts once the first dump's update has been stored. Each commit changes only the
+    # carrier word, and its apply index of 0 has passed, so it applies at the slot's next visit.
     await top.wait_until(start_at + PERIOD + 40)
     responses = []
     for number in range(20):
         word = hz_word(IF_HZ[1] + 50.0 * (number + 1))
+        await firmware.write("CFG_FIRST", word, 4)
         before = top.now()
-        await firmware.commit(WRAP_SLOT, replace(single, carr_freq=word), None, start=True, apply_index=0)
+        await acq_top.commit_in_cycle(top, int(dut.cycle.value), WRAP_SLOT, replace(single, carr_freq=word), None,
+                                      True, 0)
         responses.append(top.now() - before)
-        await top.wait_samples(2)
-    await top.wait_samples(2_500)
+    await top.wait_samples(2_000)
     model, log, last, errors = await top.model_run([])
 
     starts = [entry for entry in log.commits if entry["slot"] == WRAP_SLOT and entry["start"]]
@@ -948,34 +953,32 @@ async def acq_restart_generation_wrap(dut):
     stored = [update for cycle, update in model.updates if update["slot"] == WRAP_SLOT and dumps
               and update["apply_index"] == dumps[-1][0] + lane.UPDATE_DELAY and burst and cycle < burst[0]["cycle"]]
     if not stored:
-        errors.append(f"no update of the first generation was stored before the burst, so nothing was in "
-                      f"flight (dumps of it {dumps})")
+        errors.append(f"no update of the first generation was stored before the burst (dumps of it {dumps})")
     labels = [f"commit {number} of the burst" for number in range(len(burst))]
-    wait_errors, held = restart_waits(model, log, WRAP_SLOT, burst, labels)
-    errors += wait_errors
-    if held != labels[15:16]:
-        errors.append(f"held {held}, expected only the 16th commit of the burst")
-    first_index = acq_top.index_of_cycle(log, burst[0]["cycle"]) if burst else 0
-    last_index = acq_top.index_of_cycle(log, burst[-1]["cycle"]) if burst else 0
-    summary = [f"burst from sample {first_index} to {last_index}, dumps of generation 1 at {dumps}",
-               f"commit responses in samples {responses}", f"held {held}"]
+    errors += acq_top.restart_take_errors(model, log, WRAP_SLOT, burst, labels, WRAP_SLACK)
+    taken = [acq_top.index_of_cycle(log, entry["cycle"]) for entry in burst]
+    steps = len(model.corr.stepping_writes(WRAP_SLOT))
+    if steps != 21:
+        errors.append(f"the slot's generation stepped {steps} times, expected 21 (every commit applied before the next)")
+    summary = [f"first dump at {dumps}, burst taken at samples {taken}", f"commit responses in samples {responses}"]
     write_result(top.tb, "acq_restart_generation_wrap.txt", summary)
     assert not errors, report(errors + summary)
 
 
-DECISION_OFFSETS = (-1, 0)
+DECISION_OFFSETS = (-1, 0, 2)
 DECISION_TARGET = 2
-REFERENCE_TARGET = 4
 
 
 @cocotb.test()
 async def acq_commit_at_decision(dut):
-    """A pair commit to a handoff's target landing one cycle before and in the cycle of the cancel decision.
+    """A pair commit to a handoff's target offered one cycle before, in and two cycles after the cancel decision.
 
-    A reference job to another pair gives the cycle of the decision after a push at a fixed sample
-    phase, and the same job at the same phase then meets a commit in a chosen cycle. The commit the
-    decision sees cancels the handoff and is reported; the one it does not see is applied after the
-    restart. Neither is lost, and no record is marked both handed off and cancelled.
+    A reference job to the same pair gives the cycle in which u_corr takes the handoff restart (K)
+    after a push at a fixed sample phase. The same job pushed at the same phase then meets a commit
+    offered in a chosen cycle, taking the decision D as K - 1 (the restart taken at once). A commit
+    taken before D cancels the handoff and is reported. One offered from D on is taken in K + 1,
+    after the restart, and leaves the handoff standing. Neither is lost, and no record is marked
+    both handed off and cancelled.
     """
     jobs = 1 + len(DECISION_OFFSETS)
     spacing = 12 * PERIOD
@@ -987,12 +990,10 @@ async def acq_commit_at_decision(dut):
     await top.start(make_streams(lines, [sat], rng))
     firmware = top.tb.firmware
     await firmware.load_memory_code(0, MEMORY_CODE, 1 - 2 * chips)
-    await firmware.load_memory_code(1, MEMORY_CODE, 1 - 2 * chips)
     master, slave = pair_configs(1, lane.CODE_SRC_MEMORY, IF_HZ[1])
-    await firmware.commit(REFERENCE_TARGET, master, slave, start=False)
     errors = []
 
-    # Latency of a COMMIT write from its first edge to u_corr
+    # Latency of a COMMIT write from its first edge to u_corr, on the pair's first commit
     await acq_top.stage_commit(firmware, master, slave, 0)
     issued = await acq_top.commit_in_cycle(top, int(dut.cycle.value) + 40, DECISION_TARGET, master, slave, False, 0)
     log = await top.tb.read_log()
@@ -1001,9 +1002,8 @@ async def acq_commit_at_decision(dut):
     # Reference job
     first_push = top.now() + 64
     pushes = [first_push + number * spacing for number in range(jobs)]
-    job_for = {number: search_job(master, REFERENCE_TARGET if number == 0 else DECISION_TARGET, IF_HZ[1], bins=3,
-                                  threshold=THRESHOLD, ratio=RATIO) for number in range(jobs)}
-    await push_job(top.tb, job_for[0], at_index=pushes[0])
+    job = search_job(master, DECISION_TARGET, IF_HZ[1], bins=3, threshold=THRESHOLD, ratio=RATIO)
+    await push_job(top.tb, job, at_index=pushes[0])
     await top.wait_acq_records(1, spacing - 64)
     log = await top.tb.read_log()
     if len(log.restarts) != 1:
@@ -1011,17 +1011,18 @@ async def acq_commit_at_decision(dut):
         assert not errors, report(errors)
     lead = log.restarts[0]["cycle"] - log.frame_cycle(pushes[0], acq_top.FRAME_CYCLES)
 
-    # The same job at the same phase, with a commit in a chosen cycle
+    # The same job at the same phase, with a commit offered in a chosen cycle
     planned = {}
     for number, offset in enumerate(DECISION_OFFSETS, 1):
-        await push_job(top.tb, job_for[number], at_index=pushes[number])
+        await push_job(top.tb, job, at_index=pushes[number])
         moved = replace(master, carr_freq=hz_word(IF_HZ[1] + 20.0 * number))
         await acq_top.stage_commit(firmware, moved, slave, 0)
         log = await top.tb.read_log()
-        decision = log.frame_cycle(pushes[number], acq_top.FRAME_CYCLES) + lead
-        target = decision + offset
-        await acq_top.commit_in_cycle(top, target - latency, DECISION_TARGET, moved, slave, False, 0)
-        planned[number] = (decision, target, offset)
+        restart_cycle = log.frame_cycle(pushes[number], acq_top.FRAME_CYCLES) + lead
+        decision = restart_cycle - 1
+        offered = decision + offset
+        await acq_top.commit_in_cycle(top, offered - latency, DECISION_TARGET, moved, slave, False, 0)
+        planned[number] = (decision, restart_cycle, offered, offset)
         await top.wait_acq_records(number + 1, spacing - 64)
 
     await top.wait_until(pushes[-1] + spacing)
@@ -1032,15 +1033,26 @@ async def acq_commit_at_decision(dut):
     wanted_events = []
     outcomes = []
     for number, record in enumerate(found):
-        job = job_for[number]
         seen = False
         if number in planned:
-            decision, target, offset = planned[number]
+            decision, restart_cycle, offered, offset = planned[number]
+            seen = offset < 0
+            if seen:
+                wanted_taken = offered
+            elif offered <= restart_cycle:
+                wanted_taken = restart_cycle + 1
+            else:
+                wanted_taken = offered
             taken = [entry["cycle"] for entry in log.commits if entry["slot"] == DECISION_TARGET
                      and decision - 64 < entry["cycle"] < decision + 64]
-            if taken != [target]:
-                errors.append(f"job {number}: the commit was taken in cycles {taken}, planned for {target}")
-            seen = offset < 0 or (offset == 0 and acq.COMMIT_SEEN_IN_DECISION_CYCLE)
+            if taken != [wanted_taken]:
+                errors.append(f"job {number}: the commit offered in D{offset:+d} was taken in cycles "
+                              f"{[cycle - decision for cycle in taken]} from D, expected D{wanted_taken - decision:+d}")
+            restarts = [entry["cycle"] for entry in log.restarts if entry["slot"] == DECISION_TARGET
+                        and decision - 64 < entry["cycle"] < decision + 64]
+            if restarts != ([] if seen else [restart_cycle]):
+                errors.append(f"job {number}: handoff restarts reached u_corr in cycles {restarts}, expected "
+                              f"{[] if seen else [restart_cycle]}")
             outcomes.append((offset, record.handoff, record.cancelled))
         wanted, restart, job_events = top.expected(job, chips, record, number=number, cancelled=seen)
         errors += compare_acq(record, wanted, f"job {number}")
@@ -1056,18 +1068,11 @@ async def acq_commit_at_decision(dut):
         errors.append(f"{len(found)} acquisition records, {jobs} expected")
     if acq_events(events) != wanted_events:
         errors.append(f"acquisition events {acq_events(events)}, expected {wanted_events}")
-    for number, (decision, target, offset) in planned.items():
-        restarts = [entry["cycle"] for entry in log.restarts if entry["slot"] == DECISION_TARGET
-                    and decision - 64 < entry["cycle"] < decision + 64]
-        seen = offset < 0 or (offset == 0 and acq.COMMIT_SEEN_IN_DECISION_CYCLE)
-        wanted = [] if seen else [decision]
-        if restarts != wanted:
-            errors.append(f"job {number}: handoff restarts reached u_corr in cycles {restarts}, expected {wanted}")
 
-    # The chain model with every commit and restart that u_corr took
+    # The chain model with every commit and restart that u_corr took, so every commit is applied
     model, log, last, model_errors = await top.model_run(wanted_restarts)
     errors += model_errors
-    summary = [f"commit latency {latency} cycles, decision {lead} cycles after the push's sample",
-               f"(offset, handoff, cancelled) {outcomes}"] + [f"job {n}: {r}" for n, r in enumerate(found)]
+    summary = [f"commit latency {latency} cycles, handoff restart {lead} cycles after the push's sample",
+               f"(offset from D, handoff, cancelled) {outcomes}"] + [f"job {n}: {r}" for n, r in enumerate(found)]
     write_result(top.tb, "acq_commit_at_decision.txt", summary)
     assert not errors, report(errors + summary)
