@@ -32,6 +32,30 @@ Unit benches
      - The bench's clock runs before its reset, so every assertion, the RAM wrappers' among them,
        meets unknown state before the reset. Run by ``make formal``.
      - ``acqq``
+   * - ``acqq_commit_around_decision``
+     - A commit to a passing job's target offered in every cycle from 4 before the handoff decision
+       D to 4 after the restart is taken, as single and pair, with and without start, and with the
+       restart taken at once and held by a stalled ready. The bench takes each commit as bk_corr
+       does (never while ``restart_hold`` or a restart is up) and gives its notice a cycle later.
+       Every run starts from the same reset, so D and the restart fall in the same cycles. Commits
+       offered before D cancel (``CANCELLED`` set, ``HANDOFF`` clear, ``HANDOFF_CANCEL``, no
+       restart). Those offered from D until the restart are taken in the cycle after it, later
+       ones in their own cycle, and the handoff stands. Records and events against the model.
+     - ``acqq``
+   * - ``acqq_request_lagging_read``
+     - The request test with the harness reading the slot's generation 5 cycles before the request
+       (``READ_LEAD`` = 5), one more than the product's tail. A request 5 cycles after a start
+       notice and 6 after a handoff still carries the old generation and is dropped, and requests
+       stand from 6 and 7 cycles. Records against the model.
+     - ``acqq_lead``
+   * - ``corr_generation_wrap``
+     - Twenty restarts of one slot offered back to back within 256 samples of a dump whose loop
+       update is stored, by commit with start, by handoff, and alternating. No restart is taken
+       while its slot has stepped in the current 32-sample block, each is taken within a frame of
+       the block's end or of its offer, no block holds two steps, and the stored update is
+       discarded and never applied. Dumps, events and counters against the lane model, which also
+       counts restarts without the 4-bit wrap to catch a stale update.
+     - ``corr``
 
 Top level: acquisition, handoff and recovery
 --------------------------------------------
@@ -92,6 +116,21 @@ and compared with the model's, in order.
      - A commit without start and a commit with start, each written after the push of a job that
        targets the slot, cancel the handoffs: ``CANCELLED`` records equal to the model,
        ``HANDOFF_CANCEL`` events and count, no restart at the correlator.
+     - ``top_acq``
+   * - ``acq_restart_generation_wrap``
+     - Twenty commits with start to one running single, written back to back from just after its
+       first dump, whose loop update is stored. Each is taken as the 32-sample step limit allows
+       (never while the slot has stepped in the block, and within 64 cycles otherwise), the
+       generation steps 21 times in all and the stored update is never applied. Dumps, updates and
+       records against the chain model.
+     - ``top_acq``
+   * - ``acq_commit_at_decision``
+     - A reference job gives the cycle in which the correlator takes its handoff restart, and the
+       same job at the same sample phase then meets a pair commit offered one cycle before, in
+       and two cycles after the decision (taken as one cycle before the restart). The first is
+       taken at once and cancels the handoff, the others are taken in the cycle after the restart
+       and leave it standing. Records, events, restarts and the chain model's dumps and records,
+       so every commit is applied.
      - ``top_acq``
    * - ``recovery_master_lost``
      - Antenna 0 shaded while antenna 1 keeps the signal. The master goes DEGRADED and LOST, its

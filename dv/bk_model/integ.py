@@ -710,7 +710,7 @@ class IntegModel:
         due = (index - old_m.reacq_index) & INDEX_MASK >= self.reacq_delay
         if not restart_written and (going_lost or (target is None and state_m == CH_LOST and due)):
             reacq = {"slot": slot, "index": index, "carr_freq": dump["carr_freq"],
-                     "code_rate": dump["code_rate"]}
+                     "code_rate": dump["code_rate"], "generation": generation & 0xF}
             new_m.reacq_index = index
 
         valid_m = int(new_m.state == CH_TRACK)
