@@ -12,7 +12,13 @@ module bk_cover_acqq (
     input logic    job_reacq,
     input logic    record_valid,
     input logic    record_ready,
-    input logic [63:0] record_word
+    input logic [63:0] record_word,
+    input logic    restart_hold,
+    input logic    commit_taken,
+    input logic    request_taken,
+    input logic [bk_pkg::SLOT_W-1:0] request_slot,
+    input logic    restart_notice,
+    input logic [bk_pkg::SLOT_W-1:0] restart_notice_slot
 );
 
   logic record_taken;
@@ -62,20 +68,36 @@ module bk_cover_acqq (
   c_recaptured :
   cover property (@(posedge clk) disable iff (!rst_n) record_taken && record_word[51]);
 
+  // A commit notice in the decision's own cycle, the last one that can cancel the handoff
+  c_notice_in_decision :
+  cover property (@(posedge clk) disable iff (!rst_n) restart_hold && !$past(
+      restart_hold
+  ) && commit_taken);
+
+  c_request_meets_restart_notice :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      request_taken && restart_notice && request_slot == restart_notice_slot);
+
 endmodule
 
 bind bk_acqq bk_cover_acqq u_cover (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .software_start  (fifo_pop),
-    .reacq_start     (request_take),
-    .software_waiting(fifo_valid),
-    .request_pending (request_pending),
-    .last_was_reacq  (last_was_reacq),
-    .queue_full      (job_queue_full),
-    .handoff         (restart_valid && restart_ready),
-    .job_reacq       (job_reacq),
-    .record_valid    (record_valid),
-    .record_ready    (record_ready),
-    .record_word     (record.word0)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .software_start     (fifo_pop),
+    .reacq_start        (request_take),
+    .software_waiting   (fifo_valid),
+    .request_pending    (request_pending),
+    .last_was_reacq     (last_was_reacq),
+    .queue_full         (job_queue_full),
+    .handoff            (restart_valid && restart_ready),
+    .job_reacq          (job_reacq),
+    .record_valid       (record_valid),
+    .record_ready       (record_ready),
+    .record_word        (record.word0),
+    .restart_hold       (restart_hold),
+    .commit_taken       (commit_taken),
+    .request_taken      (reacq_valid && reacq_ready),
+    .request_slot       (reacq.slot),
+    .restart_notice     (restart_written_valid),
+    .restart_notice_slot(restart_written_slot)
 );
