@@ -125,12 +125,13 @@ and compared with the model's, in order.
        records against the chain model.
      - ``top_acq``
    * - ``acq_commit_at_decision``
-     - A reference job gives the cycle in which the correlator takes its handoff restart, and the
-       same job at the same sample phase then meets a pair commit offered one cycle before, in
-       and two cycles after the decision (taken as one cycle before the restart). The first is
-       taken at once and cancels the handoff, the others are taken in the cycle after the restart
-       and leave it standing. Records, events, restarts and the chain model's dumps and records,
-       so every commit is applied.
+     - The same job is pushed again and again at one sample phase, so its handoff restart reaches
+       the correlator in the same cycle K after each push. Probe commits to an idle slot, offered
+       one cycle earlier in each job, find the decision D as the first cycle whose probe waits
+       until K + 1. Pair commits to the target offered in D - 1, D and D + 2 then give a cancelled
+       job for the first (taken at once) and standing handoffs for the others (taken in K + 1).
+       Records, events, restarts and the chain model's dumps and records, so every commit is
+       applied.
      - ``top_acq``
    * - ``recovery_master_lost``
      - Antenna 0 shaded while antenna 1 keeps the signal. The master goes DEGRADED and LOST, its

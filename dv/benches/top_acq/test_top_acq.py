@@ -967,22 +967,24 @@ async def acq_restart_generation_wrap(dut):
 
 DECISION_OFFSETS = (-1, 0, 2)
 DECISION_TARGET = 2
+PROBE_SLOT = 12
+PROBE_LIMIT = 10
 
 
 @cocotb.test()
 async def acq_commit_at_decision(dut):
-    """A pair commit to a handoff's target offered one cycle before, in and two cycles after the cancel decision.
+    """A pair commit to a handoff's target offered one cycle before, in and two cycles after the decision.
 
-    A reference job to the same pair gives the cycle in which u_corr takes the handoff restart (K)
-    after a push at a fixed sample phase. The same job pushed at the same phase then meets a commit
-    offered in a chosen cycle, taking the decision D as K - 1 (the restart taken at once). A commit
-    taken before D cancels the handoff and is reported. One offered from D on is taken in K + 1,
-    after the restart, and leaves the handoff standing. Neither is lost, and no record is marked
-    both handed off and cancelled.
+    Every job is the same job pushed at the same sample phase, so its handoff restart reaches u_corr
+    in the same cycle (K) after the push. The correlator takes no commit from the decision D until
+    K, so probe commits to an idle slot, offered one cycle earlier in each job, find D as the first
+    cycle whose probe waits until K + 1. A commit to the target offered before D then cancels the
+    handoff and is reported, and one offered from D on is taken after the restart and leaves the
+    handoff standing. Neither is lost, and no record is marked both handed off and cancelled.
     """
-    jobs = 1 + len(DECISION_OFFSETS)
-    spacing = 12 * PERIOD
-    lines = 4_000 + jobs * spacing
+    spacing = 6 * PERIOD
+    jobs_most = 1 + PROBE_LIMIT + len(DECISION_OFFSETS)
+    lines = 4_000 + jobs_most * spacing
     top = AcqTop(dut, BENCH, lines + 10_000, "acq_commit_at_decision")
     rng = top.rng
     chips = memory_chips(rng)
@@ -991,6 +993,7 @@ async def acq_commit_at_decision(dut):
     firmware = top.tb.firmware
     await firmware.load_memory_code(0, MEMORY_CODE, 1 - 2 * chips)
     master, slave = pair_configs(1, lane.CODE_SRC_MEMORY, IF_HZ[1])
+    probe = lane.SlotConfig(role=lane.ROLE_OFF)
     errors = []
 
     # Latency of a COMMIT write from its first edge to u_corr, on the pair's first commit
@@ -998,34 +1001,60 @@ async def acq_commit_at_decision(dut):
     issued = await acq_top.commit_in_cycle(top, int(dut.cycle.value) + 40, DECISION_TARGET, master, slave, False, 0)
     log = await top.tb.read_log()
     latency = log.commits[-1]["cycle"] - issued
-
-    # Reference job
-    first_push = top.now() + 64
-    pushes = [first_push + number * spacing for number in range(jobs)]
     job = search_job(master, DECISION_TARGET, IF_HZ[1], bins=3, threshold=THRESHOLD, ratio=RATIO)
-    await push_job(top.tb, job, at_index=pushes[0])
-    await top.wait_acq_records(1, spacing - 64)
+    pushed = []
+
+    async def run_job(commit=None):
+        """One job at the next push phase, with a commit (slot, first, second, offset from K) or none."""
+        at_index = top.now() + 64 + (-(top.now() + 64 - pushed[0]) % spacing if pushed else 0)
+        await push_job(top.tb, job, at_index=at_index)
+        pushed.append(at_index)
+        offered = None
+        if commit is not None:
+            slot, first, second, back = commit
+            await acq_top.stage_commit(firmware, first, second, 0)
+            log = await top.tb.read_log()
+            offered = log.frame_cycle(at_index, acq_top.FRAME_CYCLES) + lead - back
+            await acq_top.commit_in_cycle(top, offered - latency, slot, first, second, False, 0)
+        await top.wait_acq_records(len(pushed), spacing - 64)
+        log = await top.tb.read_log()
+        restart = log.frame_cycle(at_index, acq_top.FRAME_CYCLES) + lead
+        return offered, restart, log
+
+    # Reference job, then probes stepping back from K until one is taken at once
+    lead = 0
+    await run_job()
     log = await top.tb.read_log()
     if len(log.restarts) != 1:
         errors.append(f"the reference job made restarts {log.restarts}")
         assert not errors, report(errors)
-    lead = log.restarts[0]["cycle"] - log.frame_cycle(pushes[0], acq_top.FRAME_CYCLES)
+    lead = log.restarts[0]["cycle"] - log.frame_cycle(pushed[0], acq_top.FRAME_CYCLES)
+    decision_back = None
+    probes = []
+    for back in range(1, PROBE_LIMIT + 1):
+        offered, restart, log = await run_job((PROBE_SLOT, probe, None, back))
+        taken = [entry["cycle"] for entry in log.commits if entry["slot"] == PROBE_SLOT][-1]
+        probes.append((back, taken - offered))
+        if log.restarts[-1]["cycle"] != restart:
+            errors.append(f"probe job {len(pushed) - 1}: restart in cycle {log.restarts[-1]['cycle']}, not {restart}")
+        if taken == offered:
+            decision_back = back - 1
+            break
+        if taken != restart + 1:
+            errors.append(f"probe offered {back} cycles before the restart was taken in {taken - restart} from it, "
+                          f"expected the cycle after the restart")
+    if decision_back is None or decision_back < 1:
+        errors.append(f"no decision found before the restart: (cycles before K, wait) {probes}")
+        assert not errors, report(errors)
 
-    # The same job at the same phase, with a commit offered in a chosen cycle
+    # The commits to the target
     planned = {}
-    for number, offset in enumerate(DECISION_OFFSETS, 1):
-        await push_job(top.tb, job, at_index=pushes[number])
-        moved = replace(master, carr_freq=hz_word(IF_HZ[1] + 20.0 * number))
-        await acq_top.stage_commit(firmware, moved, slave, 0)
-        log = await top.tb.read_log()
-        restart_cycle = log.frame_cycle(pushes[number], acq_top.FRAME_CYCLES) + lead
-        decision = restart_cycle - 1
-        offered = decision + offset
-        await acq_top.commit_in_cycle(top, offered - latency, DECISION_TARGET, moved, slave, False, 0)
-        planned[number] = (decision, restart_cycle, offered, offset)
-        await top.wait_acq_records(number + 1, spacing - 64)
+    for offset in DECISION_OFFSETS:
+        moved = replace(master, carr_freq=hz_word(IF_HZ[1] + 20.0 * len(pushed)))
+        offered, restart, _ = await run_job((DECISION_TARGET, moved, slave, decision_back - offset))
+        planned[len(pushed) - 1] = (offered - offset, restart, offered, offset)
 
-    await top.wait_until(pushes[-1] + spacing)
+    await top.wait_samples(spacing)
     found = await top.acq_records()
     events = await firmware.pop_events()
     log = await top.tb.read_log()
@@ -1064,8 +1093,8 @@ async def acq_commit_at_decision(dut):
         if restart is not None:
             wanted_restarts.append(restart)
         wanted_events += job_events
-    if len(found) != jobs:
-        errors.append(f"{len(found)} acquisition records, {jobs} expected")
+    if len(found) != len(pushed):
+        errors.append(f"{len(found)} acquisition records, {len(pushed)} expected")
     if acq_events(events) != wanted_events:
         errors.append(f"acquisition events {acq_events(events)}, expected {wanted_events}")
 
@@ -1073,6 +1102,7 @@ async def acq_commit_at_decision(dut):
     model, log, last, model_errors = await top.model_run(wanted_restarts)
     errors += model_errors
     summary = [f"commit latency {latency} cycles, handoff restart {lead} cycles after the push's sample",
+               f"(cycles before K, wait) of the probes {probes}, decision {decision_back} cycles before K",
                f"(offset from D, handoff, cancelled) {outcomes}"] + [f"job {n}: {r}" for n, r in enumerate(found)]
     write_result(top.tb, "acq_commit_at_decision.txt", summary)
     assert not errors, report(errors + summary)
