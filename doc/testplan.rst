@@ -121,8 +121,8 @@ and compared with the model's, in order.
      - Twenty commits with start to one running single, written back to back from just after its
        first dump, whose loop update is stored. Each is taken as the 32-sample step limit allows
        (never while the slot has stepped in the block, and within 64 cycles otherwise), the
-       generation steps 21 times in all and the stored update is never applied. Dumps, updates and
-       records against the chain model.
+       generation comes round within the burst and the stored update is never applied. Dumps,
+       updates and records against the chain model.
      - ``top_acq``
    * - ``acq_commit_at_decision``
      - The same job is pushed again and again at one sample phase, so its handoff restart reaches
