@@ -56,6 +56,14 @@ Unit benches
        discarded and never applied. Dumps, events and counters against the lane model, which also
        counts restarts without the 4-bit wrap to catch a stale update.
      - ``corr``
+   * - ``corr_commit_around_handoff``
+     - A commit to a handoff's slot offered in every cycle from 4 before to 4 after the handoff
+       restart is offered, as single and pair, with and without start. No commit is taken while
+       the restart is offered. One without start offered before it is taken at once, one offered
+       while it waits is taken in the cycle after it, and a later one in its own cycle. One with
+       start also waits for the 32-sample step limit, and its restart replaces the handoff's.
+       Every commit is applied, with dumps, events and counters against the lane model.
+     - ``corr``
 
 Top level: acquisition, handoff and recovery
 --------------------------------------------

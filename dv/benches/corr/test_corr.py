@@ -1554,3 +1554,74 @@ async def corr_generation_wrap(dut):
                      f"slot {slot}: first dump after the burst {later[:1]}, expected the last restart's word "
                      f"and generation {final}")
     bench.report()
+
+
+# (name, pair, start) of the commits offered around a handoff restart
+AROUND_HANDOFF = (("single", False, False), ("single start", False, True), ("pair", True, False),
+                  ("pair start", True, True))
+
+
+@cocotb.test()
+async def corr_commit_around_handoff(dut):
+    """A commit to a handoff's slot offered in every cycle from 4 before to 4 after the restart is offered.
+
+    No commit is taken while the restart is offered. A commit without start offered before the
+    restart is taken at once, one offered while the restart waits is taken in the cycle after it,
+    and a later one in its own cycle. A commit with start also waits out its slot's visit and the
+    32-sample step limit, and its restart, written after the handoff's, replaces it. Every commit is
+    applied, with dumps, events and counters against the lane model.
+    """
+    bench = await start_bench(dut, 900000)
+    rng = bench.rng
+    length, rate = 127, stimulus.rate_for(127, 600)
+    slots = {"single": 9, "single start": 37, "pair": 12, "pair start": 40}
+    configs = {}
+    now = bench.index_now()
+    for name, pair, start in AROUND_HANDOFF:
+        slot = slots[name]
+        role = lane.ROLE_MASTER if pair else lane.ROLE_SINGLE
+        config = stimulus.random_single(rng, role, gold=True, secondary=0)
+        config = replace(config, code_src=lane.CODE_SRC_GOLD, code_index=0, code_length=length, code_rate=rate,
+                         periods=1)
+        second = stimulus.random_slave(rng, config) if pair else None
+        configs[name] = (config, second)
+        bench.commit(slot, config, second, pair=pair, start=True, apply_index=now + 100)
+    await bench.until_index(now + 800)
+
+    trials = []
+    for name, pair, start in AROUND_HANDOFF:
+        slot = slots[name]
+        config, second = configs[name]
+        for offset in range(-4, 5):
+            await bench.until_index(bench.index_now() + 80)
+            offer = bench.cycle + 3 * FRAME_CYCLES
+            word = lane.wrap32(rng.randrange(-2**27, 2**27))
+            handoff = bench.restart(slot, bench.index_now() + 40, word, rate, not_before=offer)
+            moved = replace(config, carr_freq=lane.wrap32(rng.randrange(-2**27, 2**27)))
+            commit = bench.commit(slot, moved, second, pair=pair, start=start, apply_index=bench.index_now(),
+                                  not_before=offer + offset)
+            await bench.until_idle()
+            trials.append((name, start, offset, offer, handoff.taken, commit.taken))
+    await bench.until_index(bench.index_now() + 1400)
+    await bench.finish()
+
+    def block_of(cycle):
+        return frame_of(bench, cycle) // lane.STEP_BLOCK
+
+    for name, start, offset, offer, restart_taken, commit_taken in trials:
+        label = f"{name} commit offered {offset:+d} from the restart's offer"
+        offered = offer + offset
+        bench.expect(not offer <= commit_taken <= restart_taken,
+                     f"{label}: taken in cycle {commit_taken - offer:+d} while the restart was offered "
+                     f"(taken in {restart_taken - offer:+d})")
+        if not start:
+            wanted = restart_taken + 1 if offer <= offered <= restart_taken else offered
+            bench.expect(commit_taken == wanted, f"{label}: taken in {commit_taken - offer:+d}, expected "
+                                                 f"{wanted - offer:+d}")
+        else:
+            free = restart_taken + 1 if offer <= offered <= restart_taken else offered
+            bench.errors += lane.restart_take_errors(bench.model, slots[name], [(label, free, commit_taken)],
+                                                     block_of, VISIT_HOLD_SLACK)
+    dut._log.info(f"(kind, offset, restart taken, commit taken) from the restart's offer: "
+                  f"{[(n, o, r - c, t - c) for n, _, o, c, r, t in trials]}")
+    bench.report()
