@@ -49,8 +49,9 @@ Unit benches
        stand from 6 and 7 cycles. Records against the model.
      - ``acqq_lead``
    * - ``corr_generation_wrap``
-     - Twenty restarts of one slot offered back to back within 256 samples of a dump whose loop
-       update is stored, by commit with start, by handoff, and alternating. No restart is taken
+     - Restarts of one slot offered back to back from just after a dump whose loop update is
+       stored: 20 by commit with start, and 34 by handoff and alternating, enough to bring the
+       generation round (a restart taken right after a step replaces it). No restart is taken
        while its slot has stepped in the current 32-sample block, each is taken within a frame of
        the block's end or of its offer, no block holds two steps, and the stored update is
        discarded and never applied. Dumps, events and counters against the lane model, which also

@@ -1462,7 +1462,7 @@ VISIT_HOLD_SLACK = FRAME_CYCLES
 
 @cocotb.test()
 async def corr_generation_wrap(dut):
-    """Twenty restarts of one slot offered within 256 samples, by commit with start, by handoff and mixed.
+    """Twenty and more restarts of one slot offered back to back, by commit with start, by handoff and mixed.
 
     A slot's generation steps at most once per 32-sample block. A restart offered while its slot has
     stepped in the current block waits until the block ends, and one offered otherwise waits no
@@ -1474,8 +1474,9 @@ async def corr_generation_wrap(dut):
     length, rate = 127, stimulus.rate_for(127, 600)
     now = bench.index_now()
     # Slot 5 by commits offered back to back, 33 by handoffs offered back to back, 61 alternating
-    # between the two, each restart offered once the one before it was taken
-    plans = {5: ("commit", 20), 33: ("restart", 20), 61: ("mixed", 20)}
+    # between the two, each restart offered once the one before it was taken. A restart taken just
+    # after a step replaces the stepping one, so 34 restarts are needed to bring the generation round.
+    plans = {5: ("commit", 20), 33: ("restart", 34), 61: ("mixed", 34)}
     configs = {}
     for slot in plans:
         config = stimulus.random_single(rng, gold=True, secondary=0)
@@ -1521,12 +1522,10 @@ async def corr_generation_wrap(dut):
             previous = item.taken
         return dump, update, words, takes, pushed
 
-    # Slots 5 and 33 use separate inputs and run together; slot 61 mixes both, so it runs alone
-    results = {}
-    tasks = {slot: cocotb.start_soon(burst(slot, first)) for slot in (5, 33)}
-    for slot, task in tasks.items():
-        results[slot] = await task
-    results[61] = await burst(61, bench.index_now() + 40)
+    # One slot at a time, because a waiting handoff holds every commit and would stretch a commit burst
+    results = {5: await burst(5, first)}
+    for slot in (33, 61):
+        results[slot] = await burst(slot, bench.index_now() + 40)
     await bench.until_index(bench.index_now() + 1400)
     await bench.finish()
 
@@ -1536,6 +1535,10 @@ async def corr_generation_wrap(dut):
     model = bench.model
     for slot, (dump, update, words, takes, pushed) in results.items():
         bench.errors += lane.restart_take_errors(model, slot, takes, block_of, VISIT_HOLD_SLACK)
+        steps = [written for written in model.stepping_writes(slot) if written > takes[0][1]]
+        if plans[slot][1] > 32:
+            bench.expect(len(steps) >= 16, f"slot {slot}: {len(steps)} steps in the burst, too few to bring the "
+                                           f"generation round")
         offers = [frame_of(bench, offered) for _, offered, _ in takes]
         dut._log.info(f"slot {slot} ({plans[slot][0]}): dump at {dump['index']}, offered from sample {offers[0]}, "
                       f"taken at samples {[frame_of(bench, taken) for _, _, taken in takes]}, "
