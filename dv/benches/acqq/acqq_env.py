@@ -354,12 +354,19 @@ class AcqqBench:
 
         # Restart notices as the harness makes them for bk_corr, with the generation it steps for every
         # restart: the cycle after a commit notice with start, and two cycles after a handoff is taken
+        # A start that meets a handoff's write is written, and noticed, one cycle later.
         notices = []
-        for cycle, slot, pair, start, copy in self.commits:
-            if start:
-                notices.append((cycle + 1, slot, pair))
+        busy = set()
         for restart in logs["restart"]:
             notices.append((restart["cycle"] + acq.RESTART_NOTICE_DELAY, restart["slot"], False))
+            busy.add(restart["cycle"] + acq.RESTART_NOTICE_DELAY)
+        for cycle, slot, pair, start, copy in self.commits:
+            if start:
+                notice = cycle + 1
+                while notice in busy:
+                    notice += 1
+                busy.add(notice)
+                notices.append((notice, slot, pair))
         notices.sort()
         self.restart_notices = []
         counts = {}
