@@ -26,6 +26,9 @@ RESTART_NOTICE_DELAY = 2
 COMMIT_NOTICE_DELAY = 1
 # The integrity tail reads the generation this many cycles before its request is taken
 TAIL_READ_LEAD = 4
+# The job choice sees a request from the third cycle after it was taken. The model chooses at the
+# end of a cycle, for the choice in the next one.
+REQUEST_CHOICE_DELAY = 2
 PERIOD_FRACTION_BITS = 12
 NO_HYP = 0xFFFF
 COHERENT_BITS = 20
@@ -674,12 +677,13 @@ class JobQueue:
 
     # Choices
 
-    def pending_requests(self, lost_map):
-        return sorted(slot for slot in self.requests if (lost_map >> slot) & 1)
+    def pending_requests(self, lost_map, cycle=None):
+        return sorted(slot for slot, request in self.requests.items() if (lost_map >> slot) & 1
+                      and (cycle is None or request.queued + REQUEST_CHOICE_DELAY <= cycle))
 
-    def next_kind(self, lost_map):
+    def next_kind(self, lost_map, cycle=None):
         software = bool(self.fifo)
-        reacq = bool(self.pending_requests(lost_map))
+        reacq = bool(self.pending_requests(lost_map, cycle))
         if software and reacq:
             return "reacq" if self.last_kind == "software" else "software"
         if software:
@@ -688,15 +692,15 @@ class JobQueue:
             return "reacq"
         return None
 
-    def start(self, lost_map):
-        """Starts the next job, or returns None when nothing waits."""
-        kind = self.next_kind(lost_map)
+    def start(self, lost_map, cycle=None):
+        """Starts the next job at the end of `cycle`, or returns None when nothing waits."""
+        kind = self.next_kind(lost_map, cycle)
         if kind is None:
             return None
         if kind == "software":
             entry = self.fifo.pop(0)
         else:
-            pending = self.pending_requests(lost_map)
+            pending = self.pending_requests(lost_map, cycle)
             slot = min(pending, key=lambda s: (s - self.last_reacq_slot - 1) % self.slots)
             request = self.requests.pop(slot)
             job = reacq_job(slot, request.carr_freq, request.code_rate, self.slot_copy[slot],

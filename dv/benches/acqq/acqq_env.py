@@ -387,6 +387,7 @@ class AcqqBench:
         for cycle, slot, carr_freq, code_rate in self.requests:
             stamp = generation_in(slot, cycle - self.read_lead)
             inputs.append((cycle, 2, "request", (slot, carr_freq, code_rate, stamp)))
+            inputs.append((cycle + acq.REQUEST_CHOICE_DELAY, 9, "wake", None))
         for cycle, slot, pair, start, copy in self.commits:
             inputs.append((cycle, 1, "commit", (slot, pair, start, copy)))
         for cycle, slot, pair, generation in self.restart_notices:
@@ -411,9 +412,9 @@ class AcqqBench:
         bins = list(logs["bins"])
         searches = iter(logs["search"])
 
-        def start_job():
+        def start_job(cycle):
             if state["running"] is None:
-                state["running"] = queue.start(state["lost_map"])
+                state["running"] = queue.start(state["lost_map"], cycle)
 
         def finish_before(cycle):
             # A job that ended before `cycle` makes room for the next, chosen from what waited then
@@ -421,9 +422,10 @@ class AcqqBench:
                     and ends[state["finished"]] < cycle:
                 started = state["running"]
                 expectations.append(self._finish(queue, started, captures, dones, bins, searches, memory))
+                end = ends[state["finished"]]
                 state["running"] = None
                 state["finished"] += 1
-                start_job()
+                start_job(end)
 
         for position, (cycle, _, kind, value) in enumerate(inputs):
             finish_before(cycle)
@@ -446,7 +448,7 @@ class AcqqBench:
                 queue.handoff_decided(cycle)
             # Everything taken in one cycle is seen together by the next choice
             if position + 1 == len(inputs) or inputs[position + 1][0] != cycle:
-                start_job()
+                start_job(cycle)
         finish_before(float("inf"))
         if state["running"] is not None:
             expectations.append({"started": state["running"], "job": state["running"].entry.job,
