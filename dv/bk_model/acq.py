@@ -21,9 +21,8 @@ DECIMATION = 5
 EXCLUSION = 2
 HANDOFF_LEAD = 1024
 GEN_MASK = 0xF
-# bk_corr shows a restart taken in cycle T to the queue in T + 2, and a commit taken in T in T + 1
+# bk_corr shows a restart taken in cycle T to the queue in T + 2
 RESTART_NOTICE_DELAY = 2
-COMMIT_NOTICE_DELAY = 1
 # The integrity tail reads the generation this many cycles before its request is taken
 TAIL_READ_LEAD = 4
 # The job choice sees a request from the third cycle after it was taken. The model chooses at the
@@ -655,7 +654,7 @@ class JobQueue:
                 del self.requests[target]
 
     def handoff_decided(self, cycle):
-        """The running job's cancel decision was taken in `cycle`. A later commit leaves it alone."""
+        """The running job's cancel decision was taken in `cycle`. A later notice leaves it alone."""
         if self.running is not None:
             self.running.handed = True
 
