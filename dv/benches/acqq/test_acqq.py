@@ -1,6 +1,5 @@
 """Job queue, capture reuse, tests and handoff of the acquisition path against the model."""
 
-from dataclasses import replace
 from fractions import Fraction
 
 import cocotb
@@ -15,8 +14,6 @@ from acqq_env import (
     RESET_LOW,
     ROLE_MASTER,
     ROLE_SINGLE,
-    ROLE_SLAVE,
-    SLOT_CFG,
     AcqqBench,
     kinds,
     lost_slots,
@@ -24,7 +21,6 @@ from acqq_env import (
     request_after_restart_run,
     slot_config,
     mix,
-    slot_copy_of,
     small_job,
     stream_samples,
     to_int,
