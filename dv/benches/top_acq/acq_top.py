@@ -520,8 +520,9 @@ def index_of_cycle(log, cycle, frame_cycles=FRAME_CYCLES):
 def restart_take_errors(model, log, slot, entries, labels, slack):
     """The slot's restarts taken by u_corr against the 32-sample step limit of the lane model.
 
-    The log gives the cycle each was taken but not when it was offered, so each is taken as offered
-    in the cycle after the one before it, and `slack` covers the register writes in between.
+    The log gives the cycle each was taken but not when it was offered. Each is taken as offered two
+    cycles after the one before it, the first cycle in which that one's step can show, and `slack`
+    covers the register writes in between.
     """
     def block_of(cycle):
         return index_of_cycle(log, cycle) // lane.STEP_BLOCK
@@ -529,7 +530,7 @@ def restart_take_errors(model, log, slot, entries, labels, slack):
     takes = []
     previous = None
     for entry, label in zip(entries, labels):
-        offered = entry["cycle"] if previous is None else previous + 1
+        offered = entry["cycle"] if previous is None else previous + 2
         takes.append((label, offered, entry["cycle"]))
         previous = entry["cycle"]
     errors = lane.restart_take_errors(model.corr, slot, takes, block_of, slack)
