@@ -17,9 +17,12 @@ Unit benches
      - What it checks
      - Bench
    * - ``acqq_request_after_restart``
-     - A reacquisition request taken in the cycle of a host start of its slot and 1 to 5 cycles
-       after it is dropped, and likewise after a handoff restart, while a request taken 6 cycles
-       after either stands and runs. Records, restarts and events against the job queue model.
+     - A reacquisition request taken in the cycle of a host start's commit notice and 1 to 6
+       cycles after it, and likewise after a handoff restart, with the generation the bench's
+       stand-in for bk_integ read 4 cycles before. Requests that carry a generation older than
+       the slot's are dropped, those taken before the restart notice are cleared by it, and the
+       rest stand and run (after a start, those 5 and 6 cycles later; after a handoff, the one 6
+       cycles later). Records, restarts and events against the job queue model.
      - ``acqq``
    * - ``acqq_cancel_during_handoff``
      - A commit to the target taken in the first and the 40th cycle of the handoff computation
