@@ -4,6 +4,7 @@ from dataclasses import replace
 
 import cocotb
 import numpy as np
+from cocotb.triggers import RisingEdge
 
 import acq_top
 from acq_top import (BIN_STEP_HZ, GOLD_ENTRY, IF_HZ, MEMORY_CODE, NUM_PE, PERIOD, AcqTop, Satellite,
@@ -999,6 +1000,16 @@ async def acq_commit_at_decision(dut):
     probe = lane.SlotConfig(role=lane.ROLE_OFF)
     errors = []
 
+    # The harness shows the queue's restart_hold, whose first cycle is the decision
+    holds = []
+
+    async def watch_hold():
+        while True:
+            await RisingEdge(dut.restart_hold)
+            holds.append(int(dut.cycle.value))
+
+    cocotb.start_soon(watch_hold())
+
     # Latency of a COMMIT write from its first edge to u_corr, on the pair's first commit
     await acq_top.stage_commit(firmware, master, slave, 0)
     issued = await acq_top.commit_in_cycle(top, int(dut.cycle.value) + 40, DECISION_TARGET, master, slave, False, 0)
@@ -1049,6 +1060,11 @@ async def acq_commit_at_decision(dut):
     if decision_back is None or decision_back < 1:
         errors.append(f"no decision found before the restart: (cycles before K, wait) {probes}")
         assert not errors, report(errors)
+    log = await top.tb.read_log()
+    last_decision = log.restarts[-1]["cycle"] - decision_back
+    if last_decision not in holds:
+        errors.append(f"the probes put the decision in cycle {last_decision}, restart_hold rose in cycles "
+                      f"{holds[-3:]}")
 
     # The commits to the target
     planned = {}
@@ -1104,6 +1120,10 @@ async def acq_commit_at_decision(dut):
     # The chain model with every commit and restart that u_corr took, so every commit is applied
     model, log, last, model_errors = await top.model_run(wanted_restarts)
     errors += model_errors
+    for number, (decision, restart_cycle, offered, offset) in planned.items():
+        if decision not in holds:
+            errors.append(f"job {number}: decision taken in cycle {decision}, restart_hold rose in cycles "
+                          f"{[cycle for cycle in holds if abs(cycle - decision) < 64]}")
     summary = [f"commit latency {latency} cycles, handoff restart {lead} cycles after the push's sample",
                f"(cycles before K, wait) of the probes {probes}, decision {decision_back} cycles before K",
                f"(offset from D, handoff, cancelled) {outcomes}"] + [f"job {n}: {r}" for n, r in enumerate(found)]
