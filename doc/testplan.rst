@@ -140,7 +140,8 @@ and compared with the model's, in order.
      - The same job is pushed again and again at one sample phase, so its handoff restart reaches
        the correlator in the same cycle K after each push. Probe commits to an idle slot, offered
        one cycle earlier in each job, find the decision D as the first cycle whose probe waits
-       until K + 1. Pair commits to the target offered in D - 1, D and D + 2 then give a cancelled
+       until K + 1, and the test checks that the harness's ``restart_hold`` rose in D. Pair
+       commits to the target offered in D - 1, D and D + 2 then give a cancelled
        job for the first (taken at once) and standing handoffs for the others (taken in K + 1).
        Records, events, restarts and the chain model's dumps and records, so every commit is
        applied.
