@@ -20,7 +20,14 @@ JOB_DEPTH = 8
 DECIMATION = 5
 EXCLUSION = 2
 HANDOFF_LEAD = 1024
-RESTART_WINDOW = 5
+GEN_MASK = 0xF
+# bk_corr shows a restart taken in cycle T to the queue in T + 2
+RESTART_NOTICE_DELAY = 2
+# The integrity tail reads the generation this many cycles before its request is taken
+TAIL_READ_LEAD = 4
+# The job choice sees a request from the third cycle after it was taken. The model chooses at the
+# end of a cycle, for the choice in the next one.
+REQUEST_CHOICE_DELAY = 2
 PERIOD_FRACTION_BITS = 12
 NO_HYP = 0xFFFF
 COHERENT_BITS = 20
@@ -601,15 +608,16 @@ class JobQueue:
         self.settings = settings or Job()
         self.fifo = []
         self.requests = {}
-        self.restarted = {}
         self.slot_copy = [SlotCopy() for _ in range(slots)]
         self.last_kind = "software"
         self.last_reacq_slot = slots - 1
         self.number = 0
         self.running = None
         self.capture = CaptureRecord()
+        self.generation = [0] * slots
 
-    # Inputs
+    # Inputs, each with the cycle in which bk_acqq sees it. Notices of one cycle go before a
+    # request of that cycle, and before a handoff decision of that cycle.
 
     def push(self, job, cycle):
         if len(self.fifo) >= JOB_DEPTH:
@@ -617,31 +625,43 @@ class JobQueue:
         self.fifo.append(Queued(replace(job, reacq=0), cycle))
         return True
 
-    def request(self, slot, carr_freq, code_rate, cycle):
-        # A request that comes up to RESTART_WINDOW cycles after a restart of its slot is dropped,
-        # because that restart already answers the loss. One in the same cycle is cleared by it.
-        if cycle - self.restarted.get(slot, -RESTART_WINDOW - 1) <= RESTART_WINDOW:
-            return
-        # A merged request queues the job again, so earlier commits no longer cancel it
+    def request(self, slot, carr_freq, code_rate, cycle, generation):
+        """A request carrying the generation that the tail read. Returns whether it was kept.
+
+        A request whose generation differs from the slot's present one is dropped, because a restart
+        written since the read answers the loss.
+        """
+        if (generation & GEN_MASK) != self.generation[slot]:
+            return False
+        # A merged request queues the job again, so earlier notices no longer cancel it
         self.requests[slot] = Request(carr_freq, code_rate, cycle)
+        return True
 
     def commit(self, slot, pair, start, first, cycle):
-        """A commit taken by bk_corr, `first` being a SlotCopy of its first config."""
+        """A commit notice, `first` being a SlotCopy of its first config. Its restart, if any, has a
+        notice of its own."""
         self.slot_copy[slot] = first
+        self._touch({slot, slot + 1} if pair else {slot}, cycle)
+
+    def restart_notice(self, slot, pair, generation, cycle):
+        """A restart written by bk_corr (a commit with start or a handoff), seen one cycle later."""
+        self.generation[slot] = generation & GEN_MASK
         touched = {slot, slot + 1} if pair else {slot}
         self._touch(touched, cycle)
-        if start:
-            for target in touched:
-                self.requests.pop(target, None)
-                self.restarted[target] = cycle
+        for target in touched:
+            request = self.requests.get(target)
+            if request is not None and cycle > request.queued:
+                del self.requests[target]
 
-    def handoff_written(self, slot, cycle):
-        """The running job's restart was taken. It cancels other jobs, and nothing cancels it now."""
+    def handoff_decided(self, cycle):
+        """The running job's cancel decision was taken in `cycle`. A later notice leaves it alone."""
         if self.running is not None:
             self.running.handed = True
-        self._touch({slot}, cycle)
-        self.requests.pop(slot, None)
-        self.restarted[slot] = cycle
+
+    def handoff_taken(self, cycle):
+        """The running job's restart was taken. Its own restart notice comes later and touches others only."""
+        if self.running is not None:
+            self.running.handed = True
 
     def _touch(self, touched, cycle):
         entries = list(self.fifo)
@@ -656,12 +676,13 @@ class JobQueue:
 
     # Choices
 
-    def pending_requests(self, lost_map):
-        return sorted(slot for slot in self.requests if (lost_map >> slot) & 1)
+    def pending_requests(self, lost_map, cycle=None):
+        return sorted(slot for slot, request in self.requests.items() if (lost_map >> slot) & 1
+                      and (cycle is None or request.queued + REQUEST_CHOICE_DELAY <= cycle))
 
-    def next_kind(self, lost_map):
+    def next_kind(self, lost_map, cycle=None):
         software = bool(self.fifo)
-        reacq = bool(self.pending_requests(lost_map))
+        reacq = bool(self.pending_requests(lost_map, cycle))
         if software and reacq:
             return "reacq" if self.last_kind == "software" else "software"
         if software:
@@ -670,15 +691,15 @@ class JobQueue:
             return "reacq"
         return None
 
-    def start(self, lost_map):
-        """Starts the next job, or returns None when nothing waits."""
-        kind = self.next_kind(lost_map)
+    def start(self, lost_map, cycle=None):
+        """Starts the next job at the end of `cycle`, or returns None when nothing waits."""
+        kind = self.next_kind(lost_map, cycle)
         if kind is None:
             return None
         if kind == "software":
             entry = self.fifo.pop(0)
         else:
-            pending = self.pending_requests(lost_map)
+            pending = self.pending_requests(lost_map, cycle)
             slot = min(pending, key=lambda s: (s - self.last_reacq_slot - 1) % self.slots)
             request = self.requests.pop(slot)
             job = reacq_job(slot, request.carr_freq, request.code_rate, self.slot_copy[slot],

@@ -21,6 +21,10 @@ READ_TO_DUMP = 9
 READ_TO_SNAPSHOT = 10
 READ_TO_RAM = 5
 READ_TO_WRITE_BACK = 9
+# A loop update falls due this many samples after its dump
+UPDATE_DELAY = 256
+# A slot's generation steps at most once per block of this many samples
+STEP_BLOCK = 32
 
 # Event arrival and error report cycles after the read cycle
 READ_TO_LATE_EVENT = 4
@@ -343,6 +347,9 @@ class Slot:
     uncertain: bool = False
     # Words the carrier has run on since the slot started, for the sum-of-increments check
     increments: list = field(default_factory=list)
+    # Restarts applied so far, without the wrap of the generation, and the same count at each dump
+    restart_number: int = 0
+    dump_numbers: dict = field(default_factory=dict)
 
 
 @dataclass
@@ -392,6 +399,9 @@ class Correlator:
         # Cases a test ran into that the specification leaves open, so nothing after them is predicted
         self.unspecified = []
         self.ram_busy = [set() for _ in range(lanes)]
+        # Updates applied although their dump came from before a later restart, found by counting
+        # restarts without the 4-bit wrap
+        self.stale_updates = []
         # (index, start cycle) of a frame, to place visits that have not run yet, and the cycle
         # before which every visit has run
         self.frame_reference = None
@@ -426,6 +436,10 @@ class Correlator:
         A restart written while an earlier one is still pending replaces it and keeps its
         generation, so only a restart written with none pending bumps the generation.
         """
+        return self.generation_count_at(number, cycle) & GEN_MASK
+
+    def generation_count_at(self, number, cycle):
+        """The generation as a read in `cycle` sees it, counted without the wrap."""
         slot = self.slots[number]
         count = 0
         previous = None
@@ -435,7 +449,32 @@ class Correlator:
             if previous is None or self._taken_between(slot, previous, written):
                 count += 1
             previous = (written, apply_index)
-        return count & GEN_MASK
+        return count
+
+    def stepping_writes(self, number):
+        """Write cycles of the slot's restarts that stepped its generation."""
+        slot = self.slots[number]
+        steps = []
+        previous = None
+        for written, apply_index in slot.restart_log:
+            if previous is None or self._taken_between(slot, previous, written):
+                steps.append(written)
+            previous = (written, apply_index)
+        return steps
+
+    def stepped(self, number, cycle, block_of):
+        """The slot's stepped bit in `cycle`, with block_of giving the 32-sample block of a cycle.
+
+        The bit is set at the end of a cycle whose restart write steps the generation and cleared
+        at the end of the block's last cycle, the clear winning, so it is set from the cycle after
+        the write to the end of the write's block.
+        """
+        return any(written < cycle and block_of(written) == block_of(cycle)
+                   for written in self.stepping_writes(number))
+
+    def dump_generations(self, number):
+        """(index, generation count) of every dump of the slot."""
+        return sorted(self.slots[number].dump_numbers.items())
 
     def _taken_between(self, slot, previous, cycle):
         """Whether a visit took the restart written as `previous` before `cycle`."""
@@ -799,6 +838,9 @@ class Correlator:
                     self._count("late", read_cycle)
                     self.events.append(Event(EV_LATE_UPDATE, slot.number, min(late, LATE_DETAIL_MAX), index,
                                              lane, read_cycle + READ_TO_LATE_EVENT))
+                source = slot.dump_numbers.get((update.apply_index - UPDATE_DELAY) & INDEX_MASK)
+                if source is not None and source != slot.restart_number:
+                    self.stale_updates.append((slot.number, update.apply_index, source, slot.restart_number))
                 self._apply_update(slot, update)
                 slot.increments.append((index, state.carr_freq, "update"))
 
@@ -882,6 +924,7 @@ class Correlator:
                 full_periods=state.full_periods, restarted=state.restarted, lane=lane,
                 push_cycle=read_cycle + READ_TO_DUMP)
             state.restarted = 0
+            slot.dump_numbers[index] = slot.restart_number
             state.periods_done = 0
             state.samples = 0
             state.clear_accumulators()
@@ -969,6 +1012,7 @@ class Correlator:
         slot.running = True
         slot.zeroed = False
         state.generation = self.generation_at(slot.number, restart.written + 1)
+        slot.restart_number = self.generation_count_at(slot.number, restart.written + 1)
         state.periods_done = 0
         state.samples = 0
         state.sec_count = 0
@@ -1205,6 +1249,31 @@ def state_error_reports(errors):
 
 def overrun_events(dropped):
     return [Event(EV_DUMP_OVERRUN, dump.slot, dump.lane, dump.index, dump.lane, dump.push_cycle) for dump in dropped]
+
+
+def restart_take_errors(corr, number, takes, block_of, slack):
+    """Checks a slot's restart takes against the 32-sample step limit.
+
+    `takes` holds (label, offered cycle, taken cycle) of every restart of the slot in the order
+    taken. None is taken while the slot's stepped bit is set, each is taken within `slack` cycles of
+    the first cycle at or after its offer in which the bit is clear, and no block holds two steps.
+    """
+    errors = []
+    for label, offered, taken in takes:
+        if corr.stepped(number, taken, block_of):
+            errors.append(f"{label} taken in cycle {taken} of block {block_of(taken)}, while the slot's "
+                          f"generation had stepped in that block")
+        clear = offered
+        while corr.stepped(number, clear, block_of):
+            clear += 1
+        if taken - clear > slack:
+            errors.append(f"{label} offered in cycle {offered}, free from cycle {clear}, taken {taken - clear} "
+                          f"cycles later")
+    blocks = [block_of(written) for written in corr.stepping_writes(number)]
+    doubled = sorted({block for block in blocks if blocks.count(block) > 1})
+    if doubled:
+        errors.append(f"slot {number} stepped its generation twice in blocks {doubled}")
+    return errors
 
 
 def phase_from_increments(increments, end_index):

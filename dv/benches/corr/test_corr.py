@@ -1552,4 +1552,179 @@ async def corr_restart_mark(dut):
         at_dump = snapshot_of(bench, 7, join_at)
         bench.expect(at_dump is not None and at_dump["role"] == lane.ROLE_OFF and at_dump["restarted"] == 0,
                      f"slot 7 snapshot at the dump that initialized it {at_dump}")
+def frame_of(bench, cycle):
+    return (cycle - bench.frame_origin) // FRAME_CYCLES
+
+
+# A restart whose stepped bit is clear still waits for its slot's visit, at most this long
+VISIT_HOLD_SLACK = FRAME_CYCLES
+
+
+@cocotb.test()
+async def corr_generation_wrap(dut):
+    """Twenty and more restarts of one slot offered back to back, by commit with start, by handoff and mixed.
+
+    A slot's generation steps at most once per 32-sample block. A restart offered while its slot has
+    stepped in the current block waits until the block ends, and one offered otherwise waits no
+    longer than the visit hold. An update of the dump before the burst is stored when the burst
+    starts and is discarded when it falls due, never applied. Dumps and counters against the model.
+    """
+    bench = await start_bench(dut, 900000)
+    rng = bench.rng
+    length, rate = 127, stimulus.rate_for(127, 600)
+    now = bench.index_now()
+    # Slot 5 by commits offered back to back, 33 by handoffs offered back to back, 61 alternating
+    # between the two, each restart offered once the one before it was taken. A restart taken just
+    # after a step replaces the stepping one, so 34 restarts are needed to bring the generation round.
+    plans = {5: ("commit", 20), 33: ("restart", 34), 61: ("mixed", 34)}
+    configs = {}
+    for slot in plans:
+        config = stimulus.random_single(rng, gold=True, secondary=0)
+        config = replace(config, code_src=lane.CODE_SRC_GOLD, code_index=0, code_length=length, code_rate=rate,
+                         periods=1)
+        configs[slot] = config
+        bench.commit(slot, config, start=True, apply_index=now + 100)
+    first = epoch_samples(now + 100, length, rate, 1)[0]
+
+    async def burst(slot, not_before):
+        """An update of the slot's first dump from `not_before` on, stored, and then the restarts."""
+        while not [d for d in dumps_of(bench, slot) if lane.index_diff(d["index"], not_before) >= 0]:
+            await FallingEdge(dut.clk)
+        dump = [d for d in dumps_of(bench, slot) if lane.index_diff(d["index"], not_before) >= 0][0]
+        update = lane.Update(slot=slot, generation=dump["generation"], apply_index=dump["index"] + lane.UPDATE_DELAY,
+                             carr_freq=lane.wrap32(dump["carr_freq"] + 777), code_rate=dump["code_rate"])
+        entry = bench.update(update)
+        while entry.taken is None:
+            await FallingEdge(dut.clk)
+        how, count = plans[slot]
+        words = [lane.wrap32(rng.randrange(-2**27, 2**27)) for _ in range(count)]
+        entries = []
+        pushed = bench.cycle
+        for number, word in enumerate(words):
+            by_commit = how == "commit" or (how == "mixed" and number % 2 == 0)
+            if by_commit:
+                item = bench.commit(slot, replace(configs[slot], carr_freq=word), start=True,
+                                    apply_index=bench.index_now())
+            else:
+                item = bench.restart(slot, bench.index_now(), word, rate)
+            entries.append((by_commit, item))
+            if how == "mixed":
+                while item.taken is None:
+                    await FallingEdge(dut.clk)
+        while any(item.taken is None for _, item in entries):
+            await FallingEdge(dut.clk)
+        takes = []
+        previous = pushed
+        for number, (by_commit, item) in enumerate(entries):
+            label = f"slot {slot} {'commit' if by_commit else 'restart'} {number}"
+            offered = pushed if number == 0 else previous + 1
+            takes.append((label, offered, item.taken))
+            previous = item.taken
+        return dump, update, words, takes, pushed
+
+    # One slot at a time, because a waiting handoff holds every commit and would stretch a commit burst
+    results = {5: await burst(5, first)}
+    for slot in (33, 61):
+        results[slot] = await burst(slot, bench.index_now() + 40)
+    await bench.until_index(bench.index_now() + 1400)
+    await bench.finish()
+
+    def block_of(cycle):
+        return frame_of(bench, cycle) // lane.STEP_BLOCK
+
+    model = bench.model
+    for slot, (dump, update, words, takes, pushed) in results.items():
+        bench.errors += lane.restart_take_errors(model, slot, takes, block_of, VISIT_HOLD_SLACK)
+        steps = [written for written in model.stepping_writes(slot) if written > takes[0][1]]
+        if plans[slot][1] > 32:
+            bench.expect(len(steps) >= 16, f"slot {slot}: {len(steps)} steps in the burst, too few to bring the "
+                                           f"generation round")
+        offers = [frame_of(bench, offered) for _, offered, _ in takes]
+        dut._log.info(f"slot {slot} ({plans[slot][0]}): dump at {dump['index']}, offered from sample {offers[0]}, "
+                      f"taken at samples {[frame_of(bench, taken) for _, _, taken in takes]}, "
+                      f"{len(model.stepping_writes(slot))} steps in all")
+        if plans[slot][0] != "mixed":
+            bench.expect(lane.index_diff(frame_of(bench, pushed), dump["index"]) < 256,
+                         f"slot {slot}: the restarts were offered {lane.index_diff(frame_of(bench, pushed), dump['index'])} "
+                         f"samples after the dump")
+        dumps = dumps_of(bench, slot)
+        bench.expect(all(d["carr_freq"] != update.carr_freq for d in dumps),
+                     f"slot {slot} ran on the update of generation {dump['generation']} after {len(words)} restarts")
+        last_taken = frame_of(bench, takes[-1][2])
+        later = [d for d in dumps if lane.index_diff(d["index"], last_taken) > 0]
+        final = model.generation_at(slot, bench.cycle)
+        bench.expect(later and later[0]["carr_freq"] == words[-1] and later[0]["generation"] == final,
+                     f"slot {slot}: first dump after the burst {later[:1]}, expected the last restart's word "
+                     f"and generation {final}")
+    bench.report()
+
+
+# (name, pair, start) of the commits offered around a handoff restart
+AROUND_HANDOFF = (("single", False, False), ("single start", False, True), ("pair", True, False),
+                  ("pair start", True, True))
+
+
+@cocotb.test()
+async def corr_commit_around_handoff(dut):
+    """A commit to a handoff's slot offered in every cycle from 4 before to 4 after the restart is offered.
+
+    No commit is taken while the restart is offered. A commit without start offered before the
+    restart is taken at once, one offered while the restart waits is taken in the cycle after it,
+    and a later one in its own cycle. A commit with start also waits out its slot's visit and the
+    32-sample step limit, and its restart, written after the handoff's, replaces it. Every commit is
+    applied, with dumps, events and counters against the lane model.
+    """
+    bench = await start_bench(dut, 900000)
+    rng = bench.rng
+    length, rate = 127, stimulus.rate_for(127, 600)
+    slots = {"single": 9, "single start": 37, "pair": 12, "pair start": 40}
+    configs = {}
+    now = bench.index_now()
+    for name, pair, start in AROUND_HANDOFF:
+        slot = slots[name]
+        role = lane.ROLE_MASTER if pair else lane.ROLE_SINGLE
+        config = stimulus.random_single(rng, role, gold=True, secondary=0)
+        config = replace(config, code_src=lane.CODE_SRC_GOLD, code_index=0, code_length=length, code_rate=rate,
+                         periods=1)
+        second = stimulus.random_slave(rng, config) if pair else None
+        configs[name] = (config, second)
+        bench.commit(slot, config, second, pair=pair, start=True, apply_index=now + 100)
+    await bench.until_index(now + 800)
+
+    trials = []
+    for name, pair, start in AROUND_HANDOFF:
+        slot = slots[name]
+        config, second = configs[name]
+        for offset in range(-4, 5):
+            await bench.until_index(bench.index_now() + 80)
+            offer = bench.cycle + 3 * FRAME_CYCLES
+            word = lane.wrap32(rng.randrange(-2**27, 2**27))
+            handoff = bench.restart(slot, bench.index_now() + 40, word, rate, not_before=offer)
+            moved = replace(config, carr_freq=lane.wrap32(rng.randrange(-2**27, 2**27)))
+            commit = bench.commit(slot, moved, second, pair=pair, start=start, apply_index=bench.index_now(),
+                                  not_before=offer + offset)
+            await bench.until_idle()
+            trials.append((name, start, offset, offer, handoff.taken, commit.taken))
+    await bench.until_index(bench.index_now() + 1400)
+    await bench.finish()
+
+    def block_of(cycle):
+        return frame_of(bench, cycle) // lane.STEP_BLOCK
+
+    for name, start, offset, offer, restart_taken, commit_taken in trials:
+        label = f"{name} commit offered {offset:+d} from the restart's offer"
+        offered = offer + offset
+        bench.expect(not offer <= commit_taken <= restart_taken,
+                     f"{label}: taken in cycle {commit_taken - offer:+d} while the restart was offered "
+                     f"(taken in {restart_taken - offer:+d})")
+        if not start:
+            wanted = restart_taken + 1 if offer <= offered <= restart_taken else offered
+            bench.expect(commit_taken == wanted, f"{label}: taken in {commit_taken - offer:+d}, expected "
+                                                 f"{wanted - offer:+d}")
+        else:
+            free = restart_taken + 1 if offer <= offered <= restart_taken else offered
+            bench.errors += lane.restart_take_errors(bench.model, slots[name], [(label, free, commit_taken)],
+                                                     block_of, VISIT_HOLD_SLACK)
+    dut._log.info(f"(kind, offset, restart taken, commit taken) from the restart's offer: "
+                  f"{[(n, o, r - c, t - c) for n, _, o, c, r, t in trials]}")
     bench.report()

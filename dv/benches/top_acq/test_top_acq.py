@@ -4,11 +4,13 @@ from dataclasses import replace
 
 import cocotb
 import numpy as np
+from cocotb.triggers import RisingEdge
 
 import acq_top
 from acq_top import (BIN_STEP_HZ, GOLD_ENTRY, IF_HZ, MEMORY_CODE, NUM_PE, PERIOD, AcqTop, Satellite,
-                     acq_events, amplitude_for, compare_acq, gold_chips, make_streams, memory_chips,
-                     ordered, pair_configs, push_job, search_job, state_changes, tail_events, write_result)
+                     acq_events, amplitude_for, compare_acq, gold_chips, hz_word, make_streams, memory_chips,
+                     ordered, pair_configs, push_job, search_job, state_changes, tail_events,
+                     write_result)
 from bk_model import acq, integ, lane, records
 from bk_model.signal import GOLD_PAIRS
 from chain_env import report, short_code_thresholds
@@ -901,3 +903,229 @@ async def recovery_long_integration_short(dut):
 
     await long_recovery_run(dut, "recovery_long_integration_short", first + 3 * long_dump + 56_000, shade_at,
                             2 * long_dump)
+
+
+WRAP_SLOT = 2
+# Two register writes between commits of the burst, and the slot's visit hold
+WRAP_SLACK = 64
+
+
+@cocotb.test()
+async def acq_restart_generation_wrap(dut):
+    """Twenty commits with start to one running slot, written back to back from just after its first dump.
+
+    The slot's generation steps at most once per 32-sample block, so each commit after the first of
+    a block waits for the block to end and is taken soon after, and the generation comes round
+    within the burst. The first dump's update, stored when the burst starts, is never applied.
+    Dumps, updates and records against the model.
+    """
+    lines = 9_000
+    top = AcqTop(dut, BENCH, lines + 10_000, "acq_restart_generation_wrap")
+    rng = top.rng
+    chips = memory_chips(rng)
+    sat = Satellite(chips, 1, start=int(rng.integers(0, PERIOD)), doppler_hz=300.0, amplitude=amplitude_for(CN0))
+    await top.start(make_streams(lines, [sat], rng))
+    firmware = top.tb.firmware
+    await firmware.load_memory_code(WRAP_SLOT // 4, MEMORY_CODE, 1 - 2 * chips)
+    master, _ = pair_configs(1, lane.CODE_SRC_MEMORY, IF_HZ[1])
+    single = replace(master, role=lane.ROLE_SINGLE)
+    start_at = top.now() + 300
+    await firmware.commit(WRAP_SLOT, single, None, start=True, apply_index=start_at)
+    await acq_top.stage_commit(firmware, single, None, 0)
+
+    # The burst starts once the first dump's update has been stored. Each commit changes only the
+    # carrier word, and its apply index of 0 has passed, so it applies at the slot's next visit.
+    await top.wait_until(start_at + PERIOD + 40)
+    responses = []
+    for number in range(20):
+        word = hz_word(IF_HZ[1] + 50.0 * (number + 1))
+        await firmware.write("CFG_FIRST", word, 4)
+        before = top.now()
+        await acq_top.commit_in_cycle(top, int(dut.cycle.value), WRAP_SLOT, replace(single, carr_freq=word), None,
+                                      True, 0)
+        responses.append(top.now() - before)
+    await top.wait_samples(2_000)
+    model, log, last, errors = await top.model_run([])
+
+    starts = [entry for entry in log.commits if entry["slot"] == WRAP_SLOT and entry["start"]]
+    burst = starts[1:]
+    if len(burst) != 20:
+        errors.append(f"u_corr took {len(burst)} commits of the burst, 20 written")
+    dumps = [dump for dump in model.corr.dump_generations(WRAP_SLOT) if dump[1] == 1]
+    stored = [update for cycle, update in model.updates if update["slot"] == WRAP_SLOT and dumps
+              and update["apply_index"] == dumps[-1][0] + lane.UPDATE_DELAY and burst and cycle < burst[0]["cycle"]]
+    if not stored:
+        errors.append(f"no update of the first generation was stored before the burst (dumps of it {dumps})")
+    labels = [f"commit {number} of the burst" for number in range(len(burst))]
+    errors += acq_top.restart_take_errors(model, log, WRAP_SLOT, burst, labels, WRAP_SLACK)
+    taken = [acq_top.index_of_cycle(log, entry["cycle"]) for entry in burst]
+    steps = len(model.corr.stepping_writes(WRAP_SLOT))
+    # A commit taken before the slot's visit has applied the one before it replaces that one and does
+    # not step, so the count is the model's. The burst must still bring the generation round.
+    if steps < 17:
+        errors.append(f"the slot's generation stepped {steps} times in all, so the burst did not bring it round")
+    summary = [f"first dump at {dumps}, burst taken at samples {taken}", f"commit responses in samples {responses}"]
+    write_result(top.tb, "acq_restart_generation_wrap.txt", summary)
+    assert not errors, report(errors + summary)
+
+
+DECISION_OFFSETS = (-1, 0, 2)
+DECISION_TARGET = 2
+PROBE_SLOT = 12
+PROBE_LIMIT = 10
+
+
+@cocotb.test()
+async def acq_commit_at_decision(dut):
+    """A pair commit to a handoff's target offered one cycle before, in and two cycles after the decision.
+
+    Every job is the same job pushed at the same sample phase, so its handoff restart reaches u_corr
+    in the same cycle (K) after the push. The correlator takes no commit from the decision D until
+    K, so probe commits to an idle slot, offered one cycle earlier in each job, find D as the first
+    cycle whose probe waits until K + 1. A commit to the target offered before D then cancels the
+    handoff and is reported, and one offered from D on is taken after the restart and leaves the
+    handoff standing. Neither is lost, and no record is marked both handed off and cancelled.
+    """
+    spacing = 6 * PERIOD
+    jobs_most = 1 + PROBE_LIMIT + len(DECISION_OFFSETS)
+    lines = 4_000 + jobs_most * spacing
+    top = AcqTop(dut, BENCH, lines + 10_000, "acq_commit_at_decision")
+    rng = top.rng
+    chips = memory_chips(rng)
+    sat = Satellite(chips, 1, start=int(rng.integers(0, PERIOD)), doppler_hz=300.0, amplitude=amplitude_for(CN0))
+    await top.start(make_streams(lines, [sat], rng))
+    firmware = top.tb.firmware
+    await firmware.load_memory_code(0, MEMORY_CODE, 1 - 2 * chips)
+    master, slave = pair_configs(1, lane.CODE_SRC_MEMORY, IF_HZ[1])
+    probe = lane.SlotConfig(role=lane.ROLE_OFF)
+    errors = []
+
+    # The harness shows the queue's restart_hold, whose first cycle is the decision
+    holds = []
+
+    async def watch_hold():
+        while True:
+            await RisingEdge(dut.restart_hold)
+            holds.append(int(dut.cycle.value))
+
+    cocotb.start_soon(watch_hold())
+
+    # Latency of a COMMIT write from its first edge to u_corr, on the pair's first commit
+    await acq_top.stage_commit(firmware, master, slave, 0)
+    issued = await acq_top.commit_in_cycle(top, int(dut.cycle.value) + 40, DECISION_TARGET, master, slave, False, 0)
+    log = await top.tb.read_log()
+    latency = log.commits[-1]["cycle"] - issued
+    job = search_job(master, DECISION_TARGET, IF_HZ[1], bins=3, threshold=THRESHOLD, ratio=RATIO)
+    pushed = []
+
+    async def run_job(commit=None):
+        """One job at the next push phase, with a commit (slot, first, second, offset from K) or none."""
+        at_index = top.now() + 64 + (-(top.now() + 64 - pushed[0]) % spacing if pushed else 0)
+        await push_job(top.tb, job, at_index=at_index)
+        pushed.append(at_index)
+        offered = None
+        if commit is not None:
+            slot, first, second, back = commit
+            await acq_top.stage_commit(firmware, first, second, 0)
+            log = await top.tb.read_log()
+            offered = log.frame_cycle(at_index, acq_top.FRAME_CYCLES) + lead - back
+            await acq_top.commit_in_cycle(top, offered - latency, slot, first, second, False, 0)
+        await top.wait_acq_records(len(pushed), spacing - 64)
+        log = await top.tb.read_log()
+        restart = log.frame_cycle(at_index, acq_top.FRAME_CYCLES) + lead
+        return offered, restart, log
+
+    # Reference job, then probes stepping back from K until one is taken at once
+    lead = 0
+    await run_job()
+    log = await top.tb.read_log()
+    if len(log.restarts) != 1:
+        errors.append(f"the reference job made restarts {log.restarts}")
+        assert not errors, report(errors)
+    lead = log.restarts[0]["cycle"] - log.frame_cycle(pushed[0], acq_top.FRAME_CYCLES)
+    decision_back = None
+    probes = []
+    for back in range(1, PROBE_LIMIT + 1):
+        offered, restart, log = await run_job((PROBE_SLOT, probe, None, back))
+        taken = [entry["cycle"] for entry in log.commits if entry["slot"] == PROBE_SLOT][-1]
+        probes.append((back, taken - offered))
+        if log.restarts[-1]["cycle"] != restart:
+            errors.append(f"probe job {len(pushed) - 1}: restart in cycle {log.restarts[-1]['cycle']}, not {restart}")
+        if taken == offered:
+            decision_back = back - 1
+            break
+        if taken != restart + 1:
+            errors.append(f"probe offered {back} cycles before the restart was taken in {taken - restart} from it, "
+                          f"expected the cycle after the restart")
+    if decision_back is None or decision_back < 1:
+        errors.append(f"no decision found before the restart: (cycles before K, wait) {probes}")
+        assert not errors, report(errors)
+    log = await top.tb.read_log()
+    last_decision = log.restarts[-1]["cycle"] - decision_back
+    if last_decision not in holds:
+        errors.append(f"the probes put the decision in cycle {last_decision}, restart_hold rose in cycles "
+                      f"{holds[-3:]}")
+
+    # The commits to the target
+    planned = {}
+    for offset in DECISION_OFFSETS:
+        moved = replace(master, carr_freq=hz_word(IF_HZ[1] + 20.0 * len(pushed)))
+        offered, restart, _ = await run_job((DECISION_TARGET, moved, slave, decision_back - offset))
+        planned[len(pushed) - 1] = (offered - offset, restart, offered, offset)
+
+    await top.wait_samples(spacing)
+    found = await top.acq_records()
+    events = await firmware.pop_events()
+    log = await top.tb.read_log()
+    wanted_restarts = []
+    wanted_events = []
+    outcomes = []
+    for number, record in enumerate(found):
+        seen = False
+        if number in planned:
+            decision, restart_cycle, offered, offset = planned[number]
+            seen = offset < 0
+            if seen:
+                wanted_taken = offered
+            elif offered <= restart_cycle:
+                wanted_taken = restart_cycle + 1
+            else:
+                wanted_taken = offered
+            taken = [entry["cycle"] for entry in log.commits if entry["slot"] == DECISION_TARGET
+                     and decision - 64 < entry["cycle"] < decision + 64]
+            if taken != [wanted_taken]:
+                errors.append(f"job {number}: the commit offered in D{offset:+d} was taken in cycles "
+                              f"{[cycle - decision for cycle in taken]} from D, expected D{wanted_taken - decision:+d}")
+            restarts = [entry["cycle"] for entry in log.restarts if entry["slot"] == DECISION_TARGET
+                        and decision - 64 < entry["cycle"] < decision + 64]
+            if restarts != ([] if seen else [restart_cycle]):
+                errors.append(f"job {number}: handoff restarts reached u_corr in cycles {restarts}, expected "
+                              f"{[] if seen else [restart_cycle]}")
+            outcomes.append((offset, record.handoff, record.cancelled))
+        wanted, restart, job_events = top.expected(job, chips, record, number=number, cancelled=seen)
+        errors += compare_acq(record, wanted, f"job {number}")
+        if record.handoff and record.cancelled:
+            errors.append(f"job {number} is marked both handed off and cancelled")
+        if (record.handoff, record.cancelled) != (int(not seen), int(seen)):
+            errors.append(f"job {number}: HANDOFF {record.handoff}, CANCELLED {record.cancelled}, "
+                          f"expected {int(not seen)} and {int(seen)}")
+        if restart is not None:
+            wanted_restarts.append(restart)
+        wanted_events += job_events
+    if len(found) != len(pushed):
+        errors.append(f"{len(found)} acquisition records, {len(pushed)} expected")
+    if acq_events(events) != wanted_events:
+        errors.append(f"acquisition events {acq_events(events)}, expected {wanted_events}")
+
+    # The chain model with every commit and restart that u_corr took, so every commit is applied
+    model, log, last, model_errors = await top.model_run(wanted_restarts)
+    errors += model_errors
+    for number, (decision, restart_cycle, offered, offset) in planned.items():
+        if decision not in holds:
+            errors.append(f"job {number}: decision taken in cycle {decision}, restart_hold rose in cycles "
+                          f"{[cycle for cycle in holds if abs(cycle - decision) < 64]}")
+    summary = [f"commit latency {latency} cycles, handoff restart {lead} cycles after the push's sample",
+               f"(cycles before K, wait) of the probes {probes}, decision {decision_back} cycles before K",
+               f"(offset from D, handoff, cancelled) {outcomes}"] + [f"job {n}: {r}" for n, r in enumerate(found)]
+    write_result(top.tb, "acq_commit_at_decision.txt", summary)
+    assert not errors, report(errors + summary)
