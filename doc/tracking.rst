@@ -618,7 +618,11 @@ sample 1,255. A wait lasts at most 32 samples, and the 1,024-sample lead of a
 handoff is not endangered by it.
 
 A visit that sees a pending restart with k at or after its apply sample applies
-it. If the slot has a commit pending, the commit applies first (see below).
+it. The test is the one a stored update uses: k is at or after the apply sample
+when ``(k - apply_index) mod 2**48`` is below 2^47. An apply index more than
+2^47 samples behind k therefore reads as ahead, and the restart waits until k
+reaches it again. If the slot has a commit pending, the commit applies first
+(see below).
 Then, if the slot is a single or master, the restart:
 
 * makes the slot running and copies the entry's generation into the state
