@@ -4,9 +4,13 @@ Design review
 The architecture plan went through two reviews. Every fault that was shown
 with a failing case is listed below, with the fix that went into the plan and
 the test or run that covers it. The first nine rows come from the first
-review and the next five from the second. The last row is a later finding in
-the capture, and its fix changed the acquisition specification. Each test
-named below runs in ``make test``.
+review and the next five from the second. The fifteenth row is a later
+finding in the capture, and its fix changed the acquisition specification.
+The next four are later findings at the unit boundaries and in the restart
+and request paths. The last six come from a review of the restart rule alone,
+made from the requirements and the specification without the RTL. Each test
+named below runs in ``make test`` and each proof in ``make formal``, and the
+runs of the first boundary row are the release steps of ``doc/timing.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -178,3 +182,123 @@ named below runs in ``make test``.
        IF, finds the same winner within 1 dB of the 0 Hz power and hands off
        at the absolute carrier. bk_acqq bench, ``acqq_capture_wipe``, checks
        wiped captures, a reuse and a reacquisition capture sample by sample.
+   * - Every unit is laid out alone with 500 ps input and output delays, so a
+       unit may spend 1,245.6 ps from its register to an output and the unit
+       it feeds another 1,245.6 ps from its input. A crossing path of up to
+       2,491 ps passes both layouts in a 1,745.6 ps clock, and the full-size
+       estimate, which times crossing paths whole, missed by 85 ps.
+     - high
+     - Unit outputs come from registers, each unit takes the synchronized
+       reset through a registered stage of its own, and every core port is
+       split into 350 ps for the sender, 150 ps of wire and 1,245.6 ps for the
+       receiver, with hold budgeted apart. The paths that cannot meet the
+       split are named in ``doc/timing.rst`` with their own budgets.
+     - ``make pnr`` and ``make equiv`` of every unit under the budgets, and
+       ``make synth`` at full size (``doc/timing.rst`` gives each figure and
+       the README lists what does not close).
+   * - bk_acqq offers a restart, bk_corr forms ``commit_ready`` from it, and
+       the top's glue ANDs it with the commit into bk_acqq's cancel logic in
+       the same cycle. The path crosses two units and back (-28.9 ps), and
+       registering it alone would let a commit taken in the cycle before the
+       cancel decision miss the cancel.
+     - medium
+     - bk_corr reports every commit and restart it has written as a
+       registered notice, and bk_acqq decides a handoff in one cycle on
+       those notices. From the decision to the handoff's restart bk_acqq
+       holds ``restart_hold`` and bk_corr takes no commit, so a commit in
+       that window is taken after the restart and applied, and a notice up to
+       the decision cancels the handoff. A job is never both handed off and
+       cancelled.
+     - bk_acqq bench, ``acqq_commit_around_decision`` (a commit to the target
+       in every cycle from 4 before the decision to 4 after the restart,
+       single and pair, with and without start, the restart taken at once or
+       held), bk_corr bench, ``corr_commit_around_handoff``, and top-level
+       ``acq_commit_at_decision``. The job-queue proof holds
+       ``a_no_cancelled_handoff`` and ``a_not_handed_and_cancelled``.
+   * - Software writes sixteen restarts to one slot within 256 samples. The
+       4-bit generation wraps, and an update computed at the first generation
+       is accepted after the sixteenth.
+     - medium
+     - A slot's generation steps at most once in each block of 32 samples.
+       A restart offered to a slot that has stepped in the current block
+       waits (``commit_ready`` or ``restart_ready`` low) until the block
+       ends, so fifteen steps span more than 416 samples and every update of
+       a generation falls due before the generation comes back.
+     - bk_corr bench, ``corr_generation_wrap`` (bursts of 20 commits, 34
+       handoffs and 34 mixed restarts to one slot, no stale update applied),
+       and top-level ``acq_restart_generation_wrap`` (20 starts by register).
+       The assertion ``a_update_generation_fresh`` fails on a wrapped update.
+   * - The job queue dropped a reacquisition request taken in the cycle of a
+       restart of its slot or in the 5 cycles after it. The window followed
+       from the integrity tail's schedule and the correlator's generation lag,
+       and a change to either would have let a stale request through.
+     - medium
+     - The request carries the generation that the tail read, and bk_acqq
+       drops it if the slot's generation, which it keeps from bk_corr's
+       restart notices, has moved since. A restart notice after the request
+       clears it.
+     - bk_acqq bench, ``acqq_request_after_restart``, and the same with the
+       tail's read one cycle earlier, ``acqq_request_lagging_read`` (bench
+       ``acqq_lead``). The job-queue proof keeps its request property.
+   * - A tracking pair gets a START commit. Between the restart's apply sample
+       and the master's next dump an epoch falls, and its records take the
+       phases of the restarted NCOs but the status of the last dump before
+       the restart, so they are marked VALID with a relative phase that
+       starts again from zero.
+     - high
+     - Each slot's state carries a ``restarted`` mark, set when a restart
+       applies (and for the slave of a pair) and cleared at the slot's next
+       dump. The snapshot carries it, and a marked record has VALID 0, a
+       marked slave's record SLIP 1, and a marked slave is left out of the
+       between-band check.
+     - Top-level ``restart_mark_start``: an epoch between the START and the
+       next dump, with an L1 partner slave that is not flagged. bk_corr bench,
+       ``corr_restart_mark``, for the mark in dumps and snapshots.
+   * - A tracking slave is committed OFF and later re-paired without START
+       (or its master is made SINGLE and re-paired). The lane starts the
+       slave's relative NCO at zero, but the generation has not moved, so
+       the chain sees a slave that kept tracking, and about half such
+       re-pairs pass every test with a new integer, marked VALID.
+     - high
+     - Every slave initialization, and every visit of an idle slave, sets the
+       slave's ``restarted`` mark. The pair dump carries it as
+       ``slave_restarted``, and the head restarts the slave part on it
+       (WAIT_MASTER, then a re-seed that flags a slip).
+     - Top-level ``restart_mark_slave_init``, both ways of re-pairing.
+   * - The head's restart test and bk_loop's state check compared the dump's
+       4-bit generation with one stored at the slot's previous job. Sixteen
+       restarts between two jobs of a slot, which the step limit still
+       allows within one 1 ms period, bring the generation back, and the
+       restarted slot resumes TRACK with stale loop and lock state.
+     - medium
+     - The head and bk_loop treat a dump with the ``restarted`` mark as a
+       restart whatever its generation. The generation and the step limit
+       remain for filtering updates and requests.
+     - Top-level ``restart_mark_sixteen``: 16 starts about 100 samples apart
+       on a tracking master, whose first job after them is a restart job.
+   * - A parity error hits a slot's pending restart entry. The lane drops the
+       entry, but the slot's current generation stays one ahead of its dumps,
+       so every update is discarded, the slot goes LOST, and the integrity
+       tail never asks for reacquisition because the generations differ. The
+       slot stays LOST until software restarts it.
+     - medium
+     - Not fixed. The proposed fix sets the generation back to the state's
+       when the lane drops a bad restart entry and sends a restart notice,
+       so bk_acqq's copy follows. Listed in the README's known issues.
+     - None yet. The restart table's parity is flipped in the bk_corr bench
+       only, on entries that are not pending.
+   * - The architecture gave the test build's chain latency limit as about
+       700 cycles, from 1,024 cycles for 256 samples. The test build's frame
+       is 16 cycles, so 256 samples are 4,096 cycles. The figure was only
+       stricter than needed.
+     - low
+     - The architecture now gives 4,096 cycles and about 3,800 for the
+       chain.
+     - Documentation only. ``update_latency`` (``top_chain``) measures the
+       chain.
+   * - The restart's due test was not stated modulo 2^48 as the update's is,
+       so an apply index far behind the sample index had no stated outcome.
+     - low
+     - The tracking specification now states the restart's due test in the
+       update's form, and what an apply index over 2^47 samples behind does.
+     - Documentation only. The lane uses one test for both.
