@@ -42,7 +42,6 @@ module bk_acq
     output logic         [     CHIP_W-1:0] acq_code_length,
     output logic         [     LFSR_W-1:0] acq_lfsr1_init,
     output logic         [     LFSR_W-1:0] acq_lfsr2_init,
-    output logic                           acq_code_restart,
     output logic                           acq_code_advance,
     input  logic                           acq_code_chip,
 
@@ -128,7 +127,6 @@ module bk_acq
       .acq_code_length   (acq_code_length),
       .acq_lfsr1_init    (acq_lfsr1_init),
       .acq_lfsr2_init    (acq_lfsr2_init),
-      .acq_code_restart  (acq_code_restart),
       .acq_code_advance  (acq_code_advance),
       .acq_code_chip     (acq_code_chip),
       .chain_sample      (chain_sample),

@@ -44,7 +44,6 @@ module bk_acq_head
     output logic         [     CHIP_W-1:0] acq_code_length,
     output logic         [     LFSR_W-1:0] acq_lfsr1_init,
     output logic         [     LFSR_W-1:0] acq_lfsr2_init,
-    output logic                           acq_code_restart,
     output logic                           acq_code_advance,
     input  logic                           acq_code_chip,
 
@@ -278,7 +277,6 @@ module bk_acq_head
   iq_t sample_q;
 
   assign stream_start = replay_valid && replay_first;
-  assign acq_code_restart = stream_start;
   assign acq_code_advance = code_valid && code_carry;
   assign code_phase_sum = {1'b0, code_phase} + {1'b0, job.code_rate};
 

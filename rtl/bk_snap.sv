@@ -36,6 +36,7 @@ module bk_snap
 
     output logic replay_valid,
     output logic replay_first,
+    output logic replay_start,
     output iq_t  replay_sample,
     output logic busy
 );
@@ -342,6 +343,7 @@ module bk_snap
       .read_data         (read_data),
       .replay_valid      (replay_valid),
       .replay_first      (replay_first),
+      .replay_start      (replay_start),
       .replay_sample     (replay_sample),
       .busy              (replay_busy)
   );

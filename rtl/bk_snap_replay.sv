@@ -30,6 +30,7 @@ module bk_snap_replay
 
     output logic replay_valid,
     output logic replay_first,
+    output logic replay_start,
     output iq_t  replay_sample,
     output logic busy
 );
@@ -342,9 +343,11 @@ module bk_snap_replay
     if (!rst_n) begin
       replay_valid <= 1'b0;
       replay_first <= 1'b0;
+      replay_start <= 1'b0;
     end else begin
       replay_valid <= sample_valid;
       replay_first <= sample_first;
+      replay_start <= sample_valid && sample_first;
     end
   end
 

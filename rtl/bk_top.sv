@@ -888,6 +888,7 @@ module bk_top
       .segment_min_cycles(segment_min_cycles),
       .replay_valid      (replay_valid),
       .replay_first      (replay_first),
+      .replay_start      (acq_code_restart),
       .replay_sample     (replay_sample),
       .busy              (snap_busy)
   );
@@ -926,7 +927,6 @@ module bk_top
       .acq_code_length   (acq_code_length),
       .acq_lfsr1_init    (acq_lfsr1_init),
       .acq_lfsr2_init    (acq_lfsr2_init),
-      .acq_code_restart  (acq_code_restart),
       .acq_code_advance  (acq_code_advance),
       .acq_code_chip     (acq_code_chip),
       .bin_valid         (bin_valid),

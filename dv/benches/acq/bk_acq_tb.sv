@@ -127,7 +127,6 @@ module bk_acq_tb
       .acq_code_length   (acq_code_length),
       .acq_lfsr1_init    (acq_lfsr1_init),
       .acq_lfsr2_init    (acq_lfsr2_init),
-      .acq_code_restart  (acq_code_restart),
       .acq_code_advance  (acq_code_advance),
       .acq_code_chip     (acq_code_chip),
       .bin_valid         (bin_valid),
@@ -250,17 +249,20 @@ module bk_acq_tb
       idle <= 8'hFF;
       replay_valid <= 1'b0;
       replay_first <= 1'b0;
+      acq_code_restart <= 1'b0;
       replay_sample <= '0;
       segment_count <= '0;
     end else begin
       replay_valid <= 1'b0;
       replay_first <= 1'b0;
+      acq_code_restart <= 1'b0;
       since_first <= since_first == 32'hFFFF_FFFF ? since_first : since_first + 1;
       idle <= sending ? 8'd0 : (idle == 8'hFF ? idle : idle + 1);
 
       if (launch || sending) begin
         replay_valid <= 1'b1;
         replay_first <= launch;
+        acq_code_restart <= launch;
         replay_sample.i <= wiped(raw_i, raw_q, cos_table[step], sin_table[step], 1'b0);
         replay_sample.q <= wiped(raw_q, raw_i, cos_table[step], sin_table[step], 1'b1);
       end

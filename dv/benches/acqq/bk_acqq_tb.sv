@@ -299,6 +299,8 @@ module bk_acqq_tb
       .bin_result                (bin_result)
   );
 
+  logic acq_code_restart;
+
   bk_snap u_snap (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -320,6 +322,7 @@ module bk_acqq_tb
       .segment_min_cycles(segment_min_cycles),
       .replay_valid      (replay_valid),
       .replay_first      (replay_first),
+      .replay_start      (acq_code_restart),
       .replay_sample     (replay_sample),
       .busy              (snap_busy)
   );
@@ -333,7 +336,6 @@ module bk_acqq_tb
   logic [CHIP_W-1:0] acq_code_length;
   logic [LFSR_W-1:0] acq_lfsr1_init;
   logic [LFSR_W-1:0] acq_lfsr2_init;
-  logic acq_code_restart;
   logic acq_code_advance;
   logic acq_code_chip;
 
@@ -368,7 +370,6 @@ module bk_acqq_tb
       .acq_code_length   (acq_code_length),
       .acq_lfsr1_init    (acq_lfsr1_init),
       .acq_lfsr2_init    (acq_lfsr2_init),
-      .acq_code_restart  (acq_code_restart),
       .acq_code_advance  (acq_code_advance),
       .acq_code_chip     (acq_code_chip),
       .bin_valid         (bin_valid),
