@@ -48,6 +48,7 @@ module bk_acqq_checker
   logic handoff;
   logic record_taken;
   logic any_start;
+  logic released;
   logic live;
 
   assign push = job_valid && job_ready;
@@ -73,15 +74,19 @@ module bk_acqq_checker
   logic [INDEX_W-1:0] tail;
   logic [LEVEL_W-1:0] occupancy;
 
+  // The unit leaves reset one edge after rst_n rises, through its reset stage, and takes jobs from
+  // the edge after that
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      released <= 1'b0;
       live <= 1'b0;
       head <= '0;
       tail <= '0;
       occupancy <= '0;
       queued_touched <= '0;
     end else begin
-      live <= 1'b1;
+      released <= 1'b1;
+      live <= released;
       occupancy <= occupancy + LEVEL_W'(push) - LEVEL_W'(software_start);
       for (int e = 0; e < DEPTH; e++) begin
         if (queued[e].target_valid && touches(queued[e].target_slot)) begin

@@ -274,7 +274,9 @@ module bk_acqq_formal
         restarts(slot);
   endfunction
 
-  // Software books
+  // Software books. The unit leaves reset one edge after rst_n rises, through its reset stage, and
+  // takes jobs from the edge after that.
+  logic released;
   logic live;
   logic [LEVEL_W-1:0] occupancy;
   logic [COUNT_W-1:0] jobs_started;
@@ -282,12 +284,14 @@ module bk_acqq_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      released <= 1'b0;
       live <= 1'b0;
       occupancy <= '0;
       jobs_started <= '0;
       records <= '0;
     end else begin
-      live <= 1'b1;
+      released <= 1'b1;
+      live <= released;
       occupancy <= occupancy + LEVEL_W'(push) - LEVEL_W'(software_start);
       jobs_started <= jobs_started + COUNT_W'(software_start || reacq_start);
       records <= records + COUNT_W'(record_taken);
@@ -337,7 +341,7 @@ module bk_acqq_formal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       generation <= '0;
-    end else if (restart_written_valid) begin
+    end else if (restart_written_valid && 32'(restart_written_slot) < SLOTS) begin
       generation[restart_written_slot[1:0]] <= restart_written_generation;
     end
   end
@@ -435,6 +439,32 @@ module bk_acqq_formal
     l_requested_owed :
     assert property (@(posedge clk) disable iff (!rst_n) !dut.u_requests.requested[s] || owed[s]);
   end
+
+  // Induction lemmas for the queue's sequence: its state is a legal one, a job runs exactly while it
+  // is away from idle, the kind run last matches, the handoff stand-in is busy or done only while
+  // the handoff is computed, the request search names a real slot, and a restart is offered only
+  // after a cycle of restart_hold
+  l_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) dut.state != 4'd15);
+
+  l_running_state :
+  assert property (@(posedge clk) disable iff (!rst_n) running == (dut.state != 4'd0));
+
+  l_last_reacq :
+  assert property (@(posedge clk) disable iff (!rst_n) last_reacq == dut.last_was_reacq);
+
+  l_handoff_computing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(dut.u_handoff.busy || dut.u_handoff.done) ||
+      (dut.state == 4'd13 && !(dut.u_handoff.busy && dut.u_handoff.done)));
+
+  l_pending_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(dut.u_requests.pending_slot) < SLOTS);
+
+  l_hold_before :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dut.state != 4'd9 || hold_before) &&
+      (!hold_before || dut.state == 4'd9 || dut.state == 4'd10));
 
   // Software jobs start once each, in push order, with their contents
   a_software_in_order :
