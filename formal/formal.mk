@@ -1,7 +1,7 @@
 # Formal proofs with SymbiYosys, included from the top-level Makefile
 
 SBY ?= sby
-FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2
+FORMAL_TOOLS := $(SBY) yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla
 FORMAL_BUILD := build/formal
 
 # proof.task runs that must pass, and those that fail today and are listed in formal/README.rst
