@@ -1031,7 +1031,13 @@ Events
 The event queue holds 64 entries of ``bk_event_t``. It offers the oldest entry
 on ``event_head`` with ``event_valid``, and ``event_pop`` removes it.
 
-Each source holds one event at a time until the queue takes it:
+Each source holds one event at a time until the queue takes it. The five
+units that offer events through a valid and ready port, and the chain tail,
+each have one skid entry in the queue. A source's ready is a register that is
+high while its skid entry is empty, so no ready depends on the valids of the
+same cycle. An offered event that the queue does not take in the cycle it is
+accepted waits in the skid entry, and the ready stays low until the queue has
+taken it:
 
 =================  ======================  =====================================
 Source             Types                   Holding
@@ -1039,17 +1045,26 @@ Source             Types                   Holding
 ``fe_underflow``   0                       a register set by the pulse, index
                                            from ``sample_index``
 ``fe_overflow``    1                       likewise
-bk_corr            3, 4, 7, 8              its valid and ready port
-chain tail         5, 6, 7                 the list of the tail's job, up to 6
-bk_acqq            9, 10, 11               its valid and ready port
-bk_meas            12                      its valid and ready port
-bk_host_dma        13                      its valid and ready port
-bk_fe              2, 14, 15               its valid and ready port
+bk_corr            3, 4, 7, 8              its skid entry
+chain tail         5, 6, 7                 its skid entry, then the list of the
+                                           tail's job, up to 6
+bk_acqq            9, 10, 11               its skid entry
+bk_meas            12                      its skid entry
+bk_host_dma        13                      its skid entry
+bk_fe              2, 14, 15               its skid entry
 =================  ======================  =====================================
 
 In every cycle the queue takes the held event with the lowest type number, and
-between equal types the source higher in this table. The others hold. A
-front-end pulse is held from the cycle after it arrives, so it competes from
+between equal types the source higher in this table. The held events are the
+skid entries, the two front-end registers and the offer of every source whose
+ready is high, so an event that meets no other is taken in the cycle it is
+offered, as before the skid entries were added. The others hold. For example,
+when bk_acqq offers ``HANDOFF`` in the same cycle as bk_corr offers
+``CODE_PARITY``, both readies are high and both offers are accepted. The queue
+takes ``CODE_PARITY``, ``HANDOFF`` waits in the skid entry of bk_acqq and is
+taken in the next cycle unless a lower type arrives, and the ready of bk_acqq
+is low in that cycle and high again in the one after. Every ready is low in
+the first cycle after reset. A front-end pulse is held from the cycle after it arrives, so it competes from
 that cycle on. A taken event enters the queue, and ``event_pushed`` pulses in
 the next cycle, unless the queue holds 64 entries at the start of the cycle,
 in which case it is dropped, counted in ``event_drop_count`` and
@@ -1118,7 +1133,7 @@ the epoch is being written
 Tail, writer and host readback on bk_corr's status     tail first, then the writer, and the host read
 port                                                   waits
 Restart of a slot and the tail's request for it        a request taken 0 to 5 cycles after is dropped
-Two event sources in one cycle                         lower type first, the other holds
+Two event sources in one cycle                         lower type first, the other waits in its skid entry
 Event pop and a new event in one cycle                 both happen
 Taken event and a full queue with a pop in one cycle   dropped and counted
 =====================================================  ==============================================

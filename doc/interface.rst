@@ -458,10 +458,11 @@ cleared by core reset only, and are visible from the cycle after the
 ``frame_start`` of the frame that starts the run. Four streams that start a
 pulse in one frame add 4 to ``BLANK_RUN_COUNT``.
 
-An ingress event waits from the cycle its condition occurs until the queue
-takes it, whether it sits in its source's holding register or in the port's
-output register, and a gap or blank run that starts in that time merges into
-it. An ``FE_WINDOW`` event whose window ends while the previous ``FE_WINDOW``
+An ingress event waits from the cycle its condition occurs until the
+integrity manager accepts it into its skid entry, whether it sits in its
+source's holding register or in the port's output register, and a gap or
+blank run that starts in that time merges into it. An event in the skid entry
+no longer merges, so under contention the next run makes an event of its own. An ``FE_WINDOW`` event whose window ends while the previous ``FE_WINDOW``
 event still waits merges in the same way, so the waiting event keeps its
 ``SEQUENCE``, index and detail. ``WINDOW_STATUS``, ``STUCK_STATUS`` and
 ``IRQ_STATUS.FE_STUCK`` still see every window, and software finds the merged
@@ -549,8 +550,10 @@ Offset   Name              Type  Reset  Fields
 
 When the queue is empty the four words read 0 (``VALID`` is 0), and a write of
 ``EVENT_POP`` does nothing and gets ``OKAY``. An event source holds its event
-until the queue accepts it. Two sources in one cycle are taken in a fixed
-order (lower type number first) and the other holds. A source whose event
+until the queue accepts it into the source's skid entry, which is empty
+whenever the source's ready is high. Two events in one cycle are queued in a
+fixed order (lower type number first) and the other waits in its skid entry.
+An event that meets no other enters the queue in the cycle it is offered. A source whose event
 finds the queue full drops it, counts it in ``EVENT_DROP_COUNT`` and sets
 ``IRQ_STATUS.EVENT_DROP``. The events of one source enter the queue in the
 order in which they occurred. Between sources the order is free beyond the
@@ -1239,7 +1242,7 @@ Host code RAM write and the acquisition code copy          order free (old or ne
 Between-band slip and a job of that slave in the chain     a pending flag is set, folded in by the next job
 Host code RAM access and a lane read in one cycle          lane first, the host waits at most 4 frames
 Host code RAM write and a lane read of that word           order free (old or new word), within a frame
-Two event sources in one cycle                             lower type first, the other holds
+Two event sources in one cycle                             lower type first, the other waits in its skid entry
 Event pop and a new event in one cycle                     both happen; a pop of an empty queue removes nothing
 Event pop on an empty queue                                no effect, ``OKAY``
 Job push into a full queue                                 ``SLVERR``, sticky ``PUSH_ERROR``, nothing queued

@@ -1,9 +1,13 @@
 // Event queue: eight sources, fixed priority by type, 64 entries in a RAM with two output registers
 //
-// Each cycle the held event with the lowest type number is taken, ties going to the lower source.
-// A taken event is queued unless the queue was full at the start of the cycle, in which case it is
-// dropped and counted. The two output registers are kept filled from the RAM, so the head entry is
-// valid in every cycle the queue holds one, including the cycle after a pop.
+// Every handshake source has one skid entry, and its ready is a register that is high while that
+// entry is empty. Each cycle the arbiter looks at every skid entry, the offer of every source whose
+// ready is high, and the two front-end pulse registers, and takes the one with the lowest type
+// number, ties going to the lower source. An offer that is not taken waits in its skid entry, so
+// events enter the queue in the same cycles as with a combinational ready. A taken event is queued
+// unless the queue was full at the start of the cycle, in which case it is dropped and counted. The
+// two output registers are kept filled from the RAM, so the head entry is valid in every cycle the
+// queue holds one, including the cycle after a pop.
 module bk_integ_events
   import bk_pkg::*;
 #(
@@ -52,6 +56,8 @@ module bk_integ_events
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned LEVEL_W = PTR_W + 1;
   localparam int unsigned SOURCES = 8;
+  localparam int unsigned PORTS = 6;
+  localparam int unsigned FIRST_PORT = 2;
 
   // Front-end pulses wait in holding registers
   logic underflow_held;
@@ -67,29 +73,33 @@ module bk_integ_events
   logic take;
   event_t taken;
 
-  assign held = {
-    fe_valid,
-    dma_valid,
-    meas_valid,
-    acq_valid,
-    chain_valid,
-    corr_valid,
-    overflow_held,
-    underflow_held
-  };
-  assign source_event = {
-    fe_event,
-    dma_event,
-    meas_event,
-    acq_event,
-    chain_event,
-    corr_event,
-    overflow_event,
-    underflow_event
-  };
+  // Skid entries of the handshake sources, in source order from corr to fe
+  logic [PORTS-1:0] port_valid;
+  event_t [PORTS-1:0] port_event;
+  logic [PORTS-1:0] port_ready;
+  logic [PORTS-1:0] port_offer;
+  logic [PORTS-1:0] skid_full;
+  event_t [PORTS-1:0] skid_event;
+  logic [PORTS-1:0] candidate_valid;
+  event_t [PORTS-1:0] candidate_event;
+  logic [PORTS-1:0] skid_full_next;
+
+  assign port_valid = {fe_valid, dma_valid, meas_valid, acq_valid, chain_valid, corr_valid};
+  assign port_event = {fe_event, dma_event, meas_event, acq_event, chain_event, corr_event};
+  assign port_offer = port_valid & port_ready;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      candidate_valid[p] = skid_full[p] || port_offer[p];
+      candidate_event[p] = skid_full[p] ? skid_event[p] : port_event[p];
+    end
+  end
+
+  assign held = {candidate_valid, overflow_held, underflow_held};
+  assign source_event = {candidate_event, overflow_event, underflow_event};
 
   // Lowest type wins, then the lower source. Every pair of sources is compared at once rather
-  // than in a chain, because the grant goes back to the sources in other units as their ready.
+  // than in a chain, to keep the inputs' path to the queue and the ready registers short.
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
       logic wins;
@@ -112,12 +122,33 @@ module bk_integ_events
     end
   end
 
-  assign corr_ready = grant[2];
-  assign chain_ready = grant[3];
-  assign acq_ready = grant[4];
-  assign meas_ready = grant[5];
-  assign dma_ready = grant[6];
-  assign fe_ready = grant[7];
+  // Skid registers
+  // The ready registers come up low from reset and rise one cycle later, so no offer is accepted
+  // while the queue is in reset.
+  assign skid_full_next = candidate_valid & ~grant[SOURCES-1:FIRST_PORT];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_full  <= '0;
+      skid_event <= '0;
+      port_ready <= '0;
+    end else begin
+      skid_full  <= skid_full_next;
+      port_ready <= ~skid_full_next;
+      for (int p = 0; p < PORTS; p++) begin
+        if (port_offer[p] && !grant[FIRST_PORT+p]) begin
+          skid_event[p] <= port_event[p];
+        end
+      end
+    end
+  end
+
+  assign corr_ready  = port_ready[0];
+  assign chain_ready = port_ready[1];
+  assign acq_ready   = port_ready[2];
+  assign meas_ready  = port_ready[3];
+  assign dma_ready   = port_ready[4];
+  assign fe_ready    = port_ready[5];
 
   assign underflow_lost = fe_underflow && underflow_held && !grant[0];
   assign overflow_lost = fe_overflow && overflow_held && !grant[1];
@@ -149,8 +180,8 @@ module bk_integ_events
   end
 
   // Per-slot late counts follow every late-update event that leaves the correlator
-  assign late_valid = grant[2] && corr_event.kind == EV_LATE_UPDATE;
-  assign late_slot  = corr_event.slot;
+  assign late_valid = grant[FIRST_PORT] && candidate_event[0].kind == EV_LATE_UPDATE;
+  assign late_slot  = candidate_event[0].slot;
 
   // Queue storage
   logic [LEVEL_W-1:0] level;
@@ -287,6 +318,13 @@ module bk_integ_events
     a_source_held :
     assert property (p_source_held);
   end
+
+  // A ready source has nothing waiting in its skid entry
+  property p_ready_only_empty;
+    @(posedge clk) disable iff (!rst_n) (port_ready & skid_full) == '0;
+  endproperty
+  a_ready_only_empty :
+  assert property (p_ready_only_empty);
 
   property p_valid_when_held;
     @(posedge clk) disable iff (!rst_n) event_valid == (level != '0);

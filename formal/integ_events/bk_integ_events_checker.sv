@@ -88,12 +88,37 @@ module bk_integ_events_checker
     end
   end
 
-  // The event taken this cycle
-  logic take;
-  event_t taken;
-  logic [SOURCES-1:0] ready_allowed;
+  // Events accepted at a port and not yet queued, one per source
+  logic   [SOURCES-1:0] accepted;
+  logic   [SOURCES-1:0] waiting;
+  event_t [SOURCES-1:0] waiting_event;
+  logic   [SOURCES-1:0] candidate;
+  event_t [SOURCES-1:0] candidate_event;
+  logic   [SOURCES-1:0] chosen;
+
+  assign accepted = source_valid & source_ready;
 
   always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      candidate[s] = waiting[s] || accepted[s];
+      candidate_event[s] = waiting[s] ? waiting_event[s] : source_event[s];
+    end
+  end
+
+  // Front-end events first, then the lowest type, ties to the lower source
+  logic   take;
+  event_t taken;
+
+  always_comb begin
+    for (int s = 0; s < SOURCES; s++) begin
+      chosen[s] = candidate[s] && !underflow_held && !overflow_held;
+      for (int other = 0; other < SOURCES; other++) begin
+        if (candidate[other] && (candidate_event[other].kind < candidate_event[s].kind ||
+            (candidate_event[other].kind == candidate_event[s].kind && other < s))) begin
+          chosen[s] = 1'b0;
+        end
+      end
+    end
     take  = 1'b1;
     taken = '0;
     if (underflow_held) begin
@@ -101,22 +126,28 @@ module bk_integ_events_checker
     end else if (overflow_held) begin
       taken = overflow_event;
     end else begin
-      take = source_ready != '0;
+      take = candidate != '0;
       for (int s = 0; s < SOURCES; s++) begin
-        if (source_ready[s]) begin
-          taken = source_event[s];
+        if (chosen[s]) begin
+          taken = candidate_event[s];
         end
       end
     end
   end
 
-  always_comb begin
-    for (int s = 0; s < SOURCES; s++) begin
-      ready_allowed[s] = source_valid[s] && !underflow_held && !overflow_held;
-      for (int other = 0; other < SOURCES; other++) begin
-        if (source_valid[other] && (source_event[other].kind < source_event[s].kind ||
-            (source_event[other].kind == source_event[s].kind && other < s))) begin
-          ready_allowed[s] = 1'b0;
+  logic settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting       <= '0;
+      waiting_event <= '0;
+      settled       <= 1'b0;
+    end else begin
+      waiting <= candidate & ~chosen;
+      settled <= 1'b1;
+      for (int s = 0; s < SOURCES; s++) begin
+        if (accepted[s] && !chosen[s]) begin
+          waiting_event[s] <= source_event[s];
         end
       end
     end
@@ -144,7 +175,7 @@ module bk_integ_events_checker
       expected_tail <= '0;
     end else begin
       occupancy <= occupancy + LEVEL_W'(event_pushed) - LEVEL_W'(pop_accept);
-      offered <= offered + 32'(fe_underflow) + 32'(fe_overflow) + 32'(source_ready != '0);
+      offered <= offered + 32'(fe_underflow) + 32'(fe_overflow) + 32'($countones(accepted));
       pushed <= pushed + 32'(event_pushed);
       pops_checked <= pops_checked + 32'(pop_accept);
       if (event_pushed) begin
@@ -162,7 +193,7 @@ module bk_integ_events_checker
     end
   end
 
-  // Sources hold their event until it is taken, and use the types of the specification
+  // Sources hold their event until it is accepted, and use the types of the specification
   for (genvar s = 0; s < SOURCES; s++) begin : g_source_rules
     m_source_held :
     assume property (@(posedge clk) disable iff (!rst_n)
@@ -199,14 +230,14 @@ module bk_integ_events_checker
   // Nothing is lost silently: offered = pushed + dropped + still held
   a_offered_accounted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      offered == pushed + drop_count + 32'(underflow_held) + 32'(overflow_held));
+      offered == pushed + drop_count + 32'(underflow_held) + 32'(overflow_held) +
+      32'($countones(
+      waiting
+  )));
 
-  // Grants follow the type priority
-  a_ready_by_priority :
-  assert property (@(posedge clk) disable iff (!rst_n) (source_ready & ~ready_allowed) == '0);
-
-  a_ready_when_waiting :
+  // A ready is high exactly while its source has no event waiting, from the second cycle after reset
+  a_ready_while_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      source_valid != '0 && !underflow_held && !overflow_held |-> source_ready != '0);
+      (source_ready & waiting) == '0 && (!settled || source_ready == ~waiting));
 
 endmodule
