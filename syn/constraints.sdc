@@ -88,6 +88,94 @@ set_input_delay -clock $core_port_clock -min $sender_hold $core_inputs
 set_output_delay -clock $core_port_clock -max [expr {$core_period - $sender_share}] $core_outputs
 set_output_delay -clock $core_port_clock -min $output_hold $core_outputs
 
+# Port budget exceptions
+# Each row is a port path of the audit (doc/timing.rst, Port audit) that keeps its logic, with its
+# figure in ps and the ports of the neighbour that must give up the same time:
+#   sender      unit ports S          the unit's outputs get a sender's share of S, and the
+#                                     neighbour's inputs start S + wire after the edge
+#   receiver    unit ports R          the unit's inputs get a receiver's share of R, and the
+#                                     neighbour's outputs keep period - R - wire as their share
+#   feedthrough unit {from to} F      the input to output path gets F, and the neighbour's inputs
+#                                     start sender + wire + F + wire after the edge
+# A row's neighbour columns are empty where the ports face blocks that only the whole bk_corr times.
+# The shares of each crossing still add up to one period. bk_top is timed whole and uses none.
+set port_exceptions {
+  {bk_snap     sender      segment_ready                       370  bk_acq       segment_ready}
+  {bk_lock     sender      nav_packet                          360  bk_host_dma  record}
+  {bk_code     feedthrough {lane_read code_req_ready}          130  bk_host_regs code_req_ready}
+  {bk_code     sender      lane_chips                          395  bk_corr_lane code_chips}
+  {bk_acq      sender      bin_result                          420  bk_acqq      bin_result}
+  {bk_acq      feedthrough {replay_valid acq_code_restart}      90  bk_code      acq_code_restart}
+  {bk_acq      feedthrough {replay_valid acq_code_restart}      90  bk_corr      acq_code_restart}
+  {bk_integ    sender      band_ready                          405  bk_meas      band_ready}
+  {bk_integ    sender      corr_status_slot                    405  bk_corr      status_slot}
+  {bk_integ    receiver    corr_event                         1260  bk_corr      event_out}
+  {bk_integ    feedthrough {meas_status_req_valid meas_status_req_ready} 240 bk_meas status_req_ready}
+  {bk_integ    feedthrough {reacq_ready lock_ready}            240  bk_lock      result_ready}
+  {bk_integ    feedthrough {loop_job_ready ctx_valid}          240  bk_lock      ctx_valid}
+  {bk_corr     sender      state_error_valid                   455  bk_integ     state_error_valid}
+  {bk_corr_lane sender     {flag_update overrun_slot commit_parity_slot fifo_data} 455 {} {}}
+}
+
+# bk_code's own receiver share of 1,275 ps on acq_code_restart does not fit behind bk_acq's
+# feedthrough on the same crossing, which leaves it 1,005.6 ps. The sum wins, so the port keeps the
+# tighter budget from the bk_acq rows and misses until one side is fixed in the RTL.
+
+proc exception_ports {names} {
+  set ports {}
+  foreach name $names {
+    set found [get_ports -quiet $name]
+    if {[llength $found] == 0} {
+      error "port budget exception: no port $name on $::env(DESIGN_NAME)"
+    }
+    lappend ports {*}$found
+  }
+  return $ports
+}
+
+set plain_input_delay [expr {$sender_share + $wire_allowance}]
+set plain_output_delay [expr {$core_period - $sender_share}]
+foreach row $port_exceptions {
+  lassign $row unit kind ports figure neighbour neighbour_ports
+  if {$::env(DESIGN_NAME) eq $unit} {
+    switch $kind {
+      sender {
+        set_output_delay -clock $core_port_clock -max [expr {$core_period - $figure}] \
+          [exception_ports $ports]
+      }
+      receiver {
+        set_input_delay -clock $core_port_clock -max [expr {$core_period - $figure}] \
+          [exception_ports $ports]
+      }
+      feedthrough {
+        # Path delays count the input and output delays, so they are added to the figure
+        lassign $ports from to
+        set_max_delay [expr {$plain_input_delay + $figure + $plain_output_delay}] \
+          -from [exception_ports $from] -to [exception_ports $to]
+      }
+      default {
+        error "port budget exception: unknown kind $kind"
+      }
+    }
+  }
+  if {$neighbour ne "" && $::env(DESIGN_NAME) eq $neighbour} {
+    switch $kind {
+      sender {
+        set_input_delay -clock $core_port_clock -max [expr {$figure + $wire_allowance}] \
+          [exception_ports $neighbour_ports]
+      }
+      receiver {
+        set_output_delay -clock $core_port_clock -max [expr {$figure + $wire_allowance}] \
+          [exception_ports $neighbour_ports]
+      }
+      feedthrough {
+        set_input_delay -clock $core_port_clock -max \
+          [expr {$plain_input_delay + $figure + $wire_allowance}] [exception_ports $neighbour_ports]
+      }
+    }
+  }
+}
+
 # Sample port budget
 # The sample port faces the front end, whose timing the fe_clk period leaves far from critical.
 if {[llength $sample_inputs] > 0} {
