@@ -262,13 +262,15 @@ the estimate showed the path, and otherwise the slack before repair (marked
      - event inputs of the five sources to their ``*_event_ready``, through
        the arbiter
      - -189.0
-     - exception: a feedthrough of 240 ps
+     - fixed: every ready is a register behind one skid entry per
+       source, and an event that meets no other still enters the queue in
+       the cycle it is offered (integrity specification, Events)
    * - ``bk_integ``
      - ``meas_status_req_valid`` to ``meas_status_req_ready``,
        ``reacq_ready`` to ``lock_ready``, ``loop_job_ready`` to
        ``ctx_valid``
      - -190.7, -181.3, -171.8 b.r.
-     - exception: feedthroughs, budgeted at 240 ps like the event readies
+     - exception: feedthroughs of 240 ps each
    * - ``bk_integ``
      - ``u_band.state`` to ``band_ready``, and the tail's state to
        ``corr_status_slot`` through the lookup select (found after the fixes
@@ -297,7 +299,7 @@ the estimate showed the path, and otherwise the slack before repair (marked
    * - ``bk_code``
      - ``acq_code_restart`` into the acquisition code register
      - -24.4
-     - exception: receiver's share 1,275 ps
+     - exception: receiver's share 1,275 ps, not granted (see below)
    * - ``bk_acq``
      - ``u_head.job`` to ``bin_result``, the hypothesis adds of the closed
        bin
@@ -336,12 +338,94 @@ the estimate showed the path, and otherwise the slack before repair (marked
 
 A feedthrough of F ps leaves the unit that its output feeds a receiver's
 share of 1,095.6 - F ps, and an exception on a sender's share of S ps leaves
-the receiver 1,595.6 - S ps. These are the budgets that the neighbours of
-each exception must keep. ``syn/constraints.sdc`` holds the plain split
-only, so the layouts of the units with a feedthrough (``bk_integ``,
-``bk_code``, ``bk_acq``, ``bk_corr_lane`` and ``bk_corr``) cannot close until
-the feedthrough is removed, and the other exceptions show as negative slack
-of their size.
+the receiver 1,595.6 - S ps. A receiver's share of R ps leaves the sender
+1,595.6 - R ps. ``syn/constraints.sdc`` carries every exception of the table
+in one list, ``port_exceptions``, keyed by unit and port, together with the
+neighbour port that gives up the same time. For each unit laid out alone it
+sets the figure as below, and ``bk_top`` uses none of them.
+
+.. list-table:: Exceptions as the constraints carry them (ps)
+   :header-rows: 1
+   :widths: 14 30 22 34
+
+   * - Unit
+     - Port
+     - Exception
+     - Neighbour's budget
+   * - ``bk_snap``
+     - ``segment_ready``
+     - output delay 1,375.6 (share 370)
+     - ``bk_acq`` ``segment_ready`` input delay 520
+   * - ``bk_lock``
+     - ``nav_packet``
+     - output delay 1,385.6 (share 360)
+     - ``bk_host_dma`` ``record`` input delay 510, on the whole bus
+   * - ``bk_code``
+     - ``lane_read`` to ``code_req_ready``
+     - max delay 2,025.6 (feedthrough 130)
+     - ``bk_host_regs`` ``code_req_ready`` input delay 780
+   * - ``bk_code``
+     - ``lane_chips``
+     - output delay 1,350.6 (share 395)
+     - ``bk_corr_lane`` ``code_chips`` input delay 545
+   * - ``bk_acq``
+     - ``bin_result``
+     - output delay 1,325.6 (share 420)
+     - ``bk_acqq`` ``bin_result`` input delay 570
+   * - ``bk_acq``
+     - ``replay_valid`` to ``acq_code_restart``
+     - max delay 1,985.6 (feedthrough 90)
+     - ``bk_code`` and ``bk_corr`` ``acq_code_restart`` input delay 740
+   * - ``bk_integ``
+     - ``band_ready``
+     - output delay 1,340.6 (share 405)
+     - ``bk_meas`` ``band_ready`` input delay 555
+   * - ``bk_integ``
+     - ``corr_status_slot``
+     - output delay 1,340.6 (share 405)
+     - ``bk_corr`` ``status_slot`` input delay 555
+   * - ``bk_integ``
+     - ``corr_event``
+     - input delay 485.6 (share 1,260)
+     - ``bk_corr`` ``event_out`` output delay 1,410 (share 335.6)
+   * - ``bk_integ``
+     - ``meas_status_req_valid`` to ``meas_status_req_ready``
+     - max delay 2,135.6 (feedthrough 240)
+     - ``bk_meas`` ``status_req_ready`` input delay 890
+   * - ``bk_integ``
+     - ``reacq_ready`` to ``lock_ready``
+     - max delay 2,135.6 (feedthrough 240)
+     - ``bk_lock`` ``result_ready`` input delay 890
+   * - ``bk_integ``
+     - ``loop_job_ready`` to ``ctx_valid``
+     - max delay 2,135.6 (feedthrough 240)
+     - ``bk_lock`` ``ctx_valid`` input delay 890
+   * - ``bk_corr``
+     - ``state_error_valid``
+     - output delay 1,290.6 (share 455)
+     - ``bk_integ`` ``state_error_valid`` input delay 605
+   * - ``bk_corr_lane``
+     - ``flag_update``, ``overrun_slot``, ``commit_parity_slot``,
+       ``fifo_data``
+     - output delay 1,290.6 (share 455)
+     - none, the receivers sit inside ``bk_corr``
+
+A path delay counts the input and output delays of its ports, so the max delay
+of a feedthrough of F ps is 500 + F + 1,395.6. Note that the static timer adds the port
+clock's source latency to the input's arrival but not to the path delay's
+required time (OpenSTA shows this on a one-buffer netlist with a source
+latency of 200 ps), so in a unit's own layout a feedthrough is held to F less
+that latency. This errs on the tight side, and we keep it rather than
+guess the latency in the constraints.
+
+Two rows do not fit together. ``acq_code_restart`` leaves ``bk_acq`` through
+a feedthrough of 90 ps, which leaves ``bk_code`` a receiver's share of
+1,005.6 ps, while the audit found that ``bk_code`` needs 1,275 ps. The shares
+must add up to one period, so the constraints give ``bk_code`` (and
+``bk_corr``, which contains it) the 1,005.6 ps, and the path must be fixed in
+the RTL of one of the two units. The feedthrough ``code_parity_error`` to
+``code_error`` of ``bk_corr_lane`` has no figure from the audit and is not
+carried, so the lane's own layout still shows it.
 
 The glue of ``bk_top`` is wiring but for three pieces of logic. The lane
 enable and its register moved into ``bk_fe``. Two remain: the AND of
