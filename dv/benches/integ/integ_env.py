@@ -220,6 +220,7 @@ class IntegBench:
         self.pulses = []
         self.port_events = {name: deque() for name in PORT_SOURCES}
         self.port_offer = {name: None for name in PORT_SOURCES}
+        self.port_skid = {}
         self.port_taken = []
         self.pushed = 0
         self.dropped = 0
@@ -862,20 +863,22 @@ class IntegBench:
                 self.host_pending = None
 
         # Event ports
-        self.held_ports = {name: self.port_offer[name] for name in PORT_SOURCES
-                           if self.port_offer[name] is not None}
+        # An offer is accepted while its ready is high and waits in its source's skid entry until
+        # the queue takes it, so the held events are the skid entries and this cycle's offers.
+        self.held_ports = dict(self.port_skid)
         for name in PORT_SOURCES:
             offer = self.port_offer[name]
-            if offer is not None and flags & PORT_READY[name]:
+            ready = bool(flags & PORT_READY[name])
+            if ready and name in self.port_skid:
+                self.fail(f"{name}_event_ready is high while its skid entry holds "
+                          f"{self.port_skid[name]}")
+            if offer is not None and ready:
                 self.port_taken.append((n, name, offer))
                 self.expected_events[name].append(offer)
                 if name == "corr" and offer["kind"] == im.EV_LATE_UPDATE:
                     self.model.late_event(offer["slot"])
+                self.held_ports[name] = offer
                 self.port_offer[name] = None
-        readies = flags & (F_CORR_EVENT_READY | F_ACQ_EVENT_READY | F_MEAS_EVENT_READY
-                           | F_DMA_EVENT_READY)
-        if readies & (readies - 1):
-            self.fail(f"more than one event source taken in one cycle ({readies:#x})")
 
         # Event queue
         popped = None
@@ -909,12 +912,8 @@ class IntegBench:
             self.held_ports, underflow=bool(self.fe_now["underflow"]),
             overflow=bool(self.fe_now["overflow"]), index=self.sample_index,
             pop=popped is not None)
-        taken = [name for name in PORT_SOURCES if flags & PORT_READY[name]
-                 and name in self.held_ports]
-        want = [chosen] if chosen in PORT_SOURCES else []
-        if taken != want:
-            self.fail(f"cycle {n}: the queue took {taken or 'no port'}, the model picks "
-                      f"{chosen or 'nothing'} from {sorted(self.held_ports)}")
+        self.port_skid = {name: offer for name, offer in self.held_ports.items()
+                          if name != chosen}
 
     def _classify(self, ev):
         kind = ev["kind"]

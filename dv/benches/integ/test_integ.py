@@ -495,10 +495,13 @@ async def integ_events(dut):
     bench.port_event("acq", im.EV_ACQ_DONE, slot=9, detail=0x10003, index=9)
     bench.port_event("corr", im.EV_DUMP_OVERRUN, slot=5, detail=1, index=10)
     await bench.drain(extra=8)
-    order = [(name, offer["kind"]) for _, name, offer in bench.port_taken[start:]]
-    want = [("corr", im.EV_CODE_PARITY), ("corr", im.EV_DUMP_OVERRUN), ("acq", im.EV_HANDOFF),
-            ("acq", im.EV_ACQ_DONE), ("meas", im.EV_EPOCH_SKIP), ("dma", im.EV_RING_DROP)]
-    expect(bench, order == want, f"ports taken as {order}")
+    # Each port takes its own events in order, and the skid entries hold them for the queue
+    order = {}
+    for _, name, offer in bench.port_taken[start:]:
+        order.setdefault(name, []).append(offer["kind"])
+    want = {"corr": [im.EV_CODE_PARITY, im.EV_DUMP_OVERRUN], "acq": [im.EV_HANDOFF, im.EV_ACQ_DONE],
+            "meas": [im.EV_EPOCH_SKIP], "dma": [im.EV_RING_DROP]}
+    expect(bench, order == want, f"ports took {order}")
     bench.pop_events = True
     await bench.wait_cycles(20)
     kinds = [ev["kind"] for _, ev in bench.popped[64:]]
