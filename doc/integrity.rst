@@ -1058,7 +1058,7 @@ In every cycle the queue takes the held event with the lowest type number, and
 between equal types the source higher in this table. The held events are the
 skid entries, the two front-end registers and the offer of every source whose
 ready is high, so an event that meets no other is taken in the cycle it is
-offered, as before the skid entries were added. The others hold. For example,
+offered. The others hold. For example,
 when bk_acqq offers ``HANDOFF`` in the same cycle as bk_corr offers
 ``CODE_PARITY``, both readies are high and both offers are accepted. The queue
 takes ``CODE_PARITY``, ``HANDOFF`` waits in the skid entry of bk_acqq and is
