@@ -270,7 +270,13 @@ the estimate showed the path, and otherwise the slack before repair (marked
        ``reacq_ready`` to ``lock_ready``, ``loop_job_ready`` to
        ``ctx_valid``
      - -190.7, -181.3, -171.8 b.r.
-     - exception: feedthroughs of 240 ps each
+     - exception: feedthroughs of 240 ps each. A skid entry on the status
+       request would delay a contended read past the response two cycles
+       after the request is taken, which the integrity bench checks, so the
+       request path keeps its logic. The other two have not been tried.
+       The register part of these readies keeps the sender's share, and
+       ``make pnr PNR_UNITS=bk_integ`` at ``0512a81`` missed it by 96.4 ps
+       at WC (``u_band.state`` to ``meas_status_req_ready``)
    * - ``bk_integ``
      - ``u_band.state`` to ``band_ready``, and the tail's state to
        ``corr_status_slot`` through the lookup select (found after the fixes
