@@ -315,6 +315,16 @@ module bk_integ_events_formal
   assert property (@(posedge clk) disable iff (!rst_n)
       (source_ready & waiting) == '0 && (!settled || source_ready == ~waiting));
 
+  // Induction lemmas: the queue's skid entries hold exactly the events the reference holds
+  a_skid_is_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) dut.skid_full == waiting);
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_skid_lemmas
+    a_skid_event :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !waiting[s] || dut.skid_event[s] == waiting_event[s]);
+  end
+
   // Reachability
   c_tracked_popped_after_full :
   cover property (@(posedge clk) disable iff (!rst_n)
