@@ -931,8 +931,10 @@ changed with the latest fixes.
      - What it covers
      - Run
    * - ``integ_events``
-     - The event queue with all eight sources free, the front end's handshake port included. Order,
-       occupancy, drops, accounting and the type priority are proved by PDR.
+     - The event queue with all eight sources free, the front end's handshake port included, and
+       one skid entry per handshake source. Order, occupancy, drops, accounting, the ready rule and
+       the type priority are its properties. PDR has not closed them within the task's timeout,
+       which the formal proofs list as a known issue.
      - ``make formal``
    * - ``acq_queue``
      - The job queue with the handoff unit replaced by a stand-in of any latency. Seven properties
