@@ -643,6 +643,8 @@ Port                        Dir  Width or type    Meaning
 ``segment_min_cycles``      in   16               least spacing of segment starts
 ``replay_valid``            out  1                a replay sample, no ready
 ``replay_first``            out  1                sample 0 of a segment
+``replay_start``            out  1                ``replay_valid`` and ``replay_first`` together, to bk_corr
+                                                  as its acquisition code restart
 ``replay_sample``           out  ``bk_iq_t``      wiped sample, signed 4-bit I and Q
 ``busy``                    out  1                a capture or a segment is in progress
 ==========================  ===  ===============  ====================================================
@@ -678,7 +680,6 @@ Port                        Dir  Width or type    Meaning
 ``acq_code_length``         out  14
 ``acq_lfsr1_init``          out  14
 ``acq_lfsr2_init``          out  14
-``acq_code_restart``        out  1                to bk_corr, pulse
 ``acq_code_advance``        out  1                to bk_corr, pulse
 ``acq_code_chip``           in   1                from bk_corr, one cycle after restart or advance
 ``bin_valid``               out  1                a bin is closed, pulse, no ready

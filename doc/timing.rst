@@ -305,7 +305,7 @@ the estimate showed the path, and otherwise the slack before repair (marked
    * - ``bk_code``
      - ``acq_code_restart`` into the acquisition code register
      - -24.4
-     - exception: receiver's share 1,275 ps, not granted (see below)
+     - exception: receiver's share 1,275 ps
    * - ``bk_acq``
      - ``u_head.job`` to ``bin_result``, the hypothesis adds of the closed
        bin
@@ -314,7 +314,9 @@ the estimate showed the path, and otherwise the slack before repair (marked
    * - ``bk_acq``
      - ``replay_valid`` to ``acq_code_restart``, through logic
      - -31.8
-     - exception: a feedthrough of 90 ps
+     - fixed: ``bk_snap`` registers the restart beside ``replay_first``
+       (``replay_start``) and drives ``acq_code_restart`` itself, in the
+       same cycle as before
    * - ``bk_corr_lane``
      - ``r7`` to ``flag_update``, ``r9`` to ``overrun_slot``, ``r6`` to
        ``commit_parity_slot``, the retire FIFO's read to ``fifo_data``
@@ -378,10 +380,10 @@ sets the figure as below, and ``bk_top`` uses none of them.
      - ``bin_result``
      - output delay 1,325.6 (share 420)
      - ``bk_acqq`` ``bin_result`` input delay 570
-   * - ``bk_acq``
-     - ``replay_valid`` to ``acq_code_restart``
-     - max delay 1,985.6 (feedthrough 90)
-     - ``bk_code`` and ``bk_corr`` ``acq_code_restart`` input delay 740
+   * - ``bk_code`` and ``bk_corr``
+     - ``acq_code_restart``
+     - input delay 470.6 (share 1,275)
+     - ``bk_snap`` ``replay_start`` output delay 1,425 (share 320.6)
    * - ``bk_integ``
      - ``band_ready``
      - output delay 1,340.6 (share 405)
@@ -424,21 +426,16 @@ latency of 200 ps), so in a unit's own layout a feedthrough is held to F less
 that latency. This errs on the tight side, and we keep it rather than
 guess the latency in the constraints.
 
-Two rows do not fit together. ``acq_code_restart`` leaves ``bk_acq`` through
-a feedthrough of 90 ps, which leaves ``bk_code`` a receiver's share of
-1,005.6 ps, while the audit found that ``bk_code`` needs 1,275 ps. The shares
-must add up to one period, so the constraints give ``bk_code`` (and
-``bk_corr``, which contains it) the 1,005.6 ps, and the path must be fixed in
-the RTL of one of the two units. The feedthrough ``code_parity_error`` to
+The feedthrough ``code_parity_error`` to
 ``code_error`` of ``bk_corr_lane`` has no figure from the audit and is not
 carried, so the lane's own layout still shows it.
 
-The glue of ``bk_top`` is wiring but for three pieces of logic. The lane
-enable and its register moved into ``bk_fe``. Two remain: the AND of
-``commit_valid`` and ``commit_ready`` into ``commit_taken`` of ``bk_integ``
-and ``bk_acqq`` (the commit path, which the design review keeps open), and
-the register that sums the parity counts of ``bk_corr``, ``bk_lock`` and
-``bk_integ`` for the counter registers.
+The glue of ``bk_top`` is wiring but for one register, which sums the parity
+counts of ``bk_corr``, ``bk_lock`` and ``bk_integ`` for the counter registers.
+The lane enable and its register moved into ``bk_fe``, and the AND of
+``commit_valid`` and ``commit_ready`` that fed the cancel logic of
+``bk_acqq`` is gone, because ``bk_acqq`` and ``bk_integ`` now take the
+registered commit and restart notices of ``bk_corr``.
 
 Full-size synthesis
 -------------------

@@ -105,8 +105,8 @@ set port_exceptions {
   {bk_code     feedthrough {lane_read code_req_ready}          130  bk_host_regs code_req_ready}
   {bk_code     sender      lane_chips                          395  bk_corr_lane code_chips}
   {bk_acq      sender      bin_result                          420  bk_acqq      bin_result}
-  {bk_acq      feedthrough {replay_valid acq_code_restart}      90  bk_code      acq_code_restart}
-  {bk_acq      feedthrough {replay_valid acq_code_restart}      90  bk_corr      acq_code_restart}
+  {bk_code     receiver    acq_code_restart                   1275  bk_snap      replay_start}
+  {bk_corr     receiver    acq_code_restart                   1275  {}           {}}
   {bk_integ    sender      band_ready                          405  bk_meas      band_ready}
   {bk_integ    sender      corr_status_slot                    405  bk_corr      status_slot}
   {bk_integ    receiver    corr_event                         1260  bk_corr      event_out}
@@ -116,10 +116,6 @@ set port_exceptions {
   {bk_corr     sender      state_error_valid                   455  bk_integ     state_error_valid}
   {bk_corr_lane sender     {flag_update overrun_slot commit_parity_slot fifo_data} 455 {} {}}
 }
-
-# bk_code's own receiver share of 1,275 ps on acq_code_restart does not fit behind bk_acq's
-# feedthrough on the same crossing, which leaves it 1,005.6 ps. The sum wins, so the port keeps the
-# tighter budget from the bk_acq rows and misses until one side is fixed in the RTL.
 
 proc exception_ports {names} {
   set ports {}
