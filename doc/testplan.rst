@@ -622,9 +622,9 @@ per second. It asserts the target's 0.02 cycle RMS against the truth of the scen
 before the capture wipe and the timing registers it gave 0.0103 cycle RMS and a largest error of
 0.0167 cycle over 1,080 dumps (669 records) in 1,149 s
 (``make test-long BENCH=top_track TESTCASE=relative_phase_long``). The relative loop runs at
-50 Hz there, because the coefficient format holds about 58 Hz at this dump period, so the loop
-averages over more dumps than at 1 ms, and the loop bench's ``loop_rel_phase_accuracy`` remains
-the measurement of the target.
+50 Hz there, as in the loop specification's short-code set, so the loop averages over more
+dumps than at 1 ms, and the loop bench's ``loop_rel_phase_accuracy`` remains the measurement of
+the target.
 
 ``slip_limit`` runs on its own seed with the satellite's range rate held at -627.7 m/s, the
 range rate that seed gives a run of 73,000 samples. There the master, on band 1 at +2.46 kHz, held
