@@ -323,6 +323,71 @@ module bk_integ_events_formal
     a_skid_event :
     assert property (@(posedge clk) disable iff (!rst_n)
         !waiting[s] || dut.skid_event[s] == waiting_event[s]);
+
+    a_waiting_kind :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !waiting[s] || waiting_event[s].kind > EV_FE_OVERFLOW);
+  end
+
+  // Induction lemmas: the ready registers, the front-end registers and the queue's level
+  a_ready_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled ? dut.port_ready == ~dut.skid_full : dut.port_ready == '0 && dut.skid_full == '0);
+
+  a_underflow_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dut.underflow_held == underflow_held &&
+      (!underflow_held || dut.underflow_event == underflow_event &&
+      underflow_event.kind == EV_FE_UNDERFLOW));
+
+  a_overflow_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dut.overflow_held == overflow_held &&
+      (!overflow_held || dut.overflow_event == overflow_event &&
+      overflow_event.kind == EV_FE_OVERFLOW));
+
+  a_level_is_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n) dut.level == occupancy);
+
+  // Induction lemmas: the queue's storage in order, oldest first, and where the followed event is
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  logic tracked_live;
+  logic [LEVEL_W-1:0] ahead_of_ram;
+  logic [PTR_W-1:0] tracked_addr;
+
+  assign tracked_live = tracked && !tracked_popped;
+  assign ahead_of_ram = LEVEL_W'(dut.out_count) + LEVEL_W'(dut.read_inflight);
+  assign tracked_addr = dut.read_ptr + PTR_W'(ahead - ahead_of_ram);
+
+  a_storage_accounts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dut.ram_count <= LEVEL_W'(DEPTH) && ahead_of_ram <= LEVEL_W'(2) &&
+      dut.level == dut.ram_count + ahead_of_ram &&
+      dut.write_ptr == dut.read_ptr + PTR_W'(dut.ram_count));
+
+  a_tracked_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !tracked_live || ahead < occupancy);
+
+  a_tracked_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(tracked_live && ahead < LEVEL_W'(dut.out_count)) ||
+      dut.out_entry[ahead[0]] == tracked_event);
+
+  a_tracked_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(tracked_live && dut.read_inflight && ahead == LEVEL_W'(dut.out_count)) ||
+      dut.ram_rdata == tracked_event);
+
+  for (genvar a = 0; a < DEPTH; a++) begin : g_ram_lemmas
+    event_t ram_word;
+
+    assign ram_word = dut.u_queue_ram.g_flops.mem[a];
+
+    a_tracked_in_ram :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(tracked_live && ahead >= ahead_of_ram && tracked_addr == PTR_W'(a)) ||
+        ram_word == tracked_event);
   end
 
   // Reachability

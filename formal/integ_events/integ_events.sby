@@ -4,12 +4,13 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 24
 timeout 1800
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
