@@ -1024,13 +1024,14 @@ changed with the latest fixes.
    * - ``integ_events``
      - The event queue with all eight sources free, the front end's handshake port included, and
        one skid entry per handshake source. Order, occupancy, drops, accounting, the ready rule and
-       the type priority are its properties. PDR has not closed them within the task's timeout,
-       which the formal proofs list as a known issue.
+       the type priority are its properties. They are proved complete by k-induction at depth 4,
+       with lemmas that tie the queue's skid entries and storage to the harness's copy.
      - ``make formal``
    * - ``acq_queue``
-     - The job queue with the handoff unit replaced by a stand-in of any latency. Seven properties
-       are proved by PDR, and the other five hold to depth 30, which holds a job with its handoff,
-       a commit during a handoff computation, and a request dropped after a restart of its slot.
+     - The job queue with the handoff unit replaced by a stand-in of any latency. Eight properties
+       are proved by PDR with induction lemmas, and the other five hold to depth 30, which holds a
+       job with its handoff, a commit during a handoff computation, and a request dropped after a
+       restart of its slot.
      - ``make formal``
    * - ``corr_entries``
      - ``a_pair_together`` runs in simulation only, in the ``formal_corr_entries`` bench, because
