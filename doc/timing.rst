@@ -326,7 +326,85 @@ inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
 The units come out of ``make synth`` as follows, with cells counted without
 the macros:
 
-@@FIG:synth_units_table@@
+.. list-table:: Full-size synthesis by unit (``make synth`` at ``adff2b5``)
+   :header-rows: 1
+   :widths: 22 14 14 14 36
+
+   * - Unit
+     - Cells
+     - Registers
+     - Area (µm²)
+     - Macros
+   * - ``bk_host_dma``
+     - 4,932
+     - 1,180
+     - 782
+     - none
+   * - ``bk_fe``
+     - 32,871
+     - 8,908
+     - 5,533
+     - none
+   * - ``bk_meas``
+     - 11,554
+     - 3,535
+     - 3,531
+     - 20 fakeregfile_32x46
+   * - ``bk_lock``
+     - 43,789
+     - 13,734
+     - 15,409
+     - 37 fakeregfile_64x64
+   * - ``bk_acqq``
+     - 23,908
+     - 5,638
+     - 4,401
+     - 4 fakeregfile_64x64
+   * - ``bk_host_regs``
+     - 35,254
+     - 9,442
+     - 5,995
+     - none
+   * - ``bk_code``
+     - 16,759
+     - 4,295
+     - 12,703
+     - 28 fakeram7_256x34
+   * - ``bk_corr``
+     - 244,909
+     - 75,924
+     - 51,064
+     - 124 fakeregfile_32x46
+   * - ``bk_integ``
+     - 44,559
+     - 10,993
+     - 11,932
+     - 4 fakeregfile_32x46, 18 fakeregfile_64x64
+   * - ``bk_loop``
+     - 35,438
+     - 7,934
+     - 8,714
+     - 42 fakeregfile_32x46
+   * - ``bk_acq``
+     - 468,382
+     - 106,843
+     - 69,277
+     - 2 fakeregfile_64x64
+   * - ``bk_snap``
+     - 8,428
+     - 2,009
+     - 23,258
+     - 8 fakeram7_256x256
+   * - ``bk_top`` glue
+     - 204
+     - 36
+     - 33
+     - none
+   * - Total
+     - 970,987
+     - 250,471
+     - 212,633
+     - 287
 
 Synthesis gives two kinds of slack, and on this design they differ by a
 lot:
@@ -357,12 +435,68 @@ path needs some margin in its unit's figures before the whole can pass.
 
 The slack of ``make synth`` at WC is as follows:
 
-@@FIG:synth_slack_table@@
+.. list-table:: Full-size slack at WC (``make synth`` at ``adff2b5``)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Slack by the estimate of the layout, ``clk`` (the clock verdict)
+     - -36.0 ps, missed
+   * - Latest path of the whole
+     - ``u_lock/limits`` to ``u_lock/u_part.stage[6]``, the threshold
+       words into lock stage 6
+   * - Estimate paths listed, below 100 ps, below 50 ps
+     - 160, 125, 113
+   * - Worst estimate path of the units' figures
+     - -30.3 ps, ``bk_acq`` ``u_results.result_rsp`` to the
+       ``result_rsp`` port (a flop and its port buffer)
+   * - Worst slack before repair
+     - -1,621.2 ps, ``bk_integ`` ``u_head.loop_job_dump`` into
+       ``bk_loop`` ``ctx_spare``
+   * - Total negative slack before repair
+     - -1,668,057 ps
+   * - Endpoints before repair below 100 ps, below 50 ps, negative
+     - 10,655, 8,034, 6,080
 
 The estimate paths and the endpoints before repair below 100 ps spread over
 slack as follows (``make synth``):
 
-@@FIG:synth_hist_table@@
+.. list-table:: Estimate paths below 100 ps (``make synth`` at ``adff2b5``)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Slack (ps)
+     - Paths
+   * - -50 to 0
+     - 48
+   * - 0 to 50
+     - 65
+   * - 50 to 100
+     - 12
+
+.. list-table:: Endpoints before repair below 100 ps (``make synth`` at ``adff2b5``)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Slack (ps)
+     - Endpoints
+   * - below -250
+     - 1,487
+   * - -250 to -200
+     - 52
+   * - -200 to -150
+     - 182
+   * - -150 to -100
+     - 352
+   * - -100 to -50
+     - 1,987
+   * - -50 to 0
+     - 2,020
+   * - 0 to 50
+     - 1,954
+   * - 50 to 100
+     - 2,619
 
 The worst endpoints before repair sit behind a few nets with large fan-out,
 such as a bit of the integrity head's job register
@@ -377,7 +511,22 @@ in one piece, and the port budgets (see Constraints) decide it.
 
 The groups that ``make synth`` still lists below 100 ps are these:
 
-@@FIG:synth_open_groups@@
+* A flop and its port buffer, whose share the port budgets decide: the
+  result file, event and record outputs of ``bk_acq``, ``bk_meas``,
+  ``bk_acqq`` (``search_job``), ``bk_corr``, ``bk_lock`` (``nav_packet``),
+  ``bk_integ`` (``host_status_rsp``), ``bk_loop`` (``out``), ``bk_fe``
+  (``hist_read_data``), ``bk_host_regs`` and ``bk_code``, from -30.3 ps to
+  -3.0 ps.
+* Inputs that ``bk_corr`` passes through one buffer to ``bk_code``
+  (``acq_copy_start``, ``acq_code_restart``, ``acq_code_index``), -7.6 ps to
+  -5.1 ps, and the commit notice of ``bk_corr`` into ``bk_integ``, -8.0 ps.
+* The threshold words of ``bk_lock`` into lock stage 6, 8.3 ps in the unit's
+  figures and the latest path of the whole.
+* Paths inside units with under 50 ps to spare: the integrity tail's
+  reacquisition due flag and parity count, the between-band magnitude, the
+  queue's bin frequency and handoff distance, the loop's state write and its
+  velocity sum, the lock rows, the PE sums of ``bk_acq``, the epoch steps of
+  ``bk_meas`` and the host register block's table reads.
 
 Paths fixed in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -673,7 +822,224 @@ standard cells of the final layout with tap cells and without fill, area is
 theirs (the macros are counted apart), and slack is the worst over the
 unit's paths.
 
-@@FIG:pnr_table@@
+.. list-table:: Routed units under the port budgets (``make pnr PNR_UNITS=<top>``, ``make equiv PNR_UNITS=<top>``)
+   :header-rows: 1
+   :widths: 16 8 8 6 7 7 7 7 8 7 9 10
+
+   * - Top
+     - Cells
+     - Area (µm²)
+     - Macros
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Router violations
+     - Checks
+     - Equivalence
+     - Commit
+   * - ``bk_fe``
+     - 38,514
+     - 5,916
+     - 0
+     - 29.9
+     - 61.3
+     - 233.1
+     - 21.5
+     - 0
+     - pass
+     - equal
+     - ``d60e921``
+   * - ``bk_host_dma``
+     - 8,021
+     - 1,001
+     - 0
+     - 70.4
+     - 15.3
+     - 244.0
+     - 39.3
+     - 0
+     - pass
+     - equal
+     - ``6cc1b4d``
+   * - ``bk_host_regs``
+     - 58,290
+     - 7,616
+     - 0
+     - 9.9
+     - 43.9
+     - 235.8
+     - 8.9
+     - 0
+     - pass
+     - equal
+     - ``6cc1b4d``
+   * - ``bk_snap``
+     - 15,518
+     - 1,620
+     - 8
+     - -14.9
+     - 50.9
+     - 206.1
+     - 15.9
+     - 0
+     - fail
+     - equal
+     - ``6cc1b4d``
+   * - ``bk_meas``
+     - 22,584
+     - 2,649
+     - 20
+     - 53.1
+     - 36.8
+     - 243.9
+     - 8.3
+     - 0
+     - pass
+     - equal
+     - ``6cc1b4d``
+   * - ``bk_acqq``
+     - 30,946
+     - 3,966
+     - 4
+     - 16.4
+     - 23.7
+     - 226.0
+     - 24.4
+     - 0
+     - pass
+     - equal
+     - ``6cc1b4d``
+   * - ``bk_loop``
+     - 51,803
+     - 6,159
+     - 42
+     - 18.4
+     - 46.0
+     - 230.0
+     - 8.5
+     - 0
+     - pass
+     - equal
+     - ``d60e921``
+   * - ``bk_lock``
+     - 70,479
+     - 8,637
+     - 37
+     - -44.4
+     - 40.9
+     - 216.8
+     - -6.4
+     - 0
+     - fail
+     - equal
+     - ``6cc1b4d``
+   * - ``bk_integ``
+     - 73,210
+     - 9,338
+     - 22
+     - -151.1
+     - 36.8
+     - -44.5
+     - 13.2
+     - 0
+     - fail
+     - equal
+     - ``6cc1b4d``
+   * - ``bk_code``
+     - 30,833
+     - 3,109
+     - 28
+     - -171.5
+     - 47.3
+     - -115.4
+     - 13.4
+     - 0
+     - fail
+     - equal
+     - ``6cc1b4d``
+   * - ``bk_corr_lane`` (one lane)
+     - 79,041
+     - 11,130
+     - 31
+     - -334.6
+     - 22.8
+     - -298.7
+     - -5.4
+     - 0
+     - fail
+     - equal
+     - ``6cc1b4d``
+   * - ``bk_acq`` (64 PEs)
+     - 73,741
+     - 10,095
+     - 2
+     - -86.6
+     - 46.7
+     - 215.8
+     - 18.9
+     - 0
+     - fail
+     - equal
+     - ``6cc1b4d``
+   * - ``bk_corr`` (4 slots per lane)
+     - 315,597
+     - 46,113
+     - 28
+     - -650.4
+     - -26.7
+     - -492.9
+     - -70.3
+     - 0
+     - fail
+     - not run
+     - ``6cc1b4d``
+
+
+Six of the thirteen runs close at both corners. The other seven are routed
+with no open net and no router violation, and miss setup (``bk_lock`` and
+``bk_corr`` also miss hold) on these paths:
+
+.. list-table:: Worst paths of the runs that miss (``make pnr``)
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Top
+     - Path
+     - Slack (ps)
+   * - ``bk_snap``
+     - ``multiplied`` to the ``busy`` port, through the OR of the replay's
+       state flags
+     - -14.9 at WC
+   * - ``bk_lock``
+     - ``result`` to the ``result`` port, a register and a long wire to the
+       pin; and ``ctx_level`` to ``loop_ready`` for hold
+     - -44.4 at WC, hold -6.4 at BC
+   * - ``bk_integ``
+     - ``u_band.state`` to ``meas_status_req_ready``, the register part of
+       a ready that is still a feedthrough
+     - -151.1 at WC, -44.5 at BC
+   * - ``bk_code``
+     - ``lane_read`` to ``code_req_ready``, the host port's arbitration,
+       past its 130 ps feedthrough exception
+     - -171.5 at WC, -115.4 at BC
+   * - ``bk_corr_lane``
+     - ``code_parity_error`` to ``code_error``, a feedthrough that the
+       exceptions do not carry
+     - -334.6 at WC, hold -5.4 at BC
+   * - ``bk_acq`` (64 PEs)
+     - ``u_head.job`` to ``bin_result``, the hypothesis adds of a closed
+       bin, past its 420 ps sender exception
+     - -86.6 at WC
+   * - ``bk_corr`` (4 slots per lane)
+     - ``restart`` to ``restart_ready`` in the configuration block, which
+       looks up the slot's step bit and visit hold in the cycle of the
+       offer; hold on ``restart_valid`` to ``restart_ready``
+     - -650.4 at WC, hold -70.3 at BC
+
+The commit ready of the configuration block is a feedthrough of the same
+kind. These paths need a registered ready with a skid entry, as the event
+ports of ``bk_integ`` have, or a ready formed a cycle ahead.
 
 Equivalence
 -----------
@@ -737,7 +1103,26 @@ concurrent assertion that fails in the RTL replay fails ``make gate``.
 
 ``make gate`` gave these results:
 
-@@FIG:gate_table@@
+.. list-table:: Gate-level runs (``make gate THREADS=2``, netlist of commit ``8d54608``, whose RTL is that of ``6cc1b4d``)
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Run
+     - Result
+   * - Synthesis at the test size
+     - 530,913 cells, 155,996 registers, 120,856 µm²
+   * - Reset from unknown state: both resets held for 64 core cycles from
+       time zero, then 2,000 core cycles watched with idle ports
+     - pass, no control output unknown in any watched cycle
+   * - ``top_pair::top_pair_dumps`` on the RTL, recording the stimulus:
+       3,500 samples from sample 651, 66,975 core cycles
+     - pass
+   * - Replay on the RTL, four-state
+     - pass: 77 handshakes in step, 5 pair dumps, all 5 equal to the model,
+       no assertion failing
+   * - Replay on the netlist, four-state
+     - pass: the same 77 handshakes, 5 pair dumps, all 5 equal to the model,
+       in about 2 minutes of simulation
 
 Known limitation
 ~~~~~~~~~~~~~~~~

@@ -35,21 +35,30 @@ epoch when that phase is no longer clean.
 - Tracking (`bk_code`, `bk_corr`): four lanes of 28 slots, carrier, code and relative NCOs, early,
   prompt and late accumulators, memory codes (14 of 4,096 chips per lane, with parity) and Gold
   generators, BOC(1,1), secondary codes, shadowed configuration with single and pair commits, loop
-  update and restart entries with generation checks, epoch snapshots.
+  update and restart entries with generation checks (a slot's generation steps at most once in 32
+  samples, so it cannot come round while an update of it is on its way), a restart mark that every
+  dump and epoch snapshot carries until the slot's first dump after a restart or slave
+  initialization, registered commit and restart notices, epoch snapshots.
 - Loop processor (`bk_loop`): pipelined CORDIC, Costas, data-insensitive FLL, DLL and differenced
   discriminators, FLL-assisted third-order PLL, carrier-aided DLL and second-order relative loop,
-  eight software-loaded coefficient sets.
+  eight software-loaded coefficient sets whose gains take a signed exponent, so a short-code loop
+  can run at the bandwidths that pull in a master within the specified dumps.
 - Lock detection and integrity (`bk_lock`, `bk_integ`): phase-lock indicator, C/N0 with a
   low-SNR correction table, bit and secondary-code sync, symbol packets, channel and slave state
   machines, slip detection with power tests scaled by each slot's own noise spread, re-seed, the
-  between-band check, parity recovery, the update writer and a 64-entry event queue.
+  between-band check, parity recovery, the update writer and a 64-entry event queue whose sources
+  each hand over through a registered skid entry.
 - Acquisition (`bk_snap`, `bk_acq`, `bk_acqq`): 16 ms capture wiped at the input rate with the job's
   capture carrier word before decimation, replay with per-pass Doppler wipe,
-  the systolic chain of 512 PEs carrying the best and runner-up, the job queue with reacquisition,
-  threshold and ratio tests and handoff to the lanes.
+  the systolic chain of 512 PEs carrying the best and runner-up, the job queue with reacquisition
+  requests checked against the slot's generation, threshold and ratio tests, and handoff to the
+  lanes decided in a cycle of its own on registered notices.
 - Measurement records (`bk_meas`) and the DMA engine (`bk_host_dma`) with three rings.
 - AXI4-Lite register block (`bk_host_regs`) with the map of `doc/interface.rst` and the software
   header `include/bk_regs.h`.
+- Unit boundaries for layout one unit at a time: each unit takes the synchronized core reset through
+  a registered stage of its own, and every core port has a budget split between sender, wire and
+  receiver (`doc/timing.rst`).
 
 ## Documents
 
@@ -83,12 +92,11 @@ CI runs `.ci/run`, which installs its packages and calls `make lint`, `make elab
 `make mutants` side by side, and `make coverage-report`. Benches whose builds are identical share
 one model, and the tests start longest first, by the times of `dv/test_times.tsv` (rewritten by
 `make test-times` from a coverage run). The top-level benches build their model with only the
-signals that the tests reach made public, which made them about four times faster
-(`dv/README.rst`, Speed). On 8 cores the whole run took 2,504 s (42 minutes), at commit `16c18ff`, against an aim of half an
-hour: lint 25 s, elaboration 4 s, the test step 1,169 s (216 passed and the 2 listed expected
-failures), the proofs (1,284 s) and planted faults (572 s, 28 killed and 2 equivalent) side by
-side, and the report 9 s. The job queue's bounded proof takes most of the proof step
-(`formal/README.rst`).
+signals that the tests reach made public (`dv/README.rst`, Speed). At the final RTL, on 8 cores that
+layout runs shared, lint took 41 s, elaboration 4 s and the test step 2,495 s with six jobs (228
+passed and the 3 listed expected failures). The proofs passed (the job queue's bounded task 455 s
+of them) and the planted faults took 687 s (28 killed, 2 equivalent), each called after the test
+step rather than within one run of `.ci/run`. The run is over the half-hour aim.
 The tools behind each target are listed in `tools/README.rst`.
 
 A release also passes these, which run outside CI (`doc/timing.rst`):
@@ -109,18 +117,21 @@ PYTHONPATH=dv python -m bk_model scenario --baseline 2.0 --yaw-rate 30 --cn0 45 
 ## Measured results
 
 Figures from seed 1 on the test build (4 slots per lane) unless the row says otherwise. A row marked
-"earlier RTL" was measured before the latest changes (the capture wipe, the timing registers of the
-full-size synthesis, the reacquisition request window and handoff cancel, and the ingress run
-counters and event merging). Where its test runs in CI it has passed again since, without its figure
-being read again. A long test marked so has not been run again.
+"earlier RTL" gives a figure read before this release's changes (the registered unit boundaries and
+reset stages, the restart mark, the generation step limit, the request compare, the handoff decision
+cycle and the loop's signed exponent). Where its test runs in CI it passes at the final RTL, but its
+figure was not read again. A long test marked so has not been run again. The other rows were read at
+the final RTL.
 
 | Target | Figure | Measured by |
 | --- | --- | --- |
 | Relative phase within 0.02 cycle RMS (45 dB-Hz, 2 m baseline at 30 degrees per second, 1 ms, 1,000 dumps), loop processor bench | 0.0059 cycle RMS | `make test BENCH=loop TESTCASE=loop_rel_phase_accuracy` |
 | The same end to end at the top level, short code, records from the ring | 0.0058 cycle RMS over 129 records, earlier RTL | `make test BENCH=top_chain TESTCASE=pair_track` |
 | The same over at least 1,000 dumps after lock, short code at 60.1 dB-Hz (the energy per dump of 45 dB-Hz at 1 ms) | 0.0103 cycle RMS, largest error 0.0167 cycle, over 1,080 dumps after TRACK (669 records); the relative loop runs at 50 Hz because the coefficient format holds about 58 Hz at this dump period, so this is not the loop bench's condition, earlier RTL | `make test-long BENCH=top_track TESTCASE=relative_phase_long` |
+| Pull-in of a clean master from 100 Hz off at any phase, -5 to +5 kHz of Doppler and at +2.46 kHz, both bands (loop specification: TRACK within 250 dumps at 1 ms and 45 dB-Hz, within 100 dumps at 31.04 us and 60.1 dB-Hz, mean Costas error 6 degrees or less) | 12 of 12 masters of the CI sweep at -5, +2.46 and +5 kHz: TRACK after 118 to 132 dumps with 2.8 to 4.2 degrees at 1 ms, after 10 to 46 dumps with 1.7 to 2.6 degrees at 31.04 us; the whole sweep, 88 of 88, worst 135 dumps and 4.29 degrees at 1 ms and 50 dumps and 3.65 degrees at 31.04 us; every result equal to the model, earlier RTL | `make test BENCH=loop TESTCASE=loop_pullin_sweep`, `make test-long BENCH=loop TESTCASE=loop_pullin_sweep_full` |
+| The same end to end at the top level, an L1 master at -5 kHz and 60.1 dB-Hz | TRACK after 10 dumps of the 100 allowed, slave valid, RTL and model equal, earlier RTL | `make test BENCH=top_track TESTCASE=pull_in_doppler` |
 | CORDIC phase error within 1/4096 cycle (16 units of 2^-16 cycle) | worst 1.94 units | `make test BENCH=loop TESTCASE=loop_cordic_accuracy` |
-| Every NCO update within 256 samples of its dump, all 112 slots dumping on one sample (product size) | worst chain latency 1,892 cycles, 5,301 of 7,168 cycles to spare, no late update (the short run, after the timing registers); the long run gave the same worst case on earlier RTL | `make test BENCH=top_full TESTCASE=update_latency_short`, `make test-long BENCH=top_full TESTCASE=update_latency` |
+| Every NCO update within 256 samples of its dump, all 112 slots dumping on one sample (product size) | worst chain latency 1,892 cycles, 5,301 of 7,168 cycles to spare, no late update, in both the short and the long run, earlier RTL | `make test BENCH=top_full TESTCASE=update_latency_short`, `make test-long BENCH=top_full TESTCASE=update_latency` |
 | The same at the test size (16 slots) | worst 356 cycles of 4,096, no late update, earlier RTL | `make test BENCH=top_chain TESTCASE=update_latency` |
 | At least 99% of slips of one cycle or more flagged within two epochs, 40 dB-Hz, default threshold words | 149 of 149 (100%) | `make test BENCH=integ TESTCASE=integ_slip_rate` |
 | Fewer than one false flag per 10,000 clean dumps at 40 dB-Hz, default threshold words | 0 in 10,527 dumps | `make test BENCH=integ TESTCASE=integ_slip_rate` |
@@ -128,101 +139,99 @@ being read again. A long test marked so has not been run again.
 | After a 50 ms blockage at 45 dB-Hz the slave is invalid at its first degraded dump and re-locks within 30 dumps, default threshold words | 55 of 56 slaves invalid at once (slot 47 one dump late), re-locked after 12 to 16 dumps | `make test BENCH=integ TESTCASE=integ_blockage` |
 | The same at 40 dB-Hz (for information) | 33 of 56 invalid at once (2 not valid before it), re-locked after 4 to 58 dumps, earlier RTL | `make test-long BENCH=integ TESTCASE=integ_blockage_40` |
 | The 50 ms blockage end to end at the top level, 1,109,816 samples | the blockage placed 20 dumps after the slave's TRACK entry that the model predicts: the slave leaves TRACK exactly at its first fully blocked dump and is back in TRACK at the 14th clear dump at seed 11 (1,082,487 samples) and the 7th at seed 1 (1,086,363 samples), RTL and model equal on every dump, update, record and event, earlier RTL | `make test-long BENCH=top_chain TESTCASE=slave_relock SEED=1` (and `SEED=11`) |
-| Blockage end to end at the top level, partly blocked first dump (1 ms blockage, short code) | invalid one dump late, back in TRACK at the 11th clear dump | `make test BENCH=top_track TESTCASE=blockage_short` |
-| Blockage end to end at the top level, blockage from a code epoch, `LOSS_DUMPS` 8 | slave DEGRADED at the first blocked dump, LOST 7 dumps later, SEED at the 5th clear dump and TRACK at the 12th, master in TRACK throughout | `make test BENCH=top_acq TESTCASE=recovery_slave_blockage` |
-| Slips end to end at the top level (0.5, 1, 2 and 3 cycles on a tracking pair, 65 dB-Hz) | 4 of 4 flagged within two epochs, no flag in 11 clean epochs | `make test BENCH=top_track TESTCASE=slip_sizes` |
-| Slips at the one-cycle limit, and on the master's antenna | +1 and +1.25 cycles flagged by the innovation test in the epoch before their half-cycle moments and -1.25 in the first epoch after it, no flag in 24 clean epochs; on the master's antenna +1 flagged in the second epoch and -2 in the first, no flag in 38 clean epochs | `make test BENCH=top_track TESTCASE=slip_limit` (and `slip_master_antenna`) |
+| Blockage end to end at the top level, partly blocked first dump (1 ms blockage, short code) | invalid one dump late, back in TRACK at the 11th clear dump, earlier RTL | `make test BENCH=top_track TESTCASE=blockage_short` |
+| Blockage end to end at the top level, blockage from a code epoch, `LOSS_DUMPS` 8 | slave DEGRADED at the first blocked dump, LOST 7 dumps later, SEED at the 5th clear dump and TRACK at the 12th, master in TRACK throughout, earlier RTL | `make test BENCH=top_acq TESTCASE=recovery_slave_blockage` |
+| Slips end to end at the top level (0.5, 1, 2 and 3 cycles on a tracking pair, 65 dB-Hz) | 4 of 4 flagged within two epochs, no flag in 11 clean epochs, earlier RTL | `make test BENCH=top_track TESTCASE=slip_sizes` |
+| Slips at the one-cycle limit, on the satellite at +2.46 kHz, and on the master's antenna | +1 and +1.25 cycles flagged by the innovation test in the epoch before their half-cycle moments and -1.25 in the first epoch after it, no flag in 24 clean epochs; on the master's antenna +1 flagged in the second epoch and -2 in the first, no flag in 38 clean epochs (earlier RTL) | `make test BENCH=top_track TESTCASE=slip_limit` (and `slip_master_antenna`) |
 | Between-band check with an L1 and an L5 pair of one satellite | a step on one band flags both slaves in the next epoch with one `SLIP` event each; a slipped, coasting or re-seeded L5 slave never flags the L1 slave (earlier RTL for the last two) | `make test BENCH=top_track TESTCASE=band_check_step` (and `band_check_slip`, `band_check_coast`) |
 | Symbol packets against the generator and the model | 23 data symbols with bit sync, 10 symbols of a 10-bit secondary code and one symbol of a 128-bit secondary code, every packet equal to the model's (earlier RTL for the last two); the long run of a 128-bit secondary code, one 128-period symbol equal to the model and the data bit (300,066 samples, earlier RTL) | `make test BENCH=top_track TESTCASE=nav_bit_sync` (and `nav_secondary_10`, `nav_secondary_128_short`), `make test-long BENCH=top_track TESTCASE=nav_secondary_128` |
 | C/N0 estimate, 30 to 50 dB-Hz at 1 and 20 periods | mean error within 0.84 dB at 1 ms and 0.31 dB at 20 periods | `make test BENCH=integ TESTCASE=integ_cn0_accuracy` |
-| Each acquisition pass within 1,024 cycles beyond its replayed samples (512 PEs) | 590 cycles after a 510-hypothesis pass, 592 after a 512-hypothesis pass | `make test BENCH=acq_product TESTCASE=acq_product_pass` |
+| Each acquisition pass within 1,024 cycles beyond its replayed samples (512 PEs) | 590 cycles after a 510-hypothesis pass, 592 after a 512-hypothesis pass, earlier RTL | `make test BENCH=acq_product TESTCASE=acq_product_pass` |
 | 2,046 hypotheses, 21 bins, 4 ms under 1.5 million cycles (512 PEs, Gold code) | 1,461,269 cycles, every bin equal to the exhaustive model, earlier RTL | `make test-long BENCH=acq_product TESTCASE=acq_target_search` |
-| Acquisition of one satellite at IF 0, +2.5, -2.5 and +4.5 MHz, captured at the IF | the same winner (hypothesis 0 in bin 1) at every IF, peak power +0.26, -0.01 and +0.45 dB against the 0 Hz case, every handoff carrier equal to the model's; without the capture wipe the model loses 6.03 dB at +2.5 MHz, which the test also asserts | `make test BENCH=top_acq TESTCASE=acq_capture_if` |
-| Acquisition and handoff end to end (memory and Gold codes) | master in TRACK 12,799 and 12,800 samples after the restart, slave 17,279 and 20,480 | `make test BENCH=top_acq TESTCASE=acq_handoff_memory` (and `acq_handoff_gold`) |
-| Ties in the acquisition result | equal peaks at hypotheses 28 and 60 in three equal bins: winner 28 in bin 0, runner-up 60 | `make test BENCH=top_acq TESTCASE=acq_tie_lowest` |
-| Reacquisition handoff on a drifted code rate | apply index within 0.0025, 0.0002 and 0.016 sample of the exact code epoch at k = 35, 35 and 31 periods (rates just below and just above nominal) | `make test BENCH=acqq TESTCASE=acqq_handoff_fine_period` |
-| No second reacquisition job for a slot whose restart was just written | a request taken in the cycle of a restart of its slot or in any of the 5 cycles after it is dropped, one case per cycle; a commit during the 127-cycle handoff computation cancels the handoff | `make test BENCH=acqq TESTCASE=acqq_request_after_restart` (and `acqq_cancel_during_handoff`) |
-| Recovery without software (master shaded to LOST while its slave has signal) | master back in TRACK 12,799 samples after the reacquisition's restart, slave 17,279, no commit taken | `make test BENCH=top_acq TESTCASE=recovery_master_lost` |
-| A 20-period single lost and recovered | LOST at the second shaded long dump, back in TRACK 12,799 samples after the handoff restart, first 20-period dump at a secondary-code epoch 12,800 samples later | `make test BENCH=top_acq TESTCASE=recovery_long_integration_short` |
-| A satellite that sets | requests every 8,320 samples, jobs in the order S R S S R S S R S, every reacquisition failed, all six software records written | `make test BENCH=top_acq TESTCASE=recovery_setting_satellite` |
-| Gap and pulse runs counted whether their events were queued or merged | with the event port held: 25 gap runs (5 events, 20 merged) and 28 pulse runs (8 events, 20 merged); at the top 65 gap and 163 pulse runs counted while the queue dropped events; window ends merged while the port is held, with every window published | `make test BENCH=fe TESTCASE=run_counts_merged` (and `window_events_held_back`), `make test BENCH=top_ingress TESTCASE=ingress_run_counts` |
-| Invariants at the top (one sample index per epoch, slave code phase equal to its master's, carrier phase equal to the sum of increments) | checked on every record of the mixed-mode, FIFO-gap, commit, restart and parity runs: 352 records and 325 carrier phases in `mixed_modes`, 21 carrier phases across 13 restarts in `restart_at_visit` | `make test BENCH=top_events` |
-| Clock 572.88 MHz at the slow corner, full size, every unit | missed by 48 ps on the synthesis estimate at the final RTL, latest path in the job queue's period division (`u_build.divisor` to `u_build.difference` of `bk_acqq`); 960,582 cells, 247,624 registers, 287 macros; before buffering the worst path misses by 1,605 ps. The endpoint list, its histograms and the fixes taken from it are in `doc/timing.rst` | `make synth` |
-| Layout of each unit alone at 572.88 MHz, WC and BC | every run closes: `bk_fe`, `bk_host_dma`, `bk_host_regs`, `bk_snap`, `bk_meas`, `bk_acqq`, `bk_loop`, `bk_lock`, `bk_integ` and `bk_code` at the product size, one full `bk_corr` lane, a 64-PE `bk_acq` segment and the whole `bk_corr` at 4 slots per lane, each routed with no router violation, no negative setup or hold slack at WC or BC (least setup slack 35.6 ps at WC in the whole `bk_corr`, least hold slack 8.3 ps at BC in `bk_lock`) and proved equal to its RTL; the rows of RTL that changed since were run again; `bk_top` itself not laid out (`doc/timing.rst`) | `make pnr`, `make equiv` |
-| Gate level, test-size netlist | reset from unknown state passes (2,000 cycles watched, no unknown control output); the pair test `top_pair_dumps`, its stimulus recorded from the RTL and replayed on the netlist in the four-state simulator, passes: 5 pair dumps, each equal to the lane model's, 77 handshakes in step (525,241 cells, netlist of commit `9c4748a`'s RTL) | `make gate` |
-| Line and branch coverage, 90% each, over every bench that CI runs | lines 6,213 of 6,275 (99.0%), branches 2,471 of 2,542 (97.2%); all 82 cover points of the test plan reached | `make coverage` |
+| Acquisition of one satellite at IF 0, +2.5, -2.5 and +4.5 MHz, captured at the IF | the same winner (hypothesis 0 in bin 1) at every IF, peak power +0.26, -0.01 and +0.45 dB against the 0 Hz case, every handoff carrier equal to the model's; without the capture wipe the model loses 6.03 dB at +2.5 MHz, which the test also asserts, earlier RTL | `make test BENCH=top_acq TESTCASE=acq_capture_if` |
+| Acquisition and handoff end to end (memory and Gold codes) | master in TRACK 12,799 and 12,800 samples after the restart, slave 17,279 and 20,480, earlier RTL | `make test BENCH=top_acq TESTCASE=acq_handoff_memory` (and `acq_handoff_gold`) |
+| Ties in the acquisition result | equal peaks at hypotheses 28 and 60 in three equal bins: winner 28 in bin 0, runner-up 60, earlier RTL | `make test BENCH=top_acq TESTCASE=acq_tie_lowest` |
+| Reacquisition handoff on a drifted code rate | apply index within 0.0025, 0.0002 and 0.016 sample of the exact code epoch at k = 35, 35 and 31 periods (rates just below and just above nominal), earlier RTL | `make test BENCH=acqq TESTCASE=acqq_handoff_fine_period` |
+| No second reacquisition job for a slot whose restart was just written | a request whose generation differs from the slot's is dropped: after a start, requests 0 to 4 cycles later are dropped and 5 and 6 stand; with the integrity tail's read one cycle earlier, the request 5 cycles after a start and 6 after a handoff are still dropped | `make test BENCH=acqq TESTCASE=acqq_request_after_restart`, `make test BENCH=acqq_lead TESTCASE=acqq_request_lagging_read` |
+| A commit to a handoff's target in every cycle from 4 before the queue's decision to 4 after its restart, single and pair, with and without start | commits up to the cycle before the decision cancel the handoff; later ones are taken after the restart and applied; no job is both handed off and cancelled; one such case at the top against the chain model | `make test BENCH=acqq TESTCASE=acqq_commit_around_decision`, `make test BENCH=corr TESTCASE=corr_commit_around_handoff`, `make test BENCH=top_acq TESTCASE=acq_commit_at_decision` |
+| Restarts that would bring a slot's 4-bit generation round | bursts of 20 commits, 34 handoffs and 34 mixed restarts to one slot, and 20 starts by register at the top: no slot steps twice in a 32-sample block, no stale update applied, dumps and counters equal to the model | `make test BENCH=corr TESTCASE=corr_generation_wrap`, `make test BENCH=top_acq TESTCASE=acq_restart_generation_wrap` |
+| Records between a restart and the slot's next dump, re-paired slaves, 16 starts between two jobs | records of a restarted master and slave invalid and the slave's flagged as a slip with its band partner untouched; a slave re-paired without START goes to WAIT_MASTER and re-seeds with a slip; the first job after 16 starts is a restart job | `make test BENCH=top_track TESTCASE=restart_mark_start` (and `restart_mark_slave_init`, `restart_mark_sixteen`), `make test BENCH=corr TESTCASE=corr_restart_mark` |
+| Recovery without software (master shaded to LOST while its slave has signal) | master back in TRACK 12,799 samples after the reacquisition's restart, slave 17,279, no commit taken, earlier RTL | `make test BENCH=top_acq TESTCASE=recovery_master_lost` |
+| A 20-period single lost and recovered | LOST at the second shaded long dump, back in TRACK 12,799 samples after the handoff restart, first 20-period dump at a secondary-code epoch 12,800 samples later, earlier RTL | `make test BENCH=top_acq TESTCASE=recovery_long_integration_short` |
+| A satellite that sets | requests every 8,320 samples, jobs in the order S R S S R S S R S, every reacquisition failed, all six software records written, earlier RTL | `make test BENCH=top_acq TESTCASE=recovery_setting_satellite` |
+| Gap and pulse runs counted whether their events were queued or merged | with the event port held: 25 gap runs (5 events, 20 merged) and 28 pulse runs (8 events, 20 merged); at the top 65 gap and 163 pulse runs counted while the queue dropped events; window ends merged while the port is held, with every window published, earlier RTL | `make test BENCH=fe TESTCASE=run_counts_merged` (and `window_events_held_back`), `make test BENCH=top_ingress TESTCASE=ingress_run_counts` |
+| Invariants at the top (one sample index per epoch, slave code phase equal to its master's, carrier phase equal to the sum of increments) | checked on every record of the mixed-mode, FIFO-gap, commit, restart and parity runs: 352 records and 325 carrier phases in `mixed_modes`, 21 carrier phases across 13 restarts in `restart_at_visit`, earlier RTL | `make test BENCH=top_events` |
+| Clock 572.88 MHz at the slow corner, full size, every unit | missed by 36 ps on the synthesis estimate at the final RTL, latest path the threshold words of `bk_lock` into its stage 6; 113 estimate paths within 50 ps of the clock; 970,987 cells, 250,471 registers, 287 macros; the slack histograms and the paths fixed are in `doc/timing.rst` | `make synth` |
+| Layout of each unit alone at 572.88 MHz under the port budgets, WC and BC | `bk_fe`, `bk_host_dma`, `bk_host_regs`, `bk_meas`, `bk_acqq` and `bk_loop` close at WC and BC; `bk_snap` (-14.9 ps), `bk_lock` (-44.4 ps, hold -6.4 ps), `bk_integ` (-151.1 ps), `bk_code` (-171.5 ps), the `bk_corr` lane (-334.6 ps), a 64-PE `bk_acq` (-86.6 ps) and the whole `bk_corr` at 4 slots per lane (-650.4 ps) miss setup at WC; every run routed with no open net and no router violation, and every routed netlist proved equal to its RTL but the whole `bk_corr`'s, which was not run to the end; `bk_top` not laid out (`doc/timing.rst`) | `make pnr`, `make equiv` |
+| Gate level, test-size netlist | reset from unknown state passes (2,000 cycles watched, no unknown control output); the pair test `top_pair_dumps`, its stimulus recorded from the RTL and replayed on the netlist in the four-state simulator, passes: 5 pair dumps, each equal to the lane model's, 77 handshakes in step (530,913 cells, netlist of the final RTL) | `make gate` |
+| Line and branch coverage, 90% each, over every bench that CI runs | lines 6,435 of 6,497 (99.0%), branches 2,565 of 2,636 (97.3%); all 87 cover points of the test plan reached | `make coverage` |
 
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_issues.txt`, where `make test` reports
-them as expected failures. This is not yet release 1.0: the full-size synthesis misses the clock
-on its estimate (below), and `make synth` fails on that check. Every other release step has been
-run at the final RTL or, where a row says so, at the commit that `doc/timing.rst` gives.
+them as expected failures. This is not release 1.0: the full-size synthesis misses the clock on its
+estimate, several units laid out alone miss setup under the port budgets, and one review finding
+leaves a slot that needs software to recover (all below).
 
+- At full size the synthesis estimate misses the clock by 36 ps at the final RTL, on the threshold
+  words of `bk_lock` into its stage 6, and 113 estimate paths lie within 50 ps of the clock. Two
+  passes this release fixed every group that one run listed under 100 ps in the units' logic (the
+  acquisition head's plan, the job queue's divisions, the loop's output and CORDIC, the lock rows,
+  the configuration check and others), which took the miss from 85 ps to 48 ps and then, with the
+  boundary and restart changes, to 36 ps; the estimate moves by tens of picoseconds between runs of
+  nearly the same RTL. What remains is mostly a flop and its port buffer against the port budgets
+  (`doc/timing.rst`, Full-size synthesis). `make synth` fails on this check.
+- Layout under the port budgets (350 ps for the sender, 150 ps of wire, 1,245.6 ps for the
+  receiver): `bk_fe`, `bk_host_dma`, `bk_host_regs`, `bk_meas`, `bk_acqq` and `bk_loop` close at
+  both corners. `bk_snap`, `bk_lock`, `bk_integ`, `bk_code`, the `bk_corr` lane, the 64-PE `bk_acq`
+  and the whole `bk_corr` miss setup at WC by 14.9 to 650.4 ps, mostly on readies that are still
+  formed from their unit's inputs in the same cycle (the configuration block's commit and restart
+  readies, `bk_code`'s host port, `bk_integ`'s status request) and on outputs past their exception
+  budgets. These were the trial and the final layout under the budgets; the paths are listed in
+  `doc/timing.rst`. Every run routed without violation, and every routed netlist that was checked
+  is proved equal to its RTL. `bk_top` itself is not laid out.
+- A parity error on a slot's pending restart entry drops the entry but leaves the slot's generation
+  one ahead of its dumps, so every update is discarded, the slot goes LOST and the integrity tail
+  never asks for reacquisition. The slot stays LOST until software restarts it (`doc/design_review.rst`).
+- A handoff that waits out its slot's 32-sample generation block keeps its restart offered, and
+  `bk_corr` takes no commit while a restart is offered, so commits to every slot wait up to 32
+  samples behind it. Restarts offered back to back step a slot's generation once for every two,
+  because a restart taken right after a step replaces the stepping one.
 - A partly blocked dump that lies just under `POWER_DROP` enters the running means and raises the
   mean deviation, which can hide the fully blocked dump after it. `top_track blockage_short` goes
   invalid one dump late for this reason, and `integ_blockage` misses slot 47 of 56 by one dump.
-  Two changes to the rule were tried in the model (the deviation sample clipped at twice the mean
-  deviation, and the mean deviation held on a suspect dump with two suspect dumps in a row counted
-  as a drop); both gave 1.4 to 2.2 false flags per 10,000 clean dumps at 40 dB-Hz, against the
-  target of under 1, so neither was adopted (`doc/integrity.rst`, Limits).
+  Two changes to the rule were tried in the model, and both gave 1.4 to 2.2 false flags per 10,000
+  clean dumps at 40 dB-Hz against the target of under 1 (`doc/integrity.rst`, Limits).
 - The power tests start again at every change of integration and wait `2**DEV_SHIFT` dumps, so a
   slot that has just switched to 20 periods is judged by the phase-lock average alone for 32 long
   dumps (640 ms on a 1 ms code). The 20-period recovery tests load a `DEV_SHIFT` of 1 to reach
   LOST within CI.
-- The job queue drops a reacquisition request taken in the cycle of a restart of its slot or in the
-  5 cycles after it, which covers the integrity tail's early read of the generation. The window
-  follows from the tail's schedule and the correlator's 2-cycle generation lag, and no assertion
-  ties the three together, so a change to either must change the window too.
-- A replaced restart keeps the pending restart's generation, so restart writes no longer alias.
-  Sixteen restarts of one slot that are all applied within 256 samples would still alias, which
-  the interface specification forbids software to do but the hardware does not refuse. This
-  change to the restart rule has not been through a design review of its own.
-- On one scenario (a Doppler of 2.46 kHz on band 1) a master held a Costas error of about 30
-  degrees for 73,000 samples and never reached phase lock, with the RTL and the model in agreement.
-  The specification gives no figure to test this against, and `slip_limit` runs on another
-  satellite.
-- At full size the synthesis estimate misses the clock by 48 ps at the final RTL, on the period
-  division of a reacquisition job in `bk_acqq` (`u_build.divisor` to `u_build.difference`). The
-  paths under 100 ps in the units that the last pass changed were fixed from one run's whole
-  endpoint list, which took the miss from 85 ps (in the acquisition head) to 48 ps. The estimate
-  moves by tens of picoseconds between runs of nearly the same RTL, and the whole reads worse than
-  each unit's own figures. The groups still open are listed in `doc/timing.rst`: paths in
-  `bk_acqq`, `bk_loop`, the correlator's configuration block and the integrity tail, the
-  commit-ready path of the glue (not registered, because a commit taken just before the queue's
-  cancel decision would then miss the cancel), the reset fan-out, and registered outputs that miss
-  their port budgets.
-- Layout: every unit laid out alone closes at both corners with no router violation and is proved
-  equal to its RTL (`doc/timing.rst`, which gives the commit of each run), but `bk_top` itself has
-  not been laid out, and the whole correlator has been laid out at the test size only. The
-  register files of 128 words are now built from 64-word macros, which costs about 6,900 µm² of
-  macro area over the four units that used them. The whole correlator needs about 19,000 hold
-  buffers.
+- The job queue proof holds five of its thirteen properties (software order, no cancelled handoff,
+  handoff to the target, cancel and handoff recorded) to depth 30 only, which holds one job with its
+  handoff but not two jobs that both hand off. The lane entry proof is bounded (depth 40 for
+  restarts and updates, 25 for commits), and the pair commit property runs in simulation only
+  (`formal/README.rst`).
 - The pair test passes on the netlist only through the four-state simulator's replay of the
-  stimulus recorded from the RTL. Verilator ran out of memory converting the 520,000-cell netlist in
-  both attempts (over 11 GB), so no cocotb test runs on a netlist directly.
-- The job queue proof proves 7 of 12 properties completely and holds the other 5 to depth 30,
-  which holds one job with its handoff, a cancel during one and a commit after the restart, because
-  its build replaces the 127-cycle handoff unit with a stand-in of free latency
-  (`formal/README.rst`). Two jobs that both hand off do not fit in that depth. The lane entry proof
-  is bounded (depth 40 for restarts and updates, 25 for commits), and the pair commit property
-  runs in simulation only.
-- A RAM whose controls never become known is flagged only on the four-state simulator, by each
-  wrapper's check that its controls are known from 8 cycles after its owner's reset ends. Verilator
-  keeps two states and cannot hold a control unknown, so `ram controls_unknown_after_reset` fails
-  there and is listed as a known failure, and `make test-4state BENCH=ram` runs it.
+  stimulus recorded from the RTL. Verilator ran out of memory converting the 520,000-cell netlist,
+  so no cocotb test runs on a netlist directly.
+- A RAM whose controls never become known is flagged only on the four-state simulator. Verilator
+  keeps two states, so `ram controls_unknown_after_reset` fails there and is listed as a known
+  failure, and `make test-4state BENCH=ram` runs it.
 - A master that finds secondary-code sync on the short test code loses most of its next dump,
   because the update that turns the wipe on applies 256 samples into a 635-sample dump. On a 1 ms
   code this is 1.3% of the dump.
 - Merged ingress events are not counted in `EVENT_DROP_COUNT` (the run counters and
-  `WINDOW_STATUS` count them), and a waiting gap or blank event holds back a window event behind it
-  on the ingress port (`doc/ingress.rst`).
-- The interface specification leaves the event order between sources free beyond the same-cycle
-  rule, so the top-level event checks hold each source to its own order and only report inversions
-  between sources. Parity flips at the top cover the code RAM and the active and shadow
-  configuration tables; the state, update and restart tables are flipped in the bk_corr bench only.
-- The loop coefficient format cannot hold PLL bandwidths above about 110 Hz at a 31 us
-  integration, nor relative-loop bandwidths above about 58 Hz at the short code's dump period.
+  `WINDOW_STATUS` count them). A waiting gap or blank event holds back a window event behind it on
+  the ingress port, and one that waits in its skid entry of the event queue is no longer merged
+  with the next run (`doc/ingress.rst`, `doc/integrity.rst`).
+- The event order between sources is free beyond the same-cycle rule, so the top-level event checks
+  hold each source to its own order. Parity flips at the top cover the code RAM and the active and
+  shadow configuration tables; the state, update and restart tables are flipped in the bk_corr bench
+  only.
+- The top-level benches load a default PLL set into which `PLL_K1` takes a3 times w0 where the loop
+  specification's worked example gives b3 times w0 (`dv/benches/top_chain/chain_env.py`). The
+  tests that measure pull-in (`loop_pullin_sweep`, `slip_limit`, `pull_in_doppler`) load the
+  specification's own sets.
 - The named test of planted faults M003, M014, M017, M019, M020, M022, M023 and M025 was changed
   after their first run, because the broad test drawn with them did not reach their line. M022 was
   changed again when commits that a visit holds made the pair test miss it. M007 and M015 are
