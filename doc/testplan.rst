@@ -593,7 +593,7 @@ cycles each).
      - 185,536
 
 ``slip_sizes``, ``slip_master_antenna`` and ``band_check_step`` were run on the current RTL
-and gave the figures above (``slip_limit`` then ran on the satellite of ``slip_sizes``), and there ``half_cycle_wrap`` and ``nav_bit_sync`` pass and
+and gave the figures above, and there ``half_cycle_wrap`` and ``nav_bit_sync`` pass and
 ``blockage_short`` still fails as listed. The other rows come from runs on the RTL before the change that stops a LOST job's
 reacquisition request once a restart is written to its slot, and its model. ``slip_limit`` was
 run on the current RTL, whose bk_loop reads the coefficient exponent as signed. ``pull_in_doppler``
