@@ -992,7 +992,7 @@ unit's paths.
      - -70.3
      - 0
      - fail
-     - not run
+     - equal
      - ``6cc1b4d``
 
 
