@@ -99,14 +99,19 @@ module bk_ram_1r1w #(
   a_write_addr_in_range :
   assert property (p_write_addr_in_range);
 
+  // Controls that must be known, once a check has started
+  logic controls_known;
+
+  assign controls_known = !$isunknown(
+      {re, we}
+  ) && (!re || !$isunknown(
+      raddr
+  )) && (!we || !$isunknown(
+      waddr
+  ));
+
   property p_controls_known;
-    @(posedge clk) checks_armed |-> !$isunknown(
-        {re, we}
-    ) && (!re || !$isunknown(
-        raddr
-    )) && (!we || !$isunknown(
-        waddr
-    ));
+    @(posedge clk) checks_armed |-> controls_known;
   endproperty
   a_controls_known :
   assert property (p_controls_known);
@@ -134,13 +139,7 @@ module bk_ram_1r1w #(
 
   property p_controls_known_after_reset;
     @(posedge clk) disable iff (!rst_n)
-    reset_seen && 32'(cycles_after_reset) >= SETTLE_CYCLES |-> !$isunknown(
-        {re, we}
-    ) && (!re || !$isunknown(
-        raddr
-    )) && (!we || !$isunknown(
-        waddr
-    ));
+    reset_seen && 32'(cycles_after_reset) >= SETTLE_CYCLES |-> controls_known;
   endproperty
   a_controls_known_after_reset :
   assert property (p_controls_known_after_reset);

@@ -97,12 +97,13 @@ module bk_ram_1rw #(
   a_addr_in_range :
   assert property (p_addr_in_range);
 
+  // Controls that must be known, once a check has started
+  logic controls_known;
+
+  assign controls_known = !$isunknown(en) && (!en || !$isunknown({we, addr}));
+
   property p_controls_known;
-    @(posedge clk) checks_armed |-> !$isunknown(
-        en
-    ) && (!en || !$isunknown(
-        {we, addr}
-    ));
+    @(posedge clk) checks_armed |-> controls_known;
   endproperty
   a_controls_known :
   assert property (p_controls_known);
@@ -130,11 +131,7 @@ module bk_ram_1rw #(
 
   property p_controls_known_after_reset;
     @(posedge clk) disable iff (!rst_n)
-    reset_seen && 32'(cycles_after_reset) >= SETTLE_CYCLES |-> !$isunknown(
-        en
-    ) && (!en || !$isunknown(
-        {we, addr}
-    ));
+    reset_seen && 32'(cycles_after_reset) >= SETTLE_CYCLES |-> controls_known;
   endproperty
   a_controls_known_after_reset :
   assert property (p_controls_known_after_reset);
