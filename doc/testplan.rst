@@ -40,6 +40,15 @@ Unit benches
        from the next snapshot and in its first pair dump. Every dump and snapshot against the lane
        model.
      - ``corr``
+   * - ``meas_mark_rule``
+     - The record rule for restarted and slipped slots. In one epoch a single and a pair are
+       marked restarted, a slave is marked alone, a single and a slave have ``slip`` set in their
+       status, two slaves are flagged by the between-band verdict, and the other slots are clean,
+       all with a valid status. Marked slots read ``VALID`` 0, marked slaves and slipped slots
+       ``SLIP`` 1, clean slots ``VALID`` 1 and ``SLIP`` 0, and marked slaves are left out of the
+       band stream. In the next epoch every slot is clean and every slave is streamed. Every
+       record against the model package's record builder.
+     - ``meas``
    * - ``acqq_reset``, ``acqq_request_after_restart`` on the four-state simulator
      - The bench's clock runs before its reset, so every assertion, the RAM wrappers' among them,
        meets unknown state before the reset. Run by ``make formal``.

@@ -3,7 +3,7 @@
 from dataclasses import dataclass, field, replace
 
 from . import integ, lane, loop
-from .records import MeasRecord
+from .records import band_entries, epoch_records
 
 INDEX_MASK = (1 << 48) - 1
 UPDATE_DELAY = 256
@@ -181,31 +181,13 @@ class ChainModel:
     # Records
 
     def _build(self, epoch):
-        snapshots = sorted(epoch.snapshots, key=lambda item: item.slot)
         # A marked slave is left out of the band stream, so its pair counts as not seen
-        for snapshot in snapshots:
-            if snapshot.role == lane.ROLE_SLAVE and not snapshot.restarted:
-                self.integ.band_phase(snapshot.slot, snapshot.rel_phase)
+        for slot, phase in band_entries(epoch.snapshots):
+            self.integ.band_phase(slot, phase)
         epoch.verdict = self.integ.band_end()
-        for snapshot in snapshots:
-            if snapshot.role == lane.ROLE_OFF:
-                continue
-            status = self.integ.meas_status(snapshot.slot)
-            locked = status["locked"]
-            record = MeasRecord(
-                index=epoch.index, slot=snapshot.slot, role=snapshot.role,
-                chip=snapshot.chip, chip_frac=snapshot.chip_frac, carr_phase=snapshot.carr_phase,
-                carr_freq=snapshot.carr_freq, code_rate=snapshot.code_rate,
-                rel_phase=snapshot.rel_phase,
-                cn0=status["cn0"], slip_count=status["slip_count"],
-                lock_time=(epoch.index - status["lock_start"]) & INDEX_MASK if locked else 0,
-                valid=status["valid"] & (1 - snapshot.restarted),
-                slip=(status["slip"] | (epoch.verdict >> snapshot.slot) & 1
-                      | (snapshot.role == lane.ROLE_SLAVE and snapshot.restarted)),
-                phase_lock=status["phase_lock"], bit_sync=status["bit_sync"],
-                sec_sync=status["sec_sync"], state=status["state"], generation=status["generation"])
-            epoch.records.append(record)
-            self.records.append(record)
+        records = epoch_records(epoch.index, epoch.snapshots, self.integ.meas_status, epoch.verdict)
+        epoch.records += records
+        self.records += records
         epoch.built = True
 
     # Views for the tests

@@ -2,6 +2,8 @@
 
 from dataclasses import dataclass, field, fields
 
+from .lane import ROLE_OFF, ROLE_SLAVE
+
 RECORD_BYTES = 64
 RECORD_WORDS = 8
 INDEX_MASK = (1 << 48) - 1
@@ -160,6 +162,47 @@ class MeasRecord:
         """Fields that differ, as name: (self, other)."""
         return {item.name: (getattr(self, item.name), getattr(other, item.name))
                 for item in fields(self) if getattr(self, item.name) != getattr(other, item.name)}
+
+
+def meas_record(index, snapshot, status, band_slip=0):
+    """The record of one slot at epoch `index`.
+
+    `snapshot` is the slot's state after the epoch sample (an object with the
+    snapshot fields) and `status` its status as of its last dump at or before
+    the epoch. A snapshot marked restarted clears VALID, and a marked slave
+    also sets SLIP.
+    """
+    slave = snapshot.role == ROLE_SLAVE
+    restarted = int(bool(snapshot.restarted))
+    locked = status["locked"]
+    return MeasRecord(
+        index=index & INDEX_MASK, slot=snapshot.slot, role=snapshot.role,
+        chip=snapshot.chip, chip_frac=snapshot.chip_frac, carr_phase=snapshot.carr_phase,
+        carr_freq=_signed(snapshot.carr_freq, 32), code_rate=snapshot.code_rate,
+        rel_phase=_signed(snapshot.rel_phase, 48) if slave else 0,
+        cn0=status["cn0"], slip_count=status["slip_count"],
+        lock_time=(index - status["lock_start"]) & INDEX_MASK if locked else 0,
+        valid=status["valid"] & (1 - restarted),
+        slip=int(bool(status["slip"]) or bool(band_slip) or (slave and bool(restarted))),
+        phase_lock=status["phase_lock"], bit_sync=status["bit_sync"], sec_sync=status["sec_sync"],
+        state=status["state"], generation=status["generation"])
+
+
+def band_entries(snapshots):
+    """(slot, relative phase) of the epoch's band stream: unmarked slaves in slot order."""
+    return [(snapshot.slot, _signed(snapshot.rel_phase, 48))
+            for snapshot in sorted(snapshots, key=lambda item: item.slot)
+            if snapshot.role == ROLE_SLAVE and not snapshot.restarted]
+
+
+def epoch_records(index, snapshots, status_of, verdict):
+    """Records of one epoch, one per slot whose role is not OFF, in slot order.
+
+    status_of(slot) gives a slot's status as of the epoch and `verdict` holds a
+    bit per slot that the between-band check flagged.
+    """
+    return [meas_record(index, snapshot, status_of(snapshot.slot), (verdict >> snapshot.slot) & 1)
+            for snapshot in sorted(snapshots, key=lambda item: item.slot) if snapshot.role != ROLE_OFF]
 
 
 def nav_packet(values):

@@ -1,8 +1,7 @@
-"""Measurement records and epoch timing, written from the interface specification.
+"""Port structs, epoch timing and slot plans of the measurement bench; records come from bk_model."""
 
-The record layout is the one of the Measurement record table and the epoch rules those of the
-Measurement epochs registers. The bench applies the skip rule of the measurement unit's document.
-"""
+from bk_model.lane import Snapshot
+from bk_model.records import band_entries, epoch_records
 
 INDEX_BITS = 48
 INDEX_MASK = (1 << INDEX_BITS) - 1
@@ -75,47 +74,10 @@ def first_epoch(next_value, period, index):
     return epoch
 
 
-def record_words(epoch, slot, snap, status, band_slip):
-    """The eight words of one measurement record."""
-    role = snap["role"]
-    words = [0] * 8
-    words[0] = (epoch & INDEX_MASK) | (slot << 48) | (role << 56)
-    words[1] = snap["chip_frac"] | (snap["chip"] << 32)
-    words[2] = snap["carr_phase"]
-    words[3] = snap["carr_freq"] | (snap["code_rate"] << 32)
-    if role == ROLE_SLAVE:
-        words[4] = signed(snap["rel_phase"], 48) & ((1 << 64) - 1)
-    words[5] = status["cn0"] | (status["slip_count"] << 32)
-    if status["locked"]:
-        words[6] = (epoch - status["lock_start"]) & INDEX_MASK
-    words[7] = (
-        status["valid"]
-        | (int(bool(status["slip"]) or band_slip) << 1)
-        | (status["phase_lock"] << 2)
-        | (status["bit_sync"] << 3)
-        | (status["sec_sync"] << 4)
-        | (status["state"] << 8)
-        | (status["generation"] << 12)
-    )
-    return words
-
-
-def package_words(epoch, slot, snap, status, band_slip):
-    """The same record through the model package's layout, as a second opinion."""
-    from bk_model.records import MeasRecord
-
-    lock_time = (epoch - status["lock_start"]) & INDEX_MASK if status["locked"] else 0
-    record = MeasRecord(
-        index=epoch, slot=slot, role=snap["role"], chip=snap["chip"],
-        chip_frac=snap["chip_frac"], carr_phase=snap["carr_phase"],
-        carr_freq=signed(snap["carr_freq"], 32), code_rate=snap["code_rate"],
-        rel_phase=signed(snap["rel_phase"], 48) if snap["role"] == ROLE_SLAVE else 0,
-        cn0=status["cn0"], slip_count=status["slip_count"], lock_time=lock_time,
-        valid=status["valid"], slip=int(bool(status["slip"]) or band_slip),
-        phase_lock=status["phase_lock"], bit_sync=status["bit_sync"],
-        sec_sync=status["sec_sync"], state=status["state"], generation=status["generation"],
-    )
-    return record.words()
+def as_snapshot(snap):
+    """A bench snapshot in the model package's form."""
+    return Snapshot(snap["slot"], snap["role"], snap["chip"], snap["chip_frac"], snap["carr_phase"],
+                    snap["carr_freq"], snap["code_rate"], snap["rel_phase"], snap["restarted"])
 
 
 def record_value(words):
@@ -126,24 +88,15 @@ def record_value(words):
 
 
 def expected_records(epoch, snapshots, statuses, verdict):
-    """Records of one epoch: one per slot that is not OFF, in slot order."""
-    records = []
-    for slot in sorted(snapshots):
-        snap = snapshots[slot]
-        if snap["role"] == ROLE_OFF:
-            continue
-        words = record_words(epoch, slot, snap, statuses[slot], slot in verdict)
-        second = package_words(epoch, slot, snap, statuses[slot], slot in verdict)
-        if words != second:
-            raise AssertionError(f"bench model and bk_model disagree on slot {slot}: "
-                                 f"{[hex(w) for w in words]} against {[hex(w) for w in second]}")
-        records.append((slot, record_value(words)))
-    return records
+    """(slot, record port value) of one epoch, from the model package's record builder."""
+    bits = sum(1 << slot for slot in verdict)
+    records = epoch_records(epoch, [as_snapshot(snap) for snap in snapshots.values()],
+                            lambda slot: statuses[slot], bits)
+    return [(record.slot, record_value(record.words())) for record in records]
 
 
 def expected_band_stream(snapshots):
-    return [(slot, signed(snap["rel_phase"], 48)) for slot, snap in sorted(snapshots.items())
-            if snap["role"] == ROLE_SLAVE]
+    return band_entries([as_snapshot(snap) for snap in snapshots.values()])
 
 
 class SlotPlan:
@@ -153,6 +106,10 @@ class SlotPlan:
         self.slots = slots
         self.rng = rng
         self.roles = roles or self.random_roles()
+        # Fixed marks and status fields, for tests that aim at the record rules
+        self.restarted = set()
+        self.status_fixed = {}
+        self.verdict_slots = None
 
     def random_roles(self):
         roles = {}
@@ -188,6 +145,8 @@ class SlotPlan:
                     snap[name] = master[name]
                 snap["rel_phase"] = relative & ((1 << 48) - 1)
                 snap["carr_phase"] = (master["carr_phase"] + relative) & ((1 << 64) - 1)
+            if role != ROLE_OFF:
+                snap["restarted"] = int(slot in self.restarted)
             table[slot] = snap
         return table
 
@@ -210,8 +169,11 @@ class SlotPlan:
                 "lock_start": (epoch - rng.randrange(0, 1 << 20)) & INDEX_MASK if locked
                 else rng.getrandbits(48),
             }
+            table[slot].update(self.status_fixed.get(slot, {}))
         return table
 
     def verdict(self, chance=0.3):
+        if self.verdict_slots is not None:
+            return set(self.verdict_slots)
         return {slot for slot, role in self.roles.items()
                 if role == ROLE_SLAVE and self.rng.random() < chance}

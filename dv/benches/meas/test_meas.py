@@ -166,3 +166,49 @@ async def reset_mid_build(dut):
     finish(env)
     assert env.reset_seen == 1
     assert [build.epoch for build in env.builds][:2] == [400, 400 + PERIOD]
+
+
+def record_marks(value):
+    """VALID and SLIP of a record port value."""
+    word = (value >> (64 * 7)) & ((1 << 64) - 1)
+    return word & 1, (word >> 1) & 1
+
+
+@cocotb.test()
+async def meas_mark_rule(dut):
+    """Restarted and slipped slots beside clean ones in one epoch, then the same slots clean."""
+    roles = {0: ROLE_SINGLE, 1: ROLE_SINGLE, 8: ROLE_SINGLE, 9: ROLE_OFF}
+    for master in (2, 4, 6, 10, 12, 14):
+        roles[master], roles[master + 1] = ROLE_MASTER, ROLE_SLAVE
+    env = await started(dut, 60000, roles)
+    plan = env.plan
+    clean = {"valid": 1, "slip": 0, "state": 2}
+    plan.status_fixed = {slot: dict(clean) for slot in roles}
+
+    # Slot 1 and pair 2/3 restarted, slave 11 initialized alone, 7 and 8 slipped at their
+    # dumps, 13 and 15 flagged by the between-band check
+    plan.restarted = {1, 2, 3, 11}
+    plan.status_fixed[7]["slip"] = 1
+    plan.status_fixed[8]["slip"] = 1
+    plan.verdict_slots = {13, 15}
+    marks = {slot: (1, 0) for slot, role in roles.items() if role != ROLE_OFF}
+    marks.update({1: (0, 0), 2: (0, 0), 3: (0, 1), 11: (0, 1), 7: (1, 1), 8: (1, 1), 13: (1, 1),
+                  15: (1, 1)})
+
+    env.set_epochs(next_value=200, period=1500, enable=1)
+    await env.wait_for_builds(1, 25000)
+    plan.restarted = set()
+    plan.status_fixed = {slot: dict(clean) for slot in roles}
+    plan.verdict_slots = set()
+    await env.wait_for_builds(2, 30000)
+    finish(env)
+
+    first, second = env.builds[0], env.builds[1]
+    active = sorted(marks)
+    assert [slot for slot, _ in first.band] == [5, 7, 13, 15], f"band stream {first.band}"
+    assert [slot for slot, _ in second.band] == [3, 5, 7, 11, 13, 15], f"band stream {second.band}"
+    assert len(first.records) == len(active) == len(second.records)
+    seen = {slot: record_marks(value) for slot, value in zip(active, first.records)}
+    assert seen == marks, f"VALID and SLIP {seen}, expected {marks}"
+    seen = {slot: record_marks(value) for slot, value in zip(active, second.records)}
+    assert seen == {slot: (1, 0) for slot in active}, f"VALID and SLIP in the clean epoch {seen}"
