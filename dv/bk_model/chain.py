@@ -72,6 +72,7 @@ class ChainModel:
         self.epoch_plan = None
         self.records = []
         self.dumps_done = 0
+        self.reports_done = 0
         self.last_index = None
 
     # Tables, as software writes them
@@ -151,6 +152,11 @@ class ChainModel:
         while self.commits and self.commits[0][0] < cycle:
             _, commit = self.commits.pop(0)
             self.integ.commit(commit)
+        # bk_corr's channel-state parity reports set the slot's parity flag for its next job
+        reports = self.corr.state_errors
+        while self.reports_done < len(reports) and reports[self.reports_done].cycle < cycle:
+            self.integ.state_error(reports[self.reports_done].slot)
+            self.reports_done += 1
 
     def job(self, dump):
         fields_ = dump_fields(dump)

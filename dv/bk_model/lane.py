@@ -28,9 +28,11 @@ STEP_BLOCK = 32
 
 # Event arrival and error report cycles after the read cycle
 READ_TO_LATE_EVENT = 4
-READ_TO_CODE_EVENT = 7
+READ_TO_CODE_EVENT = 8
 READ_TO_CHECK_REPORT = 4
 READ_TO_DUMP_COMMIT_REPORT = 6
+# A visit that drops a bad restart entry sets the generation back with its flag update in S6
+READ_TO_SETBACK = 6
 
 ROLE_OFF = 0
 ROLE_SINGLE = 1
@@ -347,6 +349,8 @@ class Slot:
     uncertain: bool = False
     # Words the carrier has run on since the slot started, for the sum-of-increments check
     increments: list = field(default_factory=list)
+    # Read cycles of visits that dropped a bad restart entry of the running slot
+    dropped_restarts: list = field(default_factory=list)
     # Restarts applied so far, without the wrap of the generation, and the same count at each dump
     restart_number: int = 0
     dump_numbers: dict = field(default_factory=dict)
@@ -406,6 +410,8 @@ class Correlator:
         # before which every visit has run
         self.frame_reference = None
         self.horizon = None
+        # (write cycle, slot, pair) of every restart, for the notices to the job queue
+        self.restart_writes = []
 
     # Inputs, each with the cycle in which bk_corr took it
 
@@ -417,13 +423,14 @@ class Correlator:
             self.slots[slot + 1].shadow.write(written, replace(second))
         master.commit.write(written, Commit(pair=int(bool(pair))))
         if start:
-            self._write_restart(written, slot, apply_index, first.carr_freq, first.code_rate)
+            self._write_restart(written, slot, apply_index, first.carr_freq, first.code_rate, pair)
 
     def restart(self, cycle, slot, apply_index, carr_freq, code_rate):
         self._write_restart(cycle + 1, slot, apply_index, carr_freq, code_rate)
 
-    def _write_restart(self, written, slot, apply_index, carr_freq, code_rate):
+    def _write_restart(self, written, slot, apply_index, carr_freq, code_rate, pair=0):
         target = self.slots[slot]
+        self.restart_writes.append((written, slot, int(bool(pair))))
         target.restart_log.append((written, apply_index & INDEX_MASK))
         target.restart.write(written, Restart(slot, apply_index & INDEX_MASK, wrap32(carr_freq),
                                               code_rate & MASK32, written=written))
@@ -449,7 +456,23 @@ class Correlator:
             if previous is None or self._taken_between(slot, previous, written):
                 count += 1
             previous = (written, apply_index)
-        return count
+        return count - sum(1 for done in self.setbacks(number) if done < cycle)
+
+    def setbacks(self, number):
+        """End cycles of the slot's generation set-backs.
+
+        A visit read in cycle C that drops a bad restart entry of a running single or
+        master sets the current generation back to its state's at the end of C + 6,
+        unless a restart of the slot is written from C to C + 6. The dropped restart
+        had stepped the generation, so a set-back undoes exactly one step.
+        """
+        slot = self.slots[number]
+        done = []
+        for read_cycle in slot.dropped_restarts:
+            end = read_cycle + READ_TO_SETBACK
+            if not any(read_cycle <= written <= end for written, _ in slot.restart_log):
+                done.append(end)
+        return done
 
     def stepping_writes(self, number):
         """Write cycles of the slot's restarts that stepped its generation."""
@@ -502,6 +525,21 @@ class Correlator:
         if slot.restart.seen(read_cycle) is not None:
             slot.restart_taken.append(read_cycle)
         slot.restart.consume(read_cycle)
+
+    def restart_notices(self):
+        """(cycle, slot, pair, generation) of restart_written_valid pulses, one cycle after each write."""
+        notices = [(written + 1, slot, pair, self.generation_at(slot, written + 1))
+                   for written, slot, pair in self.restart_writes]
+        return sorted(notices)
+
+    def setback_notices(self):
+        """(cycle, lane, slot, generation) of setback_valid pulses, one cycle after each set-back."""
+        notices = []
+        for slot in self.slots:
+            for end in self.setbacks(slot.number):
+                notices.append((end + 1, slot.number // self.slots_per_lane, slot.number,
+                                self.generation_at(slot.number, end + 1)))
+        return sorted(notices)
 
     def update(self, cycle, update):
         """Loop update taken in `cycle`; returns False when the generation check drops it."""
@@ -679,6 +717,8 @@ class Correlator:
             if slot.config.role != ROLE_OFF:
                 slot.state.degraded = 1
                 slot.zeroed = False
+        if TABLE_RESTART in failed and slot.running and slot.config.role in (ROLE_SINGLE, ROLE_MASTER):
+            slot.dropped_restarts.append(read_cycle)
         self._state_error(slot, lane, read_cycle, index, min(failed), int(shadow_bad), SOURCE_CHECK)
 
     def _commit_config(self, slot, lane, read_cycle, source):

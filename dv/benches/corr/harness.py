@@ -217,6 +217,9 @@ class CorrBench:
         self.flips = []
         self.flips_done = []
         self.check_event_cycles = False
+        self.notices = []
+        self.setbacks = []
+        self.check_notices = False
         self.tables = TableBackdoor(dut)
 
     # Start-up and resets
@@ -285,6 +288,8 @@ class CorrBench:
         self.epochs.clear()
         self.dumps, self.snapshots, self.events, self.code_responses, self.code_accesses = [], [], [], [], []
         self.state_errors = []
+        self.notices = []
+        self.setbacks = []
         self.output_start = self.cycle
         await self.cycles(hold_cycles)
         if offer is not None:
@@ -513,6 +518,18 @@ class CorrBench:
                     self.snapshots.append(Observed(cycle, value))
         if event_ready and dut.event_valid.value == 1:
             self.events.append(Observed(cycle, PACKAGE["bk_event_t"].unpack(dut.event_out.value)))
+        if dut.restart_written_valid.value == 1:
+            self.notices.append((cycle, as_int(dut.restart_written_slot.value),
+                                 as_int(dut.restart_written_pair.value),
+                                 as_int(dut.restart_written_generation.value)))
+        if self.check_notices and dut.setback_valid.value != 0:
+            valid = as_int(dut.setback_valid.value)
+            slots = as_int(dut.setback_slot.value)
+            generations = as_int(dut.setback_generation.value)
+            for lane_number in range(LANES):
+                if valid >> lane_number & 1:
+                    self.setbacks.append((cycle, lane_number, slots >> (lane_number * 7) & 0x7F,
+                                          generations >> (lane_number * 4) & 0xF))
         if dut.code_rsp_valid.value == 1:
             self.code_responses.append(Observed(cycle, PACKAGE["bk_code_rsp_t"].unpack(dut.code_rsp.value)))
 
@@ -610,6 +627,8 @@ class CorrBench:
         if counter_reads is not None:
             self.check_counters(counter_reads)
         self.check_code_responses(end_cycle)
+        if self.check_notices:
+            self.check_notice_port(end_cycle)
         self.check_invariants()
 
     def expected_output(self, end_cycle):
@@ -682,6 +701,18 @@ class CorrBench:
             extra = [e for e in seen if e not in expected][:5]
             self.errors.append(f"state_error reports (cycle, lane, slot, table) differ: model only {missing}; "
                                f"design only {extra}")
+
+    def check_notice_port(self, end_cycle):
+        expected = [notice for notice in self.model.restart_notices() if self.output_start <= notice[0] <= end_cycle]
+        seen = [notice for notice in self.notices if notice[0] <= end_cycle]
+        if expected != seen:
+            self.errors.append(f"restart notices (cycle, slot, pair, generation) differ: design {seen[:6]}, "
+                               f"model {expected[:6]}")
+        expected = [notice for notice in self.model.setback_notices() if self.output_start <= notice[0] <= end_cycle]
+        seen = [notice for notice in self.setbacks if notice[0] <= end_cycle]
+        if expected != seen:
+            self.errors.append(f"set-back notices (cycle, lane, slot, generation) differ: design {seen[:6]}, "
+                               f"model {expected[:6]}")
 
     def check_counters(self, reads):
         """Compares the first counter read near which no visit was still able to move a counter."""

@@ -1728,3 +1728,111 @@ async def corr_commit_around_handoff(dut):
     dut._log.info(f"(kind, offset, restart taken, commit taken) from the restart's offer: "
                   f"{[(n, o, r - c, t - c) for n, _, o, c, r, t in trials]}")
     bench.report()
+
+
+async def restart_parity_run(dut, pair):
+    """A pending restart whose entry fails parity, then an update of the old generation and a new restart."""
+    bench = await start_bench(dut, 150000)
+    bench.check_notices = True
+    rng = bench.rng
+    now = bench.index_now()
+    start = now + 60
+    rate = stimulus.rate_for(127, 520)
+    first, second, third = epoch_samples(start, 127, rate, 3)
+    slot = 12 if pair else 9
+    config = gold_single(rng, lane.ROLE_MASTER if pair else lane.ROLE_SINGLE)
+    if pair:
+        bench.commit(slot, config, stimulus.random_slave(rng, config), pair=True, start=True, apply_index=start)
+    else:
+        bench.commit(slot, config, start=True, apply_index=start)
+    await bench.until_index(first + 20)
+    dump = dumps_of(bench, slot)[-1]
+    generation = dump["generation"]
+    bench.expect(dump["index"] == first, f"slot {slot} first dumped at {dump['index']}, not {first}")
+
+    # Restart parked well ahead; an update of the dump's generation now finds the slot one ahead
+    park = first + 2000
+    restart = bench.restart(slot, park, lane.wrap32(rng.randrange(-2**27, 2**27)), rate)
+    await bench.until_idle()
+    pending = await bench.read_status(slot)
+    stale = lane.Update(slot=slot, generation=generation, apply_index=first + 256,
+                        carr_freq=lane.wrap32(dump["carr_freq"] + 555), code_rate=dump["code_rate"])
+    discards = bench.read_counters()["discard"]
+    bench.update(stale)
+    await bench.until_idle()
+    await bench.cycles(4)
+    discarded = bench.read_counters()["discard"] - discards
+
+    # Flip the entry; the slot's next visit finds it
+    checked = bench.index_now() + 4
+    bench.flip(lane.TABLE_RESTART, slot, flip_cycle(bench, slot, checked))
+    await bench.until_index(checked + 2)
+    after = await bench.read_status(slot)
+    after_cycle = bench.cycle
+
+    # The old generation is current again, so the update of the degraded dump applies
+    await bench.until_index(second + 20)
+    degraded = dumps_of(bench, slot)[-1]
+    fresh = lane.Update(slot=slot, generation=degraded["generation"], apply_index=second + 256,
+                        carr_freq=lane.wrap32(degraded["carr_freq"] + 777), code_rate=degraded["code_rate"])
+    bench.update(fresh)
+    await bench.until_idle()
+
+    # A new restart steps the generation again and runs
+    await bench.until_index(third + 20)
+    again = third + 400
+    second_restart = bench.restart(slot, again, lane.wrap32(rng.randrange(-2**27, 2**27)), rate)
+    await bench.until_idle()
+    await bench.until_index(again + 1200)
+    await bench.finish()
+
+    step = (generation + 1) & lane.GEN_MASK
+    bench.expect(pending["generation"] == step and pending["restart_pending"] == 1,
+                 f"status after the restart write {pending}, generation {step} and a pending restart expected")
+    bench.expect(discarded == 1, f"{discarded} updates of generation {generation} discarded while the restart "
+                                 f"was pending, 1 expected")
+    bench.expect(after["generation"] == generation and after["restart_pending"] == 0,
+                 f"status after the parity error {after}, generation {generation} and no pending restart expected")
+    bench.expect(after == bench.model.status(slot, after_cycle), f"slot {slot} status {after}, model "
+                                                                  f"{bench.model.status(slot, after_cycle)}")
+    reported = [(entry[2], entry[3]) for entry in bench.state_errors]
+    bench.expect(reported == [(slot, lane.TABLE_RESTART)], f"state errors (slot, table) {reported}")
+    parity = [event for event in bench.seen_events if event[0] == lane.EV_STATE_PARITY]
+    bench.expect(parity == [(lane.EV_STATE_PARITY, slot, 0, checked)],
+                 f"STATE_PARITY events {parity}, one for slot {slot} at sample {checked} expected")
+    bench.expect(degraded["index"] == second and degraded["degraded"] == 1 and degraded["generation"] == generation,
+                 f"the dump after the error: sample {degraded['index']}, degraded {degraded['degraded']}, "
+                 f"generation {degraded['generation']}")
+    if pair:
+        bench.expect(degraded["slave_restarted"] == 0, "the dropped restart initialized the slave")
+    dumps = dumps_of(bench, slot)
+    bench.expect(all(d["carr_freq"] != restart.item.carr_freq for d in dumps), "the slot ran the failed restart")
+    applied = [d for d in dumps if d["index"] == third]
+    bench.expect(applied and applied[0]["carr_freq"] == fresh.carr_freq and applied[0]["degraded"] == 0,
+                 f"the dump at {third} does not run on the update of generation {generation}: {applied}")
+    late = [d for d in dumps if lane.index_diff(d["index"], again) >= 0]
+    bench.expect(late and all(d["generation"] == step for d in late)
+                 and late[0]["carr_freq"] == second_restart.item.carr_freq,
+                 f"dumps after the second restart: {[(d['index'], d['generation']) for d in late][:4]}")
+    steps = [(notice[1], notice[3]) for notice in bench.notices]
+    bench.expect(steps == [(slot, generation), (slot, step), (slot, step)],
+                 f"restart notices (slot, generation) {steps}: the start, the dropped restart and the new one")
+    lane_number = lane_of(slot)
+    checked_read = read_cycle(bench, slot, checked)
+    bench.expect(bench.setbacks == [(checked_read + 7, lane_number, slot, generation)],
+                 f"set-back notices (cycle, lane, slot, generation) {bench.setbacks}, one in cycle "
+                 f"{checked_read + 7} expected")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_restart_parity(dut):
+    """A single's pending restart entry fails parity: dropped, generation set back and announced, and the
+    updates of the old generation applied again."""
+    await restart_parity_run(dut, pair=False)
+
+
+@cocotb.test()
+async def corr_restart_parity_pair(dut):
+    """The same on a pair's master, whose slave is not initialized by the dropped restart."""
+    await restart_parity_run(dut, pair=True)

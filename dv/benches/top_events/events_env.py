@@ -44,24 +44,9 @@ def fixed_code_coefficients():
     return pull_in, track
 
 
-class ParityChainModel(chain.ChainModel):
-    """The chain model with the correlator's channel-state parity reports passed on to the integrity model."""
-
-    def __init__(self, *args, **kwargs):
-        super().__init__(*args, **kwargs)
-        self.reports_done = 0
-
-    def _config_copies(self, cycle):
-        super()._config_copies(cycle)
-        reports = self.corr.state_errors
-        while self.reports_done < len(reports) and reports[self.reports_done].cycle < cycle:
-            self.integ.state_error(reports[self.reports_done].slot)
-            self.reports_done += 1
-
-
 def build_parity_model(bench, log, firmware, flips=()):
     """The chain model loaded as build_model does, with the testbench's bit flips at their cycles."""
-    model = ParityChainModel(bench.slots_per_lane, bench.frame_cycles)
+    model = chain.ChainModel(bench.slots_per_lane, bench.frame_cycles)
     for entry, values in firmware.taps.items():
         model.set_tap(entry, *values)
     for (lane_number, address), word in firmware.code_words.items():
