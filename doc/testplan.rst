@@ -40,6 +40,20 @@ Unit benches
        from the next snapshot and in its first pair dump. Every dump and snapshot against the lane
        model.
      - ``corr``
+   * - ``corr_restart_parity``
+     - A running single gets a restart parked 2,000 samples ahead, and an update of its dump's
+       generation written after the restart is discarded. One bit of the pending restart entry is
+       then flipped through the RAM backdoor. The next visit reports table 4 and one
+       ``STATE_PARITY`` event with detail 0, drops the entry and sets the generation back, which
+       ``setback_valid`` announces 7 cycles after the visit's read and the status readback shows,
+       with no pending restart. The next dump is degraded and keeps the generation, the update of
+       that dump applies, and a later restart steps the generation again and runs. Dumps, events,
+       state errors, counters, restart and set-back notices against the lane model.
+     - ``corr``
+   * - ``corr_restart_parity_pair``
+     - The same on a pair's master through the restart port. The slave is not initialized and the
+       degraded pair dump carries no ``slave_restarted``.
+     - ``corr``
    * - ``meas_mark_rule``
      - The record rule for restarted and slipped slots. In one epoch a single and a pair are
        marked restarted, a slave is marked alone, a single and a slave have ``slip`` set in their
@@ -189,6 +203,21 @@ and compared with the model's, in order.
        against the models, and the path's events in order from the master leaving TRACK to the
        slave's return.
      - ``top_acq``
+   * - ``restart_parity_recovery``
+     - A tracked pair's master gets a software start with its apply sample 3,000 samples ahead. After
+       the master's next dump, which applies the commit, one bit of the pending restart entry is
+       flipped in the RAM model. The status readback then shows the generation of the master's
+       dumps, no pending restart and one parity error. The first dump after the flip is degraded,
+       no dump runs the dropped restart, the master goes LOST with reason 7 and its slave to
+       WAIT_MASTER with reason master lost, and the reacquisition hands off with no register
+       write. The pair returns to TRACK with the slave valid. Dumps, updates, records, job
+       records, restarts and events against the models, and the path's events in order.
+     - ``top_acq``
+   * - ``parity_update_entry``
+     - The same path for a stored loop update of the tracked master, flipped after the correlator
+       took it and before it falls due. The entry is dropped with table 3 and the pair recovers
+       through LOST and reacquisition, checked as above.
+     - ``top_acq``
    * - ``recovery_setting_satellite``
      - The tracked satellite sets. Its reacquisition fails and is asked again after
        ``REACQ_DELAY``, each reacquisition capture following a request of its own, and six software
@@ -277,6 +306,11 @@ Each acquisition and recovery rule is asserted at the top level by these tests:
    * - A master LOST while its slave has signal is reacquired and the pair returns to TRACK
        with no register write, events in order
      - ``recovery_master_lost``
+     -
+   * - A parity error on a tracked master's pending restart or stored loop update entry drops the
+       entry, keeps the generation of its dumps current, and the pair recovers through LOST and
+       reacquisition with no register write
+     - ``restart_parity_recovery``, ``parity_update_entry``
      -
    * - A failed reacquisition is retried after ``REACQ_DELAY`` while queued software jobs
        alternate with it

@@ -4,13 +4,13 @@ from dataclasses import dataclass, field, replace
 
 import cocotb
 import numpy as np
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from bk_model import acq, ingress, integ, lane, records
 from bk_model.signal import GOLD_PAIRS, gold_bits
-from chain_env import (ChainBench, Commit, LoopPlan, build_model, check_frames, coefficient_words, compare_dumps,
-                       compare_records, compare_updates, config_words, cycle_watchdog, model_frames, reg,
-                       run_model, short_code_thresholds, wrap_signed)
+from chain_env import (CORE_PS, ChainBench, Commit, LoopPlan, build_model, check_frames, coefficient_words,
+                       compare_dumps, compare_records, compare_updates, config_words, cycle_watchdog, model_frames,
+                       reg, run_model, short_code_thresholds, wrap_signed)
 
 SLOTS_PER_LANE = 4
 FRAME_CYCLES = 16
@@ -328,9 +328,20 @@ class AcqTop:
 
     # Chain model over the whole run
 
-    async def model_run(self, handoffs=None):
+    async def wait_cycle(self, cycle):
+        """Returns at the falling edge just before rising edge `cycle` (numbered as in the port log)."""
+        now = int(self.dut.cycle.value)
+        if cycle - now > 8:
+            await Timer((cycle - now - 4) * CORE_PS, unit="ps")
+        while int(self.dut.cycle.value) < cycle:
+            await FallingEdge(self.dut.clk)
+        if int(self.dut.cycle.value) != cycle:
+            raise AssertionError(f"asked for cycle {cycle}, already at {int(self.dut.cycle.value)}")
+
+    async def model_run(self, handoffs=None, flips=()):
         """Chain model with the commits and the handoff restarts the correlator took; dump, update
-        and record comparisons. `handoffs` are acq.Restart values the restarts must equal, in order."""
+        and record comparisons. `handoffs` are acq.Restart values the restarts must equal, in order,
+        and `flips` the (cycle, slot, table) of channel-state bits the test flipped."""
         tb = self.tb
         log = await tb.read_log()
         first, last = min(log.frames), max(log.frames)
@@ -351,6 +362,8 @@ class AcqTop:
         for item in log.restarts:
             model.restart(item["cycle"], item["slot"], item["apply_index"], wrap_signed(item["carr_freq"], 32),
                           item["code_rate"])
+        for cycle, slot, table in flips:
+            model.corr.flip(cycle, slot, table)
         run_model(tb, model, log, frames)
         errors += compare_dumps(log, model, last - 2)
         errors += compare_updates(log, model, last - 64 + 256)
@@ -504,6 +517,28 @@ async def load_secondary(top, entry, chips):
         await firmware.write("SEC_CHIPS", value, entry, word)
     await firmware.write("SEC_LENGTH", len(chips), entry)
     top.secondaries[entry] = [int(chip) for chip in chips]
+
+
+class RamArray:
+    """The word array g_flops.mem of a RAM wrapper's simulation model."""
+
+    def __init__(self, wrapper):
+        self.handle = wrapper.g_flops.mem
+
+    def flip(self, word, bit):
+        element = self.handle[word]
+        element.value = int(element.value) ^ (1 << bit)
+
+
+def table_ram(dut, table, slot):
+    """(array, word) of a slot's word in a channel-state table, at the paths the tracking document gives."""
+    lane_number, offset = divmod(slot, SLOTS_PER_LANE)
+    block = dut.dut.u_corr.g_lane[lane_number].u_lane.u_tables
+    if table == lane.TABLE_SHADOW:
+        return RamArray(block.u_shadow_odd if offset % 2 else block.u_shadow_even), offset // 2
+    names = {lane.TABLE_STATE: "u_state", lane.TABLE_CONFIG: "u_config", lane.TABLE_UPDATE: "u_update",
+             lane.TABLE_RESTART: "u_restart"}
+    return RamArray(getattr(block, names[table])), offset
 
 
 def index_of_cycle(log, cycle, frame_cycles=FRAME_CYCLES):

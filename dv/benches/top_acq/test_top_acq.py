@@ -1129,3 +1129,190 @@ async def acq_commit_at_decision(dut):
                f"(offset from D, handoff, cancelled) {outcomes}"] + [f"job {n}: {r}" for n, r in enumerate(found)]
     write_result(top.tb, "acq_commit_at_decision.txt", summary)
     assert not errors, report(errors + summary)
+
+
+PARITY_LINES = 76_000
+PARITY_TRACK_LIMIT = 30_000
+PARITY_RECOVER_LIMIT = 44_000
+RESTART_LEAD = 3_000
+
+
+async def wait_pair_valid(top, limit):
+    """Polls the pair's status once per code period; returns the sample where both read TRACK and VALID."""
+    firmware = top.tb.firmware
+    deadline = top.now() + limit
+    while top.now() < deadline:
+        if (await status_state(firmware, MASTER), await status_state(firmware, SLAVE)) == \
+                ((integ.CH_TRACK, 1), (integ.SL_TRACK, 1)):
+            return top.now()
+        await top.wait_samples(PERIOD)
+    return None
+
+
+async def flip_pending_restart(top, master, slave, errors):
+    """A software start of the tracking pair with its apply sample well ahead. Its commit applies at the
+    master's next dump, and the restart entry is flipped after that dump and before the apply sample."""
+    tb = top.tb
+    start_at = top.now() + RESTART_LEAD
+    await tb.firmware.commit(MASTER, master, slave, True, start_at)
+    log = await tb.read_log()
+    taken = log.commits[-1]["cycle"]
+    while True:
+        await top.wait_samples(64)
+        log = await tb.read_log()
+        if [dump for dump in log.dumps if dump["slot"] == MASTER and dump["cycle"] > taken]:
+            break
+    frame = top.now() + 8
+    if frame + 64 > start_at:
+        errors.append(f"the flip at sample {frame} comes too close to the restart's apply sample {start_at}")
+    return frame
+
+
+async def flip_stored_update(top, errors):
+    """The master's next loop update, flipped once u_corr has stored it and well before it falls due."""
+    tb = top.tb
+    since = int(top.dut.cycle.value)
+    for _ in range(64):
+        await top.wait_samples(32)
+        log = await tb.read_log()
+        stored = [update for update in log.updates if update["slot"] == MASTER and update["cycle"] > since]
+        if stored and lane.index_diff(stored[-1]["apply_index"], top.now()) > 40:
+            return top.now() + 8
+        if stored:
+            since = stored[-1]["cycle"]
+    errors.append("no loop update of the master was stored early enough to flip")
+    return top.now() + 8
+
+
+async def parity_recovery_run(dut, table, name):
+    """A tracked pair whose master's restart or update entry is flipped, until both are back in TRACK."""
+    top = AcqTop(dut, BENCH, PARITY_LINES + 10_000, name)
+    rng = top.rng
+    chips = memory_chips(rng)
+    sat = Satellite(chips, 1, start=int(rng.integers(0, PERIOD)), doppler_hz=1.0, amplitude=amplitude_for(CN0))
+    settings = acq_top.reacq_settings(bins=3, threshold=LONG_THRESHOLD, ratio=RATIO, coherent=16, noncoherent=1)
+    await top.start(make_streams(PARITY_LINES, [sat], rng), reacq=settings, reacq_delay=REACQ_DELAY)
+    firmware = top.tb.firmware
+    await firmware.load_memory_code(MASTER // 4, MEMORY_CODE, 1 - 2 * chips)
+    master, slave = pair_configs(1, lane.CODE_SRC_MEMORY, IF_HZ[1])
+    master, apply_index = await acq_top.start_pair_at_truth(top, sat, master, slave, MASTER)
+    valid_at = await wait_pair_valid(top, apply_index + PARITY_TRACK_LIMIT - top.now())
+    assert valid_at is not None, "the pair never reached TRACK with the slave valid, so the flip shows nothing"
+    errors = []
+
+    # The flip, in an idle cycle between the frame's last write-back and the next frame's first read
+    if table == lane.TABLE_RESTART:
+        frame = await flip_pending_restart(top, master, slave, errors)
+    else:
+        frame = await flip_stored_update(top, errors)
+    log = await top.tb.read_log()
+    generation = [dump for dump in log.dumps if dump["slot"] == MASTER][-1]["generation"]
+    cycle = log.frame_cycle(frame, FRAME_CYCLES) + 14
+    await top.wait_cycle(cycle)
+    array, word = table_ram(dut, table, MASTER)
+    array.flip(word, 0)
+    flips = [(cycle, MASTER, table)]
+    await top.wait_samples(4)
+    await firmware.write("SLOT_STATUS_INDEX", MASTER)
+    status_word = await firmware.read("SLOT_STATUS_STATE")
+    counted = await firmware.read("STATE_PARITY_COUNT")
+
+    back_at = await wait_pair_valid(top, PARITY_RECOVER_LIMIT)
+    if back_at is None:
+        errors.append(f"the pair was not back in TRACK with the slave valid {PARITY_RECOVER_LIMIT} samples after "
+                      f"the flip")
+    await top.wait_samples(2 * acq_top.EPOCH_PERIOD + 320)
+    after = (await status_state(firmware, MASTER), await status_state(firmware, SLAVE))
+    found = await top.acq_records()
+    events = await firmware.pop_events()
+    model, log, last, model_errors = await top.model_run(flips=flips)
+    errors += model_errors
+    job_errors, restarts, wanted_events = acq_top.check_jobs(top, found, model, {MASTER: (master, chips)},
+                                                             settings, [])
+    errors += job_errors
+    if top.restarts_seen != restarts:
+        errors.append(f"handoff restarts taken by u_corr {top.restarts_seen}, the model's {restarts}")
+    if acq_events(events) != [tuple(item) for item in wanted_events]:
+        errors.append(f"acquisition events {acq_events(events)}, the model's {wanted_events}")
+    if model.corr.unspecified:
+        errors.append(f"the run reached cases the specification leaves open: {model.corr.unspecified[:4]}")
+
+    # Status right after the flip: the dumps' generation, nothing pending, one parity error counted
+    if (status_word >> 8) & 0xF != generation or status_word >> 25 & 1 or counted != 1:
+        errors.append(f"after the flip SLOT_STATUS_STATE 0x{status_word:08x} (generation {(status_word >> 8) & 0xF}, "
+                      f"restart pending {status_word >> 25 & 1}) and STATE_PARITY_COUNT {counted}; generation "
+                      f"{generation}, none pending and 1 expected")
+    if after != ((integ.CH_TRACK, 1), (integ.SL_TRACK, 1)):
+        errors.append(f"at the end (state, valid) master {after[0]}, slave {after[1]}")
+
+    # Events: the correlator's parity event, then the tail's, against the model
+    parity_seen = [(item["kind"], item["slot"], item["detail"], item["index"]) for item in events
+                   if item["kind"] == lane.EV_STATE_PARITY]
+    parity_model = [item.key() for item in model.corr.events if item.kind == lane.EV_STATE_PARITY]
+    parity_model += [(item["kind"], item["slot"], item["detail"], item["index"]) for item in model.events
+                     if item["kind"] == integ.EV_STATE_PARITY]
+    if parity_seen != parity_model or len(parity_seen) != 1 or parity_seen[0][1:3] != (MASTER, 0):
+        errors.append(f"STATE_PARITY events {parity_seen}, the model's {parity_model}, one for slot {MASTER} "
+                      f"with detail 0 expected")
+    reported = [(item.slot, item.table) for item in model.corr.state_errors]
+    if reported != [(MASTER, table)]:
+        errors.append(f"the model's state errors (slot, table) {reported}")
+    kinds = (integ.EV_SLIP, integ.EV_STATE)
+    seen_tail = [key for key in tail_events(events, last) if key[0] in kinds]
+    model_tail = [key for key in tail_events(model.events, last) if key[0] in kinds]
+    if seen_tail != model_tail:
+        errors.append(f"tail events (seen, model): {seen_tail} {model_tail}")
+
+    # The specified path: LOST by parity, slave waits, reacquisition, both back
+    wanted = [(integ.EV_STATE, MASTER, integ.CH_LOST | integ.CH_TRACK << 4 | integ.REASON_PARITY << 8),
+              (integ.EV_STATE, SLAVE, integ.SL_WAIT_MASTER | integ.SL_TRACK << 4 | integ.REASON_MASTER_LOST << 8)]
+    handed = [record for record in found if record.reacq and record.handoff]
+    if handed:
+        number = handed[0].job_number
+        wanted += [(integ.EV_HANDOFF, MASTER, number), (integ.EV_ACQ_DONE, MASTER, number | 1 << 16),
+                   (integ.EV_STATE, MASTER, integ.CH_PULL_IN | integ.CH_LOST << 4 | integ.REASON_RESTART << 8),
+                   (integ.EV_STATE, MASTER, integ.CH_TRACK | integ.CH_PULL_IN << 4 | integ.REASON_LOCK << 8),
+                   (integ.EV_STATE, SLAVE, integ.SL_SEED | integ.SL_WAIT_MASTER << 4),
+                   (integ.EV_STATE, SLAVE, integ.SL_TRACK | integ.SL_SEED << 4 | integ.REASON_LOCK << 8)]
+    else:
+        errors.append(f"no reacquisition job handed off: {found}")
+    if not ordered(events, wanted):
+        errors.append(f"events out of the specified order; wanted in order {wanted}")
+
+    # Dumps of the master: none ran the dropped restart, the first after the flip is degraded
+    dumps = [dump for dump in log.dumps if dump["slot"] == MASTER]
+    flipped = [dump for dump in dumps if dump["cycle"] > cycle]
+    if not flipped or flipped[0]["degraded"] != 1 or flipped[0]["generation"] != generation:
+        errors.append(f"first master dump after the flip {flipped[:1]}, degraded with generation {generation} "
+                      f"expected")
+    handoff_generation = (generation + 1) & lane.GEN_MASK
+    stray = [dump["index"] for dump in dumps if dump["generation"] not in (generation, handoff_generation)
+             and dump["cycle"] > cycle]
+    if stray or not [dump for dump in flipped if dump["generation"] == handoff_generation]:
+        errors.append(f"master dumps after the flip carry generations "
+                      f"{sorted({dump['generation'] for dump in flipped})}, {generation} then {handoff_generation} "
+                      f"expected")
+
+    master_changes = state_changes(events, MASTER)
+    slave_changes = state_changes(events, SLAVE)
+    summary = [f"{name}: pair valid at {valid_at}, flip at sample {frame} (cycle {cycle}), "
+               f"back in TRACK with the slave valid by {back_at}",
+               f"master state changes (sample, old, new, reason) {master_changes}",
+               f"slave state changes {slave_changes}"] + [f"job record {record}" for record in found]
+    write_result(top.tb, f"{name}.txt", summary)
+    assert not errors, report(errors + summary)
+
+
+@cocotb.test()
+async def restart_parity_recovery(dut):
+    """A tracked master's pending start flipped: the entry is dropped and the generation set back, the
+    master goes LOST by parity, is reacquired with no register write, and the pair returns to TRACK.
+    Dumps, updates, records, jobs and events against the model."""
+    await parity_recovery_run(dut, lane.TABLE_RESTART, "restart_parity_recovery")
+
+
+@cocotb.test()
+async def parity_update_entry(dut):
+    """A tracked master's stored loop update flipped: the entry is dropped with STATE_PARITY table 3, and
+    the master recovers through LOST and reacquisition while its slave waits and seeds again."""
+    await parity_recovery_run(dut, lane.TABLE_UPDATE, "parity_update_entry")
