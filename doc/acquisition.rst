@@ -347,10 +347,12 @@ request for a slot whose bit is already set merges with it.
 bk_acqq keeps its own copy of every slot's generation, 4 bits a slot, cleared
 by reset as bk_corr's are. Each restart notice from bk_corr
 (``restart_written_valid``) writes ``restart_written_generation`` into the copy
-of ``restart_written_slot``. The present generation in a cycle is the notice's
-generation when a notice for the request's slot arrives in that cycle, and the
-copy otherwise, so it equals bk_corr's current generation of the slot in that
-cycle. bk_corr's generation counts every restart taken two cycles or more
+of ``restart_written_slot``, and each set-back notice writes
+``setback_generation`` into the copy of ``setback_slot`` of its lane. A
+restart notice and a set-back notice never name the same slot in one cycle.
+The present generation in a cycle is the notice's generation when a notice
+for the request's slot arrives in that cycle, and the copy otherwise, so it
+equals bk_corr's current generation of the slot in that cycle. bk_corr's generation counts every restart taken two cycles or more
 before, and a restart notice that arrives after the request clears the bit
 again, so every restart taken after bk_integ's read either drops the request
 or clears it. For example, with bk_integ's read in cycle 96 of a request taken
@@ -502,6 +504,14 @@ request was taken, and a later merged request queues it again. A commit with
 the push or request does not cancel. A cancelled job still runs and reports.
 A restart notice for a slot also clears the slot's request bit (the slot was
 restarted, so it is no longer waiting for reacquisition).
+
+A third notice, the set-back (``setback_valid``, one per lane of bk_corr),
+says that bk_corr dropped a bad restart entry of a running slot and set its
+generation back to the one its dumps carry (tracking specification, Parity).
+It moves bk_acqq's copy of the generation and does nothing else. It cancels no
+handoff and clears no request, because nothing was written to the slot. A
+software job pushed while the dropped restart was pending therefore still
+hands off.
 
 The decision takes one cycle D, the cycle after the handoff words are ready.
 In D bk_acqq raises ``restart_hold`` and looks at its cancel bit and at the
@@ -733,6 +743,10 @@ Port                              Dir  Width or type    Meaning
 ``restart_written_slot``          in   7                its slot
 ``restart_written_pair``          in   1                it came from a pair commit
 ``restart_written_generation``    in   4                the slot's generation after it
+``setback_valid``                 in   ``LANES``        from bk_corr, a lane set a generation back last
+                                                        cycle
+``setback_slot``                  in   ``LANES`` x 7    its slot
+``setback_generation``            in   ``LANES`` x 4    the generation it was set back to
 ``restart_valid``                 out  1                handoff, valid/ready
 ``restart_ready``                 in   1
 ``restart``                       out  ``restart_t``    slot, apply index, carrier and code words

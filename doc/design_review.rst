@@ -282,11 +282,19 @@ runs of the first boundary row are the release steps of ``doc/timing.rst``.
        tail never asks for reacquisition because the generations differ. The
        slot stays LOST until software restarts it.
      - medium
-     - Not fixed. The proposed fix sets the generation back to the state's
-       when the lane drops a bad restart entry and sends a restart notice,
-       so bk_acqq's copy follows. Listed in the README's known issues.
-     - None yet. The restart table's parity is flipped in the bk_corr bench
-       only, on entries that are not pending.
+     - When a running single or master drops a bad pending restart entry,
+       the lane hands back its state's generation with the flag update in
+       S6, and bk_corr sets the slot's generation back to it unless a new
+       restart of the slot was written since the visit's read cycle. A
+       set-back notice of its own moves bk_acqq's copy of the generation
+       without cancelling a handoff or clearing a request. The slot then
+       goes LOST with reason 7 at its next job and asks for reacquisition
+       with a generation that matches, or, if already LOST, asks again after
+       ``REACQ_DELAY``. A dropped first start of an idle slot is reported by
+       its parity event only and needs software.
+     - bk_corr bench, ``corr_restart_parity`` (single) and
+       ``corr_restart_parity_pair``. Top-level ``restart_parity_recovery``
+       (``top_events``).
    * - The architecture gave the test build's chain latency limit as about
        700 cycles, from 1,024 cycles for 256 samples. The test build's frame
        is 16 cycles, so 256 samples are 4,096 cycles. The figure was only

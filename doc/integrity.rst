@@ -968,6 +968,39 @@ reacquisition, and a slave re-seeds (see the tables above). A restart in that
 job wins and clears the flag. If bk_corr turned the slot OFF, no job comes and
 the readback shows OFF.
 
+A bad pending restart entry (table 4) takes the same path. bk_corr drops the
+entry and sets the slot's current generation back to the one its dumps carry
+(tracking specification, Parity), so the tail's compare passes again and the
+slot does not look restarted. With g that generation, a master or single
+that was not LOST goes as follows:
+
+* Its next job, the job of the first dump made at or after the visit that
+  found the error, carries g and ``degraded``. The job goes LOST with reason
+  7 and offers a request with generation g, which bk_acqq takes, because its
+  copy of the generation was set back too. The reacquisition job runs and
+  hands off, and the slot's first job of the handoff's generation goes to
+  PULL_IN.
+* If that job is a restart job anyway (its dump has ``restarted`` set,
+  because an earlier restart applied after the slot's last dump), the restart
+  wins, the slot goes to PULL_IN with reason 2 and the flag is cleared. Its
+  later loop updates carry g and are accepted, so the slot pulls in without
+  reacquisition.
+
+A slot that was already LOST, whose dropped entry was its reacquisition
+handoff, stays LOST, and the parity flag changes nothing. The tail makes no
+request while the dropped restart is pending, but from the set-back on it asks
+again at the first job with ``(dump.index - reacq_index) mod 2**48 >=
+reacq_delay``, and that request carries g and is taken. The records of the
+slot carry ``VALID`` 0 while it is LOST, as always. The status readback shows
+generation g and ``restart_pending`` 0 from the set-back on. The pair's slave
+goes to WAIT_MASTER with reason 6 when its master leaves TRACK, and seeds
+again once the master is back in TRACK.
+
+A dropped start of an idle single or master is not set back, and nothing in
+the chain can recover it, because the slot makes no dumps. It stays idle, and
+the ``STATE_PARITY`` event of bk_corr is the sign that software must start it
+again.
+
 The chain's own tables are checked too. A status entry that fails its parity
 check is treated as never written, which restarts that part. A lock row that
 fails is reset, and the part goes on in its state with the reset row. A loop
@@ -1140,6 +1173,8 @@ Tail, writer and host readback on bk_corr's status     tail first, then the writ
 port                                                   waits
 Restart of a slot and the tail's request for it        a request carrying a generation other than the
                                                        slot's is dropped, a later restart clears it
+Generation set-back and the tail's request             a request read after the set-back carries the
+                                                       set-back generation and is taken
 Two event sources in one cycle                         lower type first, the other waits in its skid entry
 Event pop and a new event in one cycle                 both happen
 Taken event and a full queue with a pop in one cycle   dropped and counted

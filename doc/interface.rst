@@ -947,6 +947,35 @@ from the parity-checked shadow, and then the slot takes its recovery path
 also fails its parity check, the slot is turned OFF and a ``STATE_PARITY``
 event with detail bit 0 set is queued.
 
+A parity error on a slot's pending restart entry drops the restart, which
+then never applies. If the slot is running as a single or master, its
+generation is set back to the one its dumps carry, so the slot recovers
+without software. The outcome, seen from software, is:
+
+=========================  ===============================================================
+Item                       Outcome
+=========================  ===============================================================
+events                     ``STATE_PARITY`` (detail 0) with the sample of the visit that
+                           found the error. At the slot's next job a ``STATE`` event to
+                           LOST with reason 7, or to PULL_IN with reason 2 if that job is
+                           a restart job, and none if the slot was already LOST. Then the
+                           reacquisition job's ``HANDOFF``.
+``GENERATION``             back to the generation before the dropped restart, which the
+                           dumps never left, from the cycle after the visit's flag update
+``RESTART_PENDING``        0 from the same cycle
+``STATE``                  LOST until the first job of the handoff's generation, then
+                           PULL_IN
+records                    ``VALID`` 0 while LOST, with the state and generation above
+loop updates               those of the unchanged generation are applied again
+``STATE_PARITY_COUNT``     one more
+=========================  ===============================================================
+
+The first dump after the error also carries the degraded mark to the
+integrity manager, which freezes the loop for that dump. A slot that is not
+running (an idle slot whose first start was dropped, or a slave) keeps the
+stepped generation and stays idle until software starts it again. The exact
+cycles are in the tracking specification, Parity.
+
 DMA rings
 ---------
 
@@ -1254,6 +1283,7 @@ Request whose slot's generation moved after it was read    the request is droppe
 Commit around the queue's handoff decision                 cancelled if written up to the decision, otherwise
                                                            written after the handoff's restart (see below)
 Restart to a slot whose generation stepped in this block   waits until the 32-sample block ends
+Restart written while a visit drops the slot's bad entry   the new restart stands and nothing is set back
 Host code RAM write and the acquisition code copy          order free (old or new word)
 Between-band slip and a job of that slave in the chain     a pending flag is set, folded in by the next job
 Host code RAM access and a lane read in one cycle          lane first, the host waits at most 4 frames

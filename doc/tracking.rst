@@ -45,6 +45,9 @@ Port                            Dir  Width or type                  Meaning     
 ``restart_written_slot``        out  7                              its slot
 ``restart_written_pair``        out  1                              it came from a pair commit with ``start``
 ``restart_written_generation``  out  4                              the slot's generation after the write
+``setback_valid``               out  ``LANES``                      a lane set a generation back last cycle         pulse, no ready
+``setback_slot``                out  ``LANES`` x 7                  its slot
+``setback_generation``          out  ``LANES`` x 4                  the generation it was set back to
 ``update_valid``                in   1                              loop update offered                             valid/ready
 ``update_ready``                out  1                              update taken
 ``update``                      in   ``update_t``                   loop update
@@ -112,7 +115,11 @@ A restart taken in cycle T (a commit with ``start`` or a handoff) is written in
 T + 1 and appears on ``restart_written_valid`` in T + 2, together with the
 generation that the slot's current generation shows from T + 2 on, which is
 the bumped value or, for a restart that replaced a pending one, the unchanged
-value.
+value. A lane that drops a bad restart entry can set the slot's generation
+back (see Parity). A set-back made at the end of cycle X appears on that
+lane's ``setback_valid`` in X + 1 with the slot and the generation, which the
+slot's current generation shows from X + 1 on. It is a notice of its own,
+because no restart was written.
 ``code_req_ready`` is described under Code RAM access.
 
 The unit expects what the host interface guarantees: commits that pass the
@@ -755,6 +762,65 @@ S3 and in S6 for a commit applied at a dump. When two visits of one lane report
 in the same cycle, the error port shows the S4 one and the other appears only
 as its event.
 
+Dropped restarts
+~~~~~~~~~~~~~~~~
+
+A restart entry is checked in every visit that sees its restart flag, due or
+not, so a bad entry is dropped at the first visit after the bad word was
+written or its bit flipped, long before its apply sample in most cases. The
+restart never applies. The slot state keeps its generation g, so the slot's
+dumps carry g, while the current generation was stepped to g + 1 when the
+restart was written. Left like that, every loop update of the slot would be
+discarded and the integrity manager would never ask for reacquisition. The
+visit therefore hands the generation of its state back with its flag update
+in S6, and the slot's current generation is set back to it, when both of
+these hold:
+
+* the slot runs as a single or master in the visit, after the parity reload
+* no restart of the slot is written in any cycle from the visit's read cycle
+  to its S6. If one is, the new entry stands, the restart flag stays set and
+  nothing is set back.
+
+With C the read cycle of the visit, the set-back is made at the end of cycle
+C + 6, together with the clear of the restart flag.
+
+=====================================================  ====================================
+Effect of the set-back                                 From
+=====================================================  ====================================
+current generation is g                                cycle C + 7
+loop update of g stored instead of discarded           taken in C + 6 or later
+stored update of g applies when due                    every visit read after C + 6
+``setback_valid`` of the lane, with the slot and g     cycle C + 7
+``status_generation`` shows g                          ``status_slot`` given in C + 7
+=====================================================  ====================================
+
+A set-back is not a step. It leaves the slot's stepped bit as it is, so a
+restart offered in the block of the dropped one still waits for the block to
+end, and the next restart written steps the generation to g + 1 again. No
+dump ever carried the dropped g + 1, so no update of it exists, and the margin
+of the step limit (see Restarts) is unchanged. If the state word failed its
+check in the same visit, the generation handed back is the one read from it,
+which is also the one the slot's dumps carry.
+
+A slot that does not run as a single or master in the visit keeps the stepped
+generation. This is an idle single or master whose start was dropped, a slot
+that is a slave, or one that the reload turned OFF. Such a slot makes no dumps
+of its own, so nothing is filtered by its generation. It stays as it is, with
+``status_restart_pending`` 0, until software writes another restart, because
+no job of its own can ask for reacquisition.
+
+Apart from the set-back, the visit handles the error like any other: table 4
+on ``state_error_valid`` in C + 4, a ``STATE_PARITY`` event with detail 0, the
+reload from the shadow and ``degraded`` in the state, so the first dump made
+in visit C or later is marked. The pair's slave is not initialized and the
+``restarted`` mark is not set, as no restart applied. For example, master 10
+tracks at generation 5 and a host start is written at sample 40,000 with apply
+index 41,200, stepping the generation to 6. A flipped bit of the entry is
+found at the visit of sample 40,001. That visit drops the entry, reports it,
+and sets the generation back to 5. The pair runs on with its NCOs, its next
+dump carries generation 5 and ``degraded``, and the loop updates of generation
+5 that come after the set-back are stored and applied as usual.
+
 Code RAM access
 ---------------
 
@@ -764,7 +830,8 @@ with index 0 to 13. A bad parity on that read queues a ``CODE_PARITY`` event
 (the reading slot, detail ``{lane, word}`` in bits 12:0), increments
 ``code_parity_count`` and sets ``degraded``. The chip is used as read.
 The flag is set in S7 of the same visit, so a dump made in that visit is
-marked. An epoch visit always reads, because it fetches the chip after chip 0,
+marked. The event is registered once more in S8 before it leaves the lane, so
+it arrives one cycle after the flag (see Events). An epoch visit always reads, because it fetches the chip after chip 0,
 and its error marks the dump that ends the integration. A restart clears
 ``degraded`` before its own read of word 0, so an error on that read marks the
 first integration after the restart.
@@ -859,7 +926,7 @@ DUMP_OVERRUN                          the push cycle (see Frames and visits)
 LATE_UPDATE                           C + 4
 STATE_PARITY from the checks in S3    C + 4
 STATE_PARITY from a commit at a dump  C + 6
-CODE_PARITY                           C + 7
+CODE_PARITY                           C + 8
 ====================================  ===============================================
 
 The event is held from the next cycle, which is also the first cycle in which
