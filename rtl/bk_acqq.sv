@@ -19,7 +19,8 @@ module bk_acqq
     parameter type reacq_t = bk_reacq_t,
     parameter type event_t = bk_event_t,
     parameter type record_t = bk_record_t,
-    localparam int unsigned SLOTS = CFG.lanes * CFG.slots_per_lane
+    localparam int unsigned LANES = CFG.lanes,
+    localparam int unsigned SLOTS = LANES * CFG.slots_per_lane
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -48,6 +49,10 @@ module bk_acqq
     input logic [SLOT_W-1:0] restart_written_slot,
     input logic              restart_written_pair,
     input logic [ GEN_W-1:0] restart_written_generation,
+
+    input logic [LANES-1:0]             setback_valid,
+    input logic [LANES-1:0][SLOT_W-1:0] setback_slot,
+    input logic [LANES-1:0][ GEN_W-1:0] setback_generation,
 
     output logic     restart_valid,
     input  logic     restart_ready,
@@ -184,6 +189,9 @@ module bk_acqq
       .restart_slot      (restart_written_slot),
       .restart_pair      (restart_written_pair),
       .restart_generation(restart_written_generation),
+      .setback_seen      (setback_valid),
+      .setback_slot      (setback_slot),
+      .setback_generation(setback_generation),
       .pending           (request_pending),
       .pending_slot      (request_slot),
       .take              (request_take),

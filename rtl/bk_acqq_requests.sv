@@ -5,14 +5,16 @@
 // correlator. The next slot is the first pending one after the last served, found from registered
 // bits one cycle later, so the queue checks the bit again in the cycle it takes the slot. A request
 // whose generation is no longer the slot's is dropped, because a restart written after the
-// integrity tail read the generation has already answered the loss.
+// integrity tail read the generation has already answered the loss. A generation set back by the
+// correlator moves the copy and nothing else.
 module bk_acqq_requests
   import bk_pkg::*;
 #(
     parameter bk_cfg_t CFG = BK_CFG_PRODUCT,
     parameter type commit_t = bk_commit_t,
     parameter type reacq_t = bk_reacq_t,
-    localparam int unsigned SLOTS = CFG.lanes * CFG.slots_per_lane,
+    localparam int unsigned LANES = CFG.lanes,
+    localparam int unsigned SLOTS = LANES * CFG.slots_per_lane,
     localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS)
 ) (
     input logic clk,
@@ -23,15 +25,18 @@ module bk_acqq_requests
     input  reacq_t             reacq,
     input  logic   [SLOTS-1:0] lost_map,
 
-    input logic                 commit_taken,
+    input logic                             commit_taken,
     // Only the slot fields and the first config's code and stream settings are kept
     /* verilator lint_off UNUSEDSIGNAL */
-    input commit_t              commit,
+    input commit_t                          commit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                 restart_seen,
-    input logic    [SLOT_W-1:0] restart_slot,
-    input logic                 restart_pair,
-    input logic    [ GEN_W-1:0] restart_generation,
+    input logic                             restart_seen,
+    input logic    [SLOT_W-1:0]             restart_slot,
+    input logic                             restart_pair,
+    input logic    [ GEN_W-1:0]             restart_generation,
+    input logic    [ LANES-1:0]             setback_seen,
+    input logic    [ LANES-1:0][SLOT_W-1:0] setback_slot,
+    input logic    [ LANES-1:0][ GEN_W-1:0] setback_generation,
 
     output logic              pending,
     output logic [SLOT_W-1:0] pending_slot,
@@ -91,8 +96,17 @@ module bk_acqq_requests
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       generation <= '0;
-    end else if (restart_seen && 32'(restart_slot) < SLOTS) begin
-      generation[restart_slot[SLOT_INDEX_W-1:0]] <= restart_generation;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        for (int l = 0; l < LANES; l++) begin
+          if (setback_seen[l] && 32'(setback_slot[l]) == s) begin
+            generation[s] <= setback_generation[l];
+          end
+        end
+        if (restart_seen && 32'(restart_slot) == s) begin
+          generation[s] <= restart_generation;
+        end
+      end
     end
   end
 
@@ -101,6 +115,11 @@ module bk_acqq_requests
     for (int s = 0; s < SLOTS; s++) begin
       if (32'(reacq.slot) == s) begin
         present_generation = generation[s];
+      end
+    end
+    for (int l = 0; l < LANES; l++) begin
+      if (setback_seen[l] && setback_slot[l] == reacq.slot) begin
+        present_generation = setback_generation[l];
       end
     end
     if (restart_seen && restart_slot == reacq.slot) begin
@@ -314,6 +333,15 @@ module bk_acqq_requests
   endproperty
   a_restart_slot :
   assert property (p_restart_slot);
+
+  for (genvar l = 0; l < LANES; l++) begin : g_setback
+    property p_setback_slot;
+      @(posedge clk) disable iff (!rst_n) setback_seen[l] |-> 32'(setback_slot[l]) < SLOTS &&
+          !(restart_seen && restart_slot == setback_slot[l]);
+    endproperty
+    a_setback_slot :
+    assert property (p_setback_slot);
+  end
 
   property p_reacq_held;
     @(posedge clk) disable iff (!rst_n) reacq_valid && !reacq_ready |=> reacq_valid && $stable(

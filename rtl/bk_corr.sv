@@ -77,6 +77,9 @@ module bk_corr
     output logic         [         SLOT_W-1:0]             restart_written_slot,
     output logic                                           restart_written_pair,
     output logic         [          GEN_W-1:0]             restart_written_generation,
+    output logic         [          LANES-1:0]             setback_valid,
+    output logic         [          LANES-1:0][SLOT_W-1:0] setback_slot,
+    output logic         [          LANES-1:0][ GEN_W-1:0] setback_generation,
     // Counters
     output logic         [        COUNT_W-1:0]             overrun_count,
     output logic         [        COUNT_W-1:0]             late_count,
@@ -115,6 +118,7 @@ module bk_corr
   entry_write_t [LANES-1:0] entry_write;
   logic write_discard;
   logic block_end;
+  setback_t [LANES-1:0] setback;
 
   // Last cycle of a block of samples, for the generation step limit
   assign block_end = 32'(frame_cycle) == CFG.frame_cycles - 1 &&
@@ -154,8 +158,17 @@ module bk_corr
       .restart_written_valid     (restart_written_valid),
       .restart_written_slot      (restart_written_slot),
       .restart_written_pair      (restart_written_pair),
-      .restart_written_generation(restart_written_generation)
+      .restart_written_generation(restart_written_generation),
+      .setback                   (setback)
   );
+
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      setback_valid[l] = setback[l].valid;
+      setback_slot[l] = setback[l].slot;
+      setback_generation[l] = setback[l].generation;
+    end
+  end
 
   // Code unit
   logic [LANES-1:0] code_read;

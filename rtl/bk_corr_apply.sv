@@ -249,6 +249,10 @@ module bk_corr_apply
     if (!visit.run_code && !visit.run_slave && !visit.hold) begin
       st = '0;
     end
+
+    // A bad restart entry of a running slot never applies, so the slot's current generation, which
+    // the write stepped, goes back to the one in the state that its dumps carry
+    visit.set_back = checked.flags.restart_pending && checked.restart_bad && visit.run_code;
     if (any_bad && (visit.run_code || visit.run_slave)) begin
       st.degraded = 1'b1;
     end
@@ -278,6 +282,8 @@ module bk_corr_apply
       assert (!visit.run_slave || master_running);
       assert (!visit.fill || visit.run_code);
       assert (!visit.update_applied || visit.run_code);
+      assert (!visit.set_back || checked.state_bad ||
+              st.generation + 1'b1 == checked.flags.generation);
     end
   end
 `endif

@@ -47,7 +47,8 @@ module bk_corr_config
     output logic                             restart_written_valid,
     output logic         [       SLOT_W-1:0] restart_written_slot,
     output logic                             restart_written_pair,
-    output logic         [        GEN_W-1:0] restart_written_generation
+    output logic         [        GEN_W-1:0] restart_written_generation,
+    output setback_t     [        LANES-1:0] setback
 );
 
   localparam int unsigned STALE_STAGES = 7;
@@ -373,6 +374,30 @@ module bk_corr_config
     end
   end
 
+  // Generation set-backs
+  // A lane that dropped a bad restart entry hands back the generation its dumps carry. A restart
+  // written since the visit's read cycle stands, and then nothing is set back.
+  logic [LANES-1:0] set_back;
+
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      set_back[l] = flag_update[l].valid && flag_update[l].set_back && !stale_restart[l][LAST] &&
+          !hit_restart[l][LAST];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setback <= '0;
+    end else begin
+      for (int unsigned l = 0; l < LANES; l++) begin
+        setback[l].valid <= set_back[l];
+        setback[l].slot <= SLOT_W'(l * SLOTS_PER_LANE + 32'(flag_update[l].offset));
+        setback[l].generation <= flag_update[l].generation;
+      end
+    end
+  end
+
   // Flag registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -400,6 +425,9 @@ module bk_corr_config
             end
             if (flag_update[l].record_update && !stale_update[l][LAST] && !hit_update[l][LAST]) begin
               record_seq[l*SLOTS_PER_LANE+o] <= entry_seq[l*SLOTS_PER_LANE+o];
+            end
+            if (set_back[l]) begin
+              generation[l*SLOTS_PER_LANE+o] <= flag_update[l].generation;
             end
           end
         end
@@ -513,6 +541,16 @@ module bk_corr_config
   endproperty
   a_update_generation_fresh :
   assert property (p_update_generation_fresh);
+
+  // A set-back clears the restart flag of the same visit, and no restart write meets it
+  for (genvar l = 0; l < LANES; l++) begin : g_set_back
+    property p_set_back_clears;
+      @(posedge clk) disable iff (!rst_n) set_back[l] |-> flag_update[l].clear_restart &&
+          !(restart_write && restart_lane == LANE_W'(l) && restart_offset == flag_update[l].offset);
+    endproperty
+    a_set_back_clears :
+    assert property (p_set_back_clears);
+  end
 
   // Lane requests come from the visit whose read cycle was six cycles ago
   for (genvar l = 0; l < LANES; l++) begin : g_check

@@ -107,6 +107,8 @@ module bk_corr_end
   assign flag_update.record_update = r6.record_update;
   assign flag_update.role = end_role6;
   assign flag_update.run = end_run6;
+  assign flag_update.set_back = r6.set_back;
+  assign flag_update.generation = r6.st.generation;
 
   assign config_we = r6.valid;
   assign config_waddr = ADDR_W'(r6.offset);

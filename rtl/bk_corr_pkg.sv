@@ -97,7 +97,16 @@ package bk_corr_pkg;
     logic record_update;
     bk_role_e role;
     logic run;
+    logic set_back;
+    logic [GEN_W-1:0] generation;
   } flag_update_t;
+
+  // A generation set back by one lane, as announced
+  typedef struct packed {
+    logic valid;
+    logic [SLOT_W-1:0] slot;
+    logic [GEN_W-1:0] generation;
+  } setback_t;
 
   // Entry writes from the ingress side into one lane
   typedef struct packed {
@@ -174,6 +183,7 @@ package bk_corr_pkg;
     bk_slot_cfg_t pair_shadow;
     logic clear_pending;
     logic clear_restart;
+    logic set_back;
     logic record_update;
   } visit_t;
 

@@ -381,6 +381,9 @@ module bk_top
   logic [SLOT_W-1:0] restart_written_slot;
   logic restart_written_pair;
   logic [GEN_W-1:0] restart_written_generation;
+  logic [CFG.lanes-1:0] setback_valid;
+  logic [CFG.lanes-1:0][SLOT_W-1:0] setback_slot;
+  logic [CFG.lanes-1:0][GEN_W-1:0] setback_generation;
   logic epoch_arm;
   logic [SAMPLE_INDEX_W-1:0] epoch_index;
   logic [SLOT_W-1:0] corr_status_slot;
@@ -468,6 +471,9 @@ module bk_top
       .restart_written_slot      (restart_written_slot),
       .restart_written_pair      (restart_written_pair),
       .restart_written_generation(restart_written_generation),
+      .setback_valid             (setback_valid),
+      .setback_slot              (setback_slot),
+      .setback_generation        (setback_generation),
       .overrun_count             (overrun_count),
       .late_count                (late_count),
       .discard_count             (discard_count),
@@ -971,6 +977,9 @@ module bk_top
       .restart_written_slot      (restart_written_slot),
       .restart_written_pair      (restart_written_pair),
       .restart_written_generation(restart_written_generation),
+      .setback_valid             (setback_valid),
+      .setback_slot              (setback_slot),
+      .setback_generation        (setback_generation),
       .restart_valid             (restart_valid),
       .restart_ready             (restart_ready),
       .restart                   (restart),

@@ -89,6 +89,7 @@ module bk_corr_entries_formal
   logic [SLOT_W-1:0] restart_written_slot;
   logic restart_written_pair;
   logic [GEN_W-1:0] restart_written_generation;
+  setback_t [0:0] setback;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bk_corr_config #(
@@ -122,7 +123,8 @@ module bk_corr_entries_formal
       .restart_written_valid     (restart_written_valid),
       .restart_written_slot      (restart_written_slot),
       .restart_written_pair      (restart_written_pair),
-      .restart_written_generation(restart_written_generation)
+      .restart_written_generation(restart_written_generation),
+      .setback                   (setback)
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
