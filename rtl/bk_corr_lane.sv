@@ -504,10 +504,21 @@ module bk_corr_lane
     end
   end
 
-  assign code_error = r7.valid && r7.run_code && code_bad;
-  assign code_error_slot = global_slot(r7.offset);
-  assign code_error_word = code_word;
-  assign code_error_index = r7.index;
+  // The code parity event leaves from a register, one cycle behind the degraded flag, so the RAM's
+  // parity flag from the code unit does not run straight through the lane to the event sources
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_error <= 1'b0;
+    end else begin
+      code_error <= r7.valid && r7.run_code && code_bad;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    code_error_slot  <= global_slot(r7.offset);
+    code_error_word  <= code_word;
+    code_error_index <= r7.index;
+  end
 
   dump_info_t r8_dump;
   end_info_t r8_end;
