@@ -950,7 +950,8 @@ Status read port
 
 ``status_slot`` selects a slot. In the next cycle ``status_role`` shows its
 active role, ``status_generation`` its current generation (bumped by every
-restart written, so it can be ahead of the generation in its dumps), and the
+restart written, so it can be ahead of the generation in its dumps, and set
+back when a lane drops a bad restart entry, see Parity), and the
 two pending flags. The generation shown in cycle T + 1 is the one the slot
 had in cycle T, so it counts every restart taken up to cycle T - 2.
 
