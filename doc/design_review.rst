@@ -294,7 +294,7 @@ runs of the first boundary row are the release steps of ``doc/timing.rst``.
        its parity event only and needs software.
      - bk_corr bench, ``corr_restart_parity`` (single) and
        ``corr_restart_parity_pair``. Top-level ``restart_parity_recovery``
-       (``top_events``).
+       (``top_acq``), and ``parity_update_entry`` for the update table.
    * - The architecture gave the test build's chain latency limit as about
        700 cycles, from 1,024 cycles for 256 samples. The test build's frame
        is 16 cycles, so 256 samples are 4,096 cycles. The figure was only

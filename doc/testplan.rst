@@ -890,8 +890,9 @@ The required corner cases and invariants are covered at the top as follows.
        ``restart_at_visit`` (across restarts), ``mixed_modes`` and ``fifo_gap_all_slots`` (both),
        ``parity_code_ram``, ``parity_state_reload``, ``event_order_sources``
    * - Parity error of a code or state RAM word flipped by the testbench
-     - ``parity_code_ram`` (code RAM), ``parity_state_reload`` (active and shadow config tables; the
-       state, update and restart tables are flipped only in the bk_corr bench)
+     - ``parity_code_ram`` (code RAM), ``parity_state_reload`` (active and shadow config tables),
+       ``restart_parity_recovery`` and ``parity_update_entry`` in ``top_acq`` (restart and update
+       tables; the state table is flipped only in the bk_corr bench)
    * - Event queue read through the registers, order across sources
      - every test here reads its events through the event words, ``event_order_sources`` for the
        order, ``event_pop_meets_push`` for a pop meeting a new event

@@ -1754,7 +1754,9 @@ async def restart_parity_run(dut, pair):
     park = first + 2000
     restart = bench.restart(slot, park, lane.wrap32(rng.randrange(-2**27, 2**27)), rate)
     await bench.until_idle()
+    await bench.cycles(4)
     pending = await bench.read_status(slot)
+    pending_cycle = bench.cycle
     stale = lane.Update(slot=slot, generation=generation, apply_index=first + 256,
                         carr_freq=lane.wrap32(dump["carr_freq"] + 555), code_rate=dump["code_rate"])
     discards = bench.read_counters()["discard"]
@@ -1789,6 +1791,8 @@ async def restart_parity_run(dut, pair):
     step = (generation + 1) & lane.GEN_MASK
     bench.expect(pending["generation"] == step and pending["restart_pending"] == 1,
                  f"status after the restart write {pending}, generation {step} and a pending restart expected")
+    bench.expect(pending == bench.model.status(slot, pending_cycle),
+                 f"slot {slot} status {pending}, model {bench.model.status(slot, pending_cycle)}")
     bench.expect(discarded == 1, f"{discarded} updates of generation {generation} discarded while the restart "
                                  f"was pending, 1 expected")
     bench.expect(after["generation"] == generation and after["restart_pending"] == 0,

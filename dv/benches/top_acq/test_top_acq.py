@@ -7,10 +7,10 @@ import numpy as np
 from cocotb.triggers import RisingEdge
 
 import acq_top
-from acq_top import (BIN_STEP_HZ, GOLD_ENTRY, IF_HZ, MEMORY_CODE, NUM_PE, PERIOD, AcqTop, Satellite,
-                     acq_events, amplitude_for, compare_acq, gold_chips, hz_word, make_streams, memory_chips,
-                     ordered, pair_configs, push_job, search_job, state_changes, tail_events,
-                     write_result)
+from acq_top import (BIN_STEP_HZ, FRAME_CYCLES, GOLD_ENTRY, IF_HZ, MEMORY_CODE, NUM_PE, PERIOD, AcqTop,
+                     Satellite, acq_events, amplitude_for, compare_acq, gold_chips, hz_word, make_streams,
+                     memory_chips, ordered, pair_configs, push_job, search_job, state_changes, table_ram,
+                     tail_events, write_result)
 from bk_model import acq, integ, lane, records
 from bk_model.signal import GOLD_PAIRS
 from chain_env import report, short_code_thresholds
@@ -1217,6 +1217,14 @@ async def parity_recovery_run(dut, table, name):
     status_word = await firmware.read("SLOT_STATUS_STATE")
     counted = await firmware.read("STATE_PARITY_COUNT")
 
+    left_at = None
+    for _ in range(8):
+        await top.wait_samples(PERIOD // 2)
+        if (await status_state(firmware, MASTER))[0] != integ.CH_TRACK:
+            left_at = top.now()
+            break
+    if left_at is None:
+        errors.append(f"the master was still in TRACK {4 * PERIOD} samples after the flip")
     back_at = await wait_pair_valid(top, PARITY_RECOVER_LIMIT)
     if back_at is None:
         errors.append(f"the pair was not back in TRACK with the slave valid {PARITY_RECOVER_LIMIT} samples after "
@@ -1295,8 +1303,8 @@ async def parity_recovery_run(dut, table, name):
 
     master_changes = state_changes(events, MASTER)
     slave_changes = state_changes(events, SLAVE)
-    summary = [f"{name}: pair valid at {valid_at}, flip at sample {frame} (cycle {cycle}), "
-               f"back in TRACK with the slave valid by {back_at}",
+    summary = [f"{name}: pair valid at {valid_at}, flip at sample {frame} (cycle {cycle}), master out of TRACK "
+               f"by {left_at}, back in TRACK with the slave valid by {back_at}",
                f"master state changes (sample, old, new, reason) {master_changes}",
                f"slave state changes {slave_changes}"] + [f"job record {record}" for record in found]
     write_result(top.tb, f"{name}.txt", summary)
