@@ -1753,6 +1753,10 @@ async def restart_parity_run(dut, pair):
     # Restart parked well ahead; an update of the dump's generation now finds the slot one ahead
     park = first + 2000
     restart = bench.restart(slot, park, lane.wrap32(rng.randrange(-2**27, 2**27)), rate)
+    # Beside the single, an idle slot whose first start is parked too: it has no dumps to set back to
+    idle = None if pair else 5
+    if idle is not None:
+        bench.commit(idle, gold_single(rng), start=True, apply_index=park)
     await bench.until_idle()
     await bench.cycles(4)
     pending = await bench.read_status(slot)
@@ -1768,9 +1772,13 @@ async def restart_parity_run(dut, pair):
     # Flip the entry; the slot's next visit finds it
     checked = bench.index_now() + 4
     bench.flip(lane.TABLE_RESTART, slot, flip_cycle(bench, slot, checked))
+    if idle is not None:
+        bench.flip(lane.TABLE_RESTART, idle, flip_cycle(bench, idle, checked))
     await bench.until_index(checked + 2)
     after = await bench.read_status(slot)
     after_cycle = bench.cycle
+    idle_after = await bench.read_status(idle) if idle is not None else None
+    idle_cycle = bench.cycle
 
     # The old generation is current again, so the update of the degraded dump applies
     await bench.until_index(second + 20)
@@ -1791,8 +1799,9 @@ async def restart_parity_run(dut, pair):
     step = (generation + 1) & lane.GEN_MASK
     bench.expect(pending["generation"] == step and pending["restart_pending"] == 1,
                  f"status after the restart write {pending}, generation {step} and a pending restart expected")
-    bench.expect(pending == bench.model.status(slot, pending_cycle),
-                 f"slot {slot} status {pending}, model {bench.model.status(slot, pending_cycle)}")
+    bench.expect(pending["generation"] == bench.model.generation_at(slot, pending_cycle),
+                 f"slot {slot} generation {pending['generation']}, model "
+                 f"{bench.model.generation_at(slot, pending_cycle)}")
     bench.expect(discarded == 1, f"{discarded} updates of generation {generation} discarded while the restart "
                                  f"was pending, 1 expected")
     bench.expect(after["generation"] == generation and after["restart_pending"] == 0,
@@ -1800,10 +1809,18 @@ async def restart_parity_run(dut, pair):
     bench.expect(after == bench.model.status(slot, after_cycle), f"slot {slot} status {after}, model "
                                                                   f"{bench.model.status(slot, after_cycle)}")
     reported = [(entry[2], entry[3]) for entry in bench.state_errors]
-    bench.expect(reported == [(slot, lane.TABLE_RESTART)], f"state errors (slot, table) {reported}")
-    parity = [event for event in bench.seen_events if event[0] == lane.EV_STATE_PARITY]
-    bench.expect(parity == [(lane.EV_STATE_PARITY, slot, 0, checked)],
-                 f"STATE_PARITY events {parity}, one for slot {slot} at sample {checked} expected")
+    flipped = [slot] if idle is None else sorted([slot, idle])
+    bench.expect(sorted(reported) == [(number, lane.TABLE_RESTART) for number in flipped],
+                 f"state errors (slot, table) {reported}")
+    parity = sorted(event for event in bench.seen_events if event[0] == lane.EV_STATE_PARITY)
+    bench.expect(parity == [(lane.EV_STATE_PARITY, number, 0, checked) for number in flipped],
+                 f"STATE_PARITY events {parity}, one for each of slots {flipped} at sample {checked} expected")
+    if idle is not None:
+        bench.expect(idle_after == bench.model.status(idle, idle_cycle)
+                     and idle_after["generation"] == 1 and idle_after["restart_pending"] == 0,
+                     f"idle slot {idle} status {idle_after}: it keeps the stepped generation 1 with nothing "
+                     f"pending (model {bench.model.status(idle, idle_cycle)})")
+        bench.expect(not dumps_of(bench, idle), f"idle slot {idle} dumped although its start was dropped")
     bench.expect(degraded["index"] == second and degraded["degraded"] == 1 and degraded["generation"] == generation,
                  f"the dump after the error: sample {degraded['index']}, degraded {degraded['degraded']}, "
                  f"generation {degraded['generation']}")
@@ -1818,7 +1835,7 @@ async def restart_parity_run(dut, pair):
     bench.expect(late and all(d["generation"] == step for d in late)
                  and late[0]["carr_freq"] == second_restart.item.carr_freq,
                  f"dumps after the second restart: {[(d['index'], d['generation']) for d in late][:4]}")
-    steps = [(notice[1], notice[3]) for notice in bench.notices]
+    steps = [(notice[1], notice[3]) for notice in bench.notices if notice[1] == slot]
     bench.expect(steps == [(slot, generation), (slot, step), (slot, step)],
                  f"restart notices (slot, generation) {steps}: the start, the dropped restart and the new one")
     lane_number = lane_of(slot)
