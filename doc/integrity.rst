@@ -986,15 +986,16 @@ that was not LOST goes as follows:
   later loop updates carry g and are accepted, so the slot pulls in without
   reacquisition.
 
+A slave of the pair goes to WAIT_MASTER with reason 6 in the job in which its
+master leaves TRACK, and seeds again once the master is back in TRACK.
+
 A slot that was already LOST, whose dropped entry was its reacquisition
 handoff, stays LOST, and the parity flag changes nothing. The tail makes no
 request while the dropped restart is pending, but from the set-back on it asks
 again at the first job with ``(dump.index - reacq_index) mod 2**48 >=
 reacq_delay``, and that request carries g and is taken. The records of the
 slot carry ``VALID`` 0 while it is LOST, as always. The status readback shows
-generation g and ``restart_pending`` 0 from the set-back on. The pair's slave
-goes to WAIT_MASTER with reason 6 when its master leaves TRACK, and seeds
-again once the master is back in TRACK.
+generation g and ``restart_pending`` 0 from the set-back on.
 
 A dropped start of an idle single or master is not set back, and nothing in
 the chain can recover it, because the slot makes no dumps. It stays idle, and

@@ -963,8 +963,8 @@ events                     ``STATE_PARITY`` (detail 0) with the sample of the vi
 ``GENERATION``             back to the generation before the dropped restart, which the
                            dumps never left, from the cycle after the visit's flag update
 ``RESTART_PENDING``        0 from the same cycle
-``STATE``                  LOST until the first job of the handoff's generation, then
-                           PULL_IN
+``STATE``                  LOST from the next job until the first job of the handoff's
+                           generation, then PULL_IN. A restart job goes to PULL_IN at once.
 records                    ``VALID`` 0 while LOST, with the state and generation above
 loop updates               those of the unchanged generation are applied again
 ``STATE_PARITY_COUNT``     one more
@@ -972,7 +972,7 @@ loop updates               those of the unchanged generation are applied again
 
 The first dump after the error also carries the degraded mark to the
 integrity manager, which freezes the loop for that dump. A slot that is not
-running (an idle slot whose first start was dropped, or a slave) keeps the
+running (an idle slot whose start was dropped, or a slave) keeps the
 stepped generation and stays idle until software starts it again. The exact
 cycles are in the tracking specification, Parity.
 
