@@ -290,7 +290,7 @@ runs of the first boundary row are the release steps of ``doc/timing.rst``.
        without cancelling a handoff or clearing a request. The slot then
        goes LOST with reason 7 at its next job and asks for reacquisition
        with a generation that matches, or, if already LOST, asks again after
-       ``REACQ_DELAY``. A dropped first start of an idle slot is reported by
+       ``REACQ_DELAY``. A dropped start of an idle slot is reported by
        its parity event only and needs software.
      - bk_corr bench, ``corr_restart_parity`` (single) and
        ``corr_restart_parity_pair``. Top-level ``restart_parity_recovery``
