@@ -41,9 +41,9 @@ writer     the update writer checks the generation and offers the loop update
            to bk_corr
 =========  ====================================================================
 
-When bk_loop accepts a job, the head also pushes the job's context (the dump
-fields and head decisions that the later places need) into bk_lock, which keeps
-them in a four-entry queue in step with the jobs held by bk_loop. bk_lock
+In the cycle after bk_loop accepts a job, the head pushes the job's context
+(the dump fields and head decisions that the later places need) into bk_lock,
+which keeps them in a four-entry queue in step with the jobs held by bk_loop. bk_lock
 takes a loop result and the oldest context together. The three units connect
 as below, and a bench of the integrity manager builds the same chain.
 
@@ -108,10 +108,15 @@ Port                Dir  Width or type             Meaning
 ``parity_count``    out  32                        lock rows that failed their parity check
 ==================  ===  ========================  =============================================
 
-``ctx_valid`` has no ready. It must be high exactly in the cycles in which
-bk_loop accepts a job, so the queue never holds more than four contexts.
-``loop_ready`` is high only while the queue holds a context. The result port
-is valid and ready, and ``result_valid`` does not depend on ``result_ready``.
+``ctx_valid`` has no ready. It must be high exactly in the cycle after each
+cycle in which bk_loop accepts a job, so the queue never holds more than four
+contexts. bk_loop gives a result no sooner than 60 cycles after it accepts the
+job, so the context is always queued first. ``loop_ready`` is a register. It is
+high while the queue holds a context, a job entry is free for the result and
+no slave part is being issued, and it is low in the first cycle after reset.
+The result port is valid and ready, ``result_valid`` does not depend on
+``result_ready``, and ``result`` comes from a register that drives nothing but
+the port.
 
 Ports of bk_integ
 -----------------
@@ -231,8 +236,21 @@ from the first cycle after reset.
 ``host_status_req_valid`` is a one-cycle request, and the host sends no other
 request before the response. The response comes a few cycles later, after any
 chain and bk_meas reads of the status table that wait in the same cycles.
-``meas_status_rsp_valid`` comes exactly two cycles after the request was
-taken.
+
+``lock_ready`` and ``meas_status_req_ready`` are registers, low in the first
+cycle after reset. bk_integ takes a bk_meas request into a register of its
+own, and the status table reads it from there, after any tail, head or
+between-band read that asks in the same cycle. ``meas_status_req_ready`` is
+high exactly while that register is empty. It therefore goes low in the cycle
+after a request is taken, comes back high in the cycle after the read, and
+``meas_status_rsp_valid`` follows one cycle later. With no other read in the
+way the response comes three cycles after the request was taken. For example,
+a request taken in cycle 100 while the tail reads in cycle 101 is read in
+cycle 102, the ready is high again in 103 and the response comes in 104.
+
+``ctx_valid`` is a register too. It pulses in the cycle after bk_loop accepts a
+job, and ``ctx`` holds that job's context in that cycle, because the head
+loads its next job no sooner than the cycle after the accepted one leaves.
 
 Threshold words
 ---------------
@@ -991,7 +1009,8 @@ in ``reacq_index``. While it stays LOST, any job with ``(dump.index -
 reacq_index) mod 2**48 >= reacq_delay`` offers another and notes the new index.
 So a failed reacquisition, or one whose handoff was cancelled, is asked for
 again after ``REACQ_DELAY`` samples, measured at the slot's dumps. The tail
-waits while a request is not yet taken. A LOST slot writes no updates. Its
+starts no job while a request waits untaken (see `Timing`_). A LOST slot
+writes no updates. Its
 first job with a new generation is a restart and takes it to PULL_IN.
 
 A passing handoff writes its restart at least 1,024 samples before the
@@ -1104,17 +1123,33 @@ dump taken at the head to ``loop_job_valid``          5 for a single, 6 for a
 bk_loop accepts (its 16-cycle grid)                   0 to 15
 bk_loop result taken to lock result offered           14 for a single, 15 for a
                                                       pair
-lock result taken to ``loop_wb_valid``                6
-lock result taken to ``update_valid``                 10 when the writer is free
+lock result taken to ``loop_wb_valid``                6 when the tail starts
+                                                      the job at once
+lock result taken to ``update_valid``                 10 when the tail starts
+                                                      the job at once and the
+                                                      writer is free
 ====================================================  ==========================
 
 The head reads one status entry for a single and two for a pair, one per
 cycle, which is where the pair's extra cycle comes from. Its reads wait only
 for the tail, which reads the entries of its own job in the first one or two
-cycles after it takes a lock result. In bk_lock the master part enters the
+cycles after it starts the job. In bk_lock the master part enters the
 13-stage lock pipeline in the cycle the loop result is taken, the slave part
 follows one cycle later, and the result is offered in the cycle after the last
-part leaves. The tail's schedule is fixed, so its figures never vary.
+part leaves.
+
+The tail takes a lock result in every cycle in which it is idle, and
+``lock_ready`` is high exactly in those cycles. The job must not start before
+the tail has room for everything it may produce, so it starts in the first
+cycle from the take on in which the events of the previous job have all been
+taken by the queue, the update writer has room, and the reacquisition request
+is taken or none waits. The first status read comes in the next cycle, and
+from then on the schedule is fixed, so ``loop_wb_valid`` comes 6 cycles after
+the start. A job that starts at once therefore shows the figures of the table.
+For example, a result taken in cycle 200 while the previous job's request to
+bk_acqq waits until cycle 203 starts in 203, and ``loop_wb_valid`` comes in
+209. The tail's events, writes, updates and requests keep the cycles they
+would have had if the result had been taken in 203.
 
 The head holds one job toward bk_loop and prepares the next, so it takes a dump
 every 16 cycles while bk_loop does. bk_lock holds two jobs and the tail one,

@@ -501,9 +501,31 @@ module bk_integ
   logic [31:0] read_parity_count;
   logic read_parity_bad;
 
-  assign read_req[READER_MEAS]  = meas_status_req_valid;
-  assign read_slot[READER_MEAS] = meas_status_req_slot;
-  assign meas_status_req_ready  = read_grant[READER_MEAS];
+  // A request is taken into a register of its own, and the status table reads it from there. The
+  // ready is a register that is high while that one is free.
+  logic meas_held;
+  logic meas_held_next;
+  logic [SLOT_W-1:0] meas_held_slot;
+  logic meas_take;
+
+  assign meas_take = meas_status_req_valid && meas_status_req_ready;
+  assign meas_held_next = meas_take || (meas_held && !read_grant[READER_MEAS]);
+  assign read_req[READER_MEAS] = meas_held;
+  assign read_slot[READER_MEAS] = meas_held_slot;
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      meas_held             <= 1'b0;
+      meas_held_slot        <= '0;
+      meas_status_req_ready <= 1'b0;
+    end else begin
+      meas_held             <= meas_held_next;
+      meas_status_req_ready <= !meas_held_next;
+      if (meas_take) begin
+        meas_held_slot <= meas_status_req_slot;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
@@ -753,6 +775,27 @@ module bk_integ
   endproperty
   a_host_status_one_request :
   assert property (p_host_status_one_request);
+
+  property p_meas_ready_when_free;
+    @(posedge clk) disable iff (!unit_rst_n) meas_status_req_ready |-> !meas_held;
+  endproperty
+  a_meas_ready_when_free :
+  assert property (p_meas_ready_when_free);
+
+  property p_meas_request_held;
+    @(posedge clk) disable iff (!unit_rst_n) meas_held && !read_grant[READER_MEAS] |=> meas_held &&
+        $stable(
+        meas_held_slot
+    );
+  endproperty
+  a_meas_request_held :
+  assert property (p_meas_request_held);
+
+  property p_meas_answered_after_grant;
+    @(posedge clk) disable iff (!unit_rst_n) read_grant[READER_MEAS] |=> ##1 meas_status_rsp_valid;
+  endproperty
+  a_meas_answered_after_grant :
+  assert property (p_meas_answered_after_grant);
 
   property p_dump_held;
     @(posedge clk) disable iff (!unit_rst_n) dump_valid && !dump_ready |=> dump_valid;

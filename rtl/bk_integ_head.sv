@@ -2,7 +2,7 @@
 //
 // One job is prepared while the one before it waits for bk_loop's 16-cycle grid. Preparing means two
 // status reads (the slot and, for a pair, its slave), which may wait behind the tail's reads. When
-// bk_loop takes the job its context is pushed into the lock detector in the same cycle.
+// bk_loop takes the job its context is pushed into the lock detector in the next cycle.
 module bk_integ_head
   import bk_pkg::*;
   import bk_integ_pkg::*;
@@ -101,7 +101,9 @@ module bk_integ_head
   assign read_req = prep_state == PREP_READ_MASTER || prep_state == PREP_READ_SLAVE;
   assign read_slot = prep_state == PREP_READ_SLAVE ? prep_dump.slot + SLOT_W'(1) : prep_dump.slot;
 
-  assign offer_free = !loop_job_valid || loop_job_ready;
+  // A taken job stays in the offer registers for one more cycle, because they also drive the
+  // context pushed into bk_lock in that cycle. bk_loop takes at most one job in 16 cycles.
+  assign offer_free = !loop_job_valid;
   assign move = prep_state == PREP_DONE && offer_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -257,7 +259,14 @@ module bk_integ_head
     end
   end
 
-  assign ctx_valid = loop_job_valid && loop_job_ready;
+  // Context push, one cycle after bk_loop takes the job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_valid <= 1'b0;
+    end else begin
+      ctx_valid <= loop_job_valid && loop_job_ready;
+    end
+  end
 
   // Fields of the chain copy used elsewhere
   logic unused_cfg;
@@ -287,6 +296,15 @@ module bk_integ_head
   endproperty
   a_slave_mark_paired :
   assert property (p_slave_mark_paired);
+
+  property p_ctx_follows_take;
+    @(posedge clk) disable iff (!rst_n) loop_job_valid && loop_job_ready |=> ctx_valid &&
+        !loop_job_valid && $stable(
+        ctx
+    );
+  endproperty
+  a_ctx_follows_take :
+  assert property (p_ctx_follows_take);
 
   property p_responses_bounded;
     @(posedge clk) disable iff (!rst_n) responses <= 2'd2;

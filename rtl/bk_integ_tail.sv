@@ -3,8 +3,9 @@
 // A job takes eight cycles on a fixed schedule: two status reads, the long index compares, the master
 // step, the slave step (which needs the master's new state), and then the writes, the loop write-back,
 // the update and the events. The tail has the first claim on the status read port, so the schedule
-// never slips, and it takes the next job only when the event list, the writer and the reacquisition
-// request have room for everything the job may produce.
+// never slips. A lock result is taken whenever the tail is idle, and the job waits in its register
+// until the event list, the writer and the reacquisition request have room for everything it may
+// produce.
 module bk_integ_tail
   import bk_pkg::*;
   import bk_integ_pkg::*;
@@ -68,8 +69,9 @@ module bk_integ_tail
     output logic [31:0] parity_count
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     TAIL_IDLE,
+    TAIL_HOLD,
     TAIL_READ_MASTER,
     TAIL_READ_SLAVE,
     TAIL_COMPARE,
@@ -136,11 +138,25 @@ module bk_integ_tail
   logic [EVENTS_PER_JOB-1:0] events_pending;
   event_t [EVENTS_PER_JOB-1:0] events;
   logic take;
+  logic start_free;
+  logic idle_next;
 
   assign ctx = job.ctx;
-  assign lock_ready = rst_n && state == TAIL_IDLE && events_pending == '0 && update_room &&
-      (!reacq_valid || reacq_ready);
   assign take = lock_valid && lock_ready;
+
+  // The job starts only while its reacquisition request can be held, so the tail never waits
+  // after its reads. The start condition stays off the ready, which is a register.
+  assign start_free = events_pending == '0 && update_room && (!reacq_valid || reacq_ready);
+  assign idle_next = (state == TAIL_IDLE && !take) || state == TAIL_WRITE_SLAVE ||
+      (state == TAIL_WRITE_MASTER && !ctx.pair);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_ready <= 1'b0;
+    end else begin
+      lock_ready <= idle_next;
+    end
+  end
 
   assign generation_lookup = state == TAIL_COMPARE;
   assign generation_slot = ctx.slot;
@@ -482,6 +498,11 @@ module bk_integ_tail
         TAIL_IDLE: begin
           if (take) begin
             job   <= lock_result;
+            state <= start_free ? TAIL_READ_MASTER : TAIL_HOLD;
+          end
+        end
+        TAIL_HOLD: begin
+          if (start_free) begin
             state <= TAIL_READ_MASTER;
           end
         end
@@ -688,6 +709,19 @@ module bk_integ_tail
   };
 
 `ifndef SYNTHESIS
+  property p_ready_when_idle;
+    @(posedge clk) disable iff (!rst_n) lock_ready |-> state == TAIL_IDLE;
+  endproperty
+  a_ready_when_idle :
+  assert property (p_ready_when_idle);
+
+  property p_start_has_room;
+    @(posedge clk) disable iff (!rst_n) state == TAIL_READ_MASTER |-> events_pending == '0 &&
+        !reacq_valid;
+  endproperty
+  a_start_has_room :
+  assert property (p_start_has_room);
+
   property p_update_only_accepted;
     @(posedge clk) disable iff (!rst_n) update_valid |-> loop_wb_valid && loop_wb_accept;
   endproperty

@@ -77,6 +77,10 @@ module bk_lock
   logic [CTX_PTR_W:0] ctx_level;
   ctx_t job_ctx;
   logic take;
+  logic pop;
+  logic [CTX_PTR_W:0] ctx_level_next;
+
+  assign ctx_level_next = ctx_level + (CTX_PTR_W + 1)'(ctx_valid) - (CTX_PTR_W + 1)'(take);
 
   assign job_ctx = ctx_queue[ctx_head];
 
@@ -92,7 +96,7 @@ module bk_lock
       if (take) begin
         ctx_head <= ctx_head + 1'b1;
       end
-      ctx_level <= ctx_level + (CTX_PTR_W + 1)'(ctx_valid) - (CTX_PTR_W + 1)'(take);
+      ctx_level <= ctx_level_next;
     end
   end
 
@@ -138,7 +142,33 @@ module bk_lock
   logic close_bit_sync;
   logic close_sec_sync;
 
-  assign loop_ready = unit_rst_n && ctx_level != '0 && !entry_busy[alloc] && !slave_issue;
+  // Loop ready, a register
+  // It is loaded with the room of the next cycle: a queued context, a free entry at the next
+  // allocation and no slave part to issue. A ready formed from ctx_level after the register reached
+  // the port too early for hold at BC.
+  logic [ENTRIES-1:0] entry_busy_next;
+  logic alloc_next;
+
+  always_comb begin
+    entry_busy_next = entry_busy;
+    if (take) begin
+      entry_busy_next[alloc] = 1'b1;
+    end
+    if (pop) begin
+      entry_busy_next[out_tag] = 1'b0;
+    end
+  end
+
+  assign alloc_next = alloc ^ take;
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      loop_ready <= 1'b0;
+    end else begin
+      loop_ready <= ctx_level_next != '0 && !entry_busy_next[alloc_next] && !(take && job_ctx.pair);
+    end
+  end
+
   assign take = loop_valid && loop_ready;
 
   // Parts of the taken job
@@ -227,8 +257,9 @@ module bk_lock
 
   // Registered head of the entries
   // The result port shows entry[out_tag] from registers of its own, which take the same writes as
-  // the entries, so the wide select by out_tag ends at a register instead of the port.
-  logic pop;
+  // the entries, so the wide select by out_tag ends at a register instead of the port. The head is
+  // built from the entries alone and nothing inside reads it back, so its register drives only the
+  // port and is placed near the pins.
   logic head_tag;
   logic head_new;
   logic head_master_done;
@@ -255,7 +286,7 @@ module bk_lock
   end
 
   always_comb begin
-    head_next = pop ? entry[head_tag] : result;
+    head_next = entry[head_tag];
     if (head_new) begin
       head_next.ctx              = job_ctx;
       head_next.carr_freq        = loop_out.carr_freq;
@@ -394,6 +425,13 @@ module bk_lock
   endproperty
   a_result_matches_context :
   assert property (p_result_matches_context);
+
+  property p_loop_ready_is_room;
+    @(posedge clk) disable iff (!unit_rst_n) loop_ready == (ctx_level != '0 &&
+        !entry_busy[alloc] && !slave_issue);
+  endproperty
+  a_loop_ready_is_room :
+  assert property (p_loop_ready_is_room);
 
   // The registered head equals the entry that out_tag names
   property p_head_valid;

@@ -233,6 +233,8 @@ class IntegBench:
         self.loop_job_first = None
         self.lock_first = None
         self.update_first = None
+        self.loop_job_taken = False
+        self.tail_last = None
 
     # Start and reset
 
@@ -763,9 +765,11 @@ class IntegBench:
         taken = job_valid and self.written.get("loop_job_ready")
         if job_valid and self.loop_job_first is None:
             self.loop_job_first = n
-        if bool(flags & F_CTX_VALID) != bool(taken):
+        # The context follows the handshake by one cycle
+        if bool(flags & F_CTX_VALID) != self.loop_job_taken:
             self.fail(f"ctx_valid is {int(bool(flags & F_CTX_VALID))} while the loop job "
-                      f"handshake is {int(bool(taken))}")
+                      f"handshake of the cycle before was {int(self.loop_job_taken)}")
+        self.loop_job_taken = bool(taken)
         if taken:
             self._loop_job(n)
             self.loop_job_first = None
@@ -784,6 +788,7 @@ class IntegBench:
             if waiting:
                 waiting[0].cycles["lock_taken"] = n
                 waiting[0].cycles["lock_valid"] = self.lock_first
+                waiting[0].cycles["tail_free"] = self._tail_free(n, flags)
             self.lock_first = None
         if flags & F_UPDATE_VALID and self.update_first is None:
             self.update_first = n
@@ -826,23 +831,34 @@ class IntegBench:
                     self.fail(f"verdict_slip {seen:#x}, expected {want:#x}")
                 self.verdicts.append(seen)
 
-        # Measurement status, two cycles after the request is taken
-        if self.meas_offer is not None and flags & F_MEAS_REQ_READY:
-            self.meas_pending.append((n + 2, self.meas_offer, self.model.meas_status(self.meas_offer)))
+        # Measurement status
+        # After a take the ready stays low until the read is granted, comes back high in the next
+        # cycle, and the response follows one cycle after that, three or more after the take.
+        meas_ready = bool(flags & F_MEAS_REQ_READY)
+        for entry in self.meas_pending:
+            if entry[1] is None and meas_ready:
+                if n - entry[0] < 2:
+                    self.fail(f"meas_status_req_ready high {n - entry[0]} cycle after the "
+                              f"request of slot {entry[2]} was taken")
+                entry[1] = n + 1
+        if self.meas_offer is not None and meas_ready:
+            self.meas_pending.append([n, None, self.meas_offer,
+                                      self.model.meas_status(self.meas_offer)])
             self.meas_offer = None
         if flags & F_MEAS_RSP_VALID:
             seen = MEAS_STATUS.unpack(self._read("meas_status_rsp"))
             if not self.meas_pending:
                 self.fail("meas_status_rsp_valid with no request")
             else:
-                due, slot, want = self.meas_pending.popleft()
+                taken, due, slot, want = self.meas_pending.popleft()
                 if due != n:
-                    self.fail(f"meas status of slot {slot} came {n - due + 2} cycles after "
-                              f"the request, not 2")
+                    self.fail(f"meas status of slot {slot} came {n - taken} cycles after the "
+                              f"request, not one cycle after the ready came back")
                 self.compare(f"meas status of slot {slot}", seen, want)
                 self.meas_results.append((slot, seen))
-        elif self.meas_pending and self.meas_pending[0][0] < n:
-            due, slot, _ = self.meas_pending.popleft()
+        elif self.meas_pending and self.meas_pending[0][1] is not None \
+                and self.meas_pending[0][1] < n:
+            _, _, slot, _ = self.meas_pending.popleft()
             self.fail(f"no meas status response for slot {slot} at its cycle")
 
         # Host status
@@ -971,6 +987,7 @@ class IntegBench:
             return
         job = self.tail_wait.popleft()
         job.cycles["wb"] = n
+        self.tail_last = job
         self.wb_log.append((n, slot, accept))
         if slot != job.slot:
             self.fail(f"loop write-back names slot {slot}, the job is slot {job.slot}")
@@ -998,6 +1015,19 @@ class IntegBench:
 
     # Timing of the chain, checked where nothing waits
 
+    def _tail_free(self, n, flags):
+        """Whether the tail can start a lock result taken in cycle n at once: no reacquisition
+        request waits untaken, the writer offers nothing, and the events of the job before have
+        had a cycle each to enter the queue."""
+        if flags & F_REACQ_VALID and not self.written.get("reacq_ready"):
+            return False
+        if flags & F_UPDATE_VALID:
+            return False
+        last = self.tail_last
+        if last is None or last.outcome is None or not last.outcome.events:
+            return True
+        return n - last.cycles["wb"] > len(last.outcome.events) + 1
+
     def timing_problems(self):
         """Jobs whose steps took other than the figures of the timing table."""
         problems = []
@@ -1015,11 +1045,15 @@ class IntegBench:
                     and c["lock_valid"] - c["loop_taken"] != lock:
                 problems.append(f"{where}: lock result offered {c['lock_valid'] - c['loop_taken']}"
                                 f" cycles after the loop result was taken, not {lock}")
-            if "wb" in c and "lock_taken" in c and job.outcome is not None \
-                    and job.outcome.reacq is None and c["wb"] - c["lock_taken"] != 6:
+            if "wb" in c and "lock_taken" in c and c["wb"] - c["lock_taken"] < 6:
                 problems.append(f"{where}: loop_wb_valid {c['wb'] - c['lock_taken']} cycles after "
-                                "the lock result was taken, not 6")
-            if job.update is not None and "lock_taken" in c:
+                                "the lock result was taken, fewer than 6")
+            if "wb" in c and "lock_taken" in c and job.outcome is not None \
+                    and job.outcome.reacq is None and c.get("tail_free") \
+                    and c["wb"] - c["lock_taken"] != 6:
+                problems.append(f"{where}: loop_wb_valid {c['wb'] - c['lock_taken']} cycles after "
+                                "the lock result was taken by a free tail, not 6")
+            if job.update is not None and "lock_taken" in c and c.get("tail_free"):
                 update = updates.get((job.slot, job.update["apply_index"]))
                 free = previous_update is None or previous_update["cycle"] < c["lock_taken"] + 10
                 if update is not None and free and update["first"] - c["lock_taken"] != 10:
