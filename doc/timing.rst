@@ -208,25 +208,6 @@ and to that neighbour, and ``bk_top`` uses none of them.
      - input delay 485.6 (share 1,260)
      - ``bk_corr`` ``event_out`` output delay 1,410 (share 335.6)
      - into the event queue's drop count
-   * - ``bk_integ``
-     - ``meas_status_req_valid`` to ``meas_status_req_ready``
-     - max delay 2,135.6 (feedthrough 240)
-     - ``bk_meas`` ``status_req_ready`` input delay 890
-     - a skid entry would delay a contended status read past the response
-       two cycles after the request is taken, which the integrity bench
-       checks
-   * - ``bk_integ``
-     - ``reacq_ready`` to ``lock_ready``
-     - max delay 2,135.6 (feedthrough 240)
-     - ``bk_lock`` ``result_ready`` input delay 890
-     - the tail takes a lock result only while its reacquisition request
-       is taken or none waits. No registered form has been worked out.
-   * - ``bk_integ``
-     - ``loop_job_ready`` to ``ctx_valid``
-     - max delay 2,135.6 (feedthrough 240)
-     - ``bk_lock`` ``ctx_valid`` input delay 890
-     - ``ctx_valid`` marks the cycle in which the loop takes the job. No
-       registered form has been worked out.
    * - ``bk_corr``
      - ``state_error_valid``
      - output delay 1,290.6 (share 455)
@@ -242,9 +223,8 @@ and to that neighbour, and ``bk_top`` uses none of them.
        ``bk_corr`` times whole.
 
 A feedthrough's max delay covers only the path from its input. The part of
-the three readies of ``bk_integ`` that starts at the unit's own flops (at
-``u_band.state``, for example) keeps the plain sender's share. Note that the
-static timer adds the port clock's source latency to an input's arrival but
+the ready that starts at the unit's own flops keeps the plain sender's share.
+Note that the static timer adds the port clock's source latency to an input's arrival but
 not to the required time of a path delay, so in a unit's own layout a
 feedthrough is held to F less that latency. This errs on the tight side,
 and we keep it rather than guess the latency in the constraints.
@@ -658,6 +638,33 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - The words are registered at the port, and the late count before the
        response, which shows it as it stood one cycle earlier (integrity
        specification).
+   * - ``bk_integ``
+     - ``meas_status_req_valid`` to ``meas_status_req_ready``, through the
+       status table's read arbitration
+     - The request is taken into a register of its own, which the
+       arbitration reads, and the ready is a register that is high while it
+       is empty. A status read is answered three or more cycles after the
+       take (integrity specification).
+   * - ``bk_integ``
+     - ``reacq_ready`` to ``lock_ready``
+     - ``lock_ready`` is a register, high while the tail is idle. A taken
+       result waits in the tail's job register until the reacquisition
+       request, the events and the writer leave room, so the job still
+       starts in the first cycle that has room (integrity specification).
+   * - ``bk_integ``
+     - ``loop_job_ready`` to ``ctx_valid``
+     - ``ctx_valid`` is registered and pulses in the cycle after the loop
+       takes the job. The head loads its next job no sooner than the cycle
+       after, so ``ctx`` still holds the taken one.
+   * - ``bk_lock``
+     - ``result`` to the ``result`` port, a register with loads inside
+     - The result head is built from the two entries alone, so its register
+       drives only the port.
+   * - ``bk_lock``
+     - ``ctx_level`` to ``loop_ready``, for hold at BC
+     - ``loop_ready`` is a register loaded with the room of the next cycle,
+       so it is high in the same cycles as a ready formed from the state. Its register drives only the port, so
+       layout can delay it for hold without touching a setup path.
    * - ``bk_integ``
      - event inputs of the five sources to their ``*_event_ready``
      - Every ready is a register behind one skid entry per source, and the

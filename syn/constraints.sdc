@@ -110,9 +110,6 @@ set port_exceptions {
   {bk_integ    sender      band_ready                          405  bk_meas      band_ready}
   {bk_integ    sender      corr_status_slot                    405  bk_corr      status_slot}
   {bk_integ    receiver    corr_event                         1260  bk_corr      event_out}
-  {bk_integ    feedthrough {meas_status_req_valid meas_status_req_ready} 240 bk_meas status_req_ready}
-  {bk_integ    feedthrough {reacq_ready lock_ready}            240  bk_lock      result_ready}
-  {bk_integ    feedthrough {loop_job_ready ctx_valid}          240  bk_lock      ctx_valid}
   {bk_corr     sender      state_error_valid                   455  bk_integ     state_error_valid}
   {bk_corr_lane sender     {flag_update overrun_slot commit_parity_slot fifo_data} 455 {} {}}
 }
