@@ -148,6 +148,7 @@ module bk_lock
   // the port too early for hold at BC.
   logic [ENTRIES-1:0] entry_busy_next;
   logic alloc_next;
+  logic loop_room;
 
   always_comb begin
     entry_busy_next = entry_busy;
@@ -160,12 +161,13 @@ module bk_lock
   end
 
   assign alloc_next = alloc ^ take;
+  assign loop_room = ctx_level_next != '0 && !entry_busy_next[alloc_next] && !(take && job_ctx.pair);
 
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
       loop_ready <= 1'b0;
     end else begin
-      loop_ready <= ctx_level_next != '0 && !entry_busy_next[alloc_next] && !(take && job_ctx.pair);
+      loop_ready <= loop_room;
     end
   end
 

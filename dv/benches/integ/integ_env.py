@@ -214,6 +214,7 @@ class IntegBench:
         self.meas_offer = None
         self.meas_pending = deque()
         self.meas_results = []
+        self.meas_waited = 0
         self.host_slot = None
         self.host_pending = None
         self.host_results = []
@@ -854,6 +855,8 @@ class IntegBench:
                 if due != n:
                     self.fail(f"meas status of slot {slot} came {n - taken} cycles after the "
                               f"request, not one cycle after the ready came back")
+                if n - taken > 3:
+                    self.meas_waited += 1
                 self.compare(f"meas status of slot {slot}", seen, want)
                 self.meas_results.append((slot, seen))
         elif self.meas_pending and self.meas_pending[0][1] is not None \

@@ -290,6 +290,7 @@ async def integ_epoch_copy(dut):
     # Read the slave's epoch status in every cycle while its first job after the epoch passes
     job = bench.submit(pair.make(phase=0.01))
     reads = 0
+    waited = bench.meas_waited
     while not job.done.is_set():
         bench.meas_request(15)
         reads += 1
@@ -297,6 +298,8 @@ async def integ_epoch_copy(dut):
     await bench.drain()
     for slot, seen in bench.meas_results[-reads:]:
         expect(bench, seen == before, f"status as of the epoch changed under a job: {seen}")
+    expect(bench, bench.meas_waited > waited,
+           "no read waited behind the head's or the tail's reads of the job")
 
     # The live entry moved on, and the copy holds at the next epoch only until it is replaced
     live = await pair.status(slave=True)
@@ -1028,7 +1031,8 @@ async def integ_bitexact(dut):
                   f"jobs with sync {synced}, "
                   f"{len(bench.reacq_log)} requests, {len(bench.popped)} events by type {kinds}, "
                   f"{len(bench.verdicts)} verdicts ({sum(1 for v in bench.verdicts if v)} flagged), "
-                  f"{len(bench.meas_results)} epoch reads, {len(bench.host_results)} host reads, "
+                  f"{len(bench.meas_results)} epoch reads ({bench.meas_waited} behind other reads), "
+                  f"{len(bench.host_results)} host reads, "
                   f"counters {counts}, states {states}")
     bench.check("integ_bitexact")
 
