@@ -43,8 +43,8 @@ writer     the update writer checks the generation and offers the loop update
 
 In the cycle after bk_loop accepts a job, the head pushes the job's context
 (the dump fields and head decisions that the later places need) into bk_lock,
-which keeps them in a four-entry queue in step with the jobs held by bk_loop. bk_lock
-takes a loop result and the oldest context together. The three units connect
+which keeps them in a four-entry queue in step with the jobs held by bk_loop.
+bk_lock takes a loop result and the oldest context together. The three units connect
 as below, and a bench of the integrity manager builds the same chain.
 
 =====================================  =====================================
@@ -1010,8 +1010,8 @@ reacq_index) mod 2**48 >= reacq_delay`` offers another and notes the new index.
 So a failed reacquisition, or one whose handoff was cancelled, is asked for
 again after ``REACQ_DELAY`` samples, measured at the slot's dumps. The tail
 starts no job while a request waits untaken (see `Timing`_). A LOST slot
-writes no updates. Its
-first job with a new generation is a restart and takes it to PULL_IN.
+writes no updates. Its first job with a new generation is a restart and takes
+it to PULL_IN.
 
 A passing handoff writes its restart at least 1,024 samples before the
 restart applies, and the slot keeps dumping with its old generation in the
@@ -1138,8 +1138,8 @@ cycles after it starts the job. In bk_lock the master part enters the
 follows one cycle later, and the result is offered in the cycle after the last
 part leaves.
 
-The tail takes a lock result in every cycle in which it is idle, and
-``lock_ready`` is high exactly in those cycles. The job must not start before
+The tail takes a lock result in any cycle in which it is idle, and from the
+second cycle after reset ``lock_ready`` is high in exactly those cycles. The job must not start before
 the tail has room for everything it may produce, so it starts in the first
 cycle from the take on in which the events of the previous job have all been
 taken by the queue, the update writer has room, and the reacquisition request
@@ -1148,8 +1148,8 @@ from then on the schedule is fixed, so ``loop_wb_valid`` comes 6 cycles after
 the start. A job that starts at once therefore shows the figures of the table.
 For example, a result taken in cycle 200 while the previous job's request to
 bk_acqq waits until cycle 203 starts in 203, and ``loop_wb_valid`` comes in
-209. The tail's events, writes, updates and requests keep the cycles they
-would have had if the result had been taken in 203.
+209. Its writes, events, update and request follow on from 203, exactly as
+for a result that arrives in 203 and is started at once.
 
 The head holds one job toward bk_loop and prepares the next, so it takes a dump
 every 16 cycles while bk_loop does. bk_lock holds two jobs and the tail one,
