@@ -769,20 +769,28 @@ and its error marks the dump that ends the integration. A restart clears
 ``degraded`` before its own read of word 0, so an error on that read marks the
 first integration after the restart.
 
-The lane always has priority. A host request is first taken into a holding
-register: ``code_req_ready`` is high while that register is empty or is being
-emptied in the same cycle. The held access then goes to the lane RAM in the
-first cycle in which the lane does not read and its turn comes (host and copy
-take turns when both wait for the same lane, the one not served last going
-first), and ``code_rsp_valid`` follows two cycles after that access. With no
-lane read in the way, a request taken in cycle T is answered in cycle T + 3. A
-write stores the chips with fresh parity bits and responds with zero data. A
+The lane always has priority. The host port has two entries, a held entry and
+a skid entry behind it. ``code_req_ready`` comes from a register and is high
+whenever the skid entry is free, so a request offered while another is held is
+taken at once and waits in the skid entry. The held access goes to the lane
+RAM in the first cycle in which the lane does not read and its turn comes (host
+and copy take turns when both wait for the same lane, the one not served last
+going first), and ``code_rsp_valid`` follows two cycles after that access. The
+skid entry moves up in the cycle after that access and may reach its RAM in
+that same cycle. With no lane read in the way, a request taken in cycle T into
+an empty port is answered in cycle T + 3, and back-to-back requests are served
+one cycle apart. A third request waits until the first has had its RAM cycle
+and is taken in the cycle after it.
+
+A write stores the chips with fresh parity bits and responds with zero data. A
 word address of 1,792 or more reaches no RAM, and reads 0 with no parity error.
 It still waits for a cycle in which its lane does not read and is answered two
 cycles after that cycle, like any other access. With code rates at most 0.75
-chip per sample a slot reads at most 3 times in 4 frames, so a host access
+chip per sample a slot reads at most 3 times in 4 frames, so a held host access
 waits at most 4 frames, unless restarts apply in those frames (each takes one
-more read).
+more read). A request in the skid entry waits for the held one first. The host
+interface keeps one code RAM access outstanding, so there every access goes
+straight into the held entry.
 
 Acquisition code source
 -----------------------

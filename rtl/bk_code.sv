@@ -43,17 +43,6 @@ module bk_code
     output logic                                                    acq_code_chip
 );
 
-  // Ports refuse transfers in reset and in the first cycle after it
-  logic alive;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alive <= 1'b0;
-    end else begin
-      alive <= 1'b1;
-    end
-  end
-
   // Acquisition copy engine
   logic copy_request;
   logic [LANE_W-1:0] copy_lane;
@@ -89,30 +78,55 @@ module bk_code
       .code_chip        (acq_code_chip)
   );
 
-  // The host request is held in a register first, so the RAM inputs do not hang off the port
+  // Host port, a held entry and a skid entry
+  // The ready is a register that is high while the skid entry will be free, so a request offered
+  // while the held one waits for its RAM is taken at once and moves up when the held one is served.
+  // Arbitration only ever sees the held entry.
+  logic host_take;
   logic host_held;
   logic host_write;
   logic [LANE_W-1:0] host_lane_held;
   logic [CODE_ADDR_W-1:0] host_addr;
   logic [CODE_RAM_W-1:0] host_word;
   logic host_done;
+  logic host_free;
+  logic skid_valid;
+  logic skid_next;
+  code_req_t skid_req;
 
-  assign code_req_ready = alive && (!host_held || host_done);
+  assign host_take = code_req_valid && code_req_ready;
+  assign host_free = !host_held || host_done;
+  assign skid_next = skid_valid ? !host_done : host_take && !host_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      code_req_ready <= 1'b0;
+      skid_valid <= 1'b0;
+      skid_req <= '0;
       host_held <= 1'b0;
       host_write <= 1'b0;
       host_lane_held <= '0;
       host_addr <= '0;
       host_word <= '0;
     end else begin
+      code_req_ready <= !skid_next;
+      skid_valid <= skid_next;
       if (code_req_valid && code_req_ready) begin
+        if (host_free) begin
+          host_held <= 1'b1;
+          host_write <= code_req.write;
+          host_lane_held <= code_req.lane;
+          host_addr <= code_req.addr;
+          host_word <= {code_parity(code_req.wdata), code_req.wdata};
+        end else begin
+          skid_req <= code_req;
+        end
+      end else if (skid_valid && host_free) begin
         host_held <= 1'b1;
-        host_write <= code_req.write;
-        host_lane_held <= code_req.lane;
-        host_addr <= code_req.addr;
-        host_word <= {code_parity(code_req.wdata), code_req.wdata};
+        host_write <= skid_req.write;
+        host_lane_held <= skid_req.lane;
+        host_addr <= skid_req.addr;
+        host_word <= {code_parity(skid_req.wdata), skid_req.wdata};
       end else if (host_done) begin
         host_held <= 1'b0;
       end
@@ -262,6 +276,62 @@ module bk_code
   endproperty
   a_request_stable :
   assume property (p_request_stable);
+
+  // Host entries: nothing dropped or duplicated, in order, and held still while they wait
+  int unsigned host_accepted;
+  int unsigned host_served;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_accepted <= 0;
+      host_served   <= 0;
+    end else begin
+      host_accepted <= host_accepted + 32'(host_take);
+      host_served   <= host_served + 32'(host_done);
+    end
+  end
+
+  property p_host_entries;
+    @(posedge clk) disable iff (!rst_n)
+        host_accepted - host_served == 32'(host_held) + 32'(skid_valid);
+  endproperty
+  a_host_entries :
+  assert property (p_host_entries);
+
+  property p_skid_behind_held;
+    @(posedge clk) disable iff (!rst_n) skid_valid |-> host_held && !code_req_ready;
+  endproperty
+  a_skid_behind_held :
+  assert property (p_skid_behind_held);
+
+  property p_held_stable;
+    @(posedge clk) disable iff (!rst_n) host_held && !host_done |=> host_held && $stable(
+        {host_write, host_lane_held, host_addr, host_word}
+    );
+  endproperty
+  a_held_stable :
+  assert property (p_held_stable);
+
+  property p_skid_stable;
+    @(posedge clk) disable iff (!rst_n) skid_valid && !host_done |=> skid_valid && $stable(
+        skid_req
+    );
+  endproperty
+  a_skid_stable :
+  assert property (p_skid_stable);
+
+  property p_skid_moves_up;
+    @(posedge clk) disable iff (!rst_n)
+        skid_valid && host_done |=> host_held && host_write == $past(
+        skid_req.write
+    ) && host_lane_held == $past(
+        skid_req.lane
+    ) && host_addr == $past(
+        skid_req.addr
+    );
+  endproperty
+  a_skid_moves_up :
+  assert property (p_skid_moves_up);
 
   property p_response_follows;
     @(posedge clk) disable iff (!rst_n) host_done |-> ##2 code_rsp_valid;

@@ -700,15 +700,25 @@ class CorrBench:
         self.errors.append("no counter read was far enough from counting visits to compare")
 
     def check_code_responses(self, end_cycle):
-        """Each response two cycles after its RAM access, and each request taken as the holding register frees."""
+        """Each response two cycles after its RAM access, and each request taken as soon as the skid entry is free.
+
+        The port holds two requests. One is held for its RAM cycle, and a request
+        offered behind it is taken at once into the skid entry. A third waits
+        until the held one has had its RAM cycle, so it is taken in the cycle
+        after that access. An access goes to the RAM in the first free cycle
+        after both its own take and the access before it. The first request of a
+        run is not checked for its take, which the first-cycle check covers.
+        """
         expected = []
-        previous_access = None
+        accesses = []
         for cycle, item, value, offered in self.code_accesses:
-            access = lane.host_access_cycle(self.model.ram_busy[item["lane"]], cycle)
-            if previous_access is not None and cycle != max(offered, previous_access):
-                self.errors.append(f"host request offered in cycle {offered} was taken in {cycle}, but the holding "
-                                   f"register emptied in {previous_access}")
-            previous_access = access
+            earliest = offered if len(accesses) < 2 else max(offered, accesses[-2] + 1)
+            if accesses and cycle != earliest:
+                self.errors.append(f"host request offered in cycle {offered} was taken in {cycle}, but the "
+                                   f"port had room from cycle {earliest}")
+            start = cycle if not accesses else max(cycle, accesses[-1])
+            access = lane.host_access_cycle(self.model.ram_busy[item["lane"]], start)
+            accesses.append(access)
             if access + 2 <= end_cycle:
                 result = None if value is None else {"rdata": value[0], "parity_error": int(value[1])}
                 expected.append((access + 2, result, item, cycle))

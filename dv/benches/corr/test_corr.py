@@ -845,10 +845,14 @@ async def corr_code_host_access(dut):
     waits = list(bench.code.waits)
     await bench.finish()
     bench.expect(len(waits) == 1500, f"{len(waits)} host accesses were taken, 1,500 offered")
-    # Once held, an access reaches its RAM within 4 frames, as the rate limit allows
+    # Once held, an access reaches its RAM within 4 frames, as the rate limit allows. An access that
+    # waited in the skid entry counts from the access before it, as one taken in that cycle would.
     taken = [cycle for cycle, _, _, _ in bench.code_accesses[first_access:]]
     responses = [entry.cycle for entry in bench.code_responses][first_access:]
-    spans = [response - 2 - start for start, response in zip(taken, responses)]
+    accesses = [response - 2 for response in responses]
+    held = [start if number == 0 else max(start, accesses[number - 1])
+            for number, start in enumerate(taken[:len(accesses)])]
+    spans = [access - start for start, access in zip(held, accesses)]
     bench.expect(len(responses) == len(taken) and max(spans, default=0) <= 4 * FRAME_CYCLES,
                  f"a held host access waited {max(spans, default=0)} cycles for its RAM cycle")
     bench.report()
