@@ -105,19 +105,26 @@ module bk_acq_results
   end
 
   // Distances from the best, linear then around the period
+  // The job's hypotheses are added here too, so the closed bin leaves from registers alone.
   logic [CANDIDATE_SLOTS-1:0][HYP_W-1:0] distance;
   logic [CANDIDATE_SLOTS-1:0] far;
+  logic [CANDIDATE_SLOTS-1:0][HYP_W-1:0] candidate_job_hyp;
+  logic [HYP_W-1:0] best_job_hyp;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CANDIDATE_SLOTS; c++) begin
       if (state == CLOSE_DISTANCE) begin
         distance[c] <= candidate_hyp[c] >= closing.best_hyp ?
             candidate_hyp[c] - closing.best_hyp : closing.best_hyp - candidate_hyp[c];
+        candidate_job_hyp[c] <= hyp_start + candidate_hyp[c];
       end
       if (state == CLOSE_FAR) begin
         far[c] <= candidate_present[c] && distance[c] > NEAR &&
             (!cyclic || hyp_count - distance[c] > NEAR);
       end
+    end
+    if (state == CLOSE_DISTANCE) begin
+      best_job_hyp <= hyp_start + closing.best_hyp;
     end
   end
 
@@ -155,14 +162,17 @@ module bk_acq_results
     end
   end
 
+  // A bin with no runner-up reports it as NO_HYP with zero power
   always_ff @(posedge clk) begin
     if (state == CLOSE_FAR) begin
       runner_valid <= 1'b0;
+      runner_power <= '0;
+      runner_hyp   <= NO_HYP;
     end else if (state == CLOSE_PICK && far[pick] &&
                  (!runner_valid || candidate_power[pick] > runner_power)) begin
       runner_valid <= 1'b1;
       runner_power <= candidate_power[pick];
-      runner_hyp   <= candidate_hyp[pick];
+      runner_hyp   <= candidate_job_hyp[pick];
     end
   end
 
@@ -170,10 +180,10 @@ module bk_acq_results
   always_comb begin
     bin_result = '0;
     bin_result.bin = closing_pass.bin;
-    bin_result.best_hyp = hyp_start + closing.best_hyp;
+    bin_result.best_hyp = best_job_hyp;
     bin_result.best_power = closing.best;
-    bin_result.second_hyp = runner_valid ? hyp_start + runner_hyp : NO_HYP;
-    bin_result.second_power = runner_valid ? runner_power : '0;
+    bin_result.second_hyp = runner_hyp;
+    bin_result.second_power = runner_power;
   end
 
   assign bin_last = closing_pass.job_last;
