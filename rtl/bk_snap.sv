@@ -83,9 +83,13 @@ module bk_snap
 
   // Capture control
   logic armed;
+  logic armed_next;
   logic taking;
+  logic taking_next;
   logic take;
+  logic accept;
   logic capturing;
+  logic capturing_next;
   logic [1:0] stream;
   logic [2:0] shift;
   logic [16:0] left;
@@ -100,18 +104,37 @@ module bk_snap
   marks_t wiped_marks;
   logic rounded_last;
   logic store;
+  logic store_next;
   logic store_last;
   logic [WORD_LANE_W-1:0] lane;
   logic [WORD_ADDR_W-1:0] word_addr;
   logic replay_busy;
+  logic replay_busy_next;
   logic capture_ready_q;
 
+  assign accept = capture_req_valid && capture_req_ready;
   assign take = frame_start && (armed || taking);
   assign group_last = position == 3'(DECIMATION - 1);
+  assign capture_req_ready = alive && capture_ready_q;
+
+  // Capture flags now and in the next cycle
+  // The next-cycle value feeds the registered busy and the replay's registered segment ready, so
+  // neither port hangs off the OR of the flags.
+  assign armed_next = accept || (armed && !take);
+  assign taking_next = take && !accept ? !(group_last && left == 17'd1) : taking;
+  assign store_next = rounded && (lane == '1 || rounded_last);
   assign capturing = armed || taking || took || looked_up || multiplied || wiped || summed ||
       rounded || store;
-  assign capture_req_ready = alive && capture_ready_q;
-  assign busy = capturing || replay_busy;
+  assign capturing_next = armed_next || taking_next || take || took || looked_up || multiplied ||
+      (wiped && wiped_marks.group_last) || summed || store_next;
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      busy <= 1'b0;
+    end else begin
+      busy <= capturing_next || replay_busy_next;
+    end
+  end
 
   // Capture ready, from registers only
   // It follows the idle state of the cycle before and drops for the cycle after a request is taken,
@@ -122,8 +145,7 @@ module bk_snap
     if (!unit_rst_n) begin
       capture_ready_q <= 1'b0;
     end else begin
-      capture_ready_q <= !capturing && !replay_busy && !segment_valid &&
-          !(capture_req_valid && capture_req_ready);
+      capture_ready_q <= !capturing && !replay_busy && !segment_valid && !accept;
     end
   end
 
@@ -145,24 +167,23 @@ module bk_snap
       lane         <= '0;
       word_addr    <= '0;
     end else begin
+      armed        <= armed_next;
+      taking       <= taking_next;
       took         <= take;
       looked_up    <= took;
       multiplied   <= looked_up;
       wiped        <= multiplied;
       summed       <= wiped && wiped_marks.group_last;
       rounded      <= summed;
-      store        <= 1'b0;
+      store        <= store_next;
       capture_done <= store && store_last;
 
-      if (capture_req_valid && capture_req_ready) begin
-        armed     <= 1'b1;
+      if (accept) begin
         position  <= '0;
         left      <= capture_req_length;
         lane      <= '0;
         word_addr <= '0;
       end else if (take) begin
-        armed    <= 1'b0;
-        taking   <= !(group_last && left == 17'd1);
         position <= group_last ? '0 : position + 1'b1;
         if (group_last) begin
           left <= left - 1'b1;
@@ -171,7 +192,6 @@ module bk_snap
 
       if (rounded) begin
         lane       <= lane + 1'b1;
-        store      <= lane == '1 || rounded_last;
         store_last <= rounded_last;
       end
       if (store) begin
@@ -331,7 +351,7 @@ module bk_snap
   ) u_replay (
       .clk               (clk),
       .rst_n             (unit_rst_n),
-      .hold              (capturing),
+      .hold_next         (capturing_next),
       .segment_valid     (segment_valid),
       .segment_ready     (segment_ready),
       .segment_start     (segment_start),
@@ -345,7 +365,8 @@ module bk_snap
       .replay_first      (replay_first),
       .replay_start      (replay_start),
       .replay_sample     (replay_sample),
-      .busy              (replay_busy)
+      .busy              (replay_busy),
+      .busy_next         (replay_busy_next)
   );
 
   // Capture RAM, 2,048 words of 32 samples
@@ -397,6 +418,27 @@ module bk_snap
   endproperty
   a_capture_held :
   assert property (p_capture_held);
+
+  // The registered busy and segment ready stand for the flags they are formed from
+  property p_busy_registered;
+    @(posedge clk) disable iff (!unit_rst_n) busy == (capturing || replay_busy);
+  endproperty
+  a_busy_registered :
+  assert property (p_busy_registered);
+
+  property p_capturing_next;
+    @(posedge clk) disable iff (!unit_rst_n) capturing == $past(
+        capturing_next
+    );
+  endproperty
+  a_capturing_next :
+  assert property (p_capturing_next);
+
+  property p_segment_not_while_capturing;
+    @(posedge clk) disable iff (!unit_rst_n) segment_ready |-> !capturing;
+  endproperty
+  a_segment_not_while_capturing :
+  assert property (p_segment_not_while_capturing);
 
   // The high half of the NCO add needs the cycle after each frame start
   property p_frame_spacing;

@@ -15,7 +15,7 @@ module bk_snap_replay
 ) (
     input logic clk,
     input logic rst_n,
-    input logic hold,
+    input logic hold_next,
 
     input  logic                      segment_valid,
     output logic                      segment_ready,
@@ -32,7 +32,8 @@ module bk_snap_replay
     output logic replay_first,
     output logic replay_start,
     output iq_t  replay_sample,
-    output logic busy
+    output logic busy,
+    output logic busy_next
 );
 
   localparam int unsigned SEGMENTS = 2;
@@ -56,26 +57,17 @@ module bk_snap_replay
     logic [MIN_CYCLES_W-1:0] min_cycles;
   } word_info_t;
 
-  logic alive;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alive <= 1'b0;
-    end else begin
-      alive <= 1'b1;
-    end
-  end
-
   // Segment queue
   segment_t segments[SEGMENTS];
   logic segment_write;
   logic segment_read;
   logic [1:0] segment_level;
+  logic [1:0] segment_level_next;
   logic segment_take;
   segment_t segment_head;
 
-  assign segment_ready = alive && !hold && segment_level != 2'(SEGMENTS);
-  assign segment_head  = segments[segment_read];
+  assign segment_head = segments[segment_read];
+  assign segment_level_next = segment_level + 2'(segment_valid && segment_ready) - 2'(segment_take);
 
   always_ff @(posedge clk) begin
     if (segment_valid && segment_ready) begin
@@ -93,6 +85,7 @@ module bk_snap_replay
       segment_write <= 1'b0;
       segment_read  <= 1'b0;
       segment_level <= '0;
+      segment_ready <= 1'b0;
     end else begin
       if (segment_valid && segment_ready) begin
         segment_write <= !segment_write;
@@ -100,18 +93,21 @@ module bk_snap_replay
       if (segment_take) begin
         segment_read <= !segment_read;
       end
-      segment_level <= segment_level + 2'(segment_valid && segment_ready) - 2'(segment_take);
+      segment_level <= segment_level_next;
+      segment_ready <= !hold_next && segment_level_next != 2'(SEGMENTS);
     end
   end
 
   // Word reader
   logic reading;
+  logic reading_next;
   logic [CAPTURE_ADDR_W-1:0] read_sample;
   logic [LENGTH_W-1:0] read_left;
   logic read_first;
   logic [CARR_FREQ_W-1:0] read_freq;
   logic [MIN_CYCLES_W-1:0] read_min_cycles;
   logic [LEVEL_W-1:0] reserved;
+  logic [LEVEL_W-1:0] reserved_next;
   logic issue;
   logic [WORD_LANE_W-1:0] issue_low;
   logic [WORD_LANE_W:0] issue_room;
@@ -129,6 +125,8 @@ module bk_snap_replay
   assign issue_high = issue_last ? issue_low + WORD_LANE_W'(read_left[WORD_LANE_W:0] - 1'b1) : '1;
   assign read_en = issue;
   assign read_addr = read_sample[CAPTURE_ADDR_W-1:WORD_LANE_W];
+  assign reading_next = segment_take || (reading && !(issue && issue_last));
+  assign reserved_next = reserved + LEVEL_W'(issue) - LEVEL_W'(word_pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,12 +135,8 @@ module bk_snap_replay
       reserved <= '0;
     end else begin
       pending  <= issue;
-      reserved <= reserved + LEVEL_W'(issue) - LEVEL_W'(word_pop);
-      if (segment_take) begin
-        reading <= 1'b1;
-      end else if (issue && issue_last) begin
-        reading <= 1'b0;
-      end
+      reserved <= reserved_next;
+      reading  <= reading_next;
     end
   end
 
@@ -229,6 +223,7 @@ module bk_snap_replay
   logic [WORD_LANE_W-1:0] lane;
   logic [WORD_LANE_W-1:0] lane_now;
   logic in_segment;
+  logic in_segment_next;
   logic [MIN_CYCLES_W-1:0] space_left;
   logic segment_opens;
   logic emit;
@@ -241,6 +236,8 @@ module bk_snap_replay
   assign emit = word_level != '0 && (!segment_opens || space_left == '0);
   assign emit_first = emit && segment_opens;
   assign word_pop = emit && lane_now == head.high;
+  assign in_segment_next = emit_first ? !(word_pop && head.last) :
+      in_segment && !(emit && word_pop && head.last);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,16 +250,11 @@ module bk_snap_replay
         entry_started <= !word_pop;
         lane          <= lane_now + 1'b1;
       end
+      in_segment <= in_segment_next;
       if (emit_first) begin
-        in_segment <= !(word_pop && head.last);
         space_left <= head.min_cycles == '0 ? '0 : head.min_cycles - 1'b1;
-      end else begin
-        if (emit && word_pop && head.last) begin
-          in_segment <= 1'b0;
-        end
-        if (space_left != '0) begin
-          space_left <= space_left - 1'b1;
-        end
+      end else if (space_left != '0) begin
+        space_left <= space_left - 1'b1;
       end
     end
   end
@@ -356,8 +348,11 @@ module bk_snap_replay
     replay_sample.q <= SAMPLE_W'(rounded_q);
   end
 
+  // Busy now, and in the next cycle for the unit's registered busy
   assign busy = reading || segment_level != '0 || reserved != '0 || in_segment || sample_valid ||
       replay_valid;
+  assign busy_next = reading_next || segment_level_next != '0 || reserved_next != '0 ||
+      in_segment_next || emit || sample_valid;
 
 `ifndef SYNTHESIS
   property p_segment_held;
@@ -374,6 +369,20 @@ module bk_snap_replay
   endproperty
   a_segment_held :
   assert property (p_segment_held);
+
+  property p_segment_room;
+    @(posedge clk) disable iff (!rst_n) segment_valid && segment_ready |-> segment_level != 2'(SEGMENTS);
+  endproperty
+  a_segment_room :
+  assert property (p_segment_room);
+
+  property p_busy_next;
+    @(posedge clk) disable iff (!rst_n) busy == $past(
+        busy_next
+    );
+  endproperty
+  a_busy_next :
+  assert property (p_busy_next);
 
   // Inside a segment the next word is always there
   property p_no_bubble;
