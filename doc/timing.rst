@@ -156,33 +156,16 @@ and to that neighbour, and ``bk_top`` uses none of them.
      - Exception
      - Neighbour's budget
      - Path that keeps its logic
-   * - ``bk_snap``
-     - ``segment_ready``
-     - output delay 1,375.6 (share 370)
-     - ``bk_acq`` ``segment_ready`` input delay 520
-     - ``took`` to the ready, through the replay's hold
    * - ``bk_lock``
      - ``nav_packet``
      - output delay 1,385.6 (share 360)
      - ``bk_host_dma`` ``record`` input delay 510, on the whole bus
      - packet select of the symbol buffer (``u_nav.symbols``)
    * - ``bk_code``
-     - ``lane_read`` to ``code_req_ready``
-     - max delay 2,025.6 (feedthrough 130)
-     - ``bk_host_regs`` ``code_req_ready`` input delay 780
-     - port arbitration. A waiting host request must be taken in the cycle
-       that the held one finishes, which the correlator bench checks, and a
-       ready from registers alone takes it one cycle later.
-   * - ``bk_code``
      - ``lane_chips``
      - output delay 1,350.6 (share 395)
      - ``bk_corr_lane`` ``code_chips`` input delay 545
      - row select behind the code macros
-   * - ``bk_acq``
-     - ``bin_result``
-     - output delay 1,325.6 (share 420)
-     - ``bk_acqq`` ``bin_result`` input delay 570
-     - hypothesis adds of the closed bin (``u_head.job``)
    * - ``bk_code``
      - ``acq_code_restart``
      - input delay 470.6 (share 1,275)
@@ -599,6 +582,23 @@ and the table says so. Otherwise no cycle that a port shows changes.
    * - ``bk_code``
      - code parity flags into the lanes
      - ``bk_code`` registers the flag, and the lane reads it in S7.
+   * - ``bk_code``
+     - ``lane_read`` to ``code_req_ready``, the host port's arbitration
+     - The port has a skid entry behind the held request, and the ready is a
+       register that is high while the skid entry is free. A request offered
+       while another is held is taken at once rather than in the cycle that
+       the held one finishes (tracking specification, Code RAM access), and
+       no RAM access moves.
+   * - ``bk_snap``
+     - ``multiplied`` to ``busy`` and ``took`` to ``segment_ready``, through
+       the OR of the capture and replay flags
+     - Both ports are registers loaded from the next-cycle value of the
+       flags, so no cycle changes.
+   * - ``bk_acq``
+     - ``u_head.job`` to ``bin_result``, the hypothesis adds of a closed bin
+     - The job's first hypothesis is added to the best and to every
+       runner-up candidate while the bin closes, so the result leaves from
+       registers and no cycle changes.
    * - ``bk_corr``
      - slave snapshot high word (stage 8) and relative low word (stage 6)
      - The halves of each sum are formed a stage ahead or for both carries,

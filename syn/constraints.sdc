@@ -100,11 +100,8 @@ set_output_delay -clock $core_port_clock -min $output_hold $core_outputs
 # A row's neighbour columns are empty where the ports face blocks that only the whole bk_corr times.
 # The shares of each crossing still add up to one period. bk_top is timed whole and uses none.
 set port_exceptions {
-  {bk_snap     sender      segment_ready                       370  bk_acq       segment_ready}
   {bk_lock     sender      nav_packet                          360  bk_host_dma  record}
-  {bk_code     feedthrough {lane_read code_req_ready}          130  bk_host_regs code_req_ready}
   {bk_code     sender      lane_chips                          395  bk_corr_lane code_chips}
-  {bk_acq      sender      bin_result                          420  bk_acqq      bin_result}
   {bk_code     receiver    acq_code_restart                   1275  bk_snap      replay_start}
   {bk_corr     receiver    acq_code_restart                   1275  {}           {}}
   {bk_integ    sender      band_ready                          405  bk_meas      band_ready}
