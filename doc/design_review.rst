@@ -7,8 +7,9 @@ the test or run that covers it. The first nine rows come from the first
 review and the next five from the second. The fifteenth row is a later
 finding in the capture, and its fix changed the acquisition specification.
 The next four are later findings at the unit boundaries and in the restart
-and request paths. The last six come from a review of the restart rule alone,
-made from the requirements and the specification without the RTL. Each test
+and request paths. The six after them come from a review of the restart rule
+alone, made from the requirements and the specification without the RTL, and
+the last row is a later finding on channel-state parity. Each test
 named below runs in ``make test`` and each proof in ``make formal``, and the
 runs of the first boundary row are the release steps of ``doc/timing.rst``.
 
@@ -310,3 +311,22 @@ runs of the first boundary row are the release steps of ``doc/timing.rst``.
      - The tracking specification now states the restart's due test in the
        update's form, and what an apply index over 2^47 samples behind does.
      - Documentation only. The lane uses one test for both.
+   * - A parity error flips a bit of the generation in the state word of a
+       running single or master. The lane reloads the config and reports
+       table 0, but the state keeps the flipped generation, so the slot's
+       dumps carry it while its current generation is the true one. Every
+       loop update is discarded, the head restarts the slot to PULL_IN on the
+       generation change, and the tail never asks for reacquisition because
+       the generations differ. The slot stays in PULL_IN, or in LOST with no
+       request if a pull-in limit is set.
+     - high
+     - When the state word of a running single or master fails its check and
+       no restart applies in the visit, the lane rebuilds the state's
+       generation from the slot's current generation, one less while a
+       restart is pending, and clears its ``restarted`` mark. The slot's
+       dumps carry the current generation again, so it goes LOST with reason
+       7 at its next job and asks for reacquisition with a generation that
+       matches. A bad restart entry dropped in the same visit is set back to
+       the rebuilt generation.
+     - bk_corr bench, ``corr_state_generation_parity``, and top-level
+       ``state_generation_recovery`` (``top_acq``).

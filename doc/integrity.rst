@@ -968,6 +968,28 @@ reacquisition, and a slave re-seeds (see the tables above). A restart in that
 job wins and clears the flag. If bk_corr turned the slot OFF, no job comes and
 the readback shows OFF.
 
+A bad state word (table 0) of a running master or single cannot leave a wrong
+generation behind, because bk_corr rebuilds the state's generation from the
+slot's current one and clears its ``restarted`` mark (tracking specification,
+Parity). The first job of a dump made at or after the visit that found the
+error carries ``degraded`` and goes as follows:
+
+* With no restart pending, it carries the current generation, goes LOST with
+  reason 7 and offers a request with that generation, which bk_acqq takes.
+  The reacquisition hands off, and the first job of the handoff's generation
+  goes to PULL_IN.
+* With a restart pending, it carries the generation before that restart,
+  goes LOST with reason 7 and makes no request, because the generations
+  differ. The pending restart applies and its first job goes to PULL_IN with
+  reason 2.
+* If a restart applied after the slot's last dump, the job's generation
+  differs from the status entry's, so the restart wins, the slot goes to
+  PULL_IN with reason 2 and the flag is cleared.
+
+A slot already in LOST stays there and asks again after ``REACQ_DELAY`` with
+the current generation. A slave of the pair goes to WAIT_MASTER with reason 6
+when its master leaves TRACK.
+
 A bad pending restart entry (table 4) takes the same path. bk_corr drops the
 entry and sets the slot's current generation back to the one its dumps carry
 (tracking specification, Parity), so the tail's compare passes again and the

@@ -945,7 +945,12 @@ On a channel-state parity error the slot's active config is first reloaded
 from the parity-checked shadow, and then the slot takes its recovery path
 (reacquisition for a master or single, re-seed for a slave). If the shadow
 also fails its parity check, the slot is turned OFF and a ``STATE_PARITY``
-event with detail bit 0 set is queued.
+event with detail bit 0 set is queued. When the bad word is the channel state
+of a running master or single, ``GENERATION`` does not change and the slot's
+dumps carry it again from the first dump after the error (one less while a
+restart is pending), so the master or single goes LOST with reason 7 at that
+dump's job and its reacquisition request is taken. If a restart is pending,
+the restart brings the slot back to PULL_IN instead.
 
 A parity error on a slot's pending restart entry drops the restart, which
 then never applies. If the slot is running as a single or master, its

@@ -420,9 +420,11 @@ It is set by
   dump.
 
 It is cleared by the visit in which the slot dumps, for a slave the visit of
-its pair dump. A set and a clear never meet in one visit. A restart leaves too
-few samples for a dump, a slave initialized at once is idle in that visit, and
-an initialization at the end of a dump visit comes after the dump and sets the
+its pair dump, and by a visit that finds the state word of a running single
+or master bad (see Parity). A set and a clear never meet in one visit. A
+restart leaves too few samples for a dump and is not followed by the parity
+clear, a slave initialized at once is idle in that visit, and an
+initialization at the end of a dump visit comes after the dump and sets the
 bit for the next one. The bit is written back with the rest of the state and is
 cleared with it when the slot goes OFF. A master dumping alone as a single
 leaves its idle slave's bit set.
@@ -753,6 +755,8 @@ An error in the state, active config, update or restart table of slot s:
 * reloads the active config from the shadow in the same visit, or, if the
   shadow fails its check too, turns the slot OFF and sets detail bit 0
 * drops a bad update or restart entry
+* for a bad state word of a running single or master, rebuilds its
+  ``generation`` and clears its ``restarted`` mark (see Bad state words)
 * sets ``degraded``, so the slot's next dump is marked.
 
 An error in the shadow when a commit applies turns the slot OFF, in the same
@@ -761,6 +765,76 @@ slot through its recovery path. The error is reported in S4 for checks made in
 S3 and in S6 for a commit applied at a dump. When two visits of one lane report
 in the same cycle, the error port shows the S4 one and the other appears only
 as its event.
+
+Bad state words
+~~~~~~~~~~~~~~~
+
+A state word that fails its check cannot tell which of its bits flipped. The
+lane runs on the word as read, but two of its fields decide how the chain
+treats the slot, so the visit rebuilds them from the slot's flags when the
+slot runs as a single or master after the parity reload and no restart applies
+in the visit:
+
+* ``generation`` is set to the current generation read with the flags, minus
+  1 (mod 16) if the flags show a restart pending
+* ``restarted`` is cleared.
+
+The rebuilt generation is the one the state holds when no bit has flipped. A
+running slot's state takes its generation from the last restart applied. The
+write of a restart that finds none pending steps the current generation by
+one, a restart that replaces a pending one keeps it, and a set-back returns
+it to the state's. So the current generation equals the state's, or is one
+ahead of it while a restart is pending. Without the rebuild, a flipped
+generation bit would stay in the dumps for good, every loop update of the slot
+would be discarded, and the integrity manager would ask for no reacquisition,
+because the dump's generation would differ from the current one. We clear the
+mark so that a flipped ``restarted`` bit cannot pass for a restart, and so
+that a master never carries a mark that its running slave lacks. A restart
+that applied since the last dump is still seen by the chain, because it
+changed the generation.
+
+The cases of a pending restart are:
+
+* not due in the visit: the state gets the current generation minus 1, and the
+  restart applies later as usual
+* due and applying in the visit: the restart loads its entry's generation and
+  sets ``restarted`` as usual, and nothing is rebuilt
+* dropped in the visit because its entry is bad too: the state gets the
+  current generation minus 1, and that value is the one handed back for the
+  set-back (see Dropped restarts), so the current generation returns to it.
+
+The flags are those of the read cycle. A restart written after it moves the
+current generation as usual, and the rebuilt generation stays the state's
+(no restart is written from the read cycle to S6 anyway, see Restarts). An
+idle slot and a slot that the reload turned OFF have their
+state written back as zeros anyway. A slave keeps its word as read, since its
+generation field is unused and its pair dump carries the master's.
+
+Software and the chain see the following, with C the read cycle of the visit
+that found the error:
+
+=====================================================  ====================================
+Effect                                                 From
+=====================================================  ====================================
+``state_error_valid`` with table 0                     cycle C + 4
+``STATE_PARITY`` event with detail 0                   arrives in cycle C + 4
+state written back with the rebuilt fields             cycle C + 9
+dumps with the rebuilt generation                      the first dump made in visit C or
+\                                                      later
+``degraded`` and ``restarted`` 0 in a dump             the first dump made in visit C or
+\                                                      later
+=====================================================  ====================================
+
+A restart that applies after visit C and before that dump gives the dump its
+own generation and mark, as usual. ``status_generation`` does not change, because the current generation is
+not touched (apart from a set-back), and no notice goes to the job queue. Loop
+updates are accepted, stored and applied as before the error. For example,
+single 5 tracks at generation 3 with no restart pending, and a flipped bit
+turns the state's generation into 7. The visit that reads the word writes it
+back with generation 3, so the next dump carries 3 and ``degraded``, and the
+integrity manager takes the slot to LOST and asks for reacquisition with
+generation 3, which the job queue takes. Had a restart been pending with the
+current generation at 4, the state would get 3 as well.
 
 Dropped restarts
 ~~~~~~~~~~~~~~~~
@@ -799,8 +873,8 @@ restart offered in the block of the dropped one still waits for the block to
 end, and the next restart written steps the generation to g + 1 again. No
 dump ever carried the dropped g + 1, so no update of it exists, and the margin
 of the step limit (see Restarts) is unchanged. If the state word failed its
-check in the same visit, the generation handed back is the one read from it,
-which is also the one the slot's dumps carry.
+check in the same visit, the generation handed back is the rebuilt one (see
+Bad state words), which is g, as the slot's dumps carry it.
 
 A slot that does not run as a single or master in the visit keeps the stepped
 generation. This is an idle single or master whose start was dropped, a slot
