@@ -950,7 +950,9 @@ of a running master or single, ``GENERATION`` does not change and the slot's
 dumps carry it again from the first dump after the error (one less while a
 restart is pending), so the master or single goes LOST with reason 7 at that
 dump's job and its reacquisition request is taken. If a restart is pending,
-the restart brings the slot back to PULL_IN instead.
+the slot goes LOST without a request and the restart brings it to PULL_IN.
+If one applied since the slot's last dump, that job goes to PULL_IN with
+reason 2.
 
 A parity error on a slot's pending restart entry drops the restart, which
 then never applies. If the slot is running as a single or master, its
