@@ -250,6 +250,15 @@ module bk_corr_apply
       st = '0;
     end
 
+    // A bad state word takes the generation it must hold, one behind the current one while a restart
+    // is pending, because a flipped generation would hide every update and request of the slot. A
+    // flipped mark must not pass for a restart either, so the mark is cleared.
+    if (checked.state_bad && visit.run_code && !visit.fill) begin
+      st.generation = checked.flags.restart_pending ? checked.flags.generation - 1'b1 :
+          checked.flags.generation;
+      st.restarted = 1'b0;
+    end
+
     // A bad restart entry of a running slot never applies, so the slot's current generation, which
     // the write stepped, goes back to the one in the state that its dumps carry
     visit.set_back = checked.flags.restart_pending && checked.restart_bad && visit.run_code;
@@ -282,8 +291,9 @@ module bk_corr_apply
       assert (!visit.run_slave || master_running);
       assert (!visit.fill || visit.run_code);
       assert (!visit.update_applied || visit.run_code);
-      assert (!visit.set_back || checked.state_bad ||
-              st.generation + 1'b1 == checked.flags.generation);
+      assert (!visit.set_back || st.generation + 1'b1 == checked.flags.generation);
+      assert (!visit.run_code || visit.fill || st.generation ==
+              checked.flags.generation - GEN_W'(checked.flags.restart_pending));
     end
   end
 `endif
