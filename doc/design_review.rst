@@ -327,6 +327,8 @@ runs of the first boundary row are the release steps of ``doc/timing.rst``.
        dumps carry the current generation again, so it goes LOST with reason
        7 at its next job and asks for reacquisition with a generation that
        matches. A bad restart entry dropped in the same visit is set back to
-       the rebuilt generation.
+       the rebuilt generation. A running slave whose state word fails beside
+       a marked master is marked too, so a flipped mark cannot leave a marked
+       master with an unmarked slave.
      - bk_corr bench, ``corr_state_generation_parity``, and top-level
        ``state_generation_recovery`` (``top_acq``).

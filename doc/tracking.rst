@@ -417,7 +417,9 @@ It is set by
   own role becoming SLAVE (at once or at the end of a dump visit)
 * every visit of an idle slave, so a slave that runs again after being idle
   (its master was SINGLE, OFF or idle) carries the mark into its first pair
-  dump.
+  dump
+* a visit that finds the state word of a running slave bad while its master
+  is marked (see Parity).
 
 It is cleared by the visit in which the slot dumps, for a slave the visit of
 its pair dump, and by a visit that finds the state word of a running single
@@ -425,7 +427,9 @@ or master bad (see Parity). A set and a clear never meet in one visit. A
 restart leaves too few samples for a dump and is not followed by the parity
 clear, a slave initialized at once is idle in that visit, and an
 initialization at the end of a dump visit comes after the dump and sets the
-bit for the next one. The bit is written back with the rest of the state and is
+bit for the next one. The one exception is the parity set of a slave in the
+visit of its pair dump, which comes before the dump, so the dump carries the
+mark and clears it together with its master's. The bit is written back with the rest of the state and is
 cleared with it when the slot goes OFF. A master dumping alone as a single
 leaves its idle slave's bit set.
 
@@ -807,8 +811,14 @@ The flags are those of the read cycle. A restart written after it moves the
 current generation as usual, and the rebuilt generation stays the state's
 (no restart is written from the read cycle to S6 anyway, see Restarts). An
 idle slot and a slot that the reload turned OFF have their
-state written back as zeros anyway. A slave keeps its word as read, since its
-generation field is unused and its pair dump carries the master's.
+state written back as zeros anyway. A running slave keeps its word as read,
+since its generation field is unused and its pair dump carries the master's,
+except that its mark is set when its master's visit in the same frame has
+the mark. A marked master's running slave is always marked, because the
+master's restart initialized it, so a flipped slave mark is repaired in that
+case. Otherwise the slave's mark stays as read. It can then show a restart
+that did not happen, which takes the slave part to WAIT_MASTER and a re-seed,
+as the parity error does anyway.
 
 Software and the chain see the following, with C the read cycle of the visit
 that found the error:
