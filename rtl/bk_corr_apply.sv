@@ -259,6 +259,11 @@ module bk_corr_apply
       st.restarted = 1'b0;
     end
 
+    // A marked master's running slave is always marked, because the master's restart initialized it
+    if (checked.state_bad && visit.run_slave && master.st.restarted) begin
+      st.restarted = 1'b1;
+    end
+
     // A bad restart entry of a running slot never applies, so the slot's current generation, which
     // the write stepped, goes back to the one in the state that its dumps carry
     visit.set_back = checked.flags.restart_pending && checked.restart_bad && visit.run_code;
