@@ -422,16 +422,16 @@ It is set by
   is marked (see Parity).
 
 It is cleared by the visit in which the slot dumps, for a slave the visit of
-its pair dump, and by a visit that finds the state word of a running single
-or master bad (see Parity). A set and a clear never meet in one visit. A
-restart leaves too few samples for a dump and is not followed by the parity
-clear, a slave initialized at once is idle in that visit, and an
-initialization at the end of a dump visit comes after the dump and sets the
-bit for the next one. The one exception is the parity set of a slave in the
-visit of its pair dump, which comes before the dump, so the dump carries the
-mark and clears it together with its master's. The bit is written back with the rest of the state and is
-cleared with it when the slot goes OFF. A master dumping alone as a single
-leaves its idle slave's bit set.
+its pair dump, and by a visit that finds the state word of a running single or
+master bad (see Parity). A set and a clear never meet in one visit. A restart
+leaves too few samples for a dump and is not followed by the parity clear, a
+slave initialized at once is idle in that visit, and an initialization at the
+end of a dump visit comes after the dump and sets the bit for the next one.
+The one exception is the parity set of a slave in the visit of its pair dump,
+which comes before the dump, so the dump carries the mark and clears it
+together with its master's. The bit is written back with the rest of the state
+and is cleared with it when the slot goes OFF. A master dumping alone as a
+single leaves its idle slave's bit set.
 
 The dump carries the bit of each part (``restarted`` for the single or master,
 ``slave_restarted`` for the slave of a pair dump) as it stood before the
@@ -808,17 +808,17 @@ The cases of a pending restart are:
   set-back (see Dropped restarts), so the current generation returns to it.
 
 The flags are those of the read cycle. A restart written after it moves the
-current generation as usual, and the rebuilt generation stays the state's
-(no restart is written from the read cycle to S6 anyway, see Restarts). An
-idle slot and a slot that the reload turned OFF have their
-state written back as zeros anyway. A running slave keeps its word as read,
-since its generation field is unused and its pair dump carries the master's,
-except that its mark is set when its master's visit in the same frame has
-the mark. A marked master's running slave is always marked, because the
-master's restart initialized it, so a flipped slave mark is repaired in that
-case. Otherwise the slave's mark stays as read. It can then show a restart
-that did not happen, which takes the slave part to WAIT_MASTER and a re-seed,
-as the parity error does anyway.
+current generation as usual, and the rebuilt generation stays the state's (no
+restart is written from the read cycle to S6 anyway, see Restarts). An idle
+slot and a slot that the reload turned OFF have their state written back as
+zeros, as always. A running slave keeps its word as read, since its generation
+field is unused and its pair dump carries the master's, except that its mark
+is set when its master's visit in the same frame has the mark. A marked
+master's running slave is always marked, because the master's restart
+initialized it, so this repairs a flipped slave mark. Otherwise the slave's
+mark stays as read. It can then show a restart that did not happen, which
+takes the slave part to WAIT_MASTER and then to a re-seed, the same recovery
+as the parity path.
 
 Software and the chain see the following, with C the read cycle of the visit
 that found the error:
@@ -836,15 +836,15 @@ dumps with the rebuilt generation                      the first dump made in vi
 =====================================================  ====================================
 
 A restart that applies after visit C and before that dump gives the dump its
-own generation and mark, as usual. ``status_generation`` does not change, because the current generation is
-not touched (apart from a set-back), and no notice goes to the job queue. Loop
-updates are accepted, stored and applied as before the error. For example,
-single 5 tracks at generation 3 with no restart pending, and a flipped bit
-turns the state's generation into 7. The visit that reads the word writes it
-back with generation 3, so the next dump carries 3 and ``degraded``, and the
-integrity manager takes the slot to LOST and asks for reacquisition with
-generation 3, which the job queue takes. Had a restart been pending with the
-current generation at 4, the state would get 3 as well.
+own generation and mark, as usual. ``status_generation`` does not change,
+because the current generation is not touched (apart from a set-back), and no
+notice goes to the job queue. Loop updates are accepted, stored and applied as
+before the error. For example, single 5 tracks at generation 3 with no restart
+pending, and a flipped bit turns the state's generation into 7. The visit that
+reads the word writes it back with generation 3, so the next dump carries 3
+and ``degraded``, and the integrity manager takes the slot to LOST and asks
+for reacquisition with generation 3, which the job queue takes. Had a restart
+been pending with the current generation at 4, the state would get 3 as well.
 
 Dropped restarts
 ~~~~~~~~~~~~~~~~
