@@ -343,8 +343,9 @@ class Slot:
     restart_log: list = field(default_factory=list)
     restart_taken: list = field(default_factory=list)
     zeroed: bool = True
-    # Cycles in which a test flipped a stored bit, per table
+    # Cycles in which a test flipped a stored bit, per table, and the state field of each state flip when known
     flips: dict = field(default_factory=dict)
+    state_flip_fields: dict = field(default_factory=dict)
     # The state word held a flipped bit that the lane kept using, so its contents are not known
     uncertain: bool = False
     # Words the carrier has run on since the slot started, for the sum-of-increments check
@@ -550,9 +551,17 @@ class Correlator:
         target.update.write(cycle + 1, replace(update))
         return True
 
-    def flip(self, cycle, slot, table):
-        """A test flipped one bit of slot's word in `table` during `cycle`."""
-        self.slots[slot].flips.setdefault(table, []).append(cycle)
+    def flip(self, cycle, slot, table, state_field=None):
+        """A test flipped one bit of slot's word in `table` during `cycle`.
+
+        For the state table, state_field names the field that holds the bit
+        ("generation"), when the test knows it. Any other flipped state bit
+        leaves the slot's outputs unknown.
+        """
+        target = self.slots[slot]
+        target.flips.setdefault(table, []).append(cycle)
+        if table == TABLE_STATE and state_field is not None:
+            target.state_flip_fields[cycle] = state_field
 
     def _count(self, name, cycle):
         self.counts[name] += 1
@@ -684,10 +693,31 @@ class Correlator:
                                         f"during the visit read in cycle {read_cycle}")
             slot.flips[table] = [cycle for cycle in flips if cycle > read_cycle + READ_TO_WRITE_BACK]
 
+    def _generation_flip_only(self, slot, read_cycle):
+        """Every flip the state word holds in this read is a bit of its generation field."""
+        flips = [cycle for cycle in slot.flips.get(TABLE_STATE, ()) if cycle < read_cycle]
+        return bool(flips) and all(slot.state_flip_fields.get(cycle) == "generation" for cycle in flips)
+
+    def _rebuild_state(self, slot, read_cycle, pending):
+        """Generation and restart mark of a running single or master whose state word failed.
+
+        With no restart pending the current generation is the one the slot's
+        last applied restart stored. A pending restart stepped it when it was
+        written, so the state's is one less. The flags are those of the read
+        cycle, before a bad restart entry is dropped, and a restart that is due
+        in this visit overwrites both fields when it applies.
+        """
+        current = self.generation_at(slot.number, read_cycle)
+        slot.state.generation = (current - int(pending)) & GEN_MASK
+        slot.state.restarted = 0
+
     def _check_tables(self, slot, lane, read_cycle, index):
         """Parity of the words the visit uses, and what an error does to the slot."""
         failed = []
+        generation_only = False
+        restart_flag = slot.restart.seen(read_cycle) is not None
         if slot.flips:
+            generation_only = self._generation_flip_only(slot, read_cycle)
             if slot.config.role != ROLE_OFF:
                 failed += [table for table in (TABLE_STATE, TABLE_CONFIG) if self._bad(slot, table, read_cycle)]
             if slot.update.seen(read_cycle) is not None and self._bad(slot, TABLE_UPDATE, read_cycle):
@@ -712,12 +742,15 @@ class Correlator:
             self._turn_off(slot)
         else:
             self._apply_config(slot, slot.shadow.at(read_cycle))
-            if TABLE_STATE in failed and not slot.zeroed:
+            if TABLE_STATE in failed and not slot.zeroed and not generation_only:
                 slot.uncertain = True
             if slot.config.role != ROLE_OFF:
                 slot.state.degraded = 1
                 slot.zeroed = False
-        if TABLE_RESTART in failed and slot.running and slot.config.role in (ROLE_SINGLE, ROLE_MASTER):
+        runs = slot.running and slot.config.role in (ROLE_SINGLE, ROLE_MASTER)
+        if TABLE_STATE in failed and runs:
+            self._rebuild_state(slot, read_cycle, restart_flag)
+        if TABLE_RESTART in failed and runs:
             slot.dropped_restarts.append(read_cycle)
         self._state_error(slot, lane, read_cycle, index, min(failed), int(shadow_bad), SOURCE_CHECK)
 
