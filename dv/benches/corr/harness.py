@@ -15,7 +15,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
 from bk_model import code as codes  # noqa: E402
 from bk_model import lane  # noqa: E402
-from packing import Package  # noqa: E402
+from packing import Package, state_generation_bits  # noqa: E402
 from tbutil import start_from_random_state  # noqa: E402
 
 # bk_corr is built at its default, the product size
@@ -319,18 +319,21 @@ class CorrBench:
     def arm_epoch(self, index):
         self.epochs.append(index & lane.INDEX_MASK)
 
-    def flip(self, table, slot, cycle, bit=None):
-        """Flips one stored bit of the slot's word in a channel-state table during `cycle`."""
+    def flip(self, table, slot, cycle, bit=None, state_field=None):
+        """Flips one stored bit of the slot's word in a channel-state table during `cycle`.
+
+        state_field names the state field that `bit` lies in, for the model.
+        """
         if cycle <= self.cycle:
             raise ValueError(f"flip planned for cycle {cycle}, which has passed")
-        self.flips.append((cycle, table, slot, bit))
+        self.flips.append((cycle, table, slot, bit, state_field))
         self.flips.sort(key=lambda item: item[0])
 
     def _flip_now(self, cycle):
         while self.flips and self.flips[0][0] == cycle:
-            _, table, slot, bit = self.flips.pop(0)
+            _, table, slot, bit, state_field = self.flips.pop(0)
             flipped = self.tables.flip(table, slot, bit, self.rng)
-            self.model.flip(cycle, slot, table)
+            self.model.flip(cycle, slot, table, state_field)
             self.flips_done.append((cycle, table, slot, flipped))
 
     @staticmethod
@@ -835,6 +838,11 @@ class TableBackdoor:
             wrapper = lane_block.u_shadow_odd if offset % 2 else lane_block.u_shadow_even
             return RamArray(wrapper), offset // 2
         return RamArray(getattr(lane_block, TABLE_RAMS[table])), offset
+
+    def generation_bits(self, slot):
+        """Bits of the slot's state word that lie in its generation field."""
+        ram, word = self.locate(lane.TABLE_STATE, slot)
+        return state_generation_bits(ram.width(word))
 
     def flip(self, table, slot, bit, rng):
         """Flips `bit` of the word, or a random bit of it; returns the bit."""

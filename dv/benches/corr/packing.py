@@ -4,6 +4,7 @@ import re
 from pathlib import Path
 
 PACKAGE = Path(__file__).resolve().parents[3] / "rtl" / "bk_pkg.sv"
+CORR_PACKAGE = PACKAGE.parent / "bk_corr_pkg.sv"
 
 
 class Field:
@@ -80,8 +81,9 @@ class Struct:
 
 
 class Package:
-    def __init__(self, path=PACKAGE):
-        text = re.sub(r"//[^\n]*", "", Path(path).read_text())
+    def __init__(self, path=PACKAGE, *more):
+        text = "\n".join(Path(name).read_text() for name in (path,) + more)
+        text = re.sub(r"//[^\n]*", "", text)
         self.params = {}
         for name, expr in re.findall(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*([^;]+);", text):
             self.params[name] = self._eval(expr)
@@ -100,7 +102,7 @@ class Package:
         expr = expr.strip()
         for name in sorted(self.params, key=len, reverse=True):
             expr = re.sub(rf"\b{name}\b", str(self.params[name]), expr)
-        if not re.fullmatch(r"[0-9\s+\-*/()]+", expr):
+        if not re.fullmatch(r"[0-9\s+\-*/()<>]+", expr):
             raise ValueError(f"cannot evaluate {expr!r}")
         return int(eval(expr.replace("/", "//")))
 
@@ -132,3 +134,17 @@ class Package:
 
     def width(self, name):
         return self.types[name][0]
+
+
+def state_generation_bits(word_width):
+    """Bits of a stored slot state word that hold part of its generation, wherever its parity bit sits.
+
+    The tracking specification leaves the word's layout open, so the field is taken from the lane's
+    state type. The word is that type and one parity bit, at one end or the other, so we return only
+    the bits that stay inside the field either way.
+    """
+    state = Package(PACKAGE, CORR_PACKAGE)["slot_state_t"]
+    if word_width != state.width + 1:
+        raise ValueError(f"state word of {word_width} bits, not the {state.width} bits of slot_state_t and parity")
+    low, member = state.offsets["generation"]
+    return list(range(low + 1, low + member.width))

@@ -1857,3 +1857,131 @@ async def corr_restart_parity(dut):
 async def corr_restart_parity_pair(dut):
     """The same on a pair's master, whose slave is not initialized by the dropped restart."""
     await restart_parity_run(dut, pair=True)
+
+
+@cocotb.test()
+async def corr_state_generation_parity(dut):
+    """A generation bit flipped in the state word of running singles and masters, with and without a
+    restart pending: the generation is rebuilt, and the slots' updates and restarts go on as before."""
+    bench = await start_bench(dut, 120000)
+    bench.check_notices = True
+    rng = bench.rng
+    now = bench.index_now()
+    start = now + 60
+    rate = stimulus.rate_for(127, 520)
+    first, second, third = epoch_samples(start, 127, rate, 3)
+
+    # Singles 9 and 38, masters 60 and 90 with their slaves; 38 and 90 get a restart parked past the flip
+    singles, masters = (9, 38), (60, 90)
+    parked = (38, 90)
+    for slot in singles:
+        bench.commit(slot, gold_single(rng), start=True, apply_index=start)
+    for slot in masters:
+        config = gold_single(rng, lane.ROLE_MASTER)
+        bench.commit(slot, config, stimulus.random_slave(rng, config), pair=True, start=True, apply_index=start)
+    slots = singles + masters
+    await bench.until_index(first + 20)
+    generations = {slot: dumps_of(bench, slot)[-1]["generation"] for slot in slots}
+
+    park = second + 200
+    restarts = {slot: bench.restart(slot, park, lane.wrap32(rng.randrange(-2**27, 2**27)), rate)
+                for slot in parked}
+    await bench.until_idle()
+
+    # One generation bit of each state word, found at the visit of sample `checked`
+    checked = bench.index_now() + 40
+    bits = {}
+    for slot in slots:
+        bits[slot] = rng.choice(bench.tables.generation_bits(slot))
+        bench.flip(lane.TABLE_STATE, slot, flip_cycle(bench, slot, checked), bits[slot], "generation")
+    await bench.until_index(checked + 2)
+    statuses = {}
+    for slot in slots:
+        status = await bench.read_status(slot)
+        statuses[slot] = (status, bench.model.status(slot, bench.cycle))
+
+    # Updates of the dump after the flip: kept where nothing is pending, dropped where the restart is
+    await bench.until_index(second + 20)
+    discards = bench.read_counters()["discard"]
+    fresh = {}
+    for slot in slots:
+        dump = [d for d in dumps_of(bench, slot) if d["index"] == second]
+        source = dump[0] if dump else dumps_of(bench, slot)[-1]
+        fresh[slot] = lane.Update(slot=slot, generation=source["generation"], apply_index=second + lane.UPDATE_DELAY,
+                                  carr_freq=lane.wrap32(source["carr_freq"] + 777), code_rate=source["code_rate"])
+        bench.update(fresh[slot])
+    await bench.until_idle()
+    await bench.cycles(FRAME_CYCLES)
+    discarded = bench.read_counters()["discard"] - discards
+
+    # A second flip between the parked restart and its first dump, which then loses the restart mark
+    after_park = epoch_samples(park, 127, rate, 3)
+    rechecked = park + 100
+    for slot in parked:
+        bench.flip(lane.TABLE_STATE, slot, flip_cycle(bench, slot, rechecked),
+                   rng.choice(bench.tables.generation_bits(slot)), "generation")
+
+    # An update of the restart's generation applies
+    await bench.until_index(after_park[0] + 20)
+    later = {}
+    for slot in parked:
+        dump = dumps_of(bench, slot)[-1]
+        later[slot] = lane.Update(slot=slot, generation=dump["generation"],
+                                  apply_index=after_park[0] + lane.UPDATE_DELAY,
+                                  carr_freq=lane.wrap32(dump["carr_freq"] + 999), code_rate=dump["code_rate"])
+        bench.update(later[slot])
+    await bench.until_idle()
+    await bench.until_index(after_park[2] + 20)
+    await bench.finish()
+
+    dut._log.info(f"generation bits flipped by slot {bits}, generations before the flip {generations}")
+    reported = sorted((entry[2], entry[3]) for entry in bench.state_errors)
+    bench.expect(reported == sorted([(slot, lane.TABLE_STATE) for slot in slots + parked]),
+                 f"state errors (slot, table) {reported}, table 0 once for each of {slots} and again for "
+                 f"{parked} expected")
+    parity = sorted(event for event in bench.seen_events if event[0] == lane.EV_STATE_PARITY)
+    wanted = sorted([(lane.EV_STATE_PARITY, slot, 0, checked) for slot in slots]
+                    + [(lane.EV_STATE_PARITY, slot, 0, rechecked) for slot in parked])
+    bench.expect(parity == wanted, f"STATE_PARITY events {parity}, {wanted} expected")
+    bench.expect(bench.setbacks == [], f"set-back notices {bench.setbacks} without a dropped restart")
+    bench.expect(discarded == len(parked), f"{discarded} of the updates after the flip discarded, "
+                                           f"{len(parked)} expected (those of the slots with a restart pending)")
+
+    for slot in slots:
+        generation = generations[slot]
+        pending = slot in parked
+        status, model_status = statuses[slot]
+        current = (generation + pending) & lane.GEN_MASK
+        bench.expect(status == model_status and status["generation"] == current
+                     and status["restart_pending"] == pending,
+                     f"slot {slot} status after the flip {status}, model {model_status}, generation {current} "
+                     f"and restart pending {int(pending)} expected")
+        made = [d for d in dumps_of(bench, slot) if d["index"] == second]
+        model_dump = [d for d in bench.model.dumps if d.slot == slot and d.index == second]
+        shown = {name: made[0][name] for name in ("generation", "degraded", "restarted")} if made else None
+        bench.expect(made and model_dump and made[0]["generation"] == model_dump[0].generation == generation
+                     and made[0]["degraded"] == 1 and made[0]["restarted"] == 0,
+                     f"slot {slot} dump at sample {second}: {shown}, generation {generation} after bit "
+                     f"{bits[slot]} of the state word flipped, degraded 1 and restarted 0 expected")
+        applied = [d for d in dumps_of(bench, slot) if d["index"] == third]
+        if not pending:
+            bench.expect(applied and applied[0]["carr_freq"] == fresh[slot].carr_freq
+                         and applied[0]["generation"] == generation and applied[0]["degraded"] == 0,
+                         f"slot {slot} dump at {third} does not run on the update of generation {generation}")
+            continue
+        runs = [d for d in dumps_of(bench, slot) if lane.index_diff(d["index"], park) >= 0]
+        step = (generation + 1) & lane.GEN_MASK
+        bench.expect(len(runs) >= 3 and all(d["generation"] == step for d in runs)
+                     and runs[0]["carr_freq"] == restarts[slot].item.carr_freq,
+                     f"slot {slot} dumps after its parked restart {[(d['index'], d['generation']) for d in runs]}, "
+                     f"generation {step} from the restart expected")
+        bench.expect(runs and runs[0]["index"] == after_park[0] and runs[0]["restarted"] == 0
+                     and runs[0]["degraded"] == 1,
+                     f"slot {slot} first dump after the restart and the second flip "
+                     f"{runs[:1]}, at {after_park[0]} with restarted 0 and degraded 1 expected")
+        if slot in masters:
+            bench.expect(runs and runs[0]["slave_restarted"] == 1,
+                         f"pair {slot} lost its slave's restart mark with the master's: {runs[:1]}")
+        bench.expect(len(runs) >= 3 and runs[1]["carr_freq"] == later[slot].carr_freq,
+                     f"slot {slot} dump at {after_park[1]} does not run on the update of generation {step}")
+    bench.report()
