@@ -341,7 +341,8 @@ class AcqTop:
     async def model_run(self, handoffs=None, flips=()):
         """Chain model with the commits and the handoff restarts the correlator took; dump, update
         and record comparisons. `handoffs` are acq.Restart values the restarts must equal, in order,
-        and `flips` the (cycle, slot, table) of channel-state bits the test flipped."""
+        and `flips` the (cycle, slot, table) of channel-state bits the test flipped, with the state field
+        of the bit as a fourth item where the test knows it."""
         tb = self.tb
         log = await tb.read_log()
         first, last = min(log.frames), max(log.frames)
@@ -362,8 +363,8 @@ class AcqTop:
         for item in log.restarts:
             model.restart(item["cycle"], item["slot"], item["apply_index"], wrap_signed(item["carr_freq"], 32),
                           item["code_rate"])
-        for cycle, slot, table in flips:
-            model.corr.flip(cycle, slot, table)
+        for cycle, slot, table, *state_field in flips:
+            model.corr.flip(cycle, slot, table, *state_field)
         run_model(tb, model, log, frames)
         errors += compare_dumps(log, model, last - 2)
         errors += compare_updates(log, model, last - 64 + 256)
@@ -528,6 +529,9 @@ class RamArray:
     def flip(self, word, bit):
         element = self.handle[word]
         element.value = int(element.value) ^ (1 << bit)
+
+    def width(self, word):
+        return len(self.handle[word].value)
 
 
 def table_ram(dut, table, slot):

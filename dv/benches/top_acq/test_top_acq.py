@@ -1,6 +1,8 @@
 """Acquisition jobs pushed through the registers, their records, handoffs and the pull-in that follows."""
 
+import sys
 from dataclasses import replace
+from pathlib import Path
 
 import cocotb
 import numpy as np
@@ -14,6 +16,9 @@ from acq_top import (BIN_STEP_HZ, FRAME_CYCLES, GOLD_ENTRY, IF_HZ, MEMORY_CODE, 
 from bk_model import acq, integ, lane, records
 from bk_model.signal import GOLD_PAIRS
 from chain_env import report, short_code_thresholds
+
+sys.path.append(str(Path(__file__).resolve().parents[1] / "corr"))
+from packing import state_generation_bits  # noqa: E402
 
 BENCH = "top_acq"
 MASTER = 2
@@ -1185,7 +1190,8 @@ async def flip_stored_update(top, errors):
 
 
 async def parity_recovery_run(dut, table, name):
-    """A tracked pair whose master's restart or update entry is flipped, until both are back in TRACK."""
+    """A tracked pair whose master's restart entry, update entry or state generation is flipped, until both
+    are back in TRACK."""
     top = AcqTop(dut, BENCH, PARITY_LINES + 10_000, name)
     rng = top.rng
     chips = memory_chips(rng)
@@ -1201,17 +1207,22 @@ async def parity_recovery_run(dut, table, name):
     errors = []
 
     # The flip, in an idle cycle between the frame's last write-back and the next frame's first read
+    bit = 0
     if table == lane.TABLE_RESTART:
         frame = await flip_pending_restart(top, master, slave, errors)
-    else:
+    elif table == lane.TABLE_UPDATE:
         frame = await flip_stored_update(top, errors)
+    else:
+        frame = top.now() + 8
     log = await top.tb.read_log()
     generation = [dump for dump in log.dumps if dump["slot"] == MASTER][-1]["generation"]
     cycle = log.frame_cycle(frame, FRAME_CYCLES) + 14
     await top.wait_cycle(cycle)
     array, word = table_ram(dut, table, MASTER)
-    array.flip(word, 0)
-    flips = [(cycle, MASTER, table)]
+    if table == lane.TABLE_STATE:
+        bit = int(rng.choice(state_generation_bits(array.width(word))))
+    array.flip(word, bit)
+    flips = [(cycle, MASTER, table, "generation") if table == lane.TABLE_STATE else (cycle, MASTER, table)]
     await top.wait_samples(4)
     await firmware.write("SLOT_STATUS_INDEX", MASTER)
     status_word = await firmware.read("SLOT_STATUS_STATE")
@@ -1293,6 +1304,8 @@ async def parity_recovery_run(dut, table, name):
     if not flipped or flipped[0]["degraded"] != 1 or flipped[0]["generation"] != generation:
         errors.append(f"first master dump after the flip {flipped[:1]}, degraded with generation {generation} "
                       f"expected")
+    if table == lane.TABLE_STATE and flipped and flipped[0]["restarted"] != 0:
+        errors.append(f"first master dump after the flip of its state word carries restarted: {flipped[0]}")
     handoff_generation = (generation + 1) & lane.GEN_MASK
     stray = [dump["index"] for dump in dumps if dump["generation"] not in (generation, handoff_generation)
              and dump["cycle"] > cycle]
@@ -1303,8 +1316,8 @@ async def parity_recovery_run(dut, table, name):
 
     master_changes = state_changes(events, MASTER)
     slave_changes = state_changes(events, SLAVE)
-    summary = [f"{name}: pair valid at {valid_at}, flip at sample {frame} (cycle {cycle}), master out of TRACK "
-               f"by {left_at}, back in TRACK with the slave valid by {back_at}",
+    summary = [f"{name}: pair valid at {valid_at}, flip of bit {bit} at sample {frame} (cycle {cycle}), "
+               f"master out of TRACK by {left_at}, back in TRACK with the slave valid by {back_at}",
                f"master state changes (sample, old, new, reason) {master_changes}",
                f"slave state changes {slave_changes}"] + [f"job record {record}" for record in found]
     write_result(top.tb, f"{name}.txt", summary)
@@ -1324,3 +1337,12 @@ async def parity_update_entry(dut):
     """A tracked master's stored loop update flipped: the entry is dropped with STATE_PARITY table 3, and
     the master recovers through LOST and reacquisition while its slave waits and seeds again."""
     await parity_recovery_run(dut, lane.TABLE_UPDATE, "parity_update_entry")
+
+
+@cocotb.test()
+async def state_generation_recovery(dut):
+    """A generation bit of a tracked master's state word flipped: the lane rebuilds the generation, so the
+    next dump carries the current one with degraded, the master goes LOST by parity and is reacquired with
+    no register write, and the pair returns to TRACK. Dumps, updates, records, jobs and events against the
+    model."""
+    await parity_recovery_run(dut, lane.TABLE_STATE, "state_generation_recovery")
