@@ -54,6 +54,18 @@ Unit benches
      - The same on a pair's master through the restart port. The slave is not initialized and the
        degraded pair dump carries no ``slave_restarted``.
      - ``corr``
+   * - ``corr_state_generation_parity``
+     - Two running singles and two running masters of pairs, one single and one master with a
+       restart parked about 700 samples ahead. One bit of each state word's generation field is
+       flipped through the RAM backdoor. Each visit reports table 0 and a ``STATE_PARITY`` event
+       with detail 0, and no set-back is announced. The status readback keeps the current
+       generation and the pending restart. The next dump is degraded, not marked restarted and
+       carries the generation the slot had before the flip. An update of that dump applies where
+       no restart is pending and is discarded where one is. The parked restart then runs with the
+       next generation. A second flip before its first dump leaves that dump degraded and without
+       the master's ``restarted`` mark, while the slave keeps its own, and an update of that dump
+       applies. Dumps, events, state errors, counters and notices against the lane model.
+     - ``corr``
    * - ``meas_mark_rule``
      - The record rule for restarted and slipped slots. In one epoch a single and a pair are
        marked restarted, a slave is marked alone, a single and a slave have ``slip`` set in their
@@ -218,6 +230,13 @@ and compared with the model's, in order.
        took it and before it falls due. The entry is dropped with table 3 and the pair recovers
        through LOST and reacquisition, checked as above.
      - ``top_acq``
+   * - ``state_generation_recovery``
+     - The same path for one bit of the generation field in the tracked master's state word. The
+       lane reports table 0 and rebuilds the generation, so the status readback and the first
+       dump after the flip show the generation of the master's earlier dumps, and that dump is
+       degraded and not marked restarted. The master goes LOST with reason 7, its reacquisition
+       request is taken and hands off, and the pair returns to TRACK, checked as above.
+     - ``top_acq``
    * - ``recovery_setting_satellite``
      - The tracked satellite sets. Its reacquisition fails and is asked again after
        ``REACQ_DELAY``, each reacquisition capture following a request of its own, and six software
@@ -311,6 +330,11 @@ Each acquisition and recovery rule is asserted at the top level by these tests:
        entry, keeps the generation of its dumps current, and the pair recovers through LOST and
        reacquisition with no register write
      - ``restart_parity_recovery``, ``parity_update_entry``
+     -
+   * - A parity error on a generation bit of a tracked master's state word leaves no wrong
+       generation behind, and the pair recovers through LOST and reacquisition with no register
+       write
+     - ``state_generation_recovery``
      -
    * - A failed reacquisition is retried after ``REACQ_DELAY`` while queued software jobs
        alternate with it
@@ -891,8 +915,8 @@ The required corner cases and invariants are covered at the top as follows.
        ``parity_code_ram``, ``parity_state_reload``, ``event_order_sources``
    * - Parity error of a code or state RAM word flipped by the testbench
      - ``parity_code_ram`` (code RAM), ``parity_state_reload`` (active and shadow config tables),
-       ``restart_parity_recovery`` and ``parity_update_entry`` in ``top_acq`` (restart and update
-       tables; the state table is flipped only in the bk_corr bench)
+       ``restart_parity_recovery``, ``parity_update_entry`` and ``state_generation_recovery`` in
+       ``top_acq`` (restart, update and state tables, the state table in its generation field only)
    * - Event queue read through the registers, order across sources
      - every test here reads its events through the event words, ``event_order_sources`` for the
        order, ``event_pop_meets_push`` for a pop meeting a new event
