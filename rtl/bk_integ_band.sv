@@ -302,18 +302,28 @@ module bk_integ_band
               band_ratio != '0;
           state <= BAND_SELECT;
         end
+        // Both magnitudes are formed from the registered changes and the band picks one after
+        // the negation, because the band lookup is as deep as the negation itself
         BAND_SELECT: begin
-          logic signed [31:0] band_zero;
+          logic signed [31:0] first_zero;
+          logic signed [31:0] second_zero;
+          logic [31:0] first_magnitude;
+          logic [31:0] second_magnitude;
+          first_zero = first_change[REL_PHASE_W-1:16];
+          second_zero = second_change[REL_PHASE_W-1:16];
+          first_magnitude = first_zero < 0 ? unsigned'(-first_zero) : unsigned'(first_zero);
+          second_magnitude = second_zero < 0 ? unsigned'(-second_zero) : unsigned'(second_zero);
           if (first_band) begin
-            band_zero = second_change[REL_PHASE_W-1:16];
-            band_one <= first_change[REL_PHASE_W-1:16];
+            band_one  <= first_zero;
+            negative  <= second_zero < 0;
+            magnitude <= second_magnitude;
+            chunk     <= second_magnitude[15:0];
           end else begin
-            band_zero = first_change[REL_PHASE_W-1:16];
-            band_one <= second_change[REL_PHASE_W-1:16];
+            band_one  <= second_zero;
+            negative  <= first_zero < 0;
+            magnitude <= first_magnitude;
+            chunk     <= first_magnitude[15:0];
           end
-          negative <= band_zero < 0;
-          magnitude <= band_zero < 0 ? unsigned'(-band_zero) : unsigned'(band_zero);
-          chunk <= band_zero < 0 ? 16'(unsigned'(-band_zero)) : 16'(unsigned'(band_zero));
           ratio_byte <= band_ratio[7:0];
           product <= '0;
           product_index <= '0;

@@ -115,6 +115,8 @@ module bk_integ_tail
   logic after_epoch;
   logic master_stamp_before;
   logic slave_stamp_before;
+  logic [SAMPLE_INDEX_W-1:0] reacq_elapsed;
+  logic [31:0] reacq_delay_held;
   logic reacq_due;
   logic restart_written;
   logic [GEN_W-1:0] read_generation;
@@ -462,6 +464,8 @@ module bk_integ_tail
       after_epoch         <= 1'b0;
       master_stamp_before <= 1'b0;
       slave_stamp_before  <= 1'b0;
+      reacq_elapsed       <= '0;
+      reacq_delay_held    <= '0;
       reacq_due           <= 1'b0;
       restart_written     <= 1'b0;
       read_generation     <= '0;
@@ -496,10 +500,14 @@ module bk_integ_tail
         TAIL_COMPARE: begin
           after_epoch <= epoch_valid && !at_or_before(ctx.index, epoch_sample);
           master_stamp_before <= at_or_before(master_old.stamp, epoch_sample);
-          reacq_due <= ctx.index - master_old.reacq_index >= {16'b0, reacq_delay};
+          reacq_elapsed <= ctx.index - master_old.reacq_index;
+          reacq_delay_held <= reacq_delay;
           state <= TAIL_MASTER;
         end
+        // The reacquisition test is read first in TAIL_WRITE_MASTER, so its subtraction and
+        // compare take a state each
         TAIL_MASTER: begin
+          reacq_due <= reacq_elapsed >= {16'b0, reacq_delay_held};
           slave_stamp_before <= at_or_before(slave_old.stamp, epoch_sample);
           restart_written <= current_generation != ctx.generation;
           read_generation <= current_generation;
@@ -656,14 +664,27 @@ module bk_integ_tail
   end
 
   // Counters
+  //
+  // The parity sum is formed in TAIL_SLAVE from fields that are fixed for the job, and
+  // TAIL_WRITE_MASTER only loads it.
+  logic [31:0] parity_sum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_sum <= '0;
+    end else if (state == TAIL_SLAVE) begin
+      parity_sum <= parity_count + 32'(ctx.master_entry_bad) + 32'(ctx.pair && ctx.slave_entry_bad) +
+          32'(job.loop_state_error);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slip_count   <= '0;
       parity_count <= '0;
     end else if (state == TAIL_WRITE_MASTER) begin
-      slip_count <= slip_count + 32'(ctx.pair ? slips : 2'd0);
-      parity_count <= parity_count + 32'(ctx.master_entry_bad) + 32'(ctx.pair && ctx.slave_entry_bad) +
-          32'(job.loop_state_error);
+      slip_count   <= slip_count + 32'(ctx.pair ? slips : 2'd0);
+      parity_count <= parity_sum;
     end
   end
 
