@@ -282,12 +282,23 @@ module bk_acqq
   logic [CARR_FREQ_W-1:0] winner_freq;
   logic [SAMPLE_INDEX_W-1:0] finish;
 
+  // Next bin frequency as a carry select of two 16-bit halves
+  logic [16:0] freq_low;
+  logic [15:0] freq_high;
+  logic [15:0] freq_high_carry;
+  logic [CARR_FREQ_W-1:0] next_freq;
+
+  assign freq_low = {1'b0, bin_freq[15:0]} + {1'b0, built_job.bin_step[15:0]};
+  assign freq_high = bin_freq[31:16] + built_job.bin_step[31:16];
+  assign freq_high_carry = bin_freq[31:16] + built_job.bin_step[31:16] + 16'd1;
+  assign next_freq = {freq_low[16] ? freq_high_carry : freq_high, freq_low[15:0]};
+
   always_ff @(posedge clk) begin
     if (state == QUEUE_SEARCH) begin
       winner_valid <= 1'b0;
       bin_freq     <= built_job.center_freq;
     end else if (state == QUEUE_BINS && bin_valid) begin
-      bin_freq <= bin_freq + built_job.bin_step;
+      bin_freq <= next_freq;
       if (!winner_valid || bin_result.best_power > winner.best_power) begin
         winner_valid <= 1'b1;
         winner       <= bin_result;
