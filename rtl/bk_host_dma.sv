@@ -195,13 +195,22 @@ module bk_host_dma
   assign take_drop = take && (grant_drop_q || (grant_q & (~ring_enable | ring_error)) != '0);
   assign take_issue = take && !take_drop;
 
+  // Each ring's record is registered as it arrives. A grant follows a cycle in which the record
+  // was offered and not taken, and its producer holds it until it is taken, so the registered copy
+  // is the record at the port whenever it is taken. The ports then end at plain flops.
+  record_t [NUM_RINGS-1:0] record_held;
+
+  always_ff @(posedge clk) begin
+    record_held <= record;
+  end
+
   always_comb begin
     taken_record = '0;
     taken_addr   = '0;
     grant_ring   = '0;
     for (int unsigned r = 0; r < NUM_RINGS; r++) begin
       if (grant_q[r]) begin
-        taken_record = taken_record | record[r];
+        taken_record = taken_record | record_held[r];
         taken_addr   = taken_addr | ring_burst_addr[r];
         grant_ring   = grant_ring | RING_W'(r);
       end
@@ -443,6 +452,12 @@ module bk_host_dma
     endproperty
     a_ready_with_valid :
     assert property (p_ready_with_valid);
+
+    property p_taken_record_registered;
+      @(posedge clk) disable iff (!unit_rst_n) grant_q[r] |-> record_held[r] == record[r];
+    endproperty
+    a_taken_record_registered :
+    assert property (p_taken_record_registered);
   end
 
   property p_one_grant;
