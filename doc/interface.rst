@@ -619,7 +619,7 @@ i   Offset   Name                      Counts
 
 The four host counters (``COMMIT_COUNT`` to ``PUSH_REJECT_COUNT``) change two
 cycles after their event. ``STATE_PARITY_COUNT`` is the sum of the counts of
-three units and shows a failed check up to four cycles after it.
+three units and shows a failed check up to five cycles after it.
 
 Measurement epochs
 ~~~~~~~~~~~~~~~~~~

@@ -69,10 +69,29 @@ module bk_top
   end
 
   // Reset release
-  logic core_rst_n;
+  //
+  // The core synchronizer has a last stage for each unit and one for the glue register, so no
+  // reset net runs from one flop to every unit across the die.
+  localparam int unsigned RESET_FE = 0;
+  localparam int unsigned RESET_HOST = 1;
+  localparam int unsigned RESET_CORR = 2;
+  localparam int unsigned RESET_LOOP = 3;
+  localparam int unsigned RESET_LOCK = 4;
+  localparam int unsigned RESET_INTEG = 5;
+  localparam int unsigned RESET_MEAS = 6;
+  localparam int unsigned RESET_DMA = 7;
+  localparam int unsigned RESET_SNAP = 8;
+  localparam int unsigned RESET_ACQ = 9;
+  localparam int unsigned RESET_ACQQ = 10;
+  localparam int unsigned RESET_GLUE = 11;
+  localparam int unsigned RESET_READERS = 12;
+
+  logic [RESET_READERS-1:0] core_rst_n;
   logic fe_side_rst_n;
 
-  bk_reset_sync u_core_reset (
+  bk_reset_sync #(
+      .COPIES(RESET_READERS)
+  ) u_core_reset (
       .clk      (clk),
       .rst_n_in (rst_n),
       .rst_n_out(core_rst_n)
@@ -128,7 +147,7 @@ module bk_top
       .event_t(bk_event_t)
   ) u_fe (
       .clk            (clk),
-      .rst_n          (core_rst_n),
+      .rst_n          (core_rst_n[RESET_FE]),
       .fe_clk         (fe_clk),
       .fe_rst_n       (fe_side_rst_n),
       .fe_valid       (fe_valid),
@@ -249,7 +268,7 @@ module bk_top
       .sec_entry_t(bk_sec_entry_t)
   ) u_host (
       .clk             (clk),
-      .rst_n           (core_rst_n),
+      .rst_n           (core_rst_n[RESET_HOST]),
       .s_axil_awaddr   (s_axil_awaddr),
       .s_axil_awprot   (s_axil_awprot),
       .s_axil_awvalid  (s_axil_awvalid),
@@ -423,7 +442,7 @@ module bk_top
       .sec_entry_t(bk_sec_entry_t)
   ) u_corr (
       .clk                       (clk),
-      .rst_n                     (core_rst_n),
+      .rst_n                     (core_rst_n[RESET_CORR]),
       .frame_start               (frame_start),
       .frame_cycle               (frame_cycle),
       .frame                     (lane_frame),
@@ -556,7 +575,7 @@ module bk_top
       .loop_out_t(bk_loop_out_t)
   ) u_loop (
       .clk            (clk),
-      .rst_n          (core_rst_n),
+      .rst_n          (core_rst_n[RESET_LOOP]),
       .job_valid      (loop_job_valid),
       .job_ready      (loop_job_ready),
       .job_dump       (loop_job_dump),
@@ -582,7 +601,7 @@ module bk_top
       .sec_entry_t(bk_sec_entry_t)
   ) u_lock (
       .clk           (clk),
-      .rst_n         (core_rst_n),
+      .rst_n         (core_rst_n[RESET_LOCK]),
       .ctx_valid     (ctx_valid),
       .ctx           (ctx),
       .loop_valid    (loop_out_valid),
@@ -614,7 +633,7 @@ module bk_top
       .result_t     (bk_integ_pkg::bk_lock_result_t)
   ) u_integ (
       .clk                        (clk),
-      .rst_n                      (core_rst_n),
+      .rst_n                      (core_rst_n[RESET_INTEG]),
       .sample_index               (frame.index),
       .dump_valid                 (dump_valid),
       .dump_ready                 (dump_ready),
@@ -703,15 +722,24 @@ module bk_top
 
   assign status_rsp = SLOT_STATUS_W'(host_status_rsp);
 
-  // Parity errors of the three units, summed into a register so that the sum does not cross to
-  // the host registers in the same cycle
+  // Parity errors of the three units. Each count is registered as it arrives and the sum is
+  // registered again, so neither the unit outputs nor the host registers see the adder.
+  logic [31:0] corr_parity_held;
+  logic [31:0] lock_parity_held;
+  logic [31:0] integ_parity_held;
   logic [31:0] parity_total;
 
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      parity_total <= '0;
+  always_ff @(posedge clk or negedge core_rst_n[RESET_GLUE]) begin
+    if (!core_rst_n[RESET_GLUE]) begin
+      corr_parity_held  <= '0;
+      lock_parity_held  <= '0;
+      integ_parity_held <= '0;
+      parity_total      <= '0;
     end else begin
-      parity_total <= 32'(state_parity_count) + lock_parity_count + integ_parity_count;
+      corr_parity_held  <= 32'(state_parity_count);
+      lock_parity_held  <= lock_parity_count;
+      integ_parity_held <= integ_parity_count;
+      parity_total      <= corr_parity_held + lock_parity_held + integ_parity_held;
     end
   end
 
@@ -745,7 +773,7 @@ module bk_top
       .event_t   (bk_event_t)
   ) u_meas (
       .clk             (clk),
-      .rst_n           (core_rst_n),
+      .rst_n           (core_rst_n[RESET_MEAS]),
       .frame_start     (frame_start),
       .frame_cycle     (frame_cycle),
       .sample_index    (frame.index),
@@ -792,7 +820,7 @@ module bk_top
       .event_t (bk_event_t)
   ) u_dma (
       .clk             (clk),
-      .rst_n           (core_rst_n),
+      .rst_n           (core_rst_n[RESET_DMA]),
       .sample_index    (frame.index),
       .record_valid    ({acq_record_valid, nav_valid, meas_record_valid}),
       .record_ready    ({acq_record_ready, nav_ready, meas_record_ready}),
@@ -869,7 +897,7 @@ module bk_top
       .iq_t   (bk_iq_t)
   ) u_snap (
       .clk               (clk),
-      .rst_n             (core_rst_n),
+      .rst_n             (core_rst_n[RESET_SNAP]),
       .frame_start       (frame_start),
       .frame             (lane_frame),
       .capture_req_valid (capture_req_valid),
@@ -900,7 +928,7 @@ module bk_top
       .iq_t     (bk_iq_t)
   ) u_acq (
       .clk               (clk),
-      .rst_n             (core_rst_n),
+      .rst_n             (core_rst_n[RESET_ACQ]),
       .search_valid      (search_valid),
       .search_ready      (search_ready),
       .search_job        (search_job),
@@ -949,7 +977,7 @@ module bk_top
       .record_t (bk_record_t)
   ) u_acqq (
       .clk                       (clk),
-      .rst_n                     (core_rst_n),
+      .rst_n                     (core_rst_n[RESET_ACQQ]),
       .sample_index              (frame.index),
       .job_valid                 (job_valid),
       .job_ready                 (job_ready),
