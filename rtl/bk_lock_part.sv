@@ -232,10 +232,6 @@ module bk_lock_part
   endfunction
 
   // Means start as plain averages and settle to their smoothing shift
-  function automatic logic [3:0] shift_limit(input logic [3:0] shift, input logic [3:0] start);
-    return shift < start ? shift : start;
-  endfunction
-
   function automatic logic [2:0] floor_log2(input logic [7:0] x);
     logic [2:0] p;
     p = '0;
@@ -354,6 +350,8 @@ module bk_lock_part
     work_t w;
     logic [LEVEL_W-1:0] log_below;
     logic [32:0] magnitude;
+    logic signed [32:0] mag_by_limit;
+    logic signed [32:0] mag_by_start;
     w = stage[3];
     log_below = LEVEL_W'(log2_finish(w.below, w.lead_below));
     w.power_drop = w.power_test && log_below > level_pick(w.drop_level);
@@ -365,7 +363,9 @@ module bk_lock_part
 
     // The mean steps are shifted here so that the next stage only adds
     w.pli_step = w.pli_diff >>> limits.pli_shift;
-    w.mag_step = w.mag_diff >>> shift_limit(limits.mag_shift, w.start_shift);
+    mag_by_limit = w.mag_diff >>> limits.mag_shift;
+    mag_by_start = w.mag_diff >>> w.start_shift;
+    w.mag_step = limits.mag_shift < w.start_shift ? mag_by_limit : mag_by_start;
     next[4] = w;
   end
 
@@ -416,14 +416,21 @@ module bk_lock_part
     logic [5:0] count_now;
     logic [HIST_BINS-1:0][HIST_BIN_W-1:0] histogram;
     logic [SYNC_BITS-1:0] window;
+    logic signed [32:0] dev_by_limit;
+    logic signed [32:0] dev_by_start;
     w = stage[5];
     bin = '0;
     count_now = '0;
     histogram = '0;
     window = '0;
+
+    // The mean steps by the smaller of the threshold shift and the start shift. Both shifts are
+    // formed beside the compare, so the threshold register reaches the add through one select.
+    dev_by_limit = w.dev_step >>> limits.dev_shift;
+    dev_by_start = w.dev_step >>> w.start_shift;
     if (!w.frozen && !w.first_means) begin
       w.row.dev = 32'($signed({1'b0, w.row.dev}) +
-                      (w.dev_step >>> shift_limit(limits.dev_shift, w.start_shift)));
+                      (limits.dev_shift < w.start_shift ? dev_by_limit : dev_by_start));
     end
     w.phase_lock = w.row.pli_started && w.row.pli_avg >= limits.pli_lock;
     w.pli_drop = w.row.pli_started && w.row.pli_avg < limits.pli_drop;
@@ -545,8 +552,17 @@ module bk_lock_part
     work_t w;
     logic signed [6:0] phase_diff;
     logic signed [15:0] above_floor;
+    logic bit_sync_now;
+    logic [7:0] rem_kept_len;
+    logic [7:0] rem_bit_len;
     w = stage[8];
     phase_diff = '0;
+    bit_sync_now = 1'b0;
+
+    // The symbol phase steps are taken with both symbol lengths that this stage can leave, so
+    // the bit sync test only selects between them
+    rem_kept_len = rem_steps(w.edge_rem, w.row.sym_len, 1, 0);
+    rem_bit_len = rem_steps(w.edge_rem, 8'(w.bit_len), 1, 0);
     w.log_ratio = $signed({2'b0, w.log_new_a}) - $signed({2'b0, w.log_n});
     above_floor = 16'(w.log_ratio) - 16'(CN0_FLOOR);
     if (above_floor < 0) begin
@@ -562,6 +578,7 @@ module bk_lock_part
           ({2'b0, w.row.hist_total} - {4'b0, w.row.hist_max}) * 10'd4 <= {4'b0, w.row.hist_max})
       begin
         phase_diff = $signed({2'b0, w.phase_rem[4:0]}) - $signed({2'b0, w.row.hist_max_bin});
+        bit_sync_now = 1'b1;
         w.row.bit_sync = 1'b1;
         w.row.sym_len = 8'(w.bit_len);
         w.row.edge_phase = phase_diff < 0 ? 8'(phase_diff + $signed({2'b0, w.bit_len})) :
@@ -570,7 +587,7 @@ module bk_lock_part
     end
     w.miss = 8'(w.pop_quads[5:0]) + 8'(w.pop_quads[11:6]) + 8'(w.pop_quads[17:12]) +
         8'(w.pop_quads[23:18]);
-    w.edge_rem = rem_steps(w.edge_rem, w.row.sym_len, 1, 0);
+    w.edge_rem = bit_sync_now ? rem_bit_len : rem_kept_len;
     w.sym_shifted = w.sym_value >>> w.sym_shift;
     next[9] = w;
   end
