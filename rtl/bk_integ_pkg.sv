@@ -340,18 +340,23 @@ package bk_integ_pkg;
   endfunction
 
   // Restoring remainder steps from bit high down to bit low
+  //
+  // The remainder never leaves 8 bits, so a shifted divisor with a high bit set never fits, and
+  // each step is one 8-bit subtraction whose borrow decides it.
   function automatic logic [7:0] rem_steps(input logic [7:0] value, input logic [7:0] divisor,
                                            input int unsigned high, input int unsigned low);
-    logic [15:0] r;
+    logic [ 7:0] r;
     logic [15:0] shifted;
-    r = {8'b0, value};
+    logic [ 8:0] difference;
+    r = value;
     for (int i = 7; i >= 0; i--) begin
       if (i <= int'(high) && i >= int'(low)) begin
         shifted = {8'b0, divisor} << i;
-        if (r >= shifted) r = r - shifted;
+        difference = {1'b0, r} - {1'b0, shifted[7:0]};
+        if (shifted[15:8] == '0 && !difference[8]) r = difference[7:0];
       end
     end
-    return r[7:0];
+    return r;
   endfunction
 
   /* verilator lint_on UNUSEDPARAM */

@@ -114,6 +114,7 @@ module bk_lock_part
     logic sign;
     logic signed [16:0] pli_diff;
     logic signed [32:0] mag_diff;
+    logic signed [32:0] mag_negated;
     logic signed [16:0] pli_step;
     logic signed [32:0] mag_step;
     logic first_means;
@@ -336,6 +337,9 @@ module bk_lock_part
     w.below = below_high[16] ? '0 : {below_high[15:0], w.below_low[15:0]};
     w.pli_diff = 17'(w.pli) - 17'(w.row.pli_avg);
     w.mag_diff = $signed({1'b0, w.in.mag}) - $signed({1'b0, w.row.mag});
+
+    // The reverse difference is formed here too, so that the next stage's magnitude only selects
+    w.mag_negated = $signed({1'b0, w.row.mag}) - $signed({1'b0, w.in.mag});
     w.first_means = w.row.count == '0 || w.in.periods != w.row.avg_periods;
     w.lead_below = lead_one(w.below);
     w.drop_level = level_sum(w.row.dev, w.lead_old_n, limits.power_drop);
@@ -358,7 +362,7 @@ module bk_lock_part
     w.power_ok = !w.power_test || log_below <= level_pick(w.ok_level);
     w.frozen = w.in.degraded || w.in.head_state == CH_DEGRADED || w.in.head_state == CH_LOST ||
         w.power_drop;
-    magnitude = w.mag_diff < 0 ? unsigned'(-w.mag_diff) : unsigned'(w.mag_diff);
+    magnitude = w.mag_diff < 0 ? unsigned'(w.mag_negated) : unsigned'(w.mag_diff);
     w.abs_diff = magnitude[32] ? '1 : magnitude[31:0];
 
     // The mean steps are shifted here so that the next stage only adds
