@@ -636,11 +636,21 @@ module bk_loop
     end
   end
 
+  // The parity of the fields that come straight from a context is taken for every context and
+  // then selected, so the context select does not sit in front of the parity tree
+  logic [NUM_CTX-1:0] ctx_state_parity;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      ctx_state_parity[c] = ^{ctx_acc[c], ctx_vel[c], ctx_rel[c], ctx_angle[c], ctx_generation[c]};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (pipe_valid[STEP_FINAL]) begin
       state_waddr        <= {ctx_slot[final_ctx][SLOT_INDEX_W-1:0], ctx_spare[final_ctx]};
       state_wdata        <= new_state;
-      state_wdata.parity <= ^new_state;
+      state_wdata.parity <= ctx_state_parity[final_ctx] ^ (^new_state.code);
     end
   end
 
