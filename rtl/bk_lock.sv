@@ -55,13 +55,19 @@ module bk_lock
 
   // Threshold words, registered at the port because they feed deep compares in the pipeline. A
   // write takes effect one cycle later, which software cannot tell from a write a cycle later.
+  //
+  // The deviation shift has a second register for the mean update alone, loaded in the same cycle,
+  // so the flop in front of that shifter drives nothing else. keep holds the two apart.
   bk_limits_t limits;
+  (* keep *) logic [3:0] mean_dev_shift;
 
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
-      limits <= unpack_limits('0);
+      limits         <= unpack_limits('0);
+      mean_dev_shift <= unpack_limits('0).dev_shift;
     end else begin
-      limits <= unpack_limits(thresholds[8:0]);
+      limits         <= unpack_limits(thresholds[8:0]);
+      mean_dev_shift <= unpack_limits(thresholds[8:0]).dev_shift;
     end
   end
 
@@ -196,6 +202,7 @@ module bk_lock
       .issue_valid      (issue_valid),
       .issue            (issue),
       .limits           (limits),
+      .mean_dev_shift   (mean_dev_shift),
       .sec_table        (sec_table),
       .done_valid       (done_valid),
       .done_tag         (done_tag),

@@ -20,6 +20,7 @@ module bk_lock_part
     input bk_lock_part_t issue,
 
     input bk_limits_t                       limits,
+    input logic       [                3:0] mean_dev_shift,
     input sec_entry_t [NUM_SEC_ENTRIES-1:0] sec_table,
 
     output logic                            done_valid,
@@ -154,6 +155,7 @@ module bk_lock_part
     logic [7:0] phase_rem;
     logic take_window;
     logic [7:0] sec_len;
+    logic [9:0] sec_len_three;
     logic [SYNC_BITS-1:0] sec_chips;
     logic [63:0] pop_groups;
     logic [23:0] pop_quads;
@@ -233,6 +235,23 @@ module bk_lock_part
   endfunction
 
   // Means start as plain averages and settle to their smoothing shift
+  // Two restoring remainder steps at bits low + 1 and low taken at once, for a value below four
+  // times the divisor there. The three multiples are tried side by side and the largest that fits
+  // is taken, which is what the two steps in turn would leave.
+  function automatic logic [7:0] rem_pair(input logic [7:0] value, input logic [7:0] divisor,
+                                          input logic [9:0] divisor_three, input int unsigned low);
+    logic [12:0] one;
+    logic [12:0] two;
+    logic [12:0] three;
+    one   = {5'b0, value} - (13'(divisor) << low);
+    two   = {5'b0, value} - (13'(divisor) << (low + 1));
+    three = {5'b0, value} - (13'(divisor_three) << low);
+    if (three[12:8] == '0) return three[7:0];
+    else if (two[12:8] == '0) return two[7:0];
+    else if (one[12:8] == '0) return one[7:0];
+    else return value;
+  endfunction
+
   function automatic logic [2:0] floor_log2(input logic [7:0] x);
     logic [2:0] p;
     p = '0;
@@ -430,11 +449,11 @@ module bk_lock_part
 
     // The mean steps by the smaller of the threshold shift and the start shift. Both shifts are
     // formed beside the compare, so the threshold register reaches the add through one select.
-    dev_by_limit = w.dev_step >>> limits.dev_shift;
+    dev_by_limit = w.dev_step >>> mean_dev_shift;
     dev_by_start = w.dev_step >>> w.start_shift;
     if (!w.frozen && !w.first_means) begin
       w.row.dev = 32'($signed({1'b0, w.row.dev}) +
-                      (limits.dev_shift < w.start_shift ? dev_by_limit : dev_by_start));
+                      (mean_dev_shift < w.start_shift ? dev_by_limit : dev_by_start));
     end
     w.phase_lock = w.row.pli_started && w.row.pli_avg >= limits.pli_lock;
     w.pli_drop = w.row.pli_started && w.row.pli_avg < limits.pli_drop;
@@ -642,6 +661,7 @@ module bk_lock_part
     w.adjust_rem = rem_steps(w.row.edge_phase, 8'(w.in.cfg_periods), 6, 3);
     sec_length = w.in.sec_enable ? sec_table[w.in.sec_index].length : 8'd1;
     w.sec_len = sec_length == '0 ? 8'd1 : sec_length;
+    w.sec_len_three = 10'(w.sec_len) + {1'b0, w.sec_len, 1'b0};
     w.sec_rem = rem_steps(w.in.sec_count, w.sec_len, 7, 4);
 
     if (w.flush) begin
@@ -699,7 +719,8 @@ module bk_lock_part
     w = stage[11];
     w.prod = w.prod_hi + w.prod_lo + 28'sd128;
     w.adjust_rem = rem_steps(w.adjust_rem, 8'(w.in.cfg_periods), 2, 0);
-    w.sec_rem = rem_steps(w.sec_rem, w.sec_len, 3, 0);
+    w.sec_rem =
+        rem_pair(rem_pair(w.sec_rem, w.sec_len, w.sec_len_three, 2), w.sec_len, w.sec_len_three, 0);
     w.expected_chip = w.row.edge_phase == '0 ? w.sec_len - 8'd1 : w.row.edge_phase - 8'd1;
     next[12] = w;
   end
