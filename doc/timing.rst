@@ -14,8 +14,9 @@ out each unit alone as its own top, because the whole design is far past
 the size of a single layout run. ``make equiv`` proves each routed netlist
 equal to its RTL, and ``make gate`` runs the test-size netlist of ``bk_top``
 in the four-state simulator. The top-level
-glue is wiring but for one register, which sums the parity counts of
-``bk_corr``, ``bk_lock`` and ``bk_integ`` for the counter registers.
+glue is wiring but for the last stages of the core reset synchronizer and
+the registers that take and sum the parity counts of ``bk_corr``,
+``bk_lock`` and ``bk_integ`` for the counter registers.
 
 Constraints
 -----------
@@ -292,10 +293,17 @@ Resets and the reset stage
 
 Each unit takes the synchronized core reset at its ``rst_n`` port into a
 registered reset stage of one flop, and drives its own asynchronous resets
-from that flop (architecture, Clocks and the sample frame). The net from the
-synchronizer thus drives one flop per unit rather than every register of
-the design. The stage adds one cycle to each unit's reset, which the
-architecture specification counts.
+from that flop (architecture, Clocks and the sample frame). The stage adds
+one cycle to each unit's reset, which the architecture specification
+counts.
+
+The core synchronizer at ``bk_top`` builds its last stage once for each
+unit and once for the glue registers, all behind one first stage, so each
+net from the synchronizer drives a single flop and no reset net runs from
+one flop to every unit across the die. The copies load the same first-stage
+value in the same cycle, so every unit still leaves reset together. They
+carry ``keep``, because synthesis would otherwise join the equal registers
+again.
 
 At ``bk_top`` the reset ports (``rst_n`` and ``fe_rst_n``) are false paths,
 because they reach only the reset synchronizers, whose first stage is
@@ -326,7 +334,7 @@ inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
 The units come out of ``make synth`` as follows, with cells counted without
 the macros:
 
-.. list-table:: Full-size synthesis by unit (``make synth`` at ``adff2b5``)
+.. list-table:: Full-size synthesis by unit (``make synth`` at ``0f38de0``)
    :header-rows: 1
    :widths: 22 14 14 14 36
 
@@ -336,34 +344,34 @@ the macros:
      - Area (µm²)
      - Macros
    * - ``bk_host_dma``
-     - 4,932
-     - 1,180
-     - 782
+     - 6,607
+     - 2,716
+     - 1,238
      - none
    * - ``bk_fe``
-     - 32,871
+     - 32,992
      - 8,908
-     - 5,533
+     - 5,538
      - none
    * - ``bk_meas``
-     - 11,554
+     - 11,606
      - 3,535
-     - 3,531
+     - 3,528
      - 20 fakeregfile_32x46
    * - ``bk_lock``
-     - 43,789
-     - 13,734
-     - 15,409
+     - 44,782
+     - 13,779
+     - 15,499
      - 37 fakeregfile_64x64
    * - ``bk_acqq``
-     - 23,908
+     - 23,801
      - 5,638
-     - 4,401
+     - 4,391
      - 4 fakeregfile_64x64
    * - ``bk_host_regs``
-     - 35,254
+     - 35,194
      - 9,442
-     - 5,995
+     - 5,993
      - none
    * - ``bk_code``
      - 16,759
@@ -371,39 +379,39 @@ the macros:
      - 12,703
      - 28 fakeram7_256x34
    * - ``bk_corr``
-     - 244,909
+     - 244,646
      - 75,924
-     - 51,064
+     - 51,063
      - 124 fakeregfile_32x46
    * - ``bk_integ``
-     - 44,559
-     - 10,993
-     - 11,932
+     - 45,023
+     - 11,105
+     - 12,002
      - 4 fakeregfile_32x46, 18 fakeregfile_64x64
    * - ``bk_loop``
-     - 35,438
+     - 35,642
      - 7,934
-     - 8,714
+     - 8,761
      - 42 fakeregfile_32x46
    * - ``bk_acq``
-     - 468,382
+     - 468,397
      - 106,843
-     - 69,277
+     - 69,278
      - 2 fakeregfile_64x64
    * - ``bk_snap``
-     - 8,428
+     - 8,425
      - 2,009
      - 23,258
      - 8 fakeram7_256x256
    * - ``bk_top`` glue
-     - 204
-     - 36
-     - 33
+     - 323
+     - 143
+     - 74
      - none
    * - Total
-     - 970,987
-     - 250,471
-     - 212,633
+     - 974,197
+     - 252,271
+     - 213,327
      - 287
 
 Synthesis gives two kinds of slack, and on this design they differ by a
@@ -433,100 +441,149 @@ figures do not list at all. We therefore fix paths from the list of every
 endpoint near the clock rather than from the latest path of one run, and a
 path needs some margin in its unit's figures before the whole can pass.
 
-The slack of ``make synth`` at WC is as follows:
+The slack of ``make synth`` at WC is as follows, at the commit before the
+last rows of Paths fixed in the RTL (from the tail's reacquisition test
+down) and at the commit that has them:
 
-.. list-table:: Full-size slack at WC (``make synth`` at ``adff2b5``)
+.. list-table:: Full-size slack at WC (``make synth``)
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 30 30
 
    * - Figure
-     - Value
+     - At ``6773a9d``
+     - At ``0f38de0``
    * - Slack by the estimate of the layout, ``clk`` (the clock verdict)
      - -36.0 ps, missed
+     - 2.0 ps, met
    * - Latest path of the whole
      - ``u_lock/limits`` to ``u_lock/u_part.stage[6]``, the threshold
        words into lock stage 6
+     - ``u_corr`` lane 0 ``r8_early`` to ``r9_acc``, the early replica
+       into the accumulator adders
    * - Estimate paths listed, below 100 ps, below 50 ps
      - 160, 125, 113
+     - 160, 122, 103
    * - Worst estimate path of the units' figures
      - -30.3 ps, ``bk_acq`` ``u_results.result_rsp`` to the
-       ``result_rsp`` port (a flop and its port buffer)
+       ``result_rsp`` port
+     - -30.3 ps, the same path
    * - Worst slack before repair
      - -1,621.2 ps, ``bk_integ`` ``u_head.loop_job_dump`` into
        ``bk_loop`` ``ctx_spare``
+     - -2,050.3 ps, the same path
    * - Total negative slack before repair
      - -1,668,057 ps
+     - -1,833,720 ps
    * - Endpoints before repair below 100 ps, below 50 ps, negative
      - 10,655, 8,034, 6,080
+     - 11,268, 8,840, 6,925
 
 The estimate paths and the endpoints before repair below 100 ps spread over
-slack as follows (``make synth``):
+slack as follows:
 
-.. list-table:: Estimate paths below 100 ps (``make synth`` at ``adff2b5``)
+.. list-table:: Estimate paths below 100 ps (``make synth``)
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 30 30
 
    * - Slack (ps)
-     - Paths
+     - At ``6773a9d``
+     - At ``0f38de0``
    * - -50 to 0
      - 48
+     - 49
    * - 0 to 50
      - 65
+     - 54
    * - 50 to 100
      - 12
+     - 19
 
-.. list-table:: Endpoints before repair below 100 ps (``make synth`` at ``adff2b5``)
+.. list-table:: Endpoints before repair below 100 ps (``make synth``)
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 30 30
 
    * - Slack (ps)
-     - Endpoints
+     - At ``6773a9d``
+     - At ``0f38de0``
    * - below -250
      - 1,487
+     - 1,761
    * - -250 to -200
      - 52
+     - 23
    * - -200 to -150
      - 182
+     - 127
    * - -150 to -100
      - 352
+     - 369
    * - -100 to -50
      - 1,987
+     - 2,114
    * - -50 to 0
      - 2,020
+     - 2,531
    * - 0 to 50
      - 1,954
+     - 1,915
    * - 50 to 100
      - 2,619
+     - 2,427
 
 The worst endpoints before repair sit behind a few nets with large fan-out,
 such as a bit of the integrity head's job register
 (``u_head.loop_job_dump``), which drives the address pins of the loop's
 state macros. Layout buffers such nets, and the estimate does not list
-them.
+them. Because of such nets the counts before repair move by several
+hundred from one run to the next.
 
-Many estimate paths with negative slack are a flop and the buffer that
-drives an output port. No logic in front of the flop can shorten such a
-path. It is the first half of a crossing path that the whole design times
-in one piece, and the port budgets (see Constraints) decide it.
+The clock verdict is a timing of the whole design. Its latest path stayed
+inside the lock pipeline while the last rows of the table below went in
+(the threshold shifts, then the symbol phase remainder, then the
+secondary-code remainder), and it is now the early accumulator of a
+correlator lane, which the units' figures do not list. The verdict is met
+by 2.0 ps only, so it can still turn on the tens of picoseconds by which
+the estimate moves between runs.
 
-The groups that ``make synth`` still lists below 100 ps are these:
+The units' figures time a crossing path in two parts, one in each unit,
+and the estimate gives each part a share of the period before the units
+are built. Where the receiving unit has logic between its input and its
+first register, the sending unit's share of a path that starts at a flop is
+only a little more than the delay that the estimate expects of that flop
+and its port buffer. A flop in a large unit drives a longer wire to its
+port than that, so these paths read a few tens of picoseconds below zero
+whatever kind of flop drives them. The DMA engine's record inputs show the
+other case. Since the records are registered straight at the port, the
+record outputs of ``bk_meas`` and ``bk_lock`` no longer appear in the
+figures. The part inside ``bk_host_dma`` reads 9.9 ps, because the record of
+``bk_acqq`` comes from logic on its flops and takes most of the period.
 
-* A flop and its port buffer, whose share the port budgets decide: the
-  result file, event and record outputs of ``bk_acq``, ``bk_meas``,
-  ``bk_acqq`` (``search_job``), ``bk_corr``, ``bk_lock`` (``nav_packet``),
-  ``bk_integ`` (``host_status_rsp``), ``bk_loop`` (``out``), ``bk_fe``
-  (``hist_read_data``), ``bk_host_regs`` and ``bk_code``, from -30.3 ps to
-  -3.0 ps.
+The groups that ``make synth`` still lists below 50 ps at ``0f38de0`` are
+these:
+
+* A flop and its port buffer, with logic behind the port in the receiving
+  unit: the result, event, dump and code outputs of ``bk_acq``,
+  ``bk_corr`` and ``bk_code``, the loop result of ``bk_loop`` (``out``),
+  the status response of ``bk_integ`` (``host_status_rsp``), the job of
+  ``bk_acqq`` (``search_job``), the status request of ``bk_meas``, the
+  histogram count of ``bk_fe``, the ring write indices of ``bk_host_dma``,
+  the replay outputs of ``bk_snap``, the result of ``bk_lock`` with its
+  ready and the register outputs of ``bk_host_regs``, from -30.3 ps to
+  37.6 ps. The commit notice of ``bk_corr`` into ``bk_integ`` reads
+  -8.0 ps on the wire between them.
 * Inputs that ``bk_corr`` passes through one buffer to ``bk_code``
-  (``acq_copy_start``, ``acq_code_restart``, ``acq_code_index``), -7.6 ps to
-  -5.1 ps, and the commit notice of ``bk_corr`` into ``bk_integ``, -8.0 ps.
-* The threshold words of ``bk_lock`` into lock stage 6, 8.3 ps in the unit's
-  figures and the latest path of the whole.
-* Paths inside units with under 50 ps to spare: the integrity tail's
-  reacquisition due flag and parity count, the between-band magnitude, the
-  queue's bin frequency and handoff distance, the loop's state write and its
-  velocity sum, the lock rows, the PE sums of ``bk_acq``, the epoch steps of
-  ``bk_meas`` and the host register block's table reads.
+  (``acq_copy_start``, ``acq_code_restart``, ``acq_code_index``) and the
+  lane address into ``bk_code``, -6.6 ps to -1.9 ps.
+* The AXI4-Lite and AXI4 handshakes between the ports of ``bk_top`` and
+  the host units, 4.8 ps to 11.2 ps.
+* Paths inside units: the lock's issue select, row read and packet number
+  (``slave_issue`` and the row RAM to ``u_part.stage[1]`` and
+  ``u_part.stage[2]``, ``u_part.stage[11]`` to ``u_nav.number``), the
+  DMA's record registers, the queue's commit into its configuration macros
+  and its handoff steps, the between-band product,
+  the tail's slip count, status write and elapsed samples, the host
+  register block's address decode and commit ready, and the PE sums and
+  result requests of ``bk_acq``, from 3.5 ps to 48.6 ps.
 
 Paths fixed in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -677,8 +734,61 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - The failed check is registered and counted in the next cycle.
    * - ``bk_integ`` and glue
      - parity counts into the counters of ``bk_host_regs``
-     - Both sums are registered, so ``STATE_PARITY_COUNT`` shows a failed
-       check up to four cycles after it.
+     - Both sums are registered, and the glue registers each unit's count
+       as it arrives before it sums them, so ``STATE_PARITY_COUNT`` shows a
+       failed check up to five cycles after it.
+   * - ``bk_integ``
+     - reacquisition test of the tail (``u_tail.job`` to
+       ``u_tail.reacq_due``)
+     - The elapsed samples since the last request are registered in the
+       compare state beside the delay, and the compare is made in the next
+       state. The flag is first read two states later.
+   * - ``bk_integ``
+     - parity count of the tail (``u_tail.state`` to
+       ``u_tail.parity_count``)
+     - The new count is summed in the state before the write from fields
+       that are fixed for the job, and the write state only loads it.
+   * - ``bk_integ``
+     - band magnitude (``u_band.entry`` to ``u_band.magnitude``)
+     - Both changes are negated from their registers, and the band of the
+       entry picks one after the negation.
+   * - ``bk_acqq``
+     - next bin frequency (``u_build.job`` to ``bin_freq``)
+     - The sum is a carry select of two 16-bit halves.
+   * - ``bk_lock``
+     - threshold shifts of the means (``limits`` to ``u_part.stage[4]`` and
+       ``u_part.stage[6]``)
+     - The step is shifted by both the threshold shift and the start shift,
+       and their compare only selects. The mean update has its own copy of
+       the deviation shift register, loaded in the same cycle as the
+       threshold words.
+   * - ``bk_lock``
+     - magnitude of the mean difference (``u_part.stage[3]`` to
+       ``u_part.stage[4]``)
+     - The reverse difference is formed beside the difference, so the
+       magnitude is a select.
+   * - ``bk_lock``
+     - symbol and secondary-code phase remainders (``u_part.stage[8]`` to
+       ``u_part.stage[9]``, ``u_part.stage[11]`` to ``u_part.stage[12]``)
+     - Each restoring step is one 8-bit subtraction whose borrow decides it.
+       The bit sync stage steps the phase with both symbol lengths that it
+       can leave and selects. The last four secondary-code steps are taken
+       two at a time against one, two and three times the divisor, with
+       the triple formed a stage ahead.
+   * - ``bk_loop``
+     - parity of the state word (``pipe_ctx`` to ``state_wdata``)
+     - The parity of the fields that come from a context is taken for all
+       four contexts and then selected.
+   * - ``bk_host_dma``
+     - record inputs of the three rings
+     - Each record is registered as it arrives, and the burst takes the
+       registered copy. A grant follows a cycle in which the record was
+       offered and not taken, so the copy equals the port.
+   * - glue
+     - synchronized core reset into each unit's reset stage (``rst_n`` to
+       ``u_reset_stage.stage_q``)
+     - The synchronizer has a last stage for each unit and one for the glue
+       (see Resets and the reset stage).
    * - ``bk_meas``
      - epoch step (``u_epoch.state`` to ``u_epoch.epoch_index``)
      - The 48-bit step is summed in the test cycle into ``next_stepped``,
