@@ -89,7 +89,7 @@ module bk_top
   logic [RESET_READERS-1:0] core_rst_n;
   logic fe_side_rst_n;
 
-  bk_reset_sync #(
+  bk_reset_copies #(
       .COPIES(RESET_READERS)
   ) u_core_reset (
       .clk      (clk),
