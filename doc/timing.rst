@@ -297,10 +297,10 @@ from that flop (architecture, Clocks and the sample frame). The stage adds
 one cycle to each unit's reset, which the architecture specification
 counts.
 
-The core synchronizer at ``bk_top`` builds its last stage once for each
-unit and once for the glue registers, all behind one first stage, so each
-net from the synchronizer drives a single flop and no reset net runs from
-one flop to every unit across the die. The copies load the same first-stage
+The core synchronizer at ``bk_top`` (``bk_reset_copies``) builds its last
+stage once for each unit and once for the glue registers, all behind one
+first stage, so each net from the synchronizer drives a single flop and no
+reset net runs from one flop to every unit across the die. The copies load the same first-stage
 value in the same cycle, so every unit still leaves reset together. They
 carry ``keep``, because synthesis would otherwise join the equal registers
 again.
@@ -334,7 +334,7 @@ inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
 The units come out of ``make synth`` as follows, with cells counted without
 the macros:
 
-.. list-table:: Full-size synthesis by unit (``make synth`` at ``0f38de0``)
+.. list-table:: Full-size synthesis by unit (``make synth`` at ``dd6dd68``)
    :header-rows: 1
    :widths: 22 14 14 14 36
 
@@ -451,7 +451,7 @@ down) and at the commit that has them:
 
    * - Figure
      - At ``6773a9d``
-     - At ``0f38de0``
+     - At ``dd6dd68``
    * - Slack by the estimate of the layout, ``clk`` (the clock verdict)
      - -36.0 ps, missed
      - 2.0 ps, met
@@ -487,7 +487,7 @@ slack as follows:
 
    * - Slack (ps)
      - At ``6773a9d``
-     - At ``0f38de0``
+     - At ``dd6dd68``
    * - -50 to 0
      - 48
      - 49
@@ -504,7 +504,7 @@ slack as follows:
 
    * - Slack (ps)
      - At ``6773a9d``
-     - At ``0f38de0``
+     - At ``dd6dd68``
    * - below -250
      - 1,487
      - 1,761
@@ -558,7 +558,7 @@ record outputs of ``bk_meas`` and ``bk_lock`` no longer appear in the
 figures. The part inside ``bk_host_dma`` reads 9.9 ps, because the record of
 ``bk_acqq`` comes from logic on its flops and takes most of the period.
 
-The groups that ``make synth`` still lists below 50 ps at ``0f38de0`` are
+The groups that ``make synth`` still lists below 50 ps at ``dd6dd68`` are
 these:
 
 * A flop and its port buffer, with logic behind the port in the receiving
