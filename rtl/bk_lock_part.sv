@@ -20,6 +20,7 @@ module bk_lock_part
     input bk_lock_part_t issue,
 
     input bk_limits_t                       limits,
+    input logic       [                3:0] mean_dev_shift,
     input sec_entry_t [NUM_SEC_ENTRIES-1:0] sec_table,
 
     output logic                            done_valid,
@@ -114,6 +115,7 @@ module bk_lock_part
     logic sign;
     logic signed [16:0] pli_diff;
     logic signed [32:0] mag_diff;
+    logic signed [32:0] mag_negated;
     logic signed [16:0] pli_step;
     logic signed [32:0] mag_step;
     logic first_means;
@@ -153,6 +155,7 @@ module bk_lock_part
     logic [7:0] phase_rem;
     logic take_window;
     logic [7:0] sec_len;
+    logic [9:0] sec_len_three;
     logic [SYNC_BITS-1:0] sec_chips;
     logic [63:0] pop_groups;
     logic [23:0] pop_quads;
@@ -232,8 +235,21 @@ module bk_lock_part
   endfunction
 
   // Means start as plain averages and settle to their smoothing shift
-  function automatic logic [3:0] shift_limit(input logic [3:0] shift, input logic [3:0] start);
-    return shift < start ? shift : start;
+  // Two restoring remainder steps at bits low + 1 and low taken at once, for a value below four
+  // times the divisor there. The three multiples are tried side by side and the largest that fits
+  // is taken, which is what the two steps in turn would leave.
+  function automatic logic [7:0] rem_pair(input logic [7:0] value, input logic [7:0] divisor,
+                                          input logic [9:0] divisor_three, input int unsigned low);
+    logic [12:0] one;
+    logic [12:0] two;
+    logic [12:0] three;
+    one   = {5'b0, value} - (13'(divisor) << low);
+    two   = {5'b0, value} - (13'(divisor) << (low + 1));
+    three = {5'b0, value} - (13'(divisor_three) << low);
+    if (three[12:8] == '0) return three[7:0];
+    else if (two[12:8] == '0) return two[7:0];
+    else if (one[12:8] == '0) return one[7:0];
+    else return value;
   endfunction
 
   function automatic logic [2:0] floor_log2(input logic [7:0] x);
@@ -340,6 +356,9 @@ module bk_lock_part
     w.below = below_high[16] ? '0 : {below_high[15:0], w.below_low[15:0]};
     w.pli_diff = 17'(w.pli) - 17'(w.row.pli_avg);
     w.mag_diff = $signed({1'b0, w.in.mag}) - $signed({1'b0, w.row.mag});
+
+    // The reverse difference is formed here too, so that the next stage's magnitude only selects
+    w.mag_negated = $signed({1'b0, w.row.mag}) - $signed({1'b0, w.in.mag});
     w.first_means = w.row.count == '0 || w.in.periods != w.row.avg_periods;
     w.lead_below = lead_one(w.below);
     w.drop_level = level_sum(w.row.dev, w.lead_old_n, limits.power_drop);
@@ -354,18 +373,22 @@ module bk_lock_part
     work_t w;
     logic [LEVEL_W-1:0] log_below;
     logic [32:0] magnitude;
+    logic signed [32:0] mag_by_limit;
+    logic signed [32:0] mag_by_start;
     w = stage[3];
     log_below = LEVEL_W'(log2_finish(w.below, w.lead_below));
     w.power_drop = w.power_test && log_below > level_pick(w.drop_level);
     w.power_ok = !w.power_test || log_below <= level_pick(w.ok_level);
     w.frozen = w.in.degraded || w.in.head_state == CH_DEGRADED || w.in.head_state == CH_LOST ||
         w.power_drop;
-    magnitude = w.mag_diff < 0 ? unsigned'(-w.mag_diff) : unsigned'(w.mag_diff);
+    magnitude = w.mag_diff < 0 ? unsigned'(w.mag_negated) : unsigned'(w.mag_diff);
     w.abs_diff = magnitude[32] ? '1 : magnitude[31:0];
 
     // The mean steps are shifted here so that the next stage only adds
     w.pli_step = w.pli_diff >>> limits.pli_shift;
-    w.mag_step = w.mag_diff >>> shift_limit(limits.mag_shift, w.start_shift);
+    mag_by_limit = w.mag_diff >>> limits.mag_shift;
+    mag_by_start = w.mag_diff >>> w.start_shift;
+    w.mag_step = limits.mag_shift < w.start_shift ? mag_by_limit : mag_by_start;
     next[4] = w;
   end
 
@@ -416,14 +439,21 @@ module bk_lock_part
     logic [5:0] count_now;
     logic [HIST_BINS-1:0][HIST_BIN_W-1:0] histogram;
     logic [SYNC_BITS-1:0] window;
+    logic signed [32:0] dev_by_limit;
+    logic signed [32:0] dev_by_start;
     w = stage[5];
     bin = '0;
     count_now = '0;
     histogram = '0;
     window = '0;
+
+    // The mean steps by the smaller of the threshold shift and the start shift. Both shifts are
+    // formed beside the compare, so the threshold register reaches the add through one select.
+    dev_by_limit = w.dev_step >>> mean_dev_shift;
+    dev_by_start = w.dev_step >>> w.start_shift;
     if (!w.frozen && !w.first_means) begin
       w.row.dev = 32'($signed({1'b0, w.row.dev}) +
-                      (w.dev_step >>> shift_limit(limits.dev_shift, w.start_shift)));
+                      (mean_dev_shift < w.start_shift ? dev_by_limit : dev_by_start));
     end
     w.phase_lock = w.row.pli_started && w.row.pli_avg >= limits.pli_lock;
     w.pli_drop = w.row.pli_started && w.row.pli_avg < limits.pli_drop;
@@ -545,8 +575,17 @@ module bk_lock_part
     work_t w;
     logic signed [6:0] phase_diff;
     logic signed [15:0] above_floor;
+    logic bit_sync_now;
+    logic [7:0] rem_kept_len;
+    logic [7:0] rem_bit_len;
     w = stage[8];
     phase_diff = '0;
+    bit_sync_now = 1'b0;
+
+    // The symbol phase steps are taken with both symbol lengths that this stage can leave, so
+    // the bit sync test only selects between them
+    rem_kept_len = rem_steps(w.edge_rem, w.row.sym_len, 1, 0);
+    rem_bit_len = rem_steps(w.edge_rem, 8'(w.bit_len), 1, 0);
     w.log_ratio = $signed({2'b0, w.log_new_a}) - $signed({2'b0, w.log_n});
     above_floor = 16'(w.log_ratio) - 16'(CN0_FLOOR);
     if (above_floor < 0) begin
@@ -562,6 +601,7 @@ module bk_lock_part
           ({2'b0, w.row.hist_total} - {4'b0, w.row.hist_max}) * 10'd4 <= {4'b0, w.row.hist_max})
       begin
         phase_diff = $signed({2'b0, w.phase_rem[4:0]}) - $signed({2'b0, w.row.hist_max_bin});
+        bit_sync_now = 1'b1;
         w.row.bit_sync = 1'b1;
         w.row.sym_len = 8'(w.bit_len);
         w.row.edge_phase = phase_diff < 0 ? 8'(phase_diff + $signed({2'b0, w.bit_len})) :
@@ -570,7 +610,7 @@ module bk_lock_part
     end
     w.miss = 8'(w.pop_quads[5:0]) + 8'(w.pop_quads[11:6]) + 8'(w.pop_quads[17:12]) +
         8'(w.pop_quads[23:18]);
-    w.edge_rem = rem_steps(w.edge_rem, w.row.sym_len, 1, 0);
+    w.edge_rem = bit_sync_now ? rem_bit_len : rem_kept_len;
     w.sym_shifted = w.sym_value >>> w.sym_shift;
     next[9] = w;
   end
@@ -621,6 +661,7 @@ module bk_lock_part
     w.adjust_rem = rem_steps(w.row.edge_phase, 8'(w.in.cfg_periods), 6, 3);
     sec_length = w.in.sec_enable ? sec_table[w.in.sec_index].length : 8'd1;
     w.sec_len = sec_length == '0 ? 8'd1 : sec_length;
+    w.sec_len_three = 10'(w.sec_len) + {1'b0, w.sec_len, 1'b0};
     w.sec_rem = rem_steps(w.in.sec_count, w.sec_len, 7, 4);
 
     if (w.flush) begin
@@ -678,7 +719,8 @@ module bk_lock_part
     w = stage[11];
     w.prod = w.prod_hi + w.prod_lo + 28'sd128;
     w.adjust_rem = rem_steps(w.adjust_rem, 8'(w.in.cfg_periods), 2, 0);
-    w.sec_rem = rem_steps(w.sec_rem, w.sec_len, 3, 0);
+    w.sec_rem =
+        rem_pair(rem_pair(w.sec_rem, w.sec_len, w.sec_len_three, 2), w.sec_len, w.sec_len_three, 0);
     w.expected_chip = w.row.edge_phase == '0 ? w.sec_len - 8'd1 : w.row.edge_phase - 8'd1;
     next[12] = w;
   end
