@@ -232,7 +232,7 @@ class AcqTop:
         self.words = words
         tb.write_stream(np.ones(len(words), dtype=bool), words)
 
-        # The widest bandwidths whose gains still fit a coefficient word at this integration
+        # The bandwidths of the pair tests
         integration = PERIOD / SAMPLE_RATE
         plan = LoopPlan(integration=integration, pll=100.0, fll=50.0, dll=10.0, rel=50.0, spacing=1.0,
                         chip_rate=CHIP_RATE, carrier=1575.42e6)

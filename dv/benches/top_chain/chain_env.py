@@ -64,13 +64,13 @@ def round_away(value):
 
 
 def pack_gain(gain):
-    """The largest exponent whose rounded mantissa still fits 16 signed bits."""
+    """The largest exponent from -8 to 63 whose rounded mantissa still fits 16 signed bits."""
     if gain == 0:
         return 0
-    for exponent in range(63, -1, -1):
+    for exponent in range(63, -9, -1):
         mantissa = round_away(gain * 2.0 ** (16 + exponent))
         if -32768 <= mantissa <= 32767:
-            return (exponent << 16) | (mantissa & 0xFFFF)
+            return ((exponent & 0x7F) << 16) | (mantissa & 0xFFFF)
     raise ValueError(f"gain {gain} has no coefficient word")
 
 
@@ -84,8 +84,8 @@ def coefficient_words(plan, with_fll=True):
     w0r = plan.rel / 0.53
     g = 2.0 / (2.0 - plan.spacing)
     gains = [
-        plan.a3 * w0 * unit / 2 ** 16,
-        plan.b3 * w0 ** 2 * t * unit / 2 ** 16,
+        plan.b3 * w0 * unit / 2 ** 16,
+        plan.a3 * w0 ** 2 * t * unit / 2 ** 16,
         w0 ** 3 * t ** 2 * unit / 2 ** 16,
         plan.a2 * w0f * unit / 2 ** 16 if with_fll else 0.0,
         w0f ** 2 * t * unit / 2 ** 16 if with_fll else 0.0,
