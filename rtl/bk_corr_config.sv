@@ -1,11 +1,10 @@
 // Commits, restarts and loop updates into the lanes' entry tables, and the per-slot flags
 //
-// Every transfer taken in cycle T is written in cycle T + 1: the shadow, update or restart entry in
-// its lane's RAM and the matching flag here. The lanes read the flags in each visit's read cycle and
-// hand back clears, sequence records and role changes in S6. A write to a slot whose visit is between
-// its read cycle and S6 keeps that visit from clearing the flag it has just set again. A slot's
-// generation steps at most once per block of samples, and the commits and restarts written are
-// announced from registers to the job queue and the integrity manager.
+// A commit or restart offered on a port is taken into a one-entry skid whenever the entry is free,
+// so both readies are registers. A commit without start goes straight on when no handoff is near;
+// otherwise the entry waits for the restart priority, the visit hold and the slot's block, all
+// looked up on the registered entry. A transfer that leaves in cycle T is written in T + 1, and a
+// lane visit between its read cycle and S6 does not clear a flag that a write has just set again.
 module bk_corr_config
   import bk_pkg::*;
   import bk_corr_pkg::*;
@@ -64,22 +63,41 @@ module bk_corr_config
     end
   end
 
-  // A handoff offered in the same cycle goes first, and no commit is taken while the job queue
-  // decides on its handoff. A restart write waits while its slot's visit is between the read cycle
-  // and S6, so that the restart flag it meets is settled and tells exactly whether an earlier
-  // restart is still pending. It also waits while its slot's generation has stepped in this block.
+  // A handoff goes ahead of a commit, and no commit leaves while the job queue decides on its
+  // handoff or while the handoff's restart waits. A restart waits while its slot's visit is between
+  // the read cycle and S6, so that the restart flag it meets is settled and tells exactly whether an
+  // earlier restart is still pending. It also waits while its slot's generation has stepped in this
+  // block. All of these act on the registered entries.
   logic commit_held;
   logic restart_held;
   logic commit_stepped;
   logic restart_stepped;
+  logic commit_take;
+  logic restart_take;
+  logic commit_clear;
+  logic commit_direct;
+  logic commit_go;
+  logic handoff_go;
+  logic commit_parked;
+  logic handoff_parked;
+  logic commit_parked_next;
+  logic handoff_parked_next;
 
-  assign commit_ready = alive && !restart_valid && !restart_hold && !commit_held &&
-      !(commit_valid && commit.start && commit_stepped);
-  assign restart_ready = alive && !restart_held && !(restart_valid && restart_stepped);
+  assign commit_take = commit_valid && commit_ready;
+  assign restart_take = restart_valid && restart_ready;
+  assign commit_clear = !restart_valid && !restart_hold && !handoff_parked;
+  assign commit_direct = commit_take && !commit.start && commit_clear;
+  assign commit_go = commit_parked && commit_clear && !commit_held && !commit_stepped;
+  assign handoff_go = handoff_parked && !restart_held && !restart_stepped;
+  assign commit_parked_next = commit_parked ? !commit_go : commit_take && !commit_direct;
+  assign handoff_parked_next = handoff_parked ? !handoff_go : restart_take;
   assign update_ready = alive;
 
-  // Taken transfers, written one cycle later
-  // The handoff's generation and the update's sequence bit are made here, so their input fields go unread
+  // Entries and writes
+  // A commit register doubles as the skid entry: a new offer can only be taken in the cycle its
+  // predecessor is written, and it lands at the end of that cycle. The handoff register works the
+  // same way. The handoff's generation and the update's sequence bit are made here, so their input
+  // fields go unread.
   logic commit_write;
   commit_t commit_q;
   logic handoff_write;
@@ -91,21 +109,29 @@ module bk_corr_config
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commit_write  <= 1'b0;
-      handoff_write <= 1'b0;
-      update_write  <= 1'b0;
+      commit_ready   <= 1'b0;
+      restart_ready  <= 1'b0;
+      commit_parked  <= 1'b0;
+      handoff_parked <= 1'b0;
+      commit_write   <= 1'b0;
+      handoff_write  <= 1'b0;
+      update_write   <= 1'b0;
     end else begin
-      commit_write  <= commit_valid && commit_ready;
-      handoff_write <= restart_valid && restart_ready;
-      update_write  <= update_valid && update_ready;
+      commit_ready   <= !commit_parked_next;
+      restart_ready  <= !handoff_parked_next;
+      commit_parked  <= commit_parked_next;
+      handoff_parked <= handoff_parked_next;
+      commit_write   <= commit_direct || commit_go;
+      handoff_write  <= handoff_go;
+      update_write   <= update_valid && update_ready;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (commit_valid && commit_ready) begin
+    if (commit_take) begin
       commit_q <= commit;
     end
-    if (restart_valid && restart_ready) begin
+    if (restart_take) begin
       handoff_q <= restart;
     end
     if (update_valid && update_ready) begin
@@ -221,10 +247,10 @@ module bk_corr_config
     commit_stepped  = 1'b0;
     restart_stepped = 1'b0;
     for (int unsigned i = 0; i < SLOTS; i++) begin
-      if (32'(commit.slot) == i) begin
-        commit_stepped = stepped[i];
+      if (32'(commit_q.slot) == i) begin
+        commit_stepped = commit_q.start && stepped[i];
       end
-      if (32'(restart.slot) == i) begin
+      if (32'(handoff_q.slot) == i) begin
         restart_stepped = stepped[i];
       end
     end
@@ -310,35 +336,30 @@ module bk_corr_config
     end
   end
 
-  // Restart holds: a transfer taken now is written next cycle, which must not fall on a visit of
-  // its slot from its read cycle to S6. Lanes visit in step, so the offset alone decides.
+  // Restart holds: an entry that leaves now is written next cycle, which must not fall on a visit
+  // of its slot from its read cycle to S6. Lanes visit in step, so the offset alone decides.
   logic [FRAME_CYCLE_W-1:0] next_frame_cycle;
-  logic [SLOT_W-1:0] commit_in_offset;
-  logic [SLOT_W-1:0] handoff_in_offset;
 
-  assign next_frame_cycle  = 32'(frame_cycle) + 1 >= FRAME_CYCLES ? '0 : frame_cycle + 1'b1;
-  assign commit_in_offset  = offset_of(commit.slot, SLOTS_PER_LANE);
-  assign handoff_in_offset = offset_of(restart.slot, SLOTS_PER_LANE);
+  assign next_frame_cycle = 32'(frame_cycle) + 1 >= FRAME_CYCLES ? '0 : frame_cycle + 1'b1;
 
   always_comb begin
     commit_held  = 1'b0;
     restart_held = 1'b0;
     if (32'(next_frame_cycle) < SLOTS_PER_LANE) begin
-      commit_held  = commit_in_offset == SLOT_W'(next_frame_cycle);
-      restart_held = handoff_in_offset == SLOT_W'(next_frame_cycle);
+      commit_held  = commit_offset == SLOT_W'(next_frame_cycle);
+      restart_held = handoff_offset == SLOT_W'(next_frame_cycle);
     end
     for (int unsigned j = 0; j < LAST; j++) begin
-      if (visit_valid[j] && commit_in_offset == visit_offset[j]) begin
+      if (visit_valid[j] && commit_offset == visit_offset[j]) begin
         commit_held = 1'b1;
       end
-      if (visit_valid[j] && handoff_in_offset == visit_offset[j]) begin
+      if (visit_valid[j] && handoff_offset == visit_offset[j]) begin
         restart_held = 1'b1;
       end
     end
 
-    // Only an offered restart waits, so an idle port never reads its data
-    commit_held  = commit_held && commit_valid && commit.start;
-    restart_held = restart_held && restart_valid;
+    // Only a commit with start writes a restart
+    commit_held = commit_held && commit_q.start;
   end
 
   always_comb begin
@@ -477,6 +498,67 @@ module bk_corr_config
   endproperty
   a_one_restart_write :
   assert property (p_one_restart_write);
+
+  // Every transfer taken is written exactly once: one taken and not yet written is parked or is
+  // being written in this cycle
+  logic [31:0] commits_taken;
+  logic [31:0] commits_written;
+  logic [31:0] handoffs_taken;
+  logic [31:0] handoffs_written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commits_taken <= '0;
+      commits_written <= '0;
+      handoffs_taken <= '0;
+      handoffs_written <= '0;
+    end else begin
+      commits_taken <= commits_taken + 32'(commit_take);
+      commits_written <= commits_written + 32'(commit_write);
+      handoffs_taken <= handoffs_taken + 32'(restart_take);
+      handoffs_written <= handoffs_written + 32'(handoff_write);
+    end
+  end
+
+  property p_commit_once;
+    @(posedge clk) disable iff (!rst_n)
+        commits_taken - commits_written == 32'(commit_parked) + 32'(commit_write);
+  endproperty
+  a_commit_once :
+  assert property (p_commit_once);
+
+  property p_handoff_once;
+    @(posedge clk) disable iff (!rst_n)
+        handoffs_taken - handoffs_written == 32'(handoff_parked) + 32'(handoff_write);
+  endproperty
+  a_handoff_once :
+  assert property (p_handoff_once);
+
+  // A parked entry keeps its contents until it leaves
+  property p_commit_parked_stable;
+    @(posedge clk) disable iff (!rst_n) commit_parked && !commit_go |=> commit_parked && $stable(
+        commit_q
+    );
+  endproperty
+  a_commit_parked_stable :
+  assert property (p_commit_parked_stable);
+
+  property p_handoff_parked_stable;
+    @(posedge clk) disable iff (!rst_n) handoff_parked && !handoff_go |=> handoff_parked && $stable(
+        handoff_q
+    );
+  endproperty
+  a_handoff_parked_stable :
+  assert property (p_handoff_parked_stable);
+
+  // No commit leaves while the job queue holds or its handoff waits to be written
+  property p_commit_behind_handoff;
+    @(posedge clk) disable iff (!rst_n) commit_write |-> $past(
+        !restart_hold && !handoff_parked
+    );
+  endproperty
+  a_commit_behind_handoff :
+  assert property (p_commit_behind_handoff);
 
   // No update is accepted with a generation that has come round. The dumps of a generation's use
   // are all made by the time the generation steps two further, so its present use must begin more

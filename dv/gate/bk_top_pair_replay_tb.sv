@@ -233,6 +233,10 @@ module bk_top_pair_replay_tb;
   // Trace
   // Every record is taken just after the falling edge, once that cycle's stimulus is applied. An unknown
   // handshake bit after reset goes into the trace as a record that the check refuses.
+  bk_commit_t written_commit;
+  bk_restart_t restarts_taken[$];
+  logic start_noticed = 1'b0;
+
   initial begin
     cycle = 0;
     reset_cycles = 0;
@@ -270,11 +274,20 @@ module bk_top_pair_replay_tb;
       if (dut.u_corr.frame_start === 1'b1) begin
         $fdisplay(trace_file, "%0d frame %h", cycle, dut.u_corr.frame);
       end
-      if (dut.u_corr.commit_valid === 1'b1 && dut.u_corr.commit_ready === 1'b1) begin
-        $fdisplay(trace_file, "%0d commit %h", cycle, dut.u_corr.commit);
+      // Commits and restarts wait in u_corr's port entries, so each is recorded from its written
+      // notice with the cycle in which it left the entry. A restart notice comes a cycle after the
+      // write, and one that follows a commit with start is that commit's.
+      if (dut.u_corr.restart_written_valid === 1'b1 && !start_noticed) begin
+        $fdisplay(trace_file, "%0d restart %h", cycle - 2, restarts_taken.pop_front());
+      end
+      start_noticed = 1'b0;
+      if (dut.u_corr.commit_written_valid === 1'b1) begin
+        written_commit = dut.u_corr.commit_written;
+        $fdisplay(trace_file, "%0d commit %h", cycle - 1, written_commit);
+        start_noticed = written_commit.start === 1'b1;
       end
       if (dut.u_corr.restart_valid === 1'b1 && dut.u_corr.restart_ready === 1'b1) begin
-        $fdisplay(trace_file, "%0d restart %h", cycle, dut.u_corr.restart);
+        restarts_taken.push_back(dut.u_corr.restart);
       end
       if (dut.u_corr.update_valid === 1'b1 && dut.u_corr.update_ready === 1'b1) begin
         $fdisplay(trace_file, "%0d update %h", cycle, dut.u_corr.update);

@@ -212,17 +212,13 @@ module bk_corr_entries_formal
   end
 
   // Offers are held until taken and keep to the host's rules
-  logic commit_take;
-  logic restart_take;
   logic update_take;
   logic commit_held;
   logic restart_held;
   bk_commit_t commit_before;
   bk_restart_t restart_before;
 
-  assign commit_take  = commit_valid && commit_ready;
-  assign restart_take = restart_valid && restart_ready;
-  assign update_take  = update_valid && update_ready;
+  assign update_take = update_valid && update_ready;
 
   always_ff @(posedge clk) begin
     commit_held <= rst_n && commit_valid && !commit_ready;
@@ -251,7 +247,19 @@ module bk_corr_entries_formal
     assume (commit.second.code_length >= CHIP_W'(4));
   end
 
-  // Restarts and generations as the ports give them
+  // Commits and restarts wait in the port entries, so the books below follow the cycle in which each
+  // leaves its entry, the cycle before its write. The entries' own handshake is checked in the unit.
+  logic commit_accept;
+  logic restart_accept;
+  bk_commit_t commit_accepted;
+  bk_restart_t restart_accepted;
+
+  assign commit_accept = config_unit.commit_direct || config_unit.commit_go;
+  assign commit_accepted = config_unit.commit_go ? config_unit.commit_q : commit;
+  assign restart_accept = config_unit.handoff_go;
+  assign restart_accepted = config_unit.handoff_q;
+
+  // Restarts and generations as the entries give them
   logic [SLOTS-1:0] restarted;
   logic [SLOTS-1:0][AGE_W-1:0] restart_age;
   logic [SLOTS-1:0][READ_TO_S6:0] restart_history;
@@ -263,12 +271,12 @@ module bk_corr_entries_formal
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      restarted[s] = (restart_take && 32'(restart.slot) == s) ||
-          (commit_take && commit.start && 32'(commit.slot) == s);
+      restarted[s] = (restart_accept && 32'(restart_accepted.slot) == s) ||
+          (commit_accept && commit_accepted.start && 32'(commit_accepted.slot) == s);
     end
   end
 
-  // A restart is written in the cycle after it is taken, and it steps the generation only if no
+  // A restart is written in the cycle after it leaves its entry, and it steps the generation only if no
   // restart is pending then, so the generation that the next cycle checks counts that write too
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -475,8 +483,8 @@ module bk_corr_entries_formal
     if (config_write) begin
       active[config_slot] <= config_data;
     end
-    if (commit_take && (commit.pair || commit.slot[0])) begin
-      odd_shadow <= commit.pair ? commit.second : commit.first;
+    if (commit_accept && (commit_accepted.pair || commit_accepted.slot[0])) begin
+      odd_shadow <= commit_accepted.pair ? commit_accepted.second : commit_accepted.first;
     end
     odd_shadow_line <= {odd_shadow_line[READ_TO_S6-1:0], odd_shadow};
   end
@@ -553,7 +561,7 @@ module bk_corr_entries_formal
         committed_before  <= 1'b0;
         committed_earlier <= 1'b0;
       end else begin
-        committed_before  <= commit_take && 32'(commit.slot) == s;
+        committed_before  <= commit_accept && 32'(commit_accepted.slot) == s;
         committed_earlier <= committed_before;
       end
     end

@@ -53,6 +53,12 @@ class Pending:
     item: object
     not_before: int
     taken: object = None
+    written: object = None
+
+    @property
+    def accepted(self):
+        """The cycle the entry left bk_corr's port entry for its write, which is the model's input cycle."""
+        return None if self.written is None else self.written - 1
 
 
 class Channel:
@@ -93,7 +99,7 @@ class Channel:
             entry.taken = cycle
             self.waits.append(cycle - self.offered_at)
             self.driven = False
-            self.on_taken(cycle, entry.item)
+            self.on_taken(cycle, entry)
             return entry
         return None
 
@@ -207,6 +213,8 @@ class CorrBench:
         self.code = Channel(dut, "code_req", "bk_code_req_t", lambda item: item, self._code_taken)
         self.channels = (self.commits, self.restarts, self.updates, self.code)
         self.update_results = []
+        self.unwritten_commits = deque()
+        self.unwritten_restarts = deque()
         self.task = None
         self.release_pending = False
         self.current_index = 0
@@ -281,6 +289,8 @@ class CorrBench:
             channel.driven = False
             channel.valid.value = 0
             channel.level = False
+        self.unwritten_commits.clear()
+        self.unwritten_restarts.clear()
         self.frames = {}
         self.epochs.clear()
         self.dumps, self.snapshots, self.events, self.code_responses, self.code_accesses = [], [], [], [], []
@@ -347,18 +357,35 @@ class CorrBench:
                 "epoch_adjust": item.epoch_adjust, "sec_adjust": item.sec_adjust, "sec_sync": item.sec_sync,
                 "full_periods": item.full_periods}
 
-    def _commit_taken(self, cycle, item):
-        self.model.commit(cycle, item["slot"], item["pair"], item["start"], item["apply_index"],
-                          item["first"], item["second"])
+    # Commits and restarts wait in the port entries, so the model gets each in the cycle it left
+    # them, one before its write, and in the order written
+    def _commit_taken(self, cycle, entry):
+        self.unwritten_commits.append(entry)
 
-    def _restart_taken(self, cycle, item):
-        self.model.restart(cycle, item.slot, item.apply_index, item.carr_freq, item.code_rate)
+    def _restart_taken(self, cycle, entry):
+        self.unwritten_restarts.append(entry)
 
-    def _update_taken(self, cycle, item):
+    def _sample_writes(self, cycle):
+        config = self.dut.u_config
+        if self.unwritten_restarts and config.handoff_write.value == 1:
+            entry = self.unwritten_restarts.popleft()
+            entry.written = cycle
+            item = entry.item
+            self.model.restart(cycle - 1, item.slot, item.apply_index, item.carr_freq, item.code_rate)
+        if self.unwritten_commits and config.commit_write.value == 1:
+            entry = self.unwritten_commits.popleft()
+            entry.written = cycle
+            item = entry.item
+            self.model.commit(cycle - 1, item["slot"], item["pair"], item["start"], item["apply_index"],
+                              item["first"], item["second"])
+
+    def _update_taken(self, cycle, entry):
+        item = entry.item
         kept = self.model.update(cycle, item)
         self.update_results.append((cycle, item, kept))
 
-    def _code_taken(self, cycle, item):
+    def _code_taken(self, cycle, entry):
+        item = entry.item
         ram = self.model.code_ram[item["lane"]]
         if item["addr"] >= codes.WORDS_PER_LANE:
             expected = (0, False)
@@ -437,8 +464,11 @@ class CorrBench:
                 offered = offered or channel.driven
             if self.status_request is not None:
                 dut.status_slot.value = self.status_request
-            if offered or self.status_request is not None or self.status_pending is not None:
+            unwritten = self.unwritten_commits or self.unwritten_restarts
+            if offered or unwritten or self.status_request is not None or self.status_pending is not None:
                 await ReadOnly()
+                if unwritten:
+                    self._sample_writes(cycle)
                 for channel in self.channels:
                     if channel.sample(cycle) is not None and first_cycle:
                         self.errors.append(f"cycle {cycle}: {channel.ready._name} took a transfer in the first "
@@ -553,10 +583,11 @@ class CorrBench:
 
     async def until_idle(self, limit=100000):
         for _ in range(limit):
-            if all(channel.idle() for channel in self.channels):
+            if all(channel.idle() for channel in self.channels) and not self.unwritten_commits and \
+                    not self.unwritten_restarts:
                 return
             await FallingEdge(self.dut.clk)
-        raise AssertionError("inputs still queued")
+        raise AssertionError("inputs still queued or not written")
 
     def index_now(self):
         return self.current_index

@@ -999,7 +999,12 @@ def snapshot_of(bench, slot, index):
 
 
 def planned(bench, entry, cycle, what):
-    bench.expect(entry.taken == cycle, f"{what} taken in cycle {entry.taken}, planned for {cycle}")
+    """The entry left bk_corr's port entry, to be written in the next cycle, in the planned cycle.
+
+    A commit without start leaves in the cycle it is taken. One with start leaves a cycle later at
+    the earliest, so the plans offer it a cycle ahead.
+    """
+    bench.expect(entry.accepted == cycle, f"{what} left the port entry in cycle {entry.accepted}, planned for {cycle}")
 
 
 @cocotb.test()
@@ -1108,7 +1113,7 @@ async def corr_odd_own_commit(dut):
     bench.commit(12, *pair_of(12), pair=True, start=True, apply_index=restart_at)
     taken = read_cycle(bench, 12, restart_at) - 1
     plans.append(("own commit of slot 13", bench.commit(13, moved(13), start=True, apply_index=restart_at,
-                                                        not_before=taken), taken))
+                                                        not_before=taken - 1), taken))
     bench.commits.queue = type(bench.commits.queue)(sorted(bench.commits.queue, key=lambda e: e.not_before))
     await bench.until_index(second + 40)
     statuses = {slot: await bench.read_status(slot) for slot in (1, 3, 7, 9, 11, 13)}
@@ -1196,12 +1201,12 @@ async def corr_lone_master(dut):
                           not_before=read_cycle(bench, 0, start_full + 5)),
     }
 
-    # Pair 58/59 also applies a pair commit at the dump. Slot 59's own commit is taken one cycle before the
+    # Pair 58/59 also applies a pair commit at the dump. Slot 59's own commit leaves one cycle before the
     # master's read cycle, so the master still reads the pair's SLAVE config and slot 59 ends as a slave.
     moved = replace(pairs[58][0], band=1 - pairs[58][0].band)
     bench.commit(58, moved, stimulus.random_slave(rng, moved), pair=True, not_before=after_start)
     taken_59 = read_cycle(bench, 58, first) - 1
-    own[59] = bench.commit(59, gold_single(rng), start=True, apply_index=first, not_before=taken_59)
+    own[59] = bench.commit(59, gold_single(rng), start=True, apply_index=first, not_before=taken_59 - 1)
     bench.commits.queue = type(bench.commits.queue)(sorted(bench.commits.queue, key=lambda e: e.not_before))
 
     # Master 6 applies a loop update in its lone dump visit, relative words included
@@ -1217,8 +1222,8 @@ async def corr_lone_master(dut):
     planned(bench, own[59], taken_59, "the own commit of slot 59")
     for slot in (7, 41, 111):
         latest = read_cycle(bench, slot, first if slot != 111 else lone_full) - 2
-        bench.expect(own[slot].taken is not None and own[slot].taken <= latest,
-                     f"own commit of slot {slot} taken in cycle {own[slot].taken}, after {latest}")
+        bench.expect(own[slot].accepted is not None and own[slot].accepted <= latest,
+                     f"own commit of slot {slot} left the port entry in cycle {own[slot].accepted}, after {latest}")
 
     def dump_at(slot, index):
         found = [d for d in dumps_of(bench, slot) if d["index"] == index]
@@ -1564,9 +1569,9 @@ VISIT_HOLD_SLACK = FRAME_CYCLES
 async def corr_generation_wrap(dut):
     """Twenty and more restarts of one slot offered back to back, by commit with start, by handoff and mixed.
 
-    A slot's generation steps at most once per 32-sample block. A restart offered while its slot has
-    stepped in the current block waits until the block ends, and one offered otherwise waits no
-    longer than the visit hold. An update of the dump before the burst is stored when the burst
+    A slot's generation steps at most once per 32-sample block. A restart taken while its slot has
+    stepped in the current block waits in its port entry until the block ends, and one taken otherwise
+    waits no longer than the visit hold. An update of the dump before the burst is stored when the burst
     starts and is discarded when it falls due, never applied. Dumps and counters against the model.
     """
     bench = await start_bench(dut, 900000)
@@ -1574,7 +1579,8 @@ async def corr_generation_wrap(dut):
     length, rate = 127, stimulus.rate_for(127, 600)
     now = bench.index_now()
     # Slot 5 by commits offered back to back, 33 by handoffs offered back to back, 61 alternating
-    # between the two, each restart offered once the one before it was taken. A restart taken just
+    # between the two, each restart offered once the one before it was written, since a waiting
+    # handoff goes ahead of a waiting commit. A restart taken just
     # after a step replaces the stepping one, so 34 restarts are needed to bring the generation round.
     plans = {5: ("commit", 20), 33: ("restart", 34), 61: ("mixed", 34)}
     configs = {}
@@ -1609,17 +1615,15 @@ async def corr_generation_wrap(dut):
                 item = bench.restart(slot, bench.index_now(), word, rate)
             entries.append((by_commit, item))
             if how == "mixed":
-                while item.taken is None:
+                while item.written is None:
                     await FallingEdge(dut.clk)
-        while any(item.taken is None for _, item in entries):
+        while any(item.written is None for _, item in entries):
             await FallingEdge(dut.clk)
+        # Each entry may leave from the cycle after it was taken
         takes = []
-        previous = pushed
         for number, (by_commit, item) in enumerate(entries):
             label = f"slot {slot} {'commit' if by_commit else 'restart'} {number}"
-            offered = pushed if number == 0 else previous + 1
-            takes.append((label, offered, item.taken))
-            previous = item.taken
+            takes.append((label, item.taken + 1, item.accepted))
         return dump, update, words, takes, pushed
 
     # One slot at a time, because a waiting handoff holds every commit and would stretch a commit burst
@@ -1641,7 +1645,7 @@ async def corr_generation_wrap(dut):
                                            f"generation round")
         offers = [frame_of(bench, offered) for _, offered, _ in takes]
         dut._log.info(f"slot {slot} ({plans[slot][0]}): dump at {dump['index']}, offered from sample {offers[0]}, "
-                      f"taken at samples {[frame_of(bench, taken) for _, _, taken in takes]}, "
+                      f"written at samples {[frame_of(bench, taken + 1) for _, _, taken in takes]}, "
                       f"{len(model.stepping_writes(slot))} steps in all")
         if plans[slot][0] != "mixed":
             bench.expect(lane.index_diff(frame_of(bench, pushed), dump["index"]) < 256,
@@ -1668,9 +1672,10 @@ AROUND_HANDOFF = (("single", False, False), ("single start", False, True), ("pai
 async def corr_commit_around_handoff(dut):
     """A commit to a handoff's slot offered in every cycle from 4 before to 4 after the restart is offered.
 
-    No commit is taken while the restart is offered. A commit without start offered before the
-    restart is taken at once, one offered while the restart waits is taken in the cycle after it,
-    and a later one in its own cycle. A commit with start also waits out its slot's visit and the
+    Both are taken into their port entries at once. No commit leaves its entry from the cycle the
+    restart is offered until the restart has left its own. A commit without start offered before
+    the restart leaves at once, one offered while the restart waits leaves in the cycle after it, and
+    a later one in its own cycle. A commit with start also waits out its slot's visit and the
     32-sample step limit, and its restart, written after the handoff's, replaces it. Every commit is
     applied, with dumps, events and counters against the lane model.
     """
@@ -1704,27 +1709,31 @@ async def corr_commit_around_handoff(dut):
             commit = bench.commit(slot, moved, second, pair=pair, start=start, apply_index=bench.index_now(),
                                   not_before=offer + offset)
             await bench.until_idle()
-            trials.append((name, start, offset, offer, handoff.taken, commit.taken))
+            trials.append((name, start, offset, offer, handoff, commit))
     await bench.until_index(bench.index_now() + 1400)
     await bench.finish()
 
     def block_of(cycle):
         return frame_of(bench, cycle) // lane.STEP_BLOCK
 
-    for name, start, offset, offer, restart_taken, commit_taken in trials:
+    for name, start, offset, offer, handoff, commit in trials:
         label = f"{name} commit offered {offset:+d} from the restart's offer"
         offered = offer + offset
-        bench.expect(not offer <= commit_taken <= restart_taken,
-                     f"{label}: taken in cycle {commit_taken - offer:+d} while the restart was offered "
-                     f"(taken in {restart_taken - offer:+d})")
+        bench.expect(handoff.taken == offer and commit.taken == offered,
+                     f"{label}: restart taken in {handoff.taken - offer:+d} and commit in {commit.taken - offer:+d}, "
+                     f"both expected at their offer")
+        bench.expect(not offer <= commit.accepted <= handoff.accepted,
+                     f"{label}: left its entry in cycle {commit.accepted - offer:+d} while the restart was offered "
+                     f"or waiting (left in {handoff.accepted - offer:+d})")
         if not start:
-            wanted = restart_taken + 1 if offer <= offered <= restart_taken else offered
-            bench.expect(commit_taken == wanted, f"{label}: taken in {commit_taken - offer:+d}, expected "
-                                                 f"{wanted - offer:+d}")
+            wanted = handoff.accepted + 1 if offer <= offered <= handoff.accepted else offered
+            bench.expect(commit.accepted == wanted, f"{label}: left in {commit.accepted - offer:+d}, expected "
+                                                    f"{wanted - offer:+d}")
         else:
-            free = restart_taken + 1 if offer <= offered <= restart_taken else offered
-            bench.errors += lane.restart_take_errors(bench.model, slots[name], [(label, free, commit_taken)],
+            eligible = offered + 1
+            free = handoff.accepted + 1 if offer <= eligible <= handoff.accepted else eligible
+            bench.errors += lane.restart_take_errors(bench.model, slots[name], [(label, free, commit.accepted)],
                                                      block_of, VISIT_HOLD_SLACK)
-    dut._log.info(f"(kind, offset, restart taken, commit taken) from the restart's offer: "
-                  f"{[(n, o, r - c, t - c) for n, _, o, c, r, t in trials]}")
+    dut._log.info(f"(kind, offset, restart left, commit left) from the restart's offer: "
+                  f"{[(n, o, r.accepted - c, t.accepted - c) for n, _, o, c, r, t in trials]}")
     bench.report()

@@ -140,13 +140,14 @@ module bk_chain_tb #(
   assign corr_frame = dut.u_corr.frame;
   assign corr_dump = dut.u_corr.dump;
   assign corr_update = dut.u_corr.update;
-  assign corr_restart = dut.u_corr.restart;
-  assign corr_commit = dut.u_corr.commit;
+  assign corr_restart = dut.u_corr.u_config.handoff_q;
+  assign corr_commit = dut.u_corr.u_config.commit_q;
   assign frame_index = corr_frame.index;
 
   // Log
   // One line per frame (S) and per transfer: F frame discontinuity, C commit, R restart, D dump,
-  // U update.
+  // U update. Commits and restarts wait in the correlator's port entries, so they are logged when
+  // written, with the cycle before the write, in which they left the entry.
   int log_handle;
   logic frame_seen;
   logic [47:0] last_index;
@@ -175,12 +176,12 @@ module bk_chain_tb #(
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dut.u_corr.commit_valid && dut.u_corr.commit_ready) begin
-        $fwrite(log_handle, "C %0d %0d %0d %0d %0d\n", cycle, corr_commit.slot, corr_commit.pair,
-                corr_commit.start, corr_commit.apply_index);
+      if (dut.u_corr.u_config.commit_write) begin
+        $fwrite(log_handle, "C %0d %0d %0d %0d %0d\n", cycle - 1, corr_commit.slot,
+                corr_commit.pair, corr_commit.start, corr_commit.apply_index);
       end
-      if (dut.u_corr.restart_valid && dut.u_corr.restart_ready) begin
-        $fwrite(log_handle, "R %0d %0d %0d %0d %0d\n", cycle, corr_restart.slot,
+      if (dut.u_corr.u_config.handoff_write) begin
+        $fwrite(log_handle, "R %0d %0d %0d %0d %0d\n", cycle - 1, corr_restart.slot,
                 corr_restart.apply_index, corr_restart.carr_freq, corr_restart.code_rate);
       end
       if (dut.u_corr.dump_valid && dut.u_corr.dump_ready) begin

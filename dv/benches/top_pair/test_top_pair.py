@@ -77,6 +77,8 @@ class CorrPorts:
         self.frame_index = None
         self.first_words = []
         self.last_cycle = None
+        self.restarts_taken = []
+        self.start_noticed = False
 
     def load_tables(self):
         self.records.append((self.cycles.now(), "tables", as_int(self.corr.tap_table.value),
@@ -99,10 +101,19 @@ class CorrPorts:
                     packed = sum(((i & 0xF) << 4 | (q & 0xF)) << (8 * n) for n, (i, q) in enumerate(streams))
                     self.first_words.append((frame["index"], packed))
                 self.frame_index = frame["index"]
-            if corr.commit_valid.value == 1 and corr.commit_ready.value == 1:
-                records.append((cycle, "commit", as_int(corr.commit.value)))
+            # Commits and restarts wait in u_corr's port entries, so each is recorded from its written
+            # notice with the cycle before the write, in which it left the entry. A restart notice
+            # comes a cycle after the write, and one that follows a commit with start is that commit's.
+            start_noticed = self.start_noticed
+            self.start_noticed = False
+            if corr.restart_written_valid.value == 1 and not start_noticed:
+                records.append((cycle - 2, "restart", self.restarts_taken.pop(0)))
+            if corr.commit_written_valid.value == 1:
+                word = as_int(corr.commit_written.value)
+                records.append((cycle - 1, "commit", word))
+                self.start_noticed = PACKAGE["bk_commit_t"].unpack(word)["start"] == 1
             if corr.restart_valid.value == 1 and corr.restart_ready.value == 1:
-                records.append((cycle, "restart", as_int(corr.restart.value)))
+                self.restarts_taken.append(as_int(corr.restart.value))
             if corr.update_valid.value == 1 and corr.update_ready.value == 1:
                 records.append((cycle, "update", as_int(corr.update.value)))
             if corr.code_req_valid.value == 1 and corr.code_req_ready.value == 1:
