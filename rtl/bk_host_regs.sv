@@ -101,6 +101,7 @@ module bk_host_regs
 
     output logic    commit_valid,
     input  logic    commit_ready,
+    input  logic    commit_written,
     output commit_t commit,
 
     output logic                     status_req_valid,
@@ -280,6 +281,7 @@ module bk_host_regs
       .reason_q         (reason_q),
       .commit_valid     (commit_valid),
       .commit_ready     (commit_ready),
+      .commit_written   (commit_written),
       .commit           (commit),
       .first_cfg        (first_cfg),
       .second_cfg       (second_cfg),

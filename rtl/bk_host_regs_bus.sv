@@ -59,6 +59,7 @@ module bk_host_regs_bus
 
     output logic                              commit_valid,
     input  logic                              commit_ready,
+    input  logic                              commit_written,
     output commit_t                           commit,
     input  bk_slot_cfg_t                      first_cfg,
     input  bk_slot_cfg_t                      second_cfg,
@@ -253,8 +254,10 @@ module bk_host_regs_bus
 
         ACCESS_WAIT: begin
           case (remote)
+            // The correlator takes a commit into its port entry and may hold it there, so the
+            // response waits for the write that follows, the only one while this commit is out
             REMOTE_COMMIT: begin
-              if (commit_ready) begin
+              if (!commit_valid && commit_written) begin
                 state <= ACCESS_RESPOND;
               end
             end
@@ -446,6 +449,9 @@ module bk_host_regs_bus
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid && !commit_ready |=> $stable(
       commit
   ));
+  a_commit_written_awaited :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_written |->
+      state == ACCESS_WAIT && remote == REMOTE_COMMIT && !commit_valid);
   a_job_held :
   assert property (p_valid_held(job_valid, job_ready));
   a_job_stable :

@@ -194,6 +194,8 @@ module bk_top
   logic commit_valid;
   logic commit_ready;
   bk_commit_t commit;
+  logic commit_written_valid;
+  bk_commit_t commit_written;
   logic status_req_valid;
   logic [SLOT_W-1:0] status_req_slot;
   logic status_rsp_valid;
@@ -311,6 +313,7 @@ module bk_top
       .epoch_last      (epoch_last),
       .commit_valid    (commit_valid),
       .commit_ready    (commit_ready),
+      .commit_written  (commit_written_valid),
       .commit          (commit),
       .status_req_valid(status_req_valid),
       .status_req_slot (status_req_slot),
@@ -375,8 +378,6 @@ module bk_top
   logic restart_ready;
   bk_restart_t restart;
   logic restart_hold;
-  logic commit_written_valid;
-  bk_commit_t commit_written;
   logic restart_written_valid;
   logic [SLOT_W-1:0] restart_written_slot;
   logic restart_written_pair;
