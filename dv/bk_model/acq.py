@@ -21,8 +21,9 @@ DECIMATION = 5
 EXCLUSION = 2
 HANDOFF_LEAD = 1024
 GEN_MASK = 0xF
-# bk_corr shows a restart taken in cycle T to the queue in T + 2
-RESTART_NOTICE_DELAY = 2
+# bk_corr shows a handoff restart taken in cycle T to the queue in T + 3 at the earliest, after a
+# cycle in its port entry and the write
+RESTART_NOTICE_DELAY = 3
 # The integrity tail reads the generation this many cycles before its request is taken
 TAIL_READ_LEAD = 4
 # The job choice sees a request from the third cycle after it was taken. The model chooses at the

@@ -234,12 +234,13 @@ class AcqqBench:
         return cycle
 
     async def offer_commit(self, slot, first, pair=False, start=False, second=None):
-        """A commit offered from this cycle as bk_corr takes it, never while the queue holds or offers
-        a handoff, with its notice in the cycle after it is taken. Returns (taken, notice) cycles."""
+        """A commit offered from this cycle as bk_corr lets it leave its port entry, never while the queue
+        holds or offers a handoff or the handoff waits in bk_corr's entry, with its notice in the cycle
+        after. Returns (taken, notice) cycles, taken being the cycle the commit leaves the entry."""
         dut = self.dut
         while True:
             await ReadOnly()
-            if dut.restart_hold.value == 0 and dut.restart_valid.value == 0:
+            if dut.restart_hold.value == 0 and dut.restart_valid.value == 0 and dut.handoff_parked.value == 0:
                 break
             await FallingEdge(dut.clk)
         taken = self.now()
@@ -353,7 +354,7 @@ class AcqqBench:
         assert [cycle for cycle, *_ in self.requests] == logs["reacq"], "request cycles differ from the log"
 
         # Restart notices as the harness makes them for bk_corr, with the generation it steps for every
-        # restart: the cycle after a commit notice with start, and two cycles after a handoff is taken
+        # restart: the cycle after a commit notice with start, and three cycles after a handoff is taken
         # A start that meets a handoff's write is written, and noticed, one cycle later.
         notices = []
         busy = set()
@@ -639,18 +640,20 @@ async def request_after(bench, slot, cycles):
     return await bench.request(slot, 0x0050_0000 + slot, (1 << 30) // 5)
 
 
-async def request_after_restart_run(bench, lead, delays):
-    """Requests taken `delays` cycles after a host start notice and after a handoff restart of their slot.
+async def request_after_restart_run(bench, lead, delays, handoff_delays=None):
+    """Requests taken `delays` cycles after a host start notice and `handoff_delays` (the same by
+    default) after a handoff restart of their slot.
 
     The harness stamps each request with its generation of the slot `lead` cycles before it. A
-    start's restart notice comes one cycle after its commit notice and a handoff's two cycles after
-    it is taken, so a request stands from lead + 1 cycles after a start and lead + 2 after a handoff.
+    start's restart notice comes one cycle after its commit notice and a handoff's three cycles after
+    it is taken, so a request stands from lead + 1 cycles after a start and lead + 3 after a handoff.
     """
     dut = bench.dut
     rng = bench.rng
     delays = list(delays)
+    handoff_delays = delays if handoff_delays is None else list(handoff_delays)
     start_slots = list(range(len(delays)))
-    handoff_slots = [len(delays) + number for number in range(len(delays))]
+    handoff_slots = [len(delays) + number for number in range(len(handoff_delays))]
     assert handoff_slots[-1] < SLOTS, "too many delays for the slots"
     await lost_slots(bench, start_slots + handoff_slots)
 
@@ -673,7 +676,7 @@ async def request_after_restart_run(bench, lead, delays):
 
     # Handoff restarts of passing jobs, the request in the handoff's cycle or `delay` cycles after it
     done_before = to_int(dut.record_count)
-    for number, (slot, delay) in enumerate(zip(handoff_slots, delays)):
+    for number, (slot, delay) in enumerate(zip(handoff_slots, handoff_delays)):
         done = to_int(dut.record_count)
         await bench.push(small_job(stream=1, reuse=int(number > 0), target_valid=1, target_slot=slot))
         while dut.restart_valid.value != 1:
@@ -687,7 +690,8 @@ async def request_after_restart_run(bench, lead, delays):
         gap = bench.requests[-1][0] - handoff
         assert gap == delay, f"slot {slot}: the request came {gap} cycles after the handoff, not {delay}"
         await bench.wait_records(done + 1)
-    handoff_stand = [slot for slot, delay in zip(handoff_slots, delays) if delay >= lead + 2]
+    handoff_stand = [slot for slot, delay in zip(handoff_slots, handoff_delays)
+                     if delay >= lead + acq.RESTART_NOTICE_DELAY]
     total = done_before + len(handoff_slots) + len(handoff_stand)
     await bench.wait_records(total)
     await bench.quiet(5000)

@@ -142,15 +142,18 @@ module bk_acqq_tb
   assign record_ready = !stall[2] || stall_hash[7:6] == 2'd0;
 
   // Stand-in for the correlator's generations, as if every restart applied before the next one
-  // A commit notice with start is a restart written in that cycle, and a handoff taken in cycle K is
-  // written in K + 1. Either steps the slot's generation and is noticed one cycle after its write.
-  // A commit written in the cycle of a handoff's write is noticed one cycle later still.
+  // A commit notice with start is a restart written in that cycle, and a handoff taken in cycle K
+  // waits in the port entry in K + 1 and is written in K + 2. Either steps the slot's generation and
+  // is noticed one cycle after its write. A commit written in the cycle of a handoff's write is
+  // noticed one cycle later still.
   if (READ_LEAD < 1) begin : g_bad_lead
     $error("READ_LEAD must be at least 1, got %0d", READ_LEAD);
   end
 
   logic [SLOTS-1:0][GEN_W-1:0] generation;
   logic [READ_LEAD:1][SLOTS-1:0][GEN_W-1:0] generation_read;
+  logic handoff_parked;
+  logic [SLOT_W-1:0] handoff_parked_slot;
   logic handoff_write;
   logic [SLOT_W-1:0] handoff_write_slot;
   logic start_waiting;
@@ -171,6 +174,8 @@ module bk_acqq_tb
     if (!rst_n) begin
       generation <= '0;
       generation_read <= '0;
+      handoff_parked <= 1'b0;
+      handoff_parked_slot <= '0;
       handoff_write <= 1'b0;
       handoff_write_slot <= '0;
       start_waiting <= 1'b0;
@@ -181,8 +186,10 @@ module bk_acqq_tb
       restart_written_pair <= 1'b0;
       restart_written_generation <= '0;
     end else begin
-      handoff_write <= restart_valid && restart_ready;
-      handoff_write_slot <= restart.slot;
+      handoff_parked <= restart_valid && restart_ready;
+      handoff_parked_slot <= restart.slot;
+      handoff_write <= handoff_parked;
+      handoff_write_slot <= handoff_parked_slot;
       generation_read[1] <= generation;
       for (int k = 2; k <= READ_LEAD; k++) begin
         generation_read[k] <= generation_read[k-1];

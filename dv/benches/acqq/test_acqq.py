@@ -328,15 +328,15 @@ async def acqq_cancel_during_handoff(dut):
 
 @cocotb.test()
 async def acqq_request_after_restart(dut):
-    """Requests taken 0 to 6 cycles after a host start notice and after a handoff restart, tail read 4 cycles early.
+    """Requests taken 0 to 7 cycles after a host start notice and after a handoff restart, tail read 4 cycles early.
 
     The harness stamps each request with its generation of the slot 4 cycles before the request.
     After a start notice in cycle c the restart notice comes in c + 1, so requests in c (cleared)
-    and c + 1 to c + 4 (compared) are dropped and those in c + 5 and c + 6 stand. After a handoff
-    taken in K the notice comes in K + 2, so requests in K to K + 5 are dropped and K + 6 stands.
+    and c + 1 to c + 4 (compared) are dropped and those in c + 5 to c + 7 stand. After a handoff
+    taken in K the notice comes in K + 3, so requests in K to K + 6 are dropped and K + 7 stands.
     """
     bench = await start_bench(dut, 900_000)
-    await request_after_restart_run(bench, acq.TAIL_READ_LEAD, range(7))
+    await request_after_restart_run(bench, acq.TAIL_READ_LEAD, range(8))
 
 
 @cocotb.test()
@@ -754,11 +754,11 @@ async def handoff_trial(bench, job, stall, commit=None):
 async def acqq_commit_around_decision(dut):
     """A commit to the handoff's target offered in every cycle from 4 before the decision to 4 after the restart.
 
-    Commits are taken as bk_corr takes them (never while restart_hold or a restart is up) and their
-    notices follow one cycle later. A commit taken before the decision cancels the handoff and is
-    reported. One offered from the decision until the restart is taken is taken in the cycle after
-    the restart and leaves the handoff standing, as does a later one. No record is both handed off
-    and cancelled.
+    Commits leave bk_corr's port entry as they do there (never while restart_hold or a restart is up,
+    nor while the restart waits in its own entry) and their notices follow one cycle later. A commit
+    that leaves before the decision cancels the handoff and is reported. One offered from the decision
+    until the cycle after the restart is taken leaves two cycles after the restart was taken and
+    leaves the handoff standing, as does a later one. No record is both handed off and cancelled.
     """
     bench = await start_bench(dut, 4_000_000)
     job = small_job(stream=0, target_valid=1, target_slot=SWEEP_TARGET)
@@ -784,8 +784,8 @@ async def acqq_commit_around_decision(dut):
             seen = offset < 0
             if offset < 0:
                 wanted_taken = cycle
-            elif cycle <= restart_cycle:
-                wanted_taken = restart_cycle + 1
+            elif cycle <= restart_cycle + 1:
+                wanted_taken = restart_cycle + 2
             else:
                 wanted_taken = cycle
             bench.expect(bench.decisions == [decision], f"{label}: decisions in {bench.decisions}, "
