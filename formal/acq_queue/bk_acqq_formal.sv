@@ -26,6 +26,7 @@ module bk_acqq_formal
     input logic [GEN_W-1:0] restart_written_generation,
 
     input logic restart_ready,
+    input logic handoff_leave,
     input logic event_ready,
     input logic record_ready,
 
@@ -200,15 +201,22 @@ module bk_acqq_formal
     assume (!commit.pair || !commit.slot[0]);
   end
 
-  // The correlator takes no commit while the queue holds, so no commit notice follows a cycle of
-  // restart_hold. Restart notices come a cycle after the commit notice of a start and two cycles
-  // after a handoff is taken, with any generation.
+  // The correlator takes a handoff's restart into its port entry, from which it leaves in any later
+  // cycle (handoff_leave) to be written in the next, and its restart_ready is low while the entry is
+  // full. No commit is written after a cycle of restart_hold or of a waiting handoff, so no commit
+  // notice follows one. Restart notices come a cycle after the commit notice of a start and a cycle
+  // after a handoff is written, with any generation.
   logic hold_before;
   logic start_before;
   logic [SLOT_W-1:0] start_before_slot;
   logic start_before_pair;
-  logic [1:0] handoff_before;
-  logic [1:0][SLOT_W-1:0] handoff_before_slot;
+  logic handoff_waiting;
+  logic waiting_before;
+  logic [SLOT_W-1:0] handoff_waiting_slot;
+  logic handoff_write;
+  logic [SLOT_W-1:0] handoff_write_slot;
+  logic handoff_notice;
+  logic [SLOT_W-1:0] handoff_notice_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,24 +224,39 @@ module bk_acqq_formal
       start_before <= 1'b0;
       start_before_slot <= '0;
       start_before_pair <= 1'b0;
-      handoff_before <= '0;
-      handoff_before_slot <= '0;
+      handoff_waiting <= 1'b0;
+      waiting_before <= 1'b0;
+      handoff_waiting_slot <= '0;
+      handoff_write <= 1'b0;
+      handoff_write_slot <= '0;
+      handoff_notice <= 1'b0;
+      handoff_notice_slot <= '0;
     end else begin
       hold_before <= restart_hold;
       start_before <= commit_taken && commit.start;
       start_before_slot <= commit.slot;
       start_before_pair <= commit.pair;
-      handoff_before <= {handoff_before[0], restart_valid && restart_ready};
-      handoff_before_slot <= {handoff_before_slot[0], restart.slot};
+      waiting_before <= handoff_waiting;
+      if (restart_valid && restart_ready) begin
+        handoff_waiting <= 1'b1;
+        handoff_waiting_slot <= restart.slot;
+      end else if (handoff_leave) begin
+        handoff_waiting <= 1'b0;
+      end
+      handoff_write <= handoff_waiting && handoff_leave;
+      handoff_write_slot <= handoff_waiting_slot;
+      handoff_notice <= handoff_write;
+      handoff_notice_slot <= handoff_write_slot;
     end
   end
 
-  assign restart_written_valid = start_before || handoff_before[1];
-  assign restart_written_slot  = handoff_before[1] ? handoff_before_slot[1] : start_before_slot;
-  assign restart_written_pair  = !handoff_before[1] && start_before_pair;
+  assign restart_written_valid = start_before || handoff_notice;
+  assign restart_written_slot  = handoff_notice ? handoff_notice_slot : start_before_slot;
+  assign restart_written_pair  = !handoff_notice && start_before_pair;
 
   always_comb begin
-    assume (!(commit_taken && hold_before));
+    assume (!(commit_taken && (hold_before || waiting_before)));
+    assume (!(restart_ready && handoff_waiting));
   end
 
   // Capture and search units answer only what they were asked

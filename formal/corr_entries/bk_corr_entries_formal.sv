@@ -433,7 +433,7 @@ module bk_corr_entries_formal
   end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-    // A restart taken in the cycle before the clear shows only from the next cycle
+    // A restart that leaves its buffer in the cycle before the clear shows only from the next cycle
     a_restart_cleared_after_read :
     assert property (@(posedge clk) disable iff (!rst_n)
         !restart_cleared[s] || restart_history[s][READ_TO_S6:1] == '0);
@@ -443,7 +443,7 @@ module bk_corr_entries_formal
         restart_age[s] != AGE_W'(2) || flags[s].restart_pending);
   end
 
-  // A restart applies with the generation of the last restart taken before the visit
+  // A restart applies with the generation of the last restart written before the visit
   a_restart_latest :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(lane.r4.valid && lane.r4.fill) || lane.r4.st.generation == visit_seen.generation);
