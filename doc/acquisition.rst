@@ -489,9 +489,9 @@ supplies it.
 
 bk_acqq sees what bk_corr has written through two notices, both straight from
 bk_corr's registers. A commit notice (``commit_taken`` with ``commit``)
-arrives in the cycle the commit is written, one cycle after bk_corr took it. A
-restart notice (``restart_written_valid`` with its slot, pair flag and
-generation) arrives in the cycle after a restart is written, for a commit with
+arrives in the cycle the commit is written, one cycle after it left bk_corr's
+port buffer. A restart notice (``restart_written_valid`` with its slot, pair
+flag and generation) arrives in the cycle after a restart is written, for a commit with
 ``start`` and for a handoff alike. A handoff is cancelled by any notice that
 touches the target slot after the job was queued and up to the cycle in which
 bk_acqq decides whether the handoff stands. For a software job, queued means
@@ -507,10 +507,11 @@ The decision takes one cycle D, the cycle after the handoff words are ready.
 In D bk_acqq raises ``restart_hold`` and looks at its cancel bit and at the
 notices of D, all of them registers, and either offers the restart from
 D + 1 or goes on to the cancel event. ``restart_hold`` stays high until the
-restart is taken, and bk_corr takes no commit while it is high. A commit taken
-by bk_corr in D - 1 or earlier is therefore seen by the decision, and one
-offered later is taken only after the restart, so its notice comes after the
-handoff is done and touches nothing. The interface specification, Where
+restart is taken. bk_corr writes no commit after a cycle in which it is high,
+nor while the restart waits in bk_corr's port buffer. A commit written in D or
+earlier is therefore seen by the decision, and a later one is written only
+after the restart, so its notice comes after the handoff is done and touches
+nothing. The interface specification, Where
 requests meet, gives the outcome for a commit offered in each cycle from D - 4
 to D + 4. A handoff restart notice of the job itself arrives after the job
 has handed off and does not touch it.

@@ -205,9 +205,10 @@ runs of the first boundary row are the release steps of ``doc/timing.rst``.
      - bk_corr reports every commit and restart it has written as a
        registered notice, and bk_acqq decides a handoff in one cycle on
        those notices. From the decision to the handoff's restart bk_acqq
-       holds ``restart_hold`` and bk_corr takes no commit, so a commit in
-       that window is taken after the restart and applied, and a notice up to
-       the decision cancels the handoff. A job is never both handed off and
+       holds ``restart_hold``, and bk_corr writes no commit then nor while
+       the restart waits in its port buffer, so a commit in that window is
+       written after the restart and applied, and a notice up to the
+       decision cancels the handoff. A job is never both handed off and
        cancelled.
      - bk_acqq bench, ``acqq_commit_around_decision`` (a commit to the target
        in every cycle from 4 before the decision to 4 after the restart,
@@ -220,10 +221,10 @@ runs of the first boundary row are the release steps of ``doc/timing.rst``.
        is accepted after the sixteenth.
      - medium
      - A slot's generation steps at most once in each block of 32 samples.
-       A restart offered to a slot that has stepped in the current block
-       waits (``commit_ready`` or ``restart_ready`` low) until the block
-       ends, so fifteen steps span more than 416 samples and every update of
-       a generation falls due before the generation comes back.
+       A restart to a slot that has stepped in the current block waits in
+       bk_corr's port buffer until the block ends, so fifteen steps span
+       more than 416 samples and every update of a generation falls due
+       before the generation comes back.
      - bk_corr bench, ``corr_generation_wrap`` (bursts of 20 commits, 34
        handoffs and 34 mixed restarts to one slot, no stale update applied),
        and top-level ``acq_restart_generation_wrap`` (20 starts by register).

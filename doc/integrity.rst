@@ -282,7 +282,7 @@ Chain copy of the slot config
 bk_corr keeps the active configs, but the chain needs a few fields of them
 for every job. bk_integ therefore keeps its own copy of these fields per slot,
 written in the cycle bk_corr writes a commit (``commit_taken``, one cycle
-after bk_corr took it): from
+after the commit left bk_corr's port buffer): from
 ``first`` into ``commit.slot`` and, when ``pair`` is 1, from ``second`` into
 ``commit.slot + 1``. The copy is cleared by reset.
 

@@ -766,9 +766,9 @@ A later commit to a slot that arrives before an earlier one has applied
 replaces it. A later restart replaces an earlier restart that has not yet
 applied.
 
-The write response of ``COMMIT`` is returned once the correlator has taken the
-commit. That is normally within a few cycles, but a commit waits while the job
-queue decides on or offers a handoff restart, and a commit with ``START``
+The write response of ``COMMIT`` is returned once the correlator has written
+the commit. That is normally within a few cycles, but a commit waits while the
+job queue decides on or offers a handoff restart, and a commit with ``START``
 waits while its slot's generation has already stepped in the current block of
 32 samples (see Loop updates and channel states), which can take up to 32
 samples.
@@ -1176,10 +1176,10 @@ after the job was pushed cancels the handoff (the job still runs and reports,
 and a ``HANDOFF_CANCEL`` event is queued). A commit written before the push is
 applied together with the handoff's restart at the latest. The queue decides
 whether the handoff stands in one cycle, after the handoff words are ready. A
-commit written up to that cycle cancels the handoff. The correlator takes no
-commit from that cycle until the handoff's restart is taken, so a later commit
-is written after the restart and never cancels it (see Where requests meet,
-Commit and the handoff decision).
+commit written up to that cycle cancels the handoff. The correlator writes no
+commit from that cycle until the handoff's restart has been written, so a later
+commit is written after the restart and never cancels it (see Where requests
+meet, Commit and the handoff decision).
 
 A job asking for reuse runs on the last capture only if that capture was made
 by a software job on the same stream. Otherwise it captures again and its
@@ -1286,40 +1286,52 @@ Commit and the handoff decision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The job queue decides whether a passing job's handoff stands in one cycle D,
-the first cycle after its handoff words are ready. From D until the cycle K in
-which the correlator takes the handoff's restart, the queue holds
-``restart_hold`` high, and the correlator takes no commit. K is D + 1 when the
-restart is taken at once. A commit taken in cycle T is written and seen by the
-queue in T + 1. The table gives, for a commit without ``START`` to the target
-slot that the host offers in cycle D + j with nothing else waiting, the cycle
-it is taken and the outcome, for a handoff taken at once (K = D + 1). Job
-records are those of the acquisition result record, and every row leaves the
-commit applied.
+the first cycle after its handoff words are ready. The correlator takes a
+commit or a handoff restart into a one-entry buffer at its port whenever that
+buffer is free, and writes it from there. A transfer that leaves its buffer in
+cycle T is written in T + 1, and the queue sees a commit's notice in T + 1. A
+commit without ``START`` leaves in the cycle it is taken unless a handoff
+holds it. From D until the cycle K in which the correlator takes the handoff's
+restart, the queue holds ``restart_hold`` high, and no commit leaves its
+buffer while ``restart_hold`` is high or while the handoff's restart waits in
+its own buffer. The restart leaves in K + 1 at the earliest, so it is written
+in K + 2 and its notice comes in K + 3. K is D + 1 when the restart is taken at
+once.
 
-=====  ===========  =========  =============================================================
-j      Taken        Written    Outcome
-=====  ===========  =========  =============================================================
--4     D - 4        D - 3      cancelled: ``CANCELLED`` = 1, ``HANDOFF`` = 0,
-                               ``HANDOFF_CANCEL`` event, no restart offered
--3     D - 3        D - 2      cancelled, as above
--2     D - 2        D - 1      cancelled, as above
--1     D - 1        D          cancelled, as above (the decision sees it)
-0      D + 2        D + 3      handed off: ``HANDOFF`` = 1, ``CANCELLED`` = 0, ``HANDOFF``
-                               event. The restart is written in D + 2, the commit after it
-1      D + 2        D + 3      handed off, as for j = 0
-2      D + 2        D + 3      handed off, as for j = 0
-3      D + 3        D + 4      handed off, the commit does not touch the job
-4      D + 4        D + 5      handed off, as for j = 3
-=====  ===========  =========  =============================================================
+The table gives, for a commit without ``START`` to the target slot that the
+host offers in cycle D + j with nothing else waiting, the cycle it is taken,
+the cycle it is written and the outcome. The handoff's restart is taken at
+once (K = D + 1) and leaves its buffer in D + 2. Job records are those of the
+acquisition result record, and every row leaves the commit applied.
 
-When the restart waits (K later than D + 1), every commit offered from D to K
-is taken in K + 1. When the decision is to cancel, because an earlier commit
-or restart touched the target, the queue offers no restart, ``restart_hold``
-falls in D + 1 and a commit offered from D on is taken in D + 1 or its own
-cycle. A job is never both handed off and cancelled, and no commit is lost
-between the two. A commit with ``START`` follows the same table from the
-cycle it is taken, which can be later because of the visit hold and the
-32-sample block of its slot. Its restart, written after the handoff's, then
-replaces it.
+=====  ======  =========  =============================================================
+j      Taken   Written    Outcome
+=====  ======  =========  =============================================================
+-4     D - 4   D - 3      cancelled: ``CANCELLED`` = 1, ``HANDOFF`` = 0,
+                          ``HANDOFF_CANCEL`` event, no restart offered
+-3     D - 3   D - 2      cancelled, as above
+-2     D - 2   D - 1      cancelled, as above
+-1     D - 1   D          cancelled, as above (the decision sees it)
+0      D       D + 4      handed off: ``HANDOFF`` = 1, ``CANCELLED`` = 0, ``HANDOFF``
+                          event. The restart is written in D + 3, the commit after it
+1      D + 1   D + 4      handed off, as for j = 0
+2      D + 2   D + 4      handed off, as for j = 0
+3      D + 3   D + 4      handed off, the commit does not touch the job
+4      D + 4   D + 5      handed off, as for j = 3
+=====  ======  =========  =============================================================
+
+When the restart waits, at the port (K later than D + 1) or in its buffer
+(because of its slot's visit or 32-sample block), every commit offered from D
+until the cycle L in which the restart leaves its buffer leaves in L + 1. When
+the decision is to cancel, because an earlier commit or restart touched the
+target, the queue offers no restart, ``restart_hold`` falls in D + 1 and a
+commit offered from D on leaves in D + 1 or its own cycle. A job is never both
+handed off and cancelled, and no commit is lost between the two. A commit with
+``START`` leaves its buffer a cycle after it is taken at the earliest, and
+later while its slot's visit or 32-sample block holds it. It then follows the
+table as a commit offered in the cycle it could first leave. For example, one
+offered in D - 2 is written in D and cancels the handoff, while one offered in
+D - 1 cannot leave in D, is written after the handoff's restart and replaces
+that restart with its own.
 
 .. end of interface specification

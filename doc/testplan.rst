@@ -64,12 +64,14 @@ Unit benches
    * - ``acqq_commit_around_decision``
      - A commit to a passing job's target offered in every cycle from 4 before the handoff decision
        D to 4 after the restart is taken, as single and pair, with and without start, and with the
-       restart taken at once and held by a stalled ready. The bench takes each commit as bk_corr
-       does (never while ``restart_hold`` or a restart is up) and gives its notice a cycle later.
-       Every run starts from the same reset, so D and the restart fall in the same cycles. Commits
-       offered before D cancel (``CANCELLED`` set, ``HANDOFF`` clear, ``HANDOFF_CANCEL``, no
-       restart). Those offered from D until the restart are taken in the cycle after it, later
-       ones in their own cycle, and the handoff stands. Records and events against the model.
+       restart taken at once and held by a stalled ready. The bench lets each commit leave as
+       bk_corr's port buffer does (never while ``restart_hold`` or a restart is up, nor in the
+       cycle the restart waits in bk_corr's buffer) and gives its notice a cycle later. Every run
+       starts from the same reset, so D and the restart fall in the same cycles. Commits offered
+       before D cancel (``CANCELLED`` set, ``HANDOFF`` clear, ``HANDOFF_CANCEL``, no restart).
+       Those offered from D until the cycle after the restart is taken leave two cycles after it,
+       later ones in their own cycle, and the handoff stands. Records and events against the
+       model.
      - ``acqq``
    * - ``acqq_request_lagging_read``
      - The request test with the harness reading the slot's generation 5 cycles before the request
@@ -80,18 +82,21 @@ Unit benches
    * - ``corr_generation_wrap``
      - Restarts of one slot offered back to back from just after a dump whose loop update is
        stored: 20 by commit with start, and 34 by handoff and alternating, enough to bring the
-       generation round (a restart taken right after a step replaces it). No restart is taken
-       while its slot has stepped in the current 32-sample block, each is taken within a frame of
-       the block's end or of its offer, no block holds two steps, and the stored update is
+       generation round (a restart written right after a step replaces it), the alternating ones
+       each offered once the one before is written. No restart leaves its port buffer while its
+       slot has stepped in the current 32-sample block, each leaves within a frame of the block's
+       end or of the cycle after it was taken, no block holds two steps, and the stored update is
        discarded and never applied. Dumps, events and counters against the lane model, which also
        counts restarts without the 4-bit wrap to catch a stale update.
      - ``corr``
    * - ``corr_commit_around_handoff``
      - A commit to a handoff's slot offered in every cycle from 4 before to 4 after the handoff
-       restart is offered, as single and pair, with and without start. No commit is taken while
-       the restart is offered. One without start offered before it is taken at once, one offered
-       while it waits is taken in the cycle after it, and a later one in its own cycle. One with
-       start also waits for the 32-sample step limit, and its restart replaces the handoff's.
+       restart is offered, as single and pair, with and without start. Both are taken into their
+       port buffers at once, and no commit leaves its buffer from the restart's offer until the
+       restart has left its own. One without start offered before the restart leaves at once, one
+       offered while the restart waits leaves in the cycle after it, and a later one in its own
+       cycle. One with start also waits for the 32-sample step limit, and its restart replaces the
+       handoff's.
        Every commit is applied, with dumps, events and counters against the lane model.
      - ``corr``
 
@@ -164,11 +169,13 @@ and compared with the model's, in order.
      - ``top_acq``
    * - ``acq_commit_at_decision``
      - The same job is pushed again and again at one sample phase, so its handoff restart reaches
-       the correlator in the same cycle K after each push. Probe commits to an idle slot, offered
-       one cycle earlier in each job, find the decision D as the first cycle whose probe waits
-       until K + 1, and the test checks that the harness's ``restart_hold`` rose in D. Pair
-       commits to the target offered in D - 1, D and D + 2 then give a cancelled
-       job for the first (taken at once) and standing handoffs for the others (taken in K + 1).
+       the correlator in the same cycle K after each push, and each commit and restart is timed
+       by the cycle it leaves the correlator's port buffer. The handoff's restart leaves in
+       R = K + 1. Probe commits to an idle slot, offered one cycle earlier in each job, find the
+       decision D as the first cycle whose probe waits until R + 1, and the test checks that the
+       harness's ``restart_hold`` rose in D. Pair commits to the target offered in D - 1, D and
+       D + 2 then give a cancelled job for the first (leaving at once) and standing handoffs for
+       the others (leaving in R + 1).
        Records, events, restarts and the chain model's dumps and records, so every commit is
        applied.
      - ``top_acq``

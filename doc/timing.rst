@@ -252,18 +252,16 @@ and we keep it rather than guess the latency in the constraints.
 A few port paths of the audit are neither fixed nor carried, so a unit's
 own layout holds them to the plain split:
 
-* ``bk_corr``: ``commit_valid`` and ``restart_valid`` to ``commit_ready``,
-  and ``restart_valid`` to ``restart_ready``, feedthroughs in the
-  configuration block, and ``u_config.visit_valid`` to ``state_error_slot``.
+* ``bk_corr``: ``u_config.visit_valid`` to ``state_error_slot``.
 * ``bk_corr_lane``: ``code_parity_error`` to ``code_error``, a feedthrough.
 * ``bk_integ``: ``corr_status_generation`` into the update writer's discard
   count.
 * ``bk_fe``: ``u_events.event_valid`` to ``event_valid``, a flop with 28
   loads.
 
-The feedthroughs cannot meet the plain split, as said above, so the layouts
-of ``bk_corr`` and ``bk_corr_lane`` will show them as negative setup slack
-until they are registered or carried as exceptions. The other paths are
+The feedthrough cannot meet the plain split, as said above, so the layout
+of ``bk_corr_lane`` will show it as negative setup slack until it is
+registered or carried as an exception. The other paths are
 close to their shares and may meet them after layout.
 
 Clocks of the port delays

@@ -96,23 +96,29 @@ Port                            Dir  Width or type                  Meaning     
 
 While ``rst_n`` is low, and in the first cycle after it rises, every ready and
 every valid output is low. The counters wrap and are cleared only by reset.
-``commit_ready`` is low in any cycle in which ``restart_valid`` or
-``restart_hold`` is high, so a handoff and a commit offered together are taken
-handoff first, and no commit is taken in the cycle in which the job queue
-decides whether a commit has cancelled its handoff (see the acquisition
-specification, Handoff). A commit with ``start`` and a handoff are also held
-while their slot's visit is in flight and while their slot's generation has
-already stepped in the current block (see Restarts). ``update_ready`` has no
-other condition.
+``commit_ready`` and ``restart_ready`` are registers. Each port has a
+one-entry buffer, which takes the offer whenever it is free, so the ready is
+high exactly while the buffer is empty. The transfer is written from the buffer
+(see Restarts for the rules on when it may leave), and a new offer can be taken
+in the cycle its predecessor is written. A commit without ``start`` leaves its
+buffer in the cycle it is taken, unless ``restart_valid`` or ``restart_hold``
+is high or a handoff waits in its own buffer. In those cases, and always for a
+commit with ``start``, it leaves from a later cycle. A handoff and a commit are
+thus written handoff first, and no commit is written after the cycle in which
+the job queue decides whether a commit has cancelled its handoff, until that
+handoff's restart has been written (see the acquisition specification,
+Handoff). A commit with ``start`` and a handoff also wait while their slot's
+visit is in flight and while their slot's generation has already stepped in the
+current block (see Restarts). ``update_ready`` has no other condition.
 
-The two notices tell the job queue and the integrity manager what bk_corr has
-written, and both come straight from registers. A commit taken in cycle T
-appears on ``commit_written`` in cycle T + 1, the cycle in which it is written.
-A restart taken in cycle T (a commit with ``start`` or a handoff) is written in
-T + 1 and appears on ``restart_written_valid`` in T + 2, together with the
-generation that the slot's current generation shows from T + 2 on, which is
-the bumped value or, for a restart that replaced a pending one, the unchanged
-value.
+The two notices tell the job queue, the integrity manager and the host
+interface what bk_corr has written, and both come straight from registers. A
+commit that leaves its buffer in cycle T appears on ``commit_written`` in cycle
+T + 1, the cycle in which it is written. A restart that leaves in cycle T (a
+commit with ``start`` or a handoff) is written in T + 1 and appears on
+``restart_written_valid`` in T + 2, together with the generation that the
+slot's current generation shows from T + 2 on, which is the bumped value or,
+for a restart that replaced a pending one, the unchanged value.
 ``code_req_ready`` is described under Code RAM access.
 
 The unit expects what the host interface guarantees: commits that pass the
@@ -510,13 +516,13 @@ carries a generation, an apply sample and new values. bk_corr makes the entry's
 sequence bit itself, so the ``seq`` field of the input is not used.
 
 An update taken in cycle T is checked in cycle T + 1 against the slot's current
-generation as it stands in that cycle, which includes every restart taken up to
-cycle T - 1. If they differ it is discarded, ``discard_count`` increments and
+generation as it stands in that cycle, which includes every restart written up
+to cycle T. If they differ it is discarded, ``discard_count`` increments and
 nothing is stored. Otherwise it is written into the entry, replacing any update
 that had not yet applied, and becomes visible to visits whose read cycle is
-T + 2 or later. A restart taken in the same cycle T as the update is written in
-T + 1 and is not counted by the check, so the update is stored and the slot's
-next visit drops it by the generation test below.
+T + 2 or later. A restart written in the same cycle T + 1 as the update is not
+counted by the check, so the update is stored and the slot's next visit drops
+it by the generation test below.
 
 A visit that sees a stored update does this with it:
 
@@ -566,10 +572,10 @@ Restarts
 
 Each slot has one restart entry. A restart comes from a commit with ``start``
 set (the carrier and code words of the first config, at the commit's apply
-index) or from a handoff on the restart port. A restart taken in cycle T is
-written in cycle T + 1, replacing any restart that has not applied. It is
-visible to visits whose read cycle is T + 2 or later. The generation of the
-input is not used. If no restart was pending for the slot, the write bumps the
+index) or from a handoff on the restart port. A restart that leaves its port
+buffer in cycle T is written in cycle T + 1, replacing any restart that has not
+applied. It is visible to visits whose read cycle is T + 2 or later. The
+generation of the input is not used. If no restart was pending for the slot, the write bumps the
 slot's current generation and the entry stores the bumped value. If one was
 pending, the new restart replaces it and keeps its generation. For example,
 sixteen restarts written to slot 5 at generation 3 before the first of them
@@ -578,12 +584,12 @@ applies. A 4-bit generation that stepped on every write would be back at 3
 after those sixteen writes, and a loop update from a generation 3 dump would
 then pass as current.
 
-To make the pending test exact, ``commit_ready`` (for a commit with ``start``)
-and ``restart_ready`` stay low while the transfer's slot offset is within a
-visit whose write would fall between the visit's read cycle and S6, that is
-from the cycle before the visit's read cycle to the fifth cycle after it. Lanes
-visit in step, so the hold depends on the offset alone and lasts at most seven
-cycles.
+To make the pending test exact, a commit with ``start`` and a handoff stay in
+their port buffers while their slot offset is within a visit whose write would
+fall between the visit's read cycle and S6, that is from the cycle before the
+visit's read cycle to the fifth cycle after it. Lanes visit in step, so the
+hold depends on the offset alone and lasts at most seven cycles. The hold is
+looked up on the buffered transfer, never on the port.
 Without it, a restart written while the visit that applies the pending one is
 in flight would see the flag still set and keep a generation that the lane has
 just made current.
@@ -597,11 +603,11 @@ cycle is ``floor(k / 32)``, with k the sample index on the ``frame`` port in
 that cycle. Each slot has a *stepped* bit, set at the end of a cycle in which a
 restart write steps the slot's generation, and cleared for every slot at the
 end of the last cycle of a block (``frame_cycle`` = ``FRAME_CYCLES - 1`` with k
-mod 32 = 31), where the clear wins over a set. ``commit_ready`` for a commit
-with ``start`` and ``restart_ready`` stay low while the bit of the offered
-slot is set, whether or not this restart would step the generation. A
-restart taken in the cycle of a step (before the bit is seen) finds the step's
-restart pending and does not step again.
+mod 32 = 31), where the clear wins over a set. A commit with ``start`` and a
+handoff stay in their port buffers while the bit of their slot is set, whether
+or not this restart would step the generation. A restart that leaves in the
+cycle of a step (before the bit is seen) finds the step's restart pending and
+does not step again.
 
 So two steps of one slot always fall in different blocks, and the 15 steps
 that follow a generation's last use span more than 13 blocks, 416 samples.
@@ -611,7 +617,7 @@ falls due, and is discarded if still stored, at least 160 samples before the
 generation can come back to g. The margin also covers an update that reaches
 the lane up to 160 samples late. For example, host starts of slot 5 offered in
 every cycle from sample 1,000 on, each with an apply index in the past, are
-taken at most once per block (samples 1,000, 1,024, 1,056 and so on, each
+written at most once per block (samples 1,000, 1,024, 1,056 and so on, each
 applying at its next visit), and the generation of a dump at sample 999 comes
 back only at sample 1,472, well after that dump's update fell due at
 sample 1,255. A wait lasts at most 32 samples, and the 1,024-sample lead of a
@@ -644,8 +650,8 @@ NCOs. Its dumps still carry the old generation, so their updates are discarded.
 Commits
 -------
 
-A commit taken in cycle T writes its shadow config (both for a pair) in cycle
-T + 1 and sets the pending flag of its slot there, together with a pair flag
+A commit that leaves its port buffer in cycle T writes its shadow config (both
+for a pair) in cycle T + 1 and sets the pending flag of its slot there, together with a pair flag
 when ``pair`` is 1. A commit replaces any commit to the same slot that has not
 applied. A visit whose read cycle is T + 2 or later sees it.
 
@@ -668,7 +674,7 @@ slot dumps in this visit (a slave dumps with its master). Otherwise it waits
 for a later visit. A running slave is no exception to the restart condition, so
 a channel start sent to a slave's slot is never held back to a pair dump that
 would leave the slot idle. Take slot 7, running as master 6's slave, with a
-commit of its own (SINGLE, start set, apply index 320) taken in the frame of
+commit of its own (SINGLE, start set, apply index 320) written in the frame of
 sample 100. At sample 320 slot 7 takes its config at once, the restart applies,
 and it runs as a single from that sample. Master 6 sees SINGLE beside it from
 the next frame and dumps alone. Where both commits fall at the same point, the
@@ -885,7 +891,7 @@ Status read port
 active role, ``status_generation`` its current generation (bumped by every
 restart written, so it can be ahead of the generation in its dumps), and the
 two pending flags. The generation shown in cycle T + 1 is the one the slot
-had in cycle T, so it counts every restart taken up to cycle T - 2.
+had in cycle T, so it counts every restart written up to cycle T - 1.
 
 Test access
 -----------
