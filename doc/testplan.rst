@@ -701,8 +701,9 @@ carrier phase must equal its master's plus its own relative phase.
      - ``top_events``
    * - ``restart_at_visit``
      - Restarts of a running single (commits with ``START``) due at a chosen sample, offered from 3
-       cycles before that sample's read cycle to 9 after it. Those offered from the cycle before the
-       read cycle to the fifth after it are held until the sixth. Those written before the read cycle
+       cycles before that sample's read cycle to 9 after it. Each leaves the correlator's port buffer
+       a cycle after it is taken at the earliest, and one that could leave from the cycle before the
+       read cycle to the fifth after it is held until the sixth. Those written before the read cycle
        apply at that sample and the others at the next one, seen in the model, in every dump and in
        the first dump after each restart. The restarts switch the carrier between two frequencies,
        so the carrier phase in the records is checked across 13 restarts.

@@ -156,9 +156,10 @@ async def restart_at_visit(dut):
         due = max(due + 1500, int(dut.frame_index.value) + 200)
         read_cycle = log.frame_cycle(due, tb.frame_cycles) + slot % SLOTS_PER_LANE
         offered = await tb.commit_at(slot, versions[(number + 1) % 2], None, True, due, read_cycle + k - latency)
-        # A restart that meets its slot's visit, from the cycle before the read cycle to the fifth after
-        # it, waits until the visit has passed
-        wanted = offered + latency
+        # A commit with start leaves u_corr's port buffer a cycle after it is taken at the earliest, and
+        # one that meets its slot's visit, from the cycle before the read cycle to the fifth after it,
+        # waits until the visit has passed
+        wanted = offered + latency + 1
         if -1 <= wanted - read_cycle <= 5:
             wanted = read_cycle + 6
         planned.append((k, due, wanted))
@@ -185,9 +186,11 @@ async def restart_at_visit(dut):
     errors += model_errors(log, model, last)
     record_errors, phases_checked = record_checks(log, tb.firmware, model, found, last)
     errors += record_errors
+    # A restart taken at offset k leaves the port buffer at k + 1 at the earliest and is written at k + 2,
+    # so it applies at its due sample only if that write comes before the read cycle
     lines = []
     for k, due, _ in planned:
-        expected = due if k + 1 < 0 else due + 1
+        expected = due if k + 2 < 0 else due + 1
         model_at = next((index for index, _ in applied if index >= due - 1), None)
         lines.append(f"offset {k:+d}: due at {due}, applies at {expected}, model applies at {model_at}")
         if model_at != expected:
