@@ -514,7 +514,11 @@ after the restart, so its notice comes after the handoff is done and touches
 nothing. The interface specification, Where
 requests meet, gives the outcome for a commit offered in each cycle from D - 4
 to D + 4. A handoff restart notice of the job itself arrives after the job
-has handed off and does not touch it.
+has handed off and does not touch it. bk_corr can keep the restart in its port
+buffer after taking it, for its slot's visit or until its 32-sample block ends,
+so bk_acqq starts no further job from the restart's take until its notice has
+arrived. A pending request that the restart answers is then cleared before a
+job can take it.
 
 A failed reacquisition job, or one whose handoff was cancelled, leaves the
 request bit clear. bk_integ asks again after ``REACQ_DELAY`` samples while the

@@ -203,9 +203,26 @@ module bk_acqq
   logic cancel;
   logic reuse_used;
 
+  // The correlator may hold a handoff's restart in its port buffer after taking it, so the next job
+  // waits for the restart's notice. A request that the restart answers is then cleared before a job
+  // can take it. While the restart waits, the only restart the correlator can write is this one.
+  logic restart_unwritten;
+  logic take_allowed;
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      restart_unwritten <= 1'b0;
+    end else if (restart_valid && restart_ready) begin
+      restart_unwritten <= 1'b1;
+    end else if (restart_written_valid) begin
+      restart_unwritten <= 1'b0;
+    end
+  end
+
+  assign take_allowed = state == QUEUE_IDLE && !restart_unwritten;
   assign choose_reacq = request_pending && (!fifo_valid || !last_was_reacq);
-  assign request_take = state == QUEUE_IDLE && choose_reacq;
-  assign fifo_pop = state == QUEUE_IDLE && fifo_valid && !choose_reacq;
+  assign request_take = take_allowed && choose_reacq;
+  assign fifo_pop = take_allowed && fifo_valid && !choose_reacq;
 
   // Effective job
   logic build_done;
@@ -703,7 +720,7 @@ module bk_acqq
 
   // When both kinds wait, the kind that did not run last goes
   property p_alternate;
-    @(posedge clk) disable iff (!unit_rst_n) state == QUEUE_IDLE && request_pending && fifo_valid |->
+    @(posedge clk) disable iff (!unit_rst_n) take_allowed && request_pending && fifo_valid |->
         request_take == !last_was_reacq;
   endproperty
   a_alternate :
