@@ -214,17 +214,13 @@ module bk_corr_entries_formal
   end
 
   // Offers are held until taken and keep to the host's rules
-  logic commit_take;
-  logic restart_take;
   logic update_take;
   logic commit_held;
   logic restart_held;
   bk_commit_t commit_before;
   bk_restart_t restart_before;
 
-  assign commit_take  = commit_valid && commit_ready;
-  assign restart_take = restart_valid && restart_ready;
-  assign update_take  = update_valid && update_ready;
+  assign update_take = update_valid && update_ready;
 
   always_ff @(posedge clk) begin
     commit_held <= rst_n && commit_valid && !commit_ready;
@@ -253,7 +249,19 @@ module bk_corr_entries_formal
     assume (commit.second.code_length >= CHIP_W'(4));
   end
 
-  // Restarts and generations as the ports give them
+  // Commits and restarts wait in the port entries, so the books below follow the cycle in which each
+  // leaves its entry, the cycle before its write. The entries' own handshake is checked in the unit.
+  logic commit_accept;
+  logic restart_accept;
+  bk_commit_t commit_accepted;
+  bk_restart_t restart_accepted;
+
+  assign commit_accept = config_unit.commit_direct || config_unit.commit_go;
+  assign commit_accepted = config_unit.commit_go ? config_unit.commit_q : commit;
+  assign restart_accept = config_unit.handoff_go;
+  assign restart_accepted = config_unit.handoff_q;
+
+  // Restarts and generations as the entries give them
   logic [SLOTS-1:0] restarted;
   logic [SLOTS-1:0][AGE_W-1:0] restart_age;
   logic [SLOTS-1:0][READ_TO_S6:0] restart_history;
@@ -265,12 +273,12 @@ module bk_corr_entries_formal
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      restarted[s] = (restart_take && 32'(restart.slot) == s) ||
-          (commit_take && commit.start && 32'(commit.slot) == s);
+      restarted[s] = (restart_accept && 32'(restart_accepted.slot) == s) ||
+          (commit_accept && commit_accepted.start && 32'(commit_accepted.slot) == s);
     end
   end
 
-  // A restart is written in the cycle after it is taken, and it steps the generation only if no
+  // A restart is written in the cycle after it leaves its entry, and it steps the generation only if no
   // restart is pending then, so the generation that the next cycle checks counts that write too
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -427,7 +435,7 @@ module bk_corr_entries_formal
   end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-    // A restart taken in the cycle before the clear shows only from the next cycle
+    // A restart that leaves its buffer in the cycle before the clear shows only from the next cycle
     a_restart_cleared_after_read :
     assert property (@(posedge clk) disable iff (!rst_n)
         !restart_cleared[s] || restart_history[s][READ_TO_S6:1] == '0);
@@ -437,7 +445,7 @@ module bk_corr_entries_formal
         restart_age[s] != AGE_W'(2) || flags[s].restart_pending);
   end
 
-  // A restart applies with the generation of the last restart taken before the visit
+  // A restart applies with the generation of the last restart written before the visit
   a_restart_latest :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(lane.r4.valid && lane.r4.fill) || lane.r4.st.generation == visit_seen.generation);
@@ -477,8 +485,8 @@ module bk_corr_entries_formal
     if (config_write) begin
       active[config_slot] <= config_data;
     end
-    if (commit_take && (commit.pair || commit.slot[0])) begin
-      odd_shadow <= commit.pair ? commit.second : commit.first;
+    if (commit_accept && (commit_accepted.pair || commit_accepted.slot[0])) begin
+      odd_shadow <= commit_accepted.pair ? commit_accepted.second : commit_accepted.first;
     end
     odd_shadow_line <= {odd_shadow_line[READ_TO_S6-1:0], odd_shadow};
   end
@@ -555,7 +563,7 @@ module bk_corr_entries_formal
         committed_before  <= 1'b0;
         committed_earlier <= 1'b0;
       end else begin
-        committed_before  <= commit_take && 32'(commit.slot) == s;
+        committed_before  <= commit_accept && 32'(commit_accepted.slot) == s;
         committed_earlier <= committed_before;
       end
     end
