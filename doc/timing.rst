@@ -198,13 +198,13 @@ and to that neighbour, and ``bk_top`` uses none of them.
      - ``bk_integ`` ``state_error_valid`` input delay 605
      - lane ``r6`` to the port, at the test size of 4 slots per lane
    * - ``bk_corr_lane``
-     - ``flag_update``, ``overrun_slot``, ``commit_parity_slot``,
-       ``fifo_data``
+     - ``fifo_data``
      - output delay 1,290.6 (share 455)
-     - none, the receivers sit inside ``bk_corr``
-     - ``r7``, ``r9``, ``r6`` and the retire FIFO's read. These ports face
-       the blocks that the lanes share, which the layout of the whole
-       ``bk_corr`` times whole.
+     - none, the receiver sits inside ``bk_corr``
+     - the retire FIFO's read data, which comes straight from its
+       register-file macro (218 ps from the clock at WC). The port faces
+       the dump arbiter that the lanes share, which the layout of the
+       whole ``bk_corr`` times whole.
 
 A feedthrough's max delay covers only the path from its input. The part of
 the ready that starts at the unit's own flops keeps the plain sender's share.
@@ -640,6 +640,18 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - slave snapshot high word (stage 8) and relative low word (stage 6)
      - The halves of each sum are formed a stage ahead or for both carries,
        so the later stage only adds the carry or selects.
+   * - ``bk_corr``
+     - lane ``flag_update``, ``commit_parity`` and ``commit_parity_slot``,
+       from ``r6`` and ``r7`` through the master compare, the dump and
+       commit decisions and the role change
+     - The decisions are taken in S5, a slave's from its master's registered
+       decisions one stage ahead, and the flags and the commit parity event
+       are registered there, so they still change in S6.
+   * - ``bk_corr``
+     - lane ``overrun_slot``, the pair select of the dump slot behind the
+       widely loaded ``r9`` offset
+     - The slot is registered from the visit in S8 and the pair register's
+       next value, so it shows the same slot in the same cycle.
    * - ``bk_corr``
      - lane check, ``r1_offset`` to ``u_check.r2``
      - The parity of each shadow word is taken as read, and the offset bit

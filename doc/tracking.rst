@@ -153,7 +153,7 @@ S3     apply config, restart and update, with the period and secondary-code adju
 S4     code fraction add, carrier add (low word), relative increment, early and late
        fractions, next chip index, Gold step, slave wipe phase, secondary chip
 S5     carrier add (high word), relative add (low word), epoch and dump decision,
-       code RAM read, carrier table lookup
+       code RAM read, carrier table lookup, commit and role decisions at the dump
 S6     chip from the RAM and its parity, chip window, replicas, relative add (high
        word), wipe products, commits at the dump, flag updates, active config
        write-back
@@ -165,6 +165,12 @@ S9     dump into the lane FIFO, write-back of the state, snapshot
 The state is written back in cycle C + 9 and read again for the next sample in
 cycle C + ``FRAME_CYCLES``, which is at least C + 16, so a visit always sees the
 previous visit's write-back.
+
+The commits at a dump take effect in S6, but we decide them in S5 and register
+the outcome. The dump decision, the pair's commit and the slot's own, and the
+role and run that the slot ends the visit with are formed there, so the flag
+updates and the commit parity event leave the lane from registers. A slave
+decides while its master is in S6, from the master's registered decisions.
 
 =====================================================  ===========================================
 Latency                                                Cycles

@@ -1,8 +1,10 @@
-// End of a visit in S6: the pair's and the slot's own commits at a dump, and the flag and config writes
+// End of a visit: the commits at a dump are decided in S5 and take effect in S6
 //
 // A slave takes its pair's config in the cycle after its master decided it, and its own commit only
-// at a dump of the pair, which it learns from the master one stage ahead. A commit whose shadow
-// fails its parity check turns the slot OFF instead, and the config leaves with its parity bit.
+// at a dump of the pair, which it learns from the master one stage ahead. We take every decision
+// while the visit is in S5, with its master's registered decisions in S6, so the flags leave S6 from
+// registers. A commit whose shadow fails its parity check turns the slot OFF instead, and the config
+// leaves with its parity bit.
 module bk_corr_end
   import bk_pkg::*;
   import bk_corr_pkg::*;
@@ -12,106 +14,160 @@ module bk_corr_end
     localparam int unsigned ADDR_W         = $clog2(SLOTS_PER_LANE),
     localparam int unsigned CONFIG_W       = $bits(bk_slot_cfg_t) + 1
 ) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    // Stage registers come whole, and only the fields of the commits are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  visit_t                         r5,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           dump5,
     input  visit_t                         r6,
     input  logic         [REL_PHASE_W-1:0] rel_phase6,
-    // Stage registers come whole, and only their dump bits and the master's place are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  dump_info_t                     r6_dump,
-    input  visit_t                         r7,
-    input  dump_info_t                     r7_dump,
-    /* verilator lint_on UNUSEDSIGNAL */
     output visit_t                         visit6,
     output end_info_t                      end6,
     output logic                           dump_here6,
-    output logic                           end_shadow_bad6,
+    output logic                           shadow_bad6,
     output flag_update_t                   flag_update,
     output logic                           config_we,
     output logic         [     ADDR_W-1:0] config_waddr,
     output logic         [   CONFIG_W-1:0] config_wdata
 );
 
-  logic r6_from_master;
+  function automatic logic runs_on(input bk_role_e role);
+    return role == ROLE_SINGLE || role == ROLE_MASTER;
+  endfunction
+
+  // S5: decisions
+  logic from_master5;
+  logic dump_here5;
+  logic master_pair_end6;
+  logic own_apply5;
+  logic pair_apply5;
+  bk_role_e own_role5;
+  bk_role_e pair_role5;
+  bk_role_e end_role5;
+  logic end_run5;
+  logic shadow_bad5;
+  flag_update_t flag_update5;
   logic own_apply6;
   logic pair_apply6;
-  bk_slot_cfg_t end_cfg6;
-  bk_role_e end_role6;
-  logic end_run6;
 
-  assign r6_from_master = r6.offset[0] && r7.valid && r7.offset == r6.offset - 1'b1;
-  assign dump_here6 = r6.run_slave ? r6_from_master && r7_dump.dump : r6_dump.dump;
+  assign from_master5 = r5.offset[0] && r6.valid && r6.offset == r5.offset - 1'b1;
+  assign dump_here5 = r5.run_slave ? from_master5 && dump_here6 : r5.valid && dump5;
+  assign master_pair_end6 = own_apply6 && !r6.own_shadow_bad && r6.pair_pending;
+  assign own_apply5 = r5.own_end && dump_here5;
+  assign pair_apply5 = from_master5 && master_pair_end6;
+  assign own_role5 = r5.own_shadow_bad ? ROLE_OFF : r5.own_shadow.role;
+  assign pair_role5 = r5.pair_shadow_bad ? ROLE_OFF : r5.pair_shadow.role;
+  assign shadow_bad5 = (own_apply5 && r5.own_shadow_bad) || (pair_apply5 && r5.pair_shadow_bad);
+
+  // The own commit replaces the pair's whole, so its role wins
+  always_comb begin
+    end_role5 = r5.role;
+    end_run5  = r5.run;
+    if (own_apply5) begin
+      end_role5 = own_role5;
+    end else if (pair_apply5) begin
+      end_role5 = pair_role5;
+    end
+    if (own_apply5 || pair_apply5) begin
+      end_run5 = r5.run && runs_on(end_role5) && runs_on(r5.role);
+    end
+  end
+
+  always_comb begin
+    flag_update5.valid = r5.valid;
+    flag_update5.offset = r5.offset;
+    flag_update5.clear_pending = r5.clear_pending || own_apply5;
+    flag_update5.clear_restart = r5.clear_restart;
+    flag_update5.record_update = r5.record_update;
+    flag_update5.role = end_role5;
+    flag_update5.run = end_run5;
+    flag_update5.set_back = r5.set_back;
+    flag_update5.generation = r5.st.generation;
+  end
+
+  // Flags leave S6 from these registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dump_here6  <= 1'b0;
+      own_apply6  <= 1'b0;
+      pair_apply6 <= 1'b0;
+      shadow_bad6 <= 1'b0;
+      flag_update <= '0;
+    end else begin
+      dump_here6  <= dump_here5;
+      own_apply6  <= own_apply5;
+      pair_apply6 <= pair_apply5;
+      shadow_bad6 <= r5.valid && shadow_bad5;
+      flag_update <= flag_update5;
+    end
+  end
+
+  // S6: config and state changes
+  bk_slot_cfg_t end_cfg6;
 
   always_comb begin
     visit6 = r6;
-    end6 = '0;
-    end_cfg6 = r6.cfg;
-    end_role6 = r6.role;
-    end_run6 = r6.run;
-    end_shadow_bad6 = 1'b0;
-    pair_apply6 = r6_from_master && r7.pair_end;
-    own_apply6 = r6.own_end && dump_here6;
-    visit6.pair_end = 1'b0;
-
+    visit6.pair_end = master_pair_end6;
     if (r6.run_slave) begin
       visit6.st.rel_phase = rel_phase6;
     end
 
-    // The pair's config first, then the slot's own
-    if (pair_apply6) begin
-      if (r6.pair_shadow_bad) begin
-        end_shadow_bad6 = 1'b1;
-        end_cfg6.role   = ROLE_OFF;
-      end else begin
-        end_cfg6 = r6.pair_shadow;
-      end
-    end
-    if (own_apply6) begin
-      if (r6.own_shadow_bad) begin
-        end_shadow_bad6 = 1'b1;
-        end_cfg6.role   = ROLE_OFF;
-      end else begin
-        end_cfg6 = r6.own_shadow;
-        visit6.pair_end = r6.pair_pending;
-      end
+    end_cfg6 = r6.cfg;
+    if (flag_update.role == ROLE_OFF) begin
+      end_cfg6 = '0;
+    end else if (own_apply6) begin
+      end_cfg6 = r6.own_shadow;
+    end else if (pair_apply6) begin
+      end_cfg6 = r6.pair_shadow;
     end
 
-    if (pair_apply6 || own_apply6) begin
-      end_role6 = end_cfg6.role;
+    end6 = '0;
+    if (own_apply6 || pair_apply6) begin
       end6.rel_freq = end_cfg6.rel_freq;
-      unique case (end_cfg6.role)
+      unique case (flag_update.role)
         ROLE_OFF: begin
-          end_run6  = 1'b0;
           end6.zero = 1'b1;
         end
         ROLE_SLAVE: begin
-          end_run6 = 1'b0;
           end6.slave_init = r6.role != ROLE_SLAVE;
         end
         default: begin
-          if (r6.role == ROLE_OFF || r6.role == ROLE_SLAVE) begin
-            end_run6  = 1'b0;
-            end6.zero = 1'b1;
-          end
+          end6.zero = !runs_on(r6.role);
         end
       endcase
     end
-    if (end_role6 == ROLE_OFF) begin
-      end_cfg6 = '0;
-    end
   end
-
-  // Flags and active config leave in S6
-  assign flag_update.valid = r6.valid;
-  assign flag_update.offset = r6.offset;
-  assign flag_update.clear_pending = r6.clear_pending || own_apply6;
-  assign flag_update.clear_restart = r6.clear_restart;
-  assign flag_update.record_update = r6.record_update;
-  assign flag_update.role = end_role6;
-  assign flag_update.run = end_run6;
-  assign flag_update.set_back = r6.set_back;
-  assign flag_update.generation = r6.st.generation;
 
   assign config_we = r6.valid;
   assign config_waddr = ADDR_W'(r6.offset);
   assign config_wdata = {^end_cfg6, end_cfg6};
+
+`ifndef SYNTHESIS
+  // The registered flags belong to the visit in S6
+  property p_flags_follow_visit;
+    @(posedge clk) disable iff (!rst_n)
+        flag_update.valid == r6.valid && flag_update.offset == r6.offset &&
+        flag_update.generation == r6.st.generation;
+  endproperty
+  a_flags_follow_visit :
+  assert property (p_flags_follow_visit);
+
+  // A role that a commit sets is the role of the config written with it
+  property p_role_is_written;
+    @(posedge clk) disable iff (!rst_n) r6.valid && (own_apply6 || pair_apply6) &&
+        flag_update.role != ROLE_OFF |-> end_cfg6.role == flag_update.role;
+  endproperty
+  a_role_is_written :
+  assert property (p_role_is_written);
+
+  // Only a dump applies a slot's own commit
+  property p_own_apply_at_dump;
+    @(posedge clk) disable iff (!rst_n) own_apply6 |-> dump_here6 && r6.own_end;
+  endproperty
+  a_own_apply_at_dump :
+  assert property (p_own_apply_at_dump);
+`endif
 
 endmodule

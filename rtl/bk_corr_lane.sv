@@ -328,7 +328,7 @@ module bk_corr_lane
     r5_samples_now <= samples_plus4[SAMPLES_W] ? SAMPLES_MAX : samples_plus4[SAMPLES_W-1:0];
   end
 
-  // S5: carrier high word, relative low word, dump decision, carrier table
+  // S5: carrier high word, relative low word, dump decision, carrier table, commit decisions
   visit_t r6;
   visit_t visit5;
   dump_info_t dump5;
@@ -419,7 +419,6 @@ module bk_corr_lane
   logic signed [PRODUCT_W-1:0] product_is6;
   logic [REL_PHASE_W-1:0] rel_phase6;
   logic dump_here6;
-  logic end_shadow_bad6;
   end_info_t end6;
 
   assign rel_high6   = r6.st.rel_phase[47:32] + {16{r6_rel_inc_sign}} + 16'(r6_rel_low[32]);
@@ -432,24 +431,27 @@ module bk_corr_lane
   bk_corr_end #(
       .CFG(CFG)
   ) u_end (
-      .r6             (r6),
-      .r6_dump        (r6_dump),
-      .rel_phase6     (rel_phase6),
-      .r7             (r7),
-      .r7_dump        (r7_dump),
-      .visit6         (visit6),
-      .end6           (end6),
-      .dump_here6     (dump_here6),
-      .end_shadow_bad6(end_shadow_bad6),
-      .flag_update    (flag_update),
-      .config_we      (config_we),
-      .config_waddr   (config_waddr),
-      .config_wdata   (config_wdata)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .r5          (r5),
+      .dump5       (dump5.dump),
+      .r6          (r6),
+      .rel_phase6  (rel_phase6),
+      .visit6      (visit6),
+      .end6        (end6),
+      .dump_here6  (dump_here6),
+      .shadow_bad6 (commit_parity),
+      .flag_update (flag_update),
+      .config_we   (config_we),
+      .config_waddr(config_waddr),
+      .config_wdata(config_wdata)
   );
 
-  assign commit_parity = r6.valid && end_shadow_bad6;
-  assign commit_parity_slot = global_slot(r6.offset);
-  assign commit_parity_index = r6.index;
+  // The commit parity event leaves S6 from registers loaded in S5
+  always_ff @(posedge clk) begin
+    commit_parity_slot  <= global_slot(r5.offset);
+    commit_parity_index <= r5.index;
+  end
 
   end_info_t r7_end;
   logic signed [PRODUCT_W-1:0] r7_product_ic;
@@ -628,6 +630,9 @@ module bk_corr_lane
       .clk                (clk),
       .rst_n              (rst_n),
       .r9                 (r9),
+      .r8_valid           (r8.valid),
+      .r8_run_slave       (r8.run_slave),
+      .r8_offset          (r8.offset),
       .r9_dump            (r9_dump),
       .r9_end             (r9_end),
       .r9_acc             (r9_acc),

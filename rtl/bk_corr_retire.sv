@@ -21,6 +21,9 @@ module bk_corr_retire
     /* verilator lint_off UNUSEDSIGNAL */
     input  visit_t                           r9,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                             r8_valid,
+    input  logic                             r8_run_slave,
+    input  logic        [        SLOT_W-1:0] r8_offset,
     input  dump_info_t                       r9_dump,
     input  end_info_t                        r9_end,
     input  accs_t                            r9_acc,
@@ -56,6 +59,7 @@ module bk_corr_retire
   dump_t pair_hold;
   logic pair_parked;
   logic pair_orphan;
+  logic park9;
   logic push9;
   logic fifo_full;
   slot_state_t write9;
@@ -98,6 +102,7 @@ module bk_corr_retire
     end
   end
 
+  assign park9 = r9.valid && r9.run_code && r9.pair && r9_dump.dump;
   assign push9 = pair_orphan ||
       (r9.valid && r9_dump.dump && (r9.run_slave || (r9.run_code && !r9.pair)));
 
@@ -106,8 +111,8 @@ module bk_corr_retire
       pair_hold   <= '0;
       pair_parked <= 1'b0;
     end else begin
-      pair_parked <= r9.valid && r9.run_code && r9.pair && r9_dump.dump;
-      if (r9.valid && r9.run_code && r9.pair && r9_dump.dump) begin
+      pair_parked <= park9;
+      if (park9) begin
         pair_hold <= record9;
       end
     end
@@ -128,9 +133,23 @@ module bk_corr_retire
   );
 
   assign overrun = push9 && fifo_full;
-  assign overrun_slot = record9.slot;
   assign overrun_index = r9.index;
 
+  // The overrun slot is the next cycle's dump slot, formed while that visit is in S8, so the port
+  // leaves from a register and not from the pair select behind the widely loaded r9 offset
+  logic hold_next;
+  logic [SLOT_W-1:0] hold_slot_next;
+
+  assign hold_next = r8_run_slave || (r8_valid && park9);
+  assign hold_slot_next = park9 ? record9.slot : pair_hold.slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overrun_slot <= global_slot('0);
+    end else begin
+      overrun_slot <= hold_next ? hold_slot_next : global_slot(r8_offset);
+    end
+  end
   // State written back
   always_comb begin
     write9 = r9.st;
@@ -196,6 +215,12 @@ module bk_corr_retire
   end
 
 `ifndef SYNTHESIS
+  property p_overrun_slot_is_dump_slot;
+    @(posedge clk) disable iff (!rst_n) overrun_slot == record9.slot;
+  endproperty
+  a_overrun_slot_is_dump_slot :
+  assert property (p_overrun_slot_is_dump_slot);
+
   // A pair dump always finds the master's part held one cycle earlier
   property p_pair_dump_held;
     @(posedge clk) disable iff (!rst_n) push9 && (r9.run_slave || pair_orphan) |->

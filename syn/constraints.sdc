@@ -108,7 +108,7 @@ set port_exceptions {
   {bk_integ    sender      corr_status_slot                    405  bk_corr      status_slot}
   {bk_integ    receiver    corr_event                         1260  bk_corr      event_out}
   {bk_corr     sender      state_error_valid                   455  bk_integ     state_error_valid}
-  {bk_corr_lane sender     {flag_update overrun_slot commit_parity_slot fifo_data} 455 {} {}}
+  {bk_corr_lane sender     fifo_data                           455  {}           {}}
 }
 
 proc exception_ports {names} {
