@@ -1088,17 +1088,17 @@ unit's paths.
      - equal
      - ``6cc1b4d``
    * - ``bk_corr_lane`` (one lane)
-     - 79,041
-     - 11,130
+     - 81,419
+     - 11,318
      - 31
-     - -334.6
-     - 22.8
-     - -298.7
-     - -5.4
+     - -22.4
+     - 21.4
+     - 180.9
+     - 9.0
      - 0
      - fail
      - equal
-     - ``6cc1b4d``
+     - ``01b9b8d``
    * - ``bk_acq`` (64 PEs)
      - 73,741
      - 10,095
@@ -1153,9 +1153,13 @@ with no open net and no router violation, and miss setup (``bk_lock`` and
        past its 130 ps feedthrough exception
      - -171.5 at WC, -115.4 at BC
    * - ``bk_corr_lane``
-     - ``code_parity_error`` to ``code_error``, a feedthrough that the
-       exceptions do not carry
-     - -334.6 at WC, hold -5.4 at BC
+     - ``u_retire.u_fifo.count`` to ``overrun``, the full test and the
+       push. Register outputs (``overrun_index``, ``snapshot``) miss by
+       up to 19 ps as well. Their registers see the clock about 130 ps
+       after the port clock's latency (272 against 139), and hold repair
+       against the 50 ps output minimum put five buffers in front of
+       ``overrun_index``.
+     - -22.4 at WC
    * - ``bk_acq`` (64 PEs)
      - ``u_head.job`` to ``bin_result``, the hypothesis adds of a closed
        bin, past its 420 ps sender exception
