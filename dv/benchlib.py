@@ -38,6 +38,8 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 # of the one-time initialization files, which the default leaves unoptimized.
 NAMED_PUBLIC_OPT_FAST = "-O2"
 COVER_POINTS = ROOT / "dv" / "cover"
+# Holds assertions off until every reset stage has met a clock edge (see the file)
+RESET_START = ROOT / "dv" / "bk_reset_start.sv"
 HIDDEN_FROM_SIMULATOR = ("PYTEST_CURRENT_TEST", "COVERAGE")
 # NumPy's BLAS threads spin on idle cores in every simulator process that imports it
 SIMULATOR_THREADS = {"OPENBLAS_NUM_THREADS": "1", "OMP_NUM_THREADS": "1", "MKL_NUM_THREADS": "1"}
@@ -202,11 +204,16 @@ def build_weight(bench: Bench) -> int:
         return 0
 
 
-def cover_point_sources(sources: list[Path]) -> list[Path]:
-    """The test plan's cover point files whose bind target is a module of the bench."""
+def defined_modules(sources: list[Path]) -> set[str]:
     defined = set()
     for source in sources:
         defined.update(re.findall(r"^\s*module\s+(\w+)", source.read_text(errors="replace"), re.M))
+    return defined
+
+
+def cover_point_sources(sources: list[Path]) -> list[Path]:
+    """The test plan's cover point files whose bind target is a module of the bench."""
+    defined = defined_modules(sources)
     chosen = []
     for cover in sorted(COVER_POINTS.glob("*.sv")):
         targets = re.findall(r"^bind\s+(\w+)", cover.read_text(), re.M)
@@ -227,6 +234,8 @@ def build_settings(bench: Bench, rtl_dir: Path | None = None, coverage: bool = F
     """Sources and Verilator options of a bench's model."""
     sources = [source.resolve() for source in bench_sources(bench, rtl_dir)]
     build_args = ["--assert", "-Wno-fatal", *RANDOM_STATE_ARGS, *bench.build_args]
+    if "bk_reset_stage" in defined_modules(sources):
+        sources.append(RESET_START)
     if coverage:
         build_args += COVERAGE_ARGS
         sources += cover_point_sources(sources)

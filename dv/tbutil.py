@@ -10,7 +10,8 @@ async def start_from_random_state(dut, clocks, resets):
     Call it first in every test. The simulator starts each input at a random value, and a clock that
     starts high can fire a clock edge, and every assertion on it, before the test drives anything. An
     asynchronous reset acts only on its falling edge here, so each reset is driven high and then low.
-    The resets are left asserted.
+    The resets are left asserted, and the test must hold them through a rising edge of the core clock,
+    at which a reset stage behind a synchronizer takes its reset level (dv/bk_reset_start.sv).
     """
     for name in clocks:
         getattr(dut, name).value = Immediate(0)

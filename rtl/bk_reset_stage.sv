@@ -18,14 +18,6 @@ module bk_reset_stage (
     end
   end
 
-  // In Verilator an asynchronous reset acts only at its falling edge, and from random power-up
-  // state the input may start low with no edge. That model therefore also gates the output with
-  // the input, which is what the flop does in silicon, so the unit is in reset whenever its input
-  // is.
-`ifdef VERILATOR
-  assign rst_n_out = stage_q && rst_n_in;
-`else
   assign rst_n_out = stage_q;
-`endif
 
 endmodule
