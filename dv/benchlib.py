@@ -10,6 +10,7 @@ import importlib.util
 import json
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -82,6 +83,7 @@ class Outcome:
     status: str
     detail: str = ""
     log: Path | None = None
+    cpu_seconds: float = 0.0
 
     @property
     def passed(self) -> bool:
@@ -172,8 +174,14 @@ def bench_sources(bench: Bench, rtl_dir: Path | None = None) -> list[Path]:
     return sources
 
 
-def expected_times() -> dict[tuple[str, str], float]:
-    """Seconds that each test took in a past run, from dv/test_times.tsv, to order the runs."""
+def processor_seconds() -> float:
+    """Processor time of this process's finished children, the simulators and compilers it waited for."""
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
+def read_test_times() -> dict[tuple[str, str], tuple[float, float | None]]:
+    """(wall seconds, processor seconds or None) of each test in a past run, from dv/test_times.tsv."""
     times = {}
     if not TEST_TIMES.exists():
         return times
@@ -182,10 +190,20 @@ def expected_times() -> dict[tuple[str, str], float]:
             continue
         words = line.split()
         try:
-            times[(words[0], words[1])] = float(words[2])
+            times[(words[0], words[1])] = (float(words[2]), float(words[3]) if len(words) > 3 else None)
         except (IndexError, ValueError):
-            raise BenchError(f"{TEST_TIMES}:{number}: want 'bench test seconds', got {line!r}") from None
+            raise BenchError(f"{TEST_TIMES}:{number}: want 'bench test seconds [processor seconds]', "
+                             f"got {line!r}") from None
     return times
+
+
+def expected_times() -> dict[tuple[str, str], float]:
+    """Seconds that each test took in a past run, to order the runs.
+
+    The processor time is taken where the file has it, because on a shared machine the wall time
+    says more about the load than about the test.
+    """
+    return {key: wall if cpu is None else cpu for key, (wall, cpu) in read_test_times().items()}
 
 
 def expected_time(times: dict[tuple[str, str], float], bench: Bench, test: str) -> float:
@@ -411,6 +429,7 @@ def run_test(
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *bench.plusargs]
 
     exit_code = 0
+    cpu_before = processor_seconds()
     # The runner hands its own sys.path to the simulator as PYTHONPATH, so the bench folder goes first.
     # It also exits on failures by itself when it sees it runs under pytest, which we want to judge,
     # and cocotb takes COVERAGE to mean coverage of the Python test code.
@@ -442,12 +461,14 @@ def run_test(
             os.environ.pop(name, None)
         os.environ.update({name: value for name, value in saved.items() if value is not None})
 
+    cpu_seconds = processor_seconds() - cpu_before
+    (test_dir / "cpu_seconds").write_text(f"{cpu_seconds:.1f}\n")
     if exit_code in TIMEOUT_EXIT_CODES:
-        return Outcome(bench.name, test, "timeout", f"wall-clock limit of {bench.timeout} s", log)
+        return Outcome(bench.name, test, "timeout", f"wall-clock limit of {bench.timeout} s", log, cpu_seconds)
     status, detail = read_results(results, test)
     if status == "passed" and exit_code != 0:
         status, detail = "error", f"the simulator exited with {exit_code}"
-    return Outcome(bench.name, test, status, detail, log)
+    return Outcome(bench.name, test, status, detail, log, cpu_seconds)
 
 
 def read_results(results: Path, test: str) -> tuple[str, str]:
