@@ -111,9 +111,10 @@ format-check:
 	done; \
 	exit $$status
 
-# Planted faults, run on copies of rtl/
+# Planted faults, run on copies of rtl/. PRODUCT_RESULTS=build/cov takes the named tests' passes on the
+# product from the coverage run, where it is newer than their sources, instead of running them again.
 mutants:
-	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS)
+	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS) $(if $(PRODUCT_RESULTS),--product-results $(PRODUCT_RESULTS))
 
 mutants-draw:
 	$(PYTHON) dv/mutants/mutants.py draw --unit "$(UNIT)" --count "$(COUNT)" --bench "$(BENCH)" --test "$(TEST)"

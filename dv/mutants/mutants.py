@@ -4,7 +4,8 @@
 draw picks lines of one unit with shuf, half in control logic and half in datapath, and gives each
 the first fault of a fixed operator list that the line allows, in an order that is shuffled from
 the same seed. It only appends rows. run plants each row's fault in a copy of rtl/ under
-build/mutants/<id>/ and runs that row's bench test there. Only a failing test, which includes an
+build/mutants/slots/<bench>/, where the rows of one bench run one after another, and keeps the
+planted file and the run under build/mutants/<id>/. Only a failing test, which includes an
 assertion or the bench's cycle watchdog, kills a fault. A build error, a wall-clock time-out or a
 simulator that leaves no verdict does not. Rows whose test does not pass on the product are not run.
 A row whose line has moved is planted on the nearest line with its old text within 40 lines of the
@@ -21,6 +22,7 @@ import subprocess
 import sys
 import functools
 import time
+import xml.etree.ElementTree as ET
 from concurrent.futures import ProcessPoolExecutor
 from pathlib import Path
 
@@ -364,10 +366,16 @@ def plant(row, rtl_copy):
     return None, f"rtl/{target.relative_to(rtl_copy)}:{number}"
 
 
+def run_rows(rows, benches, product_verdicts, seed):
+    """Runs the rows of one bench in order, since they share its build folder."""
+    return [run_row(row, benches, product_verdicts, seed) for row in rows]
+
+
 def run_row(row, benches, product_verdicts, seed):
     started = time.monotonic()
+    cpu_before = benchlib.processor_seconds()
     row, verdict, detail = _run_row(row, benches, product_verdicts, seed)
-    return row, verdict, detail, time.monotonic() - started
+    return row, verdict, detail, time.monotonic() - started, benchlib.processor_seconds() - cpu_before
 
 
 def reasons_by_row(path):
@@ -408,18 +416,29 @@ def _run_row(row, benches, product_verdicts, seed):
         return row, "not run", f"no bench {row['bench']}"
     if not product_verdicts.get((row["bench"], row["test"])):
         return row, "not run", "its test does not pass on the product"
-    folder = WORK / row["id"]
-    shutil.rmtree(folder, ignore_errors=True)
-    shutil.copytree(ROOT / "rtl", folder / "rtl")
-    problem, where = plant(row, folder / "rtl")
+    # Every row of a bench is built in the same folder, one after another, so the generated files
+    # that the fault does not touch are the same, paths included, and come from the compiler cache.
+    # The row's planted file and run are kept in a folder of its own.
+    slot = WORK / "slots" / row["bench"]
+    kept = WORK / row["id"]
+    shutil.rmtree(slot / "rtl", ignore_errors=True)
+    shutil.rmtree(kept, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", slot / "rtl")
+    problem, where = plant(row, slot / "rtl")
     if problem:
         return row, "not run", problem
+    kept.mkdir(parents=True)
+    planted = Path(where.rsplit(":", 1)[0])
+    shutil.copy2(slot / planted, kept / planted.name)
     moved = "" if where == f"{row['file']}:{row['line']}" else f"planted at {where}; "
     try:
-        model_dir = benchlib.build(bench, folder / "build", rtl_dir=folder / "rtl")
+        model_dir = benchlib.build(bench, slot / "build", rtl_dir=slot / "rtl")
     except (benchlib.BuildError, benchlib.BenchError) as error:
+        for build_log in (slot / "build" / "models").glob("*/build.log"):
+            shutil.copy2(build_log, kept / "build.log")
         return row, "build error", moved + str(error).splitlines()[0]
-    outcome = benchlib.run_test(bench, row["test"], folder / "build", model_dir, seed)
+    outcome = benchlib.run_test(bench, row["test"], slot / "build", model_dir, seed)
+    shutil.copytree(outcome.log.parent, kept / "run")
     verdict = {"failed": "killed", "passed": "survived"}.get(outcome.status, outcome.status)
     return row, verdict, moved + (outcome.detail.splitlines()[0] if outcome.detail else "")
 
@@ -437,6 +456,39 @@ def product_passes(pair, benches, seed):
         return False
 
 
+def run_seed(results):
+    """The seed that a cocotb results file records, or None."""
+    try:
+        for prop in ET.parse(results).iter("property"):
+            if prop.get("name") == "random_seed":
+                return int(prop.get("value"))
+    except (ET.ParseError, TypeError, ValueError):
+        return None
+    return None
+
+
+def passed_in(results_root, pair, benches, seed):
+    """True where an earlier run under results_root passed the test on the product as it is now.
+
+    The run counts only if its results file is newer than every source of the bench and of its test
+    module, so a run from before an edit is never taken for the product.
+    """
+    bench_name, test = pair
+    bench = benches.get(bench_name)
+    if bench is None or test not in bench.tests():
+        return False
+    results = results_root / bench_name / "runs" / test / "results.xml"
+    if not results.exists():
+        return False
+    try:
+        sources = [*benchlib.bench_sources(bench), *bench.folder.rglob("*.py"), *(ROOT / "dv").glob("*.py")]
+    except benchlib.BenchError:
+        return False
+    if results.stat().st_mtime <= max(source.stat().st_mtime for source in sources):
+        return False
+    return run_seed(results) == seed and benchlib.read_results(results, test)[0] == "passed"
+
+
 def run(arguments):
     rows = read_table()
     if arguments.ids:
@@ -448,29 +500,42 @@ def run(arguments):
     # Processes, not threads: a run sets the search path and environment that the simulator inherits.
     # Each named test runs once on the product first.
     pairs = sorted({(row["bench"], row["test"]) for row in rows})
+    # A test that passed in a current run of the same seed (CI's coverage run) is not run again
+    product_verdicts = {}
+    if arguments.product_results:
+        product_verdicts = {pair: True for pair in pairs if passed_in(arguments.product_results, pair, benches, arguments.seed)}
+    unchecked = [pair for pair in pairs if pair not in product_verdicts]
+    for bench_name, test in sorted(product_verdicts):
+        print(f"{bench_name}::{test} passed on the product in {arguments.product_results}")
     with ProcessPoolExecutor(max_workers=arguments.jobs) as pool:
         check = functools.partial(product_passes, benches=benches, seed=arguments.seed)
-        product_verdicts = dict(zip(pairs, pool.map(check, pairs)))
-        task = functools.partial(run_row, benches=benches, product_verdicts=product_verdicts, seed=arguments.seed)
-        results = list(pool.map(task, rows))
+        product_verdicts.update(zip(unchecked, pool.map(check, unchecked)))
+        groups = {}
+        for row in rows:
+            groups.setdefault(row["bench"], []).append(row)
+        # The benches with the most rows start first
+        ordered = sorted(groups.values(), key=len, reverse=True)
+        task = functools.partial(run_rows, benches=benches, product_verdicts=product_verdicts, seed=arguments.seed)
+        finished = {result[0]["id"]: result for group in pool.map(task, ordered) for result in group}
+        results = [finished[row["id"]] for row in rows]
 
     report = WORK / "report.tsv"
     WORK.mkdir(parents=True, exist_ok=True)
     with open(report, "w") as handle:
-        handle.write("id\tunit\tkind\tverdict\tseconds\tdetail\n")
-        for row, verdict, detail, seconds in results:
-            handle.write(f"{row['id']}\t{row['unit']}\t{row['kind']}\t{verdict}\t{seconds:.0f}\t{detail}\n")
-            print(f"{row['id']:5} {row['unit']:14} {row['kind']:9} {verdict:12} {seconds:4.0f} s  {detail}")
+        handle.write("id\tunit\tkind\tverdict\tseconds\tprocessor_seconds\tdetail\n")
+        for row, verdict, detail, seconds, cpu in results:
+            handle.write(f"{row['id']}\t{row['unit']}\t{row['kind']}\t{verdict}\t{seconds:.0f}\t{cpu:.0f}\t{detail}\n")
+            print(f"{row['id']:5} {row['unit']:14} {row['kind']:9} {verdict:12} {seconds:4.0f} s {cpu:4.0f} s cpu  {detail}")
     counts = {}
-    for _, verdict, _, _ in results:
+    for _, verdict, _, _, _ in results:
         counts[verdict] = counts.get(verdict, 0) + 1
     print(", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())) + f" (report {report})")
     # A waived survivor still shows as survived, and only it may
     waived = waived_rows()
-    unkilled = [row for row, verdict, _, _ in results
+    unkilled = [row for row, verdict, _, _, _ in results
                 if verdict not in ("killed", "equivalent", "not run")
                 and not (verdict == "survived" and row["id"] in waived)]
-    for row, verdict, _, _ in results:
+    for row, verdict, _, _, _ in results:
         if verdict == "survived" and row["id"] in waived:
             print(f"{row['id']} survived and is waived: {waived[row['id']]}")
     return 1 if unkilled else 0
@@ -488,6 +553,8 @@ def main():
     run_parser.add_argument("--ids", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--seed", type=int, default=1)
+    run_parser.add_argument("--product-results", type=Path,
+                            help="folder of bench folders whose runs of the same seed count as product runs")
     parser.add_argument("--table", type=Path, default=DEFAULT_TABLE, help="the table of faults")
     arguments = parser.parse_args()
     global TABLE
