@@ -1037,3 +1037,222 @@ changed with the latest fixes.
      - ``a_pair_together`` runs in simulation only, in the ``formal_corr_entries`` bench, because
        bmc reached depth 25 and its first check is at cycle 26.
      - ``make formal``
+
+Continuous integration
+----------------------
+
+CI runs every test of this plan except the long tests below, and ``make test-long`` runs those
+too. A test moves to the long list only where a CI test shows the same feature or target at a
+smaller size, and the tests that found a fault stay in CI. ``pull_in_doppler`` and ``slip_limit``
+failed until bk_loop took negative coefficient exponents, so they stay. The long test
+``recovery_long_integration`` found two handoff faults. Its CI-sized form,
+``recovery_long_integration_short``, stays in CI, and so do the unit tests that now hold the two
+rules (``acqq_request_after_restart`` and ``acqq_handoff_fine_period``). A planted fault always runs
+its own named test, long or not.
+
+Long tests
+~~~~~~~~~~
+
+The last column gives the commit whose result rows hold the test's latest figures. Tests that were
+in CI until the test list was cut passed in the coverage run whose times ``b14c55a`` records, and
+have not run since.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 42 20
+
+   * - Test
+     - Bench
+     - What it measures
+     - Last run
+   * - ``acq_target_search``
+     - ``acq_product``
+     - the target search of 2,046 hypotheses, 21 bins and 4 ms in under 1.5 million cycles
+     - ``d222b79``
+   * - ``loop_pullin_sweep_full``
+     - ``loop``
+     - pull-in from -5 kHz to +5 kHz in 500 Hz steps and at +2.46 kHz, 88 masters
+     - ``0f172ee``
+   * - ``integ_blockage_40``
+     - ``integ``
+     - the 50 ms blockage at 40 dB-Hz, for information
+     - ``d222b79``
+   * - ``integ_false_flags_45``
+     - ``integ``
+     - false flags at 45 dB-Hz, for information
+     - ``d222b79``
+   * - ``update_latency``
+     - ``top_full``
+     - update latency at the product size over four dump samples
+     - ``162500d``
+   * - ``slave_relock``
+     - ``top_chain``
+     - the 50 ms blockage of the target end to end, 1.1 million samples
+     - ``bcc0b90``
+   * - ``pair_track``
+     - ``top_chain``
+     - relative phase of a pair end to end, from the measurement ring
+     - ``e0a5131``, then in CI
+   * - ``recovery_long_integration``
+     - ``top_acq``
+     - a 20-period single shaded at no particular epoch, lost and reacquired
+     - ``96726b4``
+   * - ``acq_handoff_long_integration``
+     - ``top_acq``
+     - a 20-period single started by a handoff, back to 20 periods at a secondary-code epoch
+     - ``7bb07aa``, then in CI
+   * - ``acq_capture_if``
+     - ``top_acq``
+     - acquisition at IF 0, +2.5, -2.5 and +4.5 MHz, and the loss without the capture wipe
+     - ``31393a7``, then in CI
+   * - ``acq_commit_at_decision``
+     - ``top_acq``
+     - commits to a handoff's target around the queue's decision cycle, at the top
+     - in CI
+   * - ``recovery_setting_satellite``
+     - ``top_acq``
+     - reacquisition retries after ``REACQ_DELAY`` alternating with software jobs
+     - ``731b48b``, then in CI
+   * - ``relative_phase_long``
+     - ``top_track``
+     - relative phase over 1,000 dumps after TRACK on the short code
+     - ``1833595``
+   * - ``nav_secondary_128``
+     - ``top_track``
+     - one 128-period symbol over 300,000 samples
+     - ``1833595``
+   * - ``nav_secondary_128_short``
+     - ``top_track``
+     - one 128-period symbol, the restart placed from the sync bit
+     - ``85327b4``, then in CI
+   * - ``nav_secondary_10``
+     - ``top_track``
+     - symbol packets of a 10-chip secondary code
+     - ``ee69132``, then in CI
+   * - ``band_check_step``
+     - ``top_track``
+     - a step that only the between-band check sees
+     - ``ee69132``, then in CI
+   * - ``band_check_coast``
+     - ``top_track``
+     - a coasting L5 slave beside a healthy L1 slave
+     - ``ee69132``, then in CI
+   * - ``slip_master_antenna``
+     - ``top_track``
+     - slips on the master's antenna
+     - ``ee69132``, then in CI
+   * - ``half_cycle_wrap``
+     - ``top_track``
+     - a relative phase held at the half-cycle wrap end to end
+     - ``9efc1a0``, then in CI
+   * - ``data_edge_in_integration``
+     - ``top_track``
+     - data-bit edges inside a master's integration end to end
+     - in CI
+   * - ``restart_mark_start``
+     - ``top_track``
+     - records after a start of a tracking master
+     - in CI
+   * - ``restart_mark_sixteen``
+     - ``top_track``
+     - 16 starts between two jobs of a master
+     - in CI
+
+CI tests of each feature and target
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every feature keeps an end-to-end test at the top level in CI, and every target the test that
+measures it at the smallest size that shows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Feature or target
+     - CI test at the top
+     - CI test in a unit bench
+   * - Sample ingress, DC removal, histograms, blanking, gaps, overflow, stuck bits
+     - ``top_ingress`` (every test), ``dc_removal``, ``fe_gaps``, ``fe_overflow``
+     - ``fe`` bench
+   * - Capture and replay with the Doppler wipe
+     - ``acq_handoff_memory``, ``acq_no_signal_reuse``
+     - ``acqq_capture_wipe``, ``acqq_reuse``
+   * - Acquisition array, winner and ties
+     - ``acq_handoff_memory``, ``acq_tie_lowest``
+     - ``acq_winner_random``, ``acq_ties``
+   * - Acquisition pass within 1,024 cycles
+     -
+     - ``acq_product_pass``
+   * - Job queue, tests, handoff and cancel
+     - ``acq_handoff_memory``, ``acq_handoff_cancel``, ``recovery_master_lost``
+     - ``acqq_order``, ``acqq_pass_tests``, ``acqq_reacq_retry``, ``acqq_commit_around_decision``
+   * - Code generators: Gold, memory, BOC(1,1), secondary code
+     - ``acq_handoff_gold``, ``acq_handoff_memory``, ``mixed_modes``
+     - ``corr_gold``, ``corr_memory``, ``corr_boc``, ``corr_secondary``
+   * - Correlator lanes, roles and dumps
+     - ``top_pair_dumps``, ``mixed_modes``
+     - ``corr_random``, ``corr_roles``
+   * - Loop processor, discriminators and write-back
+     - ``slip_sizes``, ``mixed_modes``
+     - ``loop_bitexact``, ``loop_modes``
+   * - Relative phase within 0.02 cycle RMS
+     -
+     - ``loop_rel_phase_accuracy``
+   * - Pull-in from 100 Hz off
+     - ``pull_in_doppler``
+     - ``loop_pullin_sweep``
+   * - CORDIC phase error within 1/4096 cycle
+     -
+     - ``loop_cordic_accuracy``
+   * - Update latency within 256 samples
+     - ``update_latency`` (``top_chain``, test size), ``update_latency_short`` (``top_full``)
+     -
+   * - Lock indicator, C/N0, bit and secondary-code sync, symbols
+     - ``nav_bit_sync``, ``recovery_long_integration_short``
+     - ``integ_cn0_accuracy``, ``integ_bitexact``, ``integ_symbol_saturation``
+   * - Slips flagged within two epochs, false flags
+     - ``slip_sizes``, ``slip_limit``
+     - ``integ_slip_rate``
+   * - Between-band check
+     - ``band_check_slip``
+     - ``integ_between_band_in_flight``, ``integ_between_band_coast``
+   * - Blockage and re-lock within 30 dumps
+     - ``recovery_slave_blockage``, ``blockage_short``
+     - ``integ_blockage``
+   * - Parity, loss of lock, re-seed, handoff to reacquisition
+     - ``parity_code_ram``, ``parity_state_reload``, ``recovery_master_lost``, ``band_check_slip``
+     - ``integ_parity_reload``, ``integ_states``, ``integ_reseed``, ``integ_reacq_handoff``
+   * - 20-period integration after a handoff and after a loss
+     - ``recovery_long_integration_short``
+     - ``acqq_handoff_fine_period``
+   * - Restart marks and re-paired slaves
+     - ``restart_mark_slave_init``
+     - ``corr_restart_mark``
+   * - Event queue and interrupts
+     - ``event_order_sources``, ``irq_host_and_acquisition``, ``irq_epochs_and_rings``
+     - ``integ_events``
+   * - Measurement records and the invariants
+     - ``mixed_modes``, ``commit_at_dump_single``
+     - ``epochs_and_records``
+   * - Registers, shadowed configuration, DMA rings
+     - ``reg_access_types``, ``commit_at_dump_pair``, ``dma_backpressure``, ``dma_full_ring``
+     - ``dma`` bench
+   * - Each reset alone in mid-traffic, and an access in the first cycle after it
+     - ``reset_core_alone``, ``reset_fe_alone``, ``core_reset_alone``, ``axil_after_reset``,
+       ``ingress_reset_core_mid_window``, ``ingress_reset_fe_mid_window``, ``dma_reset_mid_burst``
+     - ``corr_reset``, ``loop_reset``, ``integ_reset``, ``acqq_reset``, ``fe_reset_mid_traffic``
+   * - A master losing lock while its slave has signal
+     - ``recovery_master_lost``
+     - ``integ_master_lost``
+   * - A relative phase at the half-cycle wrap
+     -
+     - ``loop_rel_half_wrap``, ``corr_rel_half_wrap``
+   * - A data-bit edge inside an integration
+     -
+     - ``loop_bit_edge``
+   * - A shadowed write on the cycle of its slot's dump
+     - ``commit_at_dump_single``, ``commit_at_dump_pair``
+     - ``corr_commit_at_dump``
+   * - A FIFO gap that every slot skips identically
+     - ``fifo_gap_all_slots``
+     - ``corr_gaps``

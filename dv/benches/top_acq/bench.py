@@ -9,6 +9,9 @@ BENCH = {
     "test_module": "test_top_acq",
     "defines": {},
     "python_paths": ["../top_chain"],
-    "long_tests": ["recovery_long_integration"],
+    "long_tests": [
+        "recovery_long_integration", "acq_handoff_long_integration", "acq_capture_if", "acq_commit_at_decision",
+        "recovery_setting_satellite",
+    ],
     "timeout": 3600,
 }

@@ -8,6 +8,6 @@ BENCH = {
     "test_module": "test_top_chain",
     "defines": {},
     "public": "bk_chain_tb.vlt",
-    "long_tests": ["slave_relock"],
+    "long_tests": ["slave_relock", "pair_track"],
     "timeout": 3600,
 }
