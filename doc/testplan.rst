@@ -612,8 +612,9 @@ in waits about 247 dumps for sync. ``nav_secondary_128_short`` therefore starts 
 harness's benches were built with only the signals that the tests reach made public, it ran to its
 end in 312 s and closed one packet of one 128-period symbol, equal to the model and to the data
 bit (``make test-long BENCH=top_track TESTCASE=nav_secondary_128``, on the RTL before the capture
-wipe and the timing registers). ``blockage_short`` and ``nav_secondary_128_short`` check the same
-rules within CI.
+wipe and the timing registers). In CI, ``nav_bit_sync`` checks the symbol packets at the top and
+``integ_bitexact`` the secondary-code sync of bk_lock, and ``nav_secondary_128_short`` is a long
+test too.
 
 ``relative_phase_long`` (long test) measures the relative phase of a tracking pair over at least
 1,000 dumps after the slave reaches TRACK on the short code, at 60.1 dB-Hz, which gives each
