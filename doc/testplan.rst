@@ -1054,9 +1054,8 @@ its own named test, long or not.
 Long tests
 ~~~~~~~~~~
 
-The last column gives the commit whose result rows hold the test's latest figures. Tests that were
-in CI until the test list was cut passed in the coverage run whose times ``b14c55a`` records, and
-have not run since.
+The last column gives the commit whose result rows hold the test's latest figures. A test marked
+"CI run" also passed in the coverage run whose times ``b14c55a`` records, and has not run since.
 
 .. list-table::
    :header-rows: 1
@@ -1093,7 +1092,7 @@ have not run since.
    * - ``pair_track``
      - ``top_chain``
      - relative phase of a pair end to end, from the measurement ring
-     - ``e0a5131``, then in CI
+     - ``e0a5131``, CI run
    * - ``recovery_long_integration``
      - ``top_acq``
      - a 20-period single shaded at no particular epoch, lost and reacquired
@@ -1101,19 +1100,19 @@ have not run since.
    * - ``acq_handoff_long_integration``
      - ``top_acq``
      - a 20-period single started by a handoff, back to 20 periods at a secondary-code epoch
-     - ``7bb07aa``, then in CI
+     - ``7bb07aa``, CI run
    * - ``acq_capture_if``
      - ``top_acq``
      - acquisition at IF 0, +2.5, -2.5 and +4.5 MHz, and the loss without the capture wipe
-     - ``31393a7``, then in CI
+     - ``31393a7``, CI run
    * - ``acq_commit_at_decision``
      - ``top_acq``
      - commits to a handoff's target around the queue's decision cycle, at the top
-     - in CI
+     - CI run
    * - ``recovery_setting_satellite``
      - ``top_acq``
      - reacquisition retries after ``REACQ_DELAY`` alternating with software jobs
-     - ``731b48b``, then in CI
+     - ``731b48b``, CI run
    * - ``relative_phase_long``
      - ``top_track``
      - relative phase over 1,000 dumps after TRACK on the short code
@@ -1125,39 +1124,39 @@ have not run since.
    * - ``nav_secondary_128_short``
      - ``top_track``
      - one 128-period symbol, the restart placed from the sync bit
-     - ``85327b4``, then in CI
+     - ``85327b4``, CI run
    * - ``nav_secondary_10``
      - ``top_track``
      - symbol packets of a 10-chip secondary code
-     - ``ee69132``, then in CI
+     - ``ee69132``, CI run
    * - ``band_check_step``
      - ``top_track``
      - a step that only the between-band check sees
-     - ``ee69132``, then in CI
+     - ``ee69132``, CI run
    * - ``band_check_coast``
      - ``top_track``
      - a coasting L5 slave beside a healthy L1 slave
-     - ``ee69132``, then in CI
+     - ``ee69132``, CI run
    * - ``slip_master_antenna``
      - ``top_track``
      - slips on the master's antenna
-     - ``ee69132``, then in CI
+     - ``ee69132``, CI run
    * - ``half_cycle_wrap``
      - ``top_track``
      - a relative phase held at the half-cycle wrap end to end
-     - ``9efc1a0``, then in CI
+     - ``9efc1a0``, CI run
    * - ``data_edge_in_integration``
      - ``top_track``
      - data-bit edges inside a master's integration end to end
-     - in CI
+     - CI run
    * - ``restart_mark_start``
      - ``top_track``
      - records after a start of a tracking master
-     - in CI
+     - CI run
    * - ``restart_mark_sixteen``
      - ``top_track``
      - 16 starts between two jobs of a master
-     - in CI
+     - CI run
 
 CI tests of each feature and target
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
