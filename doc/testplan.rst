@@ -1044,8 +1044,10 @@ Continuous integration
 
 CI runs every test of this plan except the long tests below, and ``make test-long`` runs those
 too. A test moves to the long list only where a CI test shows the same feature or target at a
-smaller size, and the tests that found a fault stay in CI. ``pull_in_doppler`` and ``slip_limit``
-failed until bk_loop took negative coefficient exponents, so they stay. The long test
+smaller size and no cover point depends on it, and the tests that found a fault stay in CI.
+``acq_commit_at_decision`` stays for its cover point (a commit held while the job queue decides).
+``pull_in_doppler`` and ``slip_limit`` failed until bk_loop took negative coefficient exponents, so
+they stay. The long test
 ``recovery_long_integration`` found two handoff faults. Its CI-sized form,
 ``recovery_long_integration_short``, stays in CI, and so do the unit tests that now hold the two
 rules (``acqq_request_after_restart`` and ``acqq_handoff_fine_period``). A planted fault always runs
@@ -1105,10 +1107,6 @@ The last column gives the commit whose result rows hold the test's latest figure
      - ``top_acq``
      - acquisition at IF 0, +2.5, -2.5 and +4.5 MHz, and the loss without the capture wipe
      - ``31393a7``, CI run
-   * - ``acq_commit_at_decision``
-     - ``top_acq``
-     - commits to a handoff's target around the queue's decision cycle, at the top
-     - CI run
    * - ``recovery_setting_satellite``
      - ``top_acq``
      - reacquisition retries after ``REACQ_DELAY`` alternating with software jobs
@@ -1184,7 +1182,8 @@ measures it at the smallest size that shows it.
      -
      - ``acq_product_pass``
    * - Job queue, tests, handoff and cancel
-     - ``acq_handoff_memory``, ``acq_handoff_cancel``, ``recovery_master_lost``
+     - ``acq_handoff_memory``, ``acq_handoff_cancel``, ``acq_commit_at_decision``,
+       ``recovery_master_lost``
      - ``acqq_order``, ``acqq_pass_tests``, ``acqq_reacq_retry``, ``acqq_commit_around_decision``
    * - Code generators: Gold, memory, BOC(1,1), secondary code
      - ``acq_handoff_gold``, ``acq_handoff_memory``, ``mixed_modes``

@@ -10,8 +10,7 @@ BENCH = {
     "defines": {},
     "python_paths": ["../top_chain"],
     "long_tests": [
-        "recovery_long_integration", "acq_handoff_long_integration", "acq_capture_if", "acq_commit_at_decision",
-        "recovery_setting_satellite",
+        "recovery_long_integration", "acq_handoff_long_integration", "acq_capture_if", "recovery_setting_satellite",
     ],
     "timeout": 3600,
 }
