@@ -88,15 +88,22 @@ make coverage     # line, branch and cover-point coverage of every bench
 ```
 
 CI runs `.ci/run`, which installs its packages and calls `make lint`, `make elab`,
-`make test COVERAGE=1` (every bench once, built with coverage), then `make formal` and
-`make mutants` side by side, and `make coverage-report`. Benches whose builds are identical share
-one model, and the tests start longest first, by the times of `dv/test_times.tsv` (rewritten by
-`make test-times` from a coverage run). The top-level benches build their model with only the
-signals that the tests reach made public (`dv/README.rst`, Speed). At the final RTL, on 8 cores that
-layout runs shared, lint took 41 s, elaboration 4 s and the test step 2,495 s with six jobs (228
-passed and the 3 listed expected failures). The proofs passed (the job queue's bounded task 455 s
-of them) and the planted faults took 687 s (28 killed, 2 equivalent), each called after the test
-step rather than within one run of `.ci/run`. The run is over the half-hour aim.
+`make test COVERAGE=1` (every bench once, built with coverage, without the long tests that
+`doc/testplan.rst` lists), then the proofs with their checker benches on the four-state simulator
+and `make mutants` side by side, and `make coverage-report`. The test step has already run the
+checker benches on Verilator, and the planted faults take their tests' passes on the product from
+its runs. The test plan names the CI test that shows each feature and target. Benches whose builds
+are identical share one model, the tests start longest first by the processor times of
+`dv/test_times.tsv` (rewritten by `make test-times` from a coverage run), and the rows of the
+planted faults of one bench share a build folder and the compiler cache. Each step prints its wall
+and processor time. With this test list, on 8 cores shared with other runs (load average
+10 to 28), lint took 31 s of processor time, elaboration 3 s, and
+`make test COVERAGE=1 JOBS=3` 5,930 s of processor time in 61 minutes (214 passed and the 3 listed
+expected failures), of which 4,138 s were the 217 tests and the rest the builds of the models.
+`acq_commit_at_decision`, run alone after it, took 61 s more. The proofs took
+563 s of processor time (`make formal-proofs -j 2`, the job queue's bounded task 682 s of wall
+clock), and five planted faults of `corr` and `acqq` 273 s. The four-state checker runs and the
+whole `make mutants` were not run on this list, and neither was `.ci/run` itself.
 The tools behind each target are listed in `tools/README.rst`.
 
 A release also passes these, which run outside CI (`doc/timing.rst`):
@@ -164,7 +171,7 @@ the final RTL.
 | Clock 572.88 MHz at the slow corner, full size, every unit | missed by 36 ps on the synthesis estimate at the final RTL, latest path the threshold words of `bk_lock` into its stage 6; 113 estimate paths within 50 ps of the clock; 970,987 cells, 250,471 registers, 287 macros; the slack histograms and the paths fixed are in `doc/timing.rst` | `make synth` |
 | Layout of each unit alone at 572.88 MHz under the port budgets, WC and BC | `bk_fe`, `bk_host_dma`, `bk_host_regs`, `bk_meas`, `bk_acqq` and `bk_loop` close at WC and BC; `bk_snap` (-14.9 ps), `bk_lock` (-44.4 ps, hold -6.4 ps), `bk_integ` (-151.1 ps), `bk_code` (-171.5 ps), the `bk_corr` lane (-334.6 ps), a 64-PE `bk_acq` (-86.6 ps) and the whole `bk_corr` at 4 slots per lane (-650.4 ps) miss setup at WC; every run routed with no open net and no router violation, and every routed netlist proved equal to its RTL; `bk_top` not laid out (`doc/timing.rst`) | `make pnr`, `make equiv` |
 | Gate level, test-size netlist | reset from unknown state passes (2,000 cycles watched, no unknown control output); the pair test `top_pair_dumps`, its stimulus recorded from the RTL and replayed on the netlist in the four-state simulator, passes: 5 pair dumps, each equal to the lane model's, 77 handshakes in step (530,913 cells, netlist of the final RTL) | `make gate` |
-| Line and branch coverage, 90% each, over every bench that CI runs | lines 6,435 of 6,497 (99.0%), branches 2,565 of 2,636 (97.3%); all 87 cover points of the test plan reached | `make coverage` |
+| Line and branch coverage, 90% each, over every test that CI runs | lines 6,437 of 6,497 (99.1%), branches 2,566 of 2,636 (97.3%); all 87 cover points of the test plan reached | `make coverage` |
 
 ## Known issues
 
