@@ -102,8 +102,9 @@ and processor time. With this test list, on 8 cores shared with other runs (load
 expected failures), of which 4,138 s were the 217 tests and the rest the builds of the models.
 `acq_commit_at_decision`, run alone after it, took 61 s more. The proofs took
 563 s of processor time (`make formal-proofs -j 2`, the job queue's bounded task 682 s of wall
-clock), and five planted faults of `corr` and `acqq` 273 s. The four-state checker runs and the
-whole `make mutants` were not run on this list, and neither was `.ci/run` itself.
+clock), and `make mutants JOBS=2 PRODUCT_RESULTS=build/cov` 1,192 s of processor time in 356 s
+(28 killed, 2 equivalent), with the compiler cache already holding objects of earlier builds. The
+four-state checker runs were not run on this list, and neither was `.ci/run` itself.
 The tools behind each target are listed in `tools/README.rst`.
 
 A release also passes these, which run outside CI (`doc/timing.rst`):
