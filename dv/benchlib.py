@@ -10,6 +10,7 @@ import importlib.util
 import json
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -38,6 +39,8 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 # of the one-time initialization files, which the default leaves unoptimized.
 NAMED_PUBLIC_OPT_FAST = "-O2"
 COVER_POINTS = ROOT / "dv" / "cover"
+# Holds assertions off until every reset stage has met a clock edge (see the file)
+RESET_START = ROOT / "dv" / "bk_reset_start.sv"
 HIDDEN_FROM_SIMULATOR = ("PYTEST_CURRENT_TEST", "COVERAGE")
 # NumPy's BLAS threads spin on idle cores in every simulator process that imports it
 SIMULATOR_THREADS = {"OPENBLAS_NUM_THREADS": "1", "OMP_NUM_THREADS": "1", "MKL_NUM_THREADS": "1"}
@@ -80,6 +83,7 @@ class Outcome:
     status: str
     detail: str = ""
     log: Path | None = None
+    cpu_seconds: float = 0.0
 
     @property
     def passed(self) -> bool:
@@ -170,8 +174,14 @@ def bench_sources(bench: Bench, rtl_dir: Path | None = None) -> list[Path]:
     return sources
 
 
-def expected_times() -> dict[tuple[str, str], float]:
-    """Seconds that each test took in a past run, from dv/test_times.tsv, to order the runs."""
+def processor_seconds() -> float:
+    """Processor time of this process's finished children, the simulators and compilers it waited for."""
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
+
+
+def read_test_times() -> dict[tuple[str, str], tuple[float, float | None]]:
+    """(wall seconds, processor seconds or None) of each test in a past run, from dv/test_times.tsv."""
     times = {}
     if not TEST_TIMES.exists():
         return times
@@ -180,10 +190,20 @@ def expected_times() -> dict[tuple[str, str], float]:
             continue
         words = line.split()
         try:
-            times[(words[0], words[1])] = float(words[2])
+            times[(words[0], words[1])] = (float(words[2]), float(words[3]) if len(words) > 3 else None)
         except (IndexError, ValueError):
-            raise BenchError(f"{TEST_TIMES}:{number}: want 'bench test seconds', got {line!r}") from None
+            raise BenchError(f"{TEST_TIMES}:{number}: want 'bench test seconds [processor seconds]', "
+                             f"got {line!r}") from None
     return times
+
+
+def expected_times() -> dict[tuple[str, str], float]:
+    """Seconds that each test took in a past run, to order the runs.
+
+    The processor time is taken where the file has it, because on a shared machine the wall time
+    says more about the load than about the test.
+    """
+    return {key: wall if cpu is None else cpu for key, (wall, cpu) in read_test_times().items()}
 
 
 def expected_time(times: dict[tuple[str, str], float], bench: Bench, test: str) -> float:
@@ -202,11 +222,16 @@ def build_weight(bench: Bench) -> int:
         return 0
 
 
-def cover_point_sources(sources: list[Path]) -> list[Path]:
-    """The test plan's cover point files whose bind target is a module of the bench."""
+def defined_modules(sources: list[Path]) -> set[str]:
     defined = set()
     for source in sources:
         defined.update(re.findall(r"^\s*module\s+(\w+)", source.read_text(errors="replace"), re.M))
+    return defined
+
+
+def cover_point_sources(sources: list[Path]) -> list[Path]:
+    """The test plan's cover point files whose bind target is a module of the bench."""
+    defined = defined_modules(sources)
     chosen = []
     for cover in sorted(COVER_POINTS.glob("*.sv")):
         targets = re.findall(r"^bind\s+(\w+)", cover.read_text(), re.M)
@@ -227,6 +252,8 @@ def build_settings(bench: Bench, rtl_dir: Path | None = None, coverage: bool = F
     """Sources and Verilator options of a bench's model."""
     sources = [source.resolve() for source in bench_sources(bench, rtl_dir)]
     build_args = ["--assert", "-Wno-fatal", *RANDOM_STATE_ARGS, *bench.build_args]
+    if "bk_reset_stage" in defined_modules(sources):
+        sources.append(RESET_START)
     if coverage:
         build_args += COVERAGE_ARGS
         sources += cover_point_sources(sources)
@@ -402,6 +429,7 @@ def run_test(
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *bench.plusargs]
 
     exit_code = 0
+    cpu_before = processor_seconds()
     # The runner hands its own sys.path to the simulator as PYTHONPATH, so the bench folder goes first.
     # It also exits on failures by itself when it sees it runs under pytest, which we want to judge,
     # and cocotb takes COVERAGE to mean coverage of the Python test code.
@@ -433,12 +461,14 @@ def run_test(
             os.environ.pop(name, None)
         os.environ.update({name: value for name, value in saved.items() if value is not None})
 
+    cpu_seconds = processor_seconds() - cpu_before
+    (test_dir / "cpu_seconds").write_text(f"{cpu_seconds:.1f}\n")
     if exit_code in TIMEOUT_EXIT_CODES:
-        return Outcome(bench.name, test, "timeout", f"wall-clock limit of {bench.timeout} s", log)
+        return Outcome(bench.name, test, "timeout", f"wall-clock limit of {bench.timeout} s", log, cpu_seconds)
     status, detail = read_results(results, test)
     if status == "passed" and exit_code != 0:
         status, detail = "error", f"the simulator exited with {exit_code}"
-    return Outcome(bench.name, test, status, detail, log)
+    return Outcome(bench.name, test, status, detail, log, cpu_seconds)
 
 
 def read_results(results: Path, test: str) -> tuple[str, str]:

@@ -9,6 +9,8 @@ BENCH = {
     "test_module": "test_top_acq",
     "defines": {},
     "python_paths": ["../top_chain"],
-    "long_tests": ["recovery_long_integration"],
+    "long_tests": [
+        "recovery_long_integration", "acq_handoff_long_integration", "acq_capture_if", "recovery_setting_satellite",
+    ],
     "timeout": 3600,
 }
