@@ -639,6 +639,12 @@ and the table says so. Otherwise no cycle that a port shows changes.
        response, which shows it as it stood one cycle earlier (integrity
        specification).
    * - ``bk_integ``
+     - ``host_role`` to ``host_status_rsp``, the role and usable gating of
+       the host readback after the status read
+     - The gating is formed from the values that the entry, its check and
+       the role take at the next edge, and registered beside them, so the
+       response leaves from flops and shows the same word in every cycle.
+   * - ``bk_integ``
      - ``meas_status_req_valid`` to ``meas_status_req_ready``, through the
        status table's read arbitration
      - The request is taken into a register of its own, which the

@@ -679,24 +679,58 @@ module bk_integ
 
   assign host_status_rsp_valid = host_busy && host_entry_done && host_corr_done;
 
+  // Role and usable gating of the entry
+  // The gating is applied to the values that the entry, its check and the role take at the next
+  // edge and registered, so the response leaves from flops and shows the same word in every cycle
+  // as gating the registers themselves would.
+  bk_status_entry_t host_entry_next;
+  logic host_entry_ok_next;
+  bk_role_e host_role_next;
+  slot_status_t host_gated_next;
+  slot_status_t host_gated;
+
   always_comb begin
     logic usable;
     logic shown;
-    usable = host_entry_ok && (host_role == ROLE_SLAVE) == (host_entry.role == ROLE_SLAVE);
-    shown = usable && host_role != ROLE_OFF;
-    host_status_rsp = '0;
+    host_entry_next = host_entry;
+    host_entry_ok_next = host_entry_ok;
+    host_role_next = host_role;
+    if (host_busy && rsp_valid && rsp_reader == READER_HOST) begin
+      host_entry_next = rsp_live;
+      host_entry_ok_next = rsp_live_ok;
+    end
+    if (host_busy && host_corr_sample) begin
+      host_role_next = corr_status_role;
+    end
+
+    usable = host_entry_ok_next &&
+        (host_role_next == ROLE_SLAVE) == (host_entry_next.role == ROLE_SLAVE);
+    shown = usable && host_role_next != ROLE_OFF;
+    host_gated_next = '0;
+    host_gated_next.state = shown ? host_entry_next.state : '0;
+    host_gated_next.valid = shown && host_entry_next.valid;
+    host_gated_next.phase_lock = shown && host_entry_next.phase_lock;
+    host_gated_next.bit_sync = shown && host_entry_next.bit_sync;
+    host_gated_next.sec_sync = shown && host_entry_next.sec_sync;
+    host_gated_next.freq_lock = shown && host_entry_next.freq_lock;
+    host_gated_next.cn0 = usable ? host_entry_next.cn0 : '0;
+    host_gated_next.slip_count = usable ? host_entry_next.slip_count : '0;
+  end
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      host_gated <= '0;
+    end else begin
+      host_gated <= host_gated_next;
+    end
+  end
+
+  always_comb begin
+    host_status_rsp = host_gated;
     host_status_rsp.role = host_role;
     host_status_rsp.generation = host_generation;
     host_status_rsp.config_pending = host_config_pending;
     host_status_rsp.restart_pending = host_restart_pending;
-    host_status_rsp.state = shown ? host_entry.state : '0;
-    host_status_rsp.valid = shown && host_entry.valid;
-    host_status_rsp.phase_lock = shown && host_entry.phase_lock;
-    host_status_rsp.bit_sync = shown && host_entry.bit_sync;
-    host_status_rsp.sec_sync = shown && host_entry.sec_sync;
-    host_status_rsp.freq_lock = shown && host_entry.freq_lock;
-    host_status_rsp.cn0 = usable ? host_entry.cn0 : '0;
-    host_status_rsp.slip_count = usable ? host_entry.slip_count : '0;
     host_status_rsp.late_count = host_late_count;
   end
 
@@ -763,7 +797,7 @@ module bk_integ
     commit.apply_index,
     commit.first,
     commit.second,
-    host_entry,
+    host_entry_next,
     commit_next,
     band_flag_first,
     band_flag_second
