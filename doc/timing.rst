@@ -563,6 +563,11 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - code parity flags into the lanes
      - ``bk_code`` registers the flag, and the lane reads it in S7.
    * - ``bk_code``
+     - row select behind the code macros to ``lane_chips``
+     - The one-port RAM wrapper registers the read row one-hot and picks
+       the macro outputs with an AND-OR, so no row decode follows the
+       register. The chips still arrive in S6.
+   * - ``bk_code``
      - ``lane_read`` to ``code_req_ready``, the host port's arbitration
      - The port has a skid entry behind the held request, and the ready is a
        register that is high while the skid entry is free. A request offered

@@ -1,8 +1,8 @@
 // Tiles a one-port RAM out of the ASAP7 fakeram macros
 //
 // We pick the macro kind that covers the array in the least macro area, then place rows of macros
-// for depth and columns for width. The read row is registered so the column data can be muxed in
-// the cycle after the read.
+// for depth and columns for width. The read row is registered one-hot, so the macro outputs are
+// picked by an AND-OR in the cycle after the read with no row decode in the way.
 module bk_ram_1rw_macros #(
     parameter  int unsigned WIDTH  = 34,
     parameter  int unsigned DEPTH  = 1792,
@@ -73,13 +73,14 @@ module bk_ram_1rw_macros #(
   localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned LOCAL_W = $clog2(MACRO_DEPTH);
   localparam int unsigned ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
-  localparam int unsigned ROW_SLOTS = 2 ** ROW_W;
 
   logic [         LOCAL_W-1:0] local_addr;
   logic [           ROW_W-1:0] row;
-  logic [           ROW_W-1:0] read_row_q;
+  logic [            ROWS-1:0] row_select;
+  logic [            ROWS-1:0] read_select_q;
   logic [COLS*MACRO_WIDTH-1:0] wdata_wide;
-  logic [COLS*MACRO_WIDTH-1:0] row_rdata  [ROW_SLOTS];
+  logic [COLS*MACRO_WIDTH-1:0] row_rdata      [ROWS];
+  logic [COLS*MACRO_WIDTH-1:0] selected_rdata;
 
   assign wdata_wide = (COLS * MACRO_WIDTH)'(wdata);
 
@@ -91,22 +92,30 @@ module bk_ram_1rw_macros #(
     assign row = '0;
   end
 
+  // Read row select
+  // A row past the end sets no select bit, so its read gives zero.
+  for (genvar r = 0; r < ROWS; r++) begin : g_select
+    assign row_select[r] = row == ROW_W'(r);
+  end
+
   always_ff @(posedge clk) begin
     if (en && !we) begin
-      read_row_q <= row;
+      read_select_q <= row_select;
     end
   end
 
-  assign rdata = row_rdata[read_row_q][WIDTH-1:0];
-
-  // Rows past the end read as zero so an out-of-range row select stays defined
-  for (genvar r = ROWS; r < ROW_SLOTS; r++) begin : g_row_pad
-    assign row_rdata[r] = '0;
+  always_comb begin
+    selected_rdata = '0;
+    for (int unsigned r = 0; r < ROWS; r++) begin
+      selected_rdata |= row_rdata[r] & {(COLS * MACRO_WIDTH) {read_select_q[r]}};
+    end
   end
+
+  assign rdata = selected_rdata[WIDTH-1:0];
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     logic row_en;
-    assign row_en = en && row == ROW_W'(r);
+    assign row_en = en && row_select[r];
 
     for (genvar c = 0; c < COLS; c++) begin : g_col
       logic [MACRO_WIDTH-1:0] tile_wdata;
