@@ -29,9 +29,10 @@ Clocks
 ~~~~~~
 
 The constraints create ``clk`` (1,745.6 ps) on its port and, on ``bk_top``
-and ``bk_fe``, ``fe_clk`` (48,876 ps). A unit laid out alone also gets the
-virtual clocks ``clk_ports`` and ``fe_clk_ports`` of the same periods for
-its port delays (see Clocks of the port delays).
+and ``bk_fe``, ``fe_clk`` (48,876 ps). A unit laid out alone counts its core
+port delays from ``clk`` at one of its own registers, and its sample port
+delays from the virtual clock ``fe_clk_ports`` (see Clocks of the port
+delays).
 
 Both real clocks come from one reference, but every signal that crosses
 between them goes through the asynchronous FIFO (``bk_async_fifo``) or a
@@ -77,14 +78,12 @@ part, so that a wire across the die with its repeaters still fits.
 
 Hold is budgeted apart from setup. The sender guarantees that an output does
 not change until 30 ps after the clock at its registers, and the receiver
-counts on no more, with no credit for the wire. The guarantee holds by
-construction, because the kit's flops take at least 34 ps from clock to
-output at BC (``DFFHQNx1`` at its smallest load), and an output that an
-input drives changes no sooner than that input. The outputs are not held to
-it in a unit's own layout, though. There the port clock has one latency for
-both corners, close to the late arrival of the WC tree, so a hold check at
-an output would capture late at BC and every output would need buffers worth
-the tree's skew. The outputs keep a minimum delay of 50 ps instead.
+counts on no more, with no credit for the wire. A unit's own layout holds
+every output to the guarantee with a minimum delay of -30 ps. The kit's
+flops take at least 34 ps from clock to output at BC (``DFFHQNx1`` at its
+smallest load), so an output register near its pin needs little or no
+padding. Synthesis keeps the 50 ps minimum that the outputs had before the
+budgets, because it does no hold repair.
 
 .. list-table:: Port delays of a unit laid out alone
    :header-rows: 1
@@ -95,19 +94,20 @@ the tree's skew. The outputs keep a minimum delay of 50 ps instead.
      - Maximum delay (ps)
      - Minimum delay (ps)
    * - every core input
-     - ``clk_ports``
+     - ``clk`` at the reference register
      - 500
      - 30
    * - every core output
-     - ``clk_ports``
+     - ``clk`` at the reference register
      - 1,395.6
-     - 50
+     - -30
    * - ``fe_valid``, ``fe_data`` and ``fe_rst_n``
      - ``fe_clk_ports``
      - 12,000
      - 1,000
 
-``bk_top`` takes the same figures against ``clk`` and ``fe_clk``. The sample
+``bk_top`` takes the same figures against ``clk`` and ``fe_clk``, but for
+an output minimum of 50 ps, as synthesis does. The sample
 port faces the front end, whose timing is far from critical at the
 ``fe_clk`` period. A unit without ``fe_clk`` has only core ports, so the
 ingress flags that ``bk_integ`` takes (``fe_overflow``, for example) and the
@@ -207,10 +207,11 @@ and to that neighbour, and ``bk_top`` uses none of them.
 
 A feedthrough's max delay covers only the path from its input. The part of
 the ready that starts at the unit's own flops keeps the plain sender's share.
-Note that the static timer adds the port clock's source latency to an input's arrival but
-not to the required time of a path delay, so in a unit's own layout a
-feedthrough is held to F less that latency. This errs on the tight side,
-and we keep it rather than guess the latency in the constraints.
+Note that the static timer adds the clock's arrival at the reference
+register to an input's arrival but not to the required time of a path
+delay, so in a unit's own layout a feedthrough is held to F less that
+arrival. This errs on the tight side, and we keep it rather than guess the
+arrival in the constraints.
 
 A few port paths of the audit are neither fixed nor carried, so a unit's
 own layout holds them to the plain split:
@@ -235,14 +236,35 @@ Clocks of the port delays
 At ``bk_top`` the port delays count from the ideal edge of ``clk`` or
 ``fe_clk``. A unit laid out alone stands for a block whose ports face the
 registers of its neighbours, and those sit behind a clock tree like the
-unit's own. Its port delays therefore count from ``clk_ports`` and
-``fe_clk_ports``, whose source latency is the arrival of the clock at the
-unit's registers. Layout keeps that latency equal to the tree it builds, at
-every step from the floorplan on, and writes it into each stage's SDC as an
-early value (the soonest arrival, used for hold) and a late one (used for
-setup). If the ports counted from the ideal edge, an input would launch
-hundreds of picoseconds before the clock reached its sinks, and hold repair
-would fill that gap with thousands of buffers.
+unit's own. Its core port delays therefore count from ``clk`` as it
+arrives at one of the unit's own registers, given to every core port as a
+reference pin. The reference is the clock pin of the first flip-flop of
+``clk`` in name order (macros are passed over), picked when layout first
+reads the constraints and kept in each stage's SDC. Before the clock tree
+the arrival is the ideal edge, and after it each corner takes the arrival
+that its own tree gives, so a port at WC counts from the WC tree and a port
+at BC from the BC tree. If the ports counted from the ideal edge, an input
+would launch hundreds of picoseconds before the clock reached its sinks,
+and hold repair would fill that gap with thousands of buffers.
+
+We do not count the core ports from a virtual clock whose source latency
+follows the tree. Layout gives such a latency one figure for all corners,
+the soonest arrival of any corner (the BC tree) as its early value and the
+latest (the WC tree) as its late value. An output's setup check captures on
+the early value and its hold check on the late one, so every output would
+lose about 140 ps, the difference between the two trees, at WC setup and
+again at BC hold. For example, a path of 338 ps from the clock at its
+register, within the 350 ps share, reads as a miss of 138.8 ps at WC, and
+the hold buffers that every output then needs at BC cost it setup at WC.
+
+The sample port of ``bk_fe`` still counts from ``fe_clk_ports``, whose
+source latency follows the arrival of ``fe_clk`` at the unit's registers.
+That port's delays are far from critical at the ``fe_clk`` period.
+
+Synthesis reads the same constraints before there is a tree to refer to,
+so there every core port counts from the virtual clock ``clk_ports``, with
+no latency. ``PORT_CLOCK_REFERENCE`` in ``syn/config.mk`` selects the
+reference register for layout.
 
 The port budgets count from the same clocks. Each share counts from the
 clock at the registers on its own side of the crossing, and with every

@@ -44,6 +44,10 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MEMORY_MACROS),$(PLATFORM_DIR)/lef/$(
 export ADDITIONAL_LIBS = $(foreach macro,$(MEMORY_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
+# Core port delays of a unit laid out alone count from the clock at one of its registers, at each
+# corner (constraints.sdc, Clocks of the port delays)
+export PORT_CLOCK_REFERENCE = 1
+
 # Floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60

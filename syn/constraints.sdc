@@ -12,19 +12,43 @@ if {[llength $sample_clock] > 0} {
 
 # Clocks of the port delays
 # At bk_top the ports are timed against the clocks themselves. A unit laid out alone stands for a
-# block whose ports face registers of its neighbours, which sit behind a clock tree like its own. Its
-# port delays therefore count from virtual clocks of the same periods whose source latency is the
-# arrival of the clock at the unit's registers, and layout keeps that latency equal to the tree it
-# builds. Against the ideal edge a port launched some 400 ps before its sinks' clock, and hold repair
-# then had to fill that gap with buffers.
+# block whose ports face registers of its neighbours, which sit behind a clock tree like its own, so
+# its port delays count from the clock at its own registers. Against the ideal edge a port launched
+# some 400 ps before its sinks' clock, and hold repair then had to fill that gap with buffers.
+# In layout (PORT_CLOCK_REFERENCE in config.mk) the core port delays count from clk at the clock pin
+# of one register (-reference_pin), the first flop of clk by name, so each corner sees its own
+# tree. A virtual clock that follows the tree has one latency for all corners, soonest arrival at BC
+# and latest at WC, and that charged every output some 140 ps at WC setup and again at BC hold.
+# Synthesis has no tree and times the same delays against a virtual clock (clk_ports).
 # The port budgets below count from these clocks, that is from the clock at the registers on
 # either side of a crossing, so they stay.
+proc port_reference_pin {} {
+  set names {}
+  foreach pin [all_registers -edge_triggered -clock clk -clock_pins] {
+    if {![get_property [get_cells -of_objects $pin] is_memory]} {
+      lappend names [get_full_name $pin]
+    }
+  }
+  if {[llength $names] == 0} {
+    error "no register of clk to count the port delays from on $::env(DESIGN_NAME)"
+  }
+  return [get_pins [lindex [lsort $names] 0]]
+}
+
 set unit_alone [expr {$::env(DESIGN_NAME) ne "bk_top"}]
-if {$unit_alone} {
+set port_reference {}
+if {$unit_alone && [info exists ::env(PORT_CLOCK_REFERENCE)] && $::env(PORT_CLOCK_REFERENCE)} {
+  set port_reference [port_reference_pin]
+  set core_port_clock clk
+} elseif {$unit_alone} {
   create_clock -name clk_ports -period 1745.6
   set core_port_clock clk_ports
 } else {
   set core_port_clock clk
+}
+set core_port_timing [list -clock $core_port_clock]
+if {$port_reference ne ""} {
+  lappend core_port_timing -reference_pin $port_reference
 }
 set sample_port_clock fe_clk
 if {[llength $sample_clock] > 0 && $unit_alone} {
@@ -72,21 +96,20 @@ set wire_allowance 150
 set receiver_share [expr {$core_period - $sender_share - $wire_allowance}]
 
 # For hold the sender guarantees at least 30 ps from the clock at its registers to the output pin,
-# and the receiver takes that as its earliest input, with no credit for the wire. The kit's flops
-# take at least 34 ps from clock to output at the fast corner (DFFHQNx1 at its smallest load), and
-# an output fed from an input changes no sooner than that input, so every output keeps the
-# guarantee by construction. The outputs are not held to it in the unit's own layout, because the
-# port clock's latency there is one figure for both corners, near the WC tree's late arrival. With
-# an output minimum of -30, bk_fe's trial layout missed hold at BC by 58.4 ps on frame_start, whose
-# register saw its clock at 106 ps against a port clock latency of 196 ps. Their minimum stays at
-# 50 ps, as before the budgets.
+# and the receiver takes that as its earliest input, with no credit for the wire. Layout holds
+# every output to it (a minimum delay of -30). Synthesis and bk_top keep the 50 ps minimum that the
+# outputs had before the budgets.
 set sender_hold 30
-set output_hold 50
+if {$port_reference ne ""} {
+  set output_hold [expr {-$sender_hold}]
+} else {
+  set output_hold 50
+}
 
-set_input_delay -clock $core_port_clock -max [expr {$core_period - $receiver_share}] $core_inputs
-set_input_delay -clock $core_port_clock -min $sender_hold $core_inputs
-set_output_delay -clock $core_port_clock -max [expr {$core_period - $sender_share}] $core_outputs
-set_output_delay -clock $core_port_clock -min $output_hold $core_outputs
+set_input_delay {*}$core_port_timing -max [expr {$core_period - $receiver_share}] $core_inputs
+set_input_delay {*}$core_port_timing -min $sender_hold $core_inputs
+set_output_delay {*}$core_port_timing -max [expr {$core_period - $sender_share}] $core_outputs
+set_output_delay {*}$core_port_timing -min $output_hold $core_outputs
 
 # Port budget exceptions
 # Each row is a port path of the audit (doc/timing.rst, Port audit) that keeps its logic, with its
@@ -130,11 +153,11 @@ foreach row $port_exceptions {
   if {$::env(DESIGN_NAME) eq $unit} {
     switch $kind {
       sender {
-        set_output_delay -clock $core_port_clock -max [expr {$core_period - $figure}] \
+        set_output_delay {*}$core_port_timing -max [expr {$core_period - $figure}] \
           [exception_ports $ports]
       }
       receiver {
-        set_input_delay -clock $core_port_clock -max [expr {$core_period - $figure}] \
+        set_input_delay {*}$core_port_timing -max [expr {$core_period - $figure}] \
           [exception_ports $ports]
       }
       feedthrough {
@@ -151,15 +174,15 @@ foreach row $port_exceptions {
   if {$neighbour ne "" && $::env(DESIGN_NAME) eq $neighbour} {
     switch $kind {
       sender {
-        set_input_delay -clock $core_port_clock -max [expr {$figure + $wire_allowance}] \
+        set_input_delay {*}$core_port_timing -max [expr {$figure + $wire_allowance}] \
           [exception_ports $neighbour_ports]
       }
       receiver {
-        set_output_delay -clock $core_port_clock -max [expr {$figure + $wire_allowance}] \
+        set_output_delay {*}$core_port_timing -max [expr {$figure + $wire_allowance}] \
           [exception_ports $neighbour_ports]
       }
       feedthrough {
-        set_input_delay -clock $core_port_clock -max \
+        set_input_delay {*}$core_port_timing -max \
           [expr {$plain_input_delay + $figure + $wire_allowance}] [exception_ports $neighbour_ports]
       }
     }
