@@ -963,41 +963,41 @@ unit's paths.
      - equal
      - ``d60e921``
    * - ``bk_lock``
-     - 70,479
-     - 8,637
+     - 63,536
+     - 8,011
      - 37
-     - -44.4
-     - 40.9
-     - 216.8
-     - -6.4
+     - 150.6
+     - 11.3
+     - 254.8
+     - 15.5
      - 0
-     - fail
+     - pass
      - equal
-     - ``6cc1b4d``
+     - ``174a76b``
    * - ``bk_integ``
-     - 73,210
-     - 9,338
+     - 64,333
+     - 8,624
      - 22
-     - -151.1
-     - 36.8
-     - -44.5
-     - 13.2
+     - 57.4
+     - 9.2
+     - 211.6
+     - 18.3
      - 0
-     - fail
+     - pass
      - equal
-     - ``6cc1b4d``
+     - ``174a76b``
    * - ``bk_code``
-     - 30,833
-     - 3,109
+     - 31,661
+     - 3,139
      - 28
-     - -171.5
-     - 47.3
-     - -115.4
-     - 13.4
+     - 42.4
+     - 28.9
+     - 111.9
+     - 27.5
      - 0
-     - fail
+     - pass
      - equal
-     - ``6cc1b4d``
+     - ``174a76b``
    * - ``bk_corr_lane`` (one lane)
      - 79,041
      - 11,130
@@ -1036,9 +1036,15 @@ unit's paths.
      - ``6cc1b4d``
 
 
-Six of the thirteen runs close at both corners. The other seven are routed
-with no open net and no router violation, and miss setup (``bk_lock`` and
-``bk_corr`` also miss hold) on these paths:
+The rows of ``bk_lock``, ``bk_integ`` and ``bk_code`` were laid out with
+the core ports counted from a register's clock pin at each corner (see
+Clocks of the port delays). The other rows are older runs against a
+virtual port clock, under which every output reads about 140 ps worse at
+WC setup and at BC hold, and they have not been laid out again since.
+
+Nine of the thirteen runs close at both corners. The other four are routed
+with no open net and no router violation, and miss setup (``bk_corr`` also
+misses hold) on these paths:
 
 .. list-table:: Worst paths of the runs that miss (``make pnr``)
    :header-rows: 1
@@ -1051,18 +1057,6 @@ with no open net and no router violation, and miss setup (``bk_lock`` and
      - ``multiplied`` to the ``busy`` port, through the OR of the replay's
        state flags
      - -14.9 at WC
-   * - ``bk_lock``
-     - ``result`` to the ``result`` port, a register and a long wire to the
-       pin; and ``ctx_level`` to ``loop_ready`` for hold
-     - -44.4 at WC, hold -6.4 at BC
-   * - ``bk_integ``
-     - ``u_band.state`` to ``meas_status_req_ready``, the register part of
-       a ready that is still a feedthrough
-     - -151.1 at WC, -44.5 at BC
-   * - ``bk_code``
-     - ``lane_read`` to ``code_req_ready``, the host port's arbitration,
-       past its 130 ps feedthrough exception
-     - -171.5 at WC, -115.4 at BC
    * - ``bk_corr_lane``
      - ``code_parity_error`` to ``code_error``, a feedthrough that the
        exceptions do not carry
