@@ -879,89 +879,89 @@ unit's paths.
      - Equivalence
      - Commit
    * - ``bk_fe``
-     - 38,514
-     - 5,916
+     - 38,097
+     - 5,879
      - 0
-     - 29.9
-     - 61.3
-     - 233.1
-     - 21.5
+     - 118.3
+     - 25.7
+     - 242.2
+     - 17.2
      - 0
      - pass
      - equal
-     - ``d60e921``
+     - ``4cc97ca``
    * - ``bk_host_dma``
-     - 8,021
-     - 1,001
+     - 7,733
+     - 974
      - 0
-     - 70.4
-     - 15.3
-     - 244.0
-     - 39.3
+     - 127.5
+     - 17.7
+     - 245.2
+     - 18.9
      - 0
      - pass
      - equal
-     - ``6cc1b4d``
+     - ``4cc97ca``
    * - ``bk_host_regs``
-     - 58,290
-     - 7,616
+     - 53,196
+     - 7,195
      - 0
-     - 9.9
-     - 43.9
-     - 235.8
-     - 8.9
+     - 96.2
+     - 26.8
+     - 229.4
+     - 20.9
      - 0
      - pass
      - equal
-     - ``6cc1b4d``
+     - ``4cc97ca``
    * - ``bk_snap``
-     - 15,518
-     - 1,620
+     - 13,788
+     - 1,503
      - 8
-     - -14.9
-     - 50.9
-     - 206.1
-     - 15.9
+     - 191.4
+     - 22.5
+     - 261.7
+     - 17.6
      - 0
-     - fail
+     - pass
      - equal
-     - ``6cc1b4d``
+     - ``4cc97ca``
    * - ``bk_meas``
-     - 22,584
-     - 2,649
+     - 17,629
+     - 2,244
      - 20
-     - 53.1
-     - 36.8
-     - 243.9
-     - 8.3
+     - 112.0
+     - 2.8
+     - 232.7
+     - 12.8
      - 0
      - pass
      - equal
-     - ``6cc1b4d``
+     - ``4cc97ca``
    * - ``bk_acqq``
-     - 30,946
-     - 3,966
+     - 31,443
+     - 4,061
      - 4
-     - 16.4
-     - 23.7
-     - 226.0
-     - 24.4
+     - 62.7
+     - 28.0
+     - 209.3
+     - 20.4
      - 0
      - pass
      - equal
-     - ``6cc1b4d``
+     - ``4cc97ca``
    * - ``bk_loop``
-     - 51,803
-     - 6,159
+     - 49,708
+     - 6,000
      - 42
-     - 18.4
-     - 46.0
-     - 230.0
-     - 8.5
+     - 85.1
+     - 29.1
+     - 217.4
+     - 15.7
      - 0
      - pass
      - equal
-     - ``d60e921``
+     - ``4cc97ca``
    * - ``bk_lock``
      - 63,536
      - 8,011
@@ -1036,13 +1036,14 @@ unit's paths.
      - ``6cc1b4d``
 
 
-The rows of ``bk_lock``, ``bk_integ`` and ``bk_code`` were laid out with
-the core ports counted from a register's clock pin at each corner (see
-Clocks of the port delays). The other rows are older runs against a
-virtual port clock, under which every output reads about 140 ps worse at
-WC setup and at BC hold, and they have not been laid out again since.
+The rows at ``174a76b`` and ``4cc97ca`` were laid out with the core ports
+counted from a register's clock pin at each corner (see Clocks of the port
+delays), and the two commits time the units alike. The rows at older
+commits are runs against a virtual port clock, under which every output
+reads about 140 ps worse at WC setup and at BC hold, and they have not been
+laid out again since.
 
-Nine of the thirteen runs close at both corners. The other four are routed
+Ten of the thirteen runs close at both corners. The other three are routed
 with no open net and no router violation, and miss setup (``bk_corr`` also
 misses hold) on these paths:
 
@@ -1053,10 +1054,6 @@ misses hold) on these paths:
    * - Top
      - Path
      - Slack (ps)
-   * - ``bk_snap``
-     - ``multiplied`` to the ``busy`` port, through the OR of the replay's
-       state flags
-     - -14.9 at WC
    * - ``bk_corr_lane``
      - ``code_parity_error`` to ``code_error``, a feedthrough that the
        exceptions do not carry
