@@ -219,15 +219,14 @@ own layout holds them to the plain split:
 * ``bk_corr``: ``commit_valid`` and ``restart_valid`` to ``commit_ready``,
   and ``restart_valid`` to ``restart_ready``, feedthroughs in the
   configuration block, and ``u_config.visit_valid`` to ``state_error_slot``.
-* ``bk_corr_lane``: ``code_parity_error`` to ``code_error``, a feedthrough.
 * ``bk_integ``: ``corr_status_generation`` into the update writer's discard
   count.
 * ``bk_fe``: ``u_events.event_valid`` to ``event_valid``, a flop with 28
   loads.
 
-The feedthroughs cannot meet the plain split, as said above, so the layouts
-of ``bk_corr`` and ``bk_corr_lane`` will show them as negative setup slack
-until they are registered or carried as exceptions. The other paths are
+The feedthroughs cannot meet the plain split, as said above, so the layout
+of ``bk_corr`` will show them as negative setup slack until they are
+registered or carried as exceptions. The other paths are
 close to their shares and may meet them after layout.
 
 Clocks of the port delays
@@ -243,7 +242,10 @@ reference pin. The reference is the clock pin of the first flip-flop of
 reads the constraints and kept in each stage's SDC. Before the clock tree
 the arrival is the ideal edge, and after it each corner takes the arrival
 that its own tree gives, so a port at WC counts from the WC tree and a port
-at BC from the BC tree. If the ports counted from the ideal edge, an input
+at BC from the BC tree. Note that the reference is a single register, so
+its skew to the unit's other registers (tens of picoseconds after the
+clock tree) moves every port's share by that much, in whichever direction
+it falls. If the ports counted from the ideal edge, an input
 would launch hundreds of picoseconds before the clock reached its sinks,
 and hold repair would fill that gap with thousands of buffers.
 
@@ -999,29 +1001,29 @@ unit's paths.
      - equal
      - ``174a76b``
    * - ``bk_corr_lane`` (one lane)
-     - 79,041
-     - 11,130
+     - 76,373
+     - 10,931
      - 31
-     - -334.6
-     - 22.8
-     - -298.7
-     - -5.4
+     - 14.9
+     - 8.7
+     - 200.4
+     - 13.3
      - 0
-     - fail
+     - pass
      - equal
-     - ``6cc1b4d``
+     - ``4cc97ca``
    * - ``bk_acq`` (64 PEs)
-     - 73,741
-     - 10,095
+     - 71,528
+     - 9,968
      - 2
-     - -86.6
-     - 46.7
-     - 215.8
-     - 18.9
+     - 84.8
+     - 16.8
+     - 225.3
+     - 20.3
      - 0
-     - fail
+     - pass
      - equal
-     - ``6cc1b4d``
+     - ``4cc97ca``
    * - ``bk_corr`` (4 slots per lane)
      - 315,597
      - 46,113
@@ -1043,25 +1045,17 @@ commits are runs against a virtual port clock, under which every output
 reads about 140 ps worse at WC setup and at BC hold, and they have not been
 laid out again since.
 
-Ten of the thirteen runs close at both corners. The other three are routed
-with no open net and no router violation, and miss setup (``bk_corr`` also
-misses hold) on these paths:
+Twelve of the thirteen runs close at both corners. The whole ``bk_corr``
+is routed with no open net and no router violation, and misses setup and
+hold on this path:
 
-.. list-table:: Worst paths of the runs that miss (``make pnr``)
+.. list-table:: Worst path of the run that misses (``make pnr``)
    :header-rows: 1
    :widths: 18 52 30
 
    * - Top
      - Path
      - Slack (ps)
-   * - ``bk_corr_lane``
-     - ``code_parity_error`` to ``code_error``, a feedthrough that the
-       exceptions do not carry
-     - -334.6 at WC, hold -5.4 at BC
-   * - ``bk_acq`` (64 PEs)
-     - ``u_head.job`` to ``bin_result``, the hypothesis adds of a closed
-       bin, past its 420 ps sender exception
-     - -86.6 at WC
    * - ``bk_corr`` (4 slots per lane)
      - ``restart`` to ``restart_ready`` in the configuration block, which
        looks up the slot's step bit and visit hold in the cycle of the

@@ -162,7 +162,7 @@ the final RTL.
 | Gap and pulse runs counted whether their events were queued or merged | with the event port held: 25 gap runs (5 events, 20 merged) and 28 pulse runs (8 events, 20 merged); at the top 65 gap and 163 pulse runs counted while the queue dropped events; window ends merged while the port is held, with every window published, earlier RTL | `make test BENCH=fe TESTCASE=run_counts_merged` (and `window_events_held_back`), `make test BENCH=top_ingress TESTCASE=ingress_run_counts` |
 | Invariants at the top (one sample index per epoch, slave code phase equal to its master's, carrier phase equal to the sum of increments) | checked on every record of the mixed-mode, FIFO-gap, commit, restart and parity runs: 352 records and 325 carrier phases in `mixed_modes`, 21 carrier phases across 13 restarts in `restart_at_visit`, earlier RTL | `make test BENCH=top_events` |
 | Clock 572.88 MHz at the slow corner, full size, every unit | missed by 36 ps on the synthesis estimate at the final RTL, latest path the threshold words of `bk_lock` into its stage 6; 113 estimate paths within 50 ps of the clock; 970,987 cells, 250,471 registers, 287 macros; the slack histograms and the paths fixed are in `doc/timing.rst` | `make synth` |
-| Layout of each unit alone at 572.88 MHz under the port budgets, WC and BC | `bk_fe`, `bk_host_dma`, `bk_host_regs`, `bk_snap`, `bk_meas`, `bk_acqq`, `bk_loop`, `bk_lock`, `bk_integ` and `bk_code` close at WC and BC; the `bk_corr` lane (-334.6 ps), a 64-PE `bk_acq` (-86.6 ps) and the whole `bk_corr` at 4 slots per lane (-650.4 ps) miss setup at WC; every run routed with no open net and no router violation, and every routed netlist proved equal to its RTL; `bk_top` not laid out (`doc/timing.rst`) | `make pnr`, `make equiv` |
+| Layout of each unit alone at 572.88 MHz under the port budgets, WC and BC | `bk_fe`, `bk_host_dma`, `bk_host_regs`, `bk_snap`, `bk_meas`, `bk_acqq`, `bk_loop`, `bk_lock`, `bk_integ`, `bk_code`, the `bk_corr` lane and a 64-PE `bk_acq` close at WC and BC; the whole `bk_corr` at 4 slots per lane misses setup at WC (-650.4 ps); every run routed with no open net and no router violation, and every routed netlist proved equal to its RTL; `bk_top` not laid out (`doc/timing.rst`) | `make pnr`, `make equiv` |
 | Gate level, test-size netlist | reset from unknown state passes (2,000 cycles watched, no unknown control output); the pair test `top_pair_dumps`, its stimulus recorded from the RTL and replayed on the netlist in the four-state simulator, passes: 5 pair dumps, each equal to the lane model's, 77 handshakes in step (530,913 cells, netlist of the final RTL) | `make gate` |
 | Line and branch coverage, 90% each, over every bench that CI runs | lines 6,435 of 6,497 (99.0%), branches 2,565 of 2,636 (97.3%); all 87 cover points of the test plan reached | `make coverage` |
 
@@ -182,13 +182,13 @@ leaves a slot that needs software to recover (all below).
   nearly the same RTL. What remains is mostly a flop and its port buffer against the port budgets
   (`doc/timing.rst`, Full-size synthesis). `make synth` fails on this check.
 - Layout under the port budgets (350 ps for the sender, 150 ps of wire, 1,245.6 ps for the
-  receiver): `bk_fe`, `bk_host_dma`, `bk_host_regs`, `bk_snap`, `bk_meas`, `bk_acqq`, `bk_loop`,
-  `bk_lock`, `bk_integ` and `bk_code` close at both corners. The `bk_corr` lane, the 64-PE `bk_acq`
-  and the whole `bk_corr` miss setup at WC by 86.6 to 650.4 ps, mostly on readies that are still
-  formed from their unit's inputs in the same cycle (the configuration block's commit and restart
-  readies) and on outputs past their exception budgets. The ten units that close were laid out
-  with the core ports counted from a register's clock pin at each corner; the three that miss were
-  laid out before that, against a virtual port clock that reads outputs some 140 ps worse. The paths are listed in `doc/timing.rst`. Every run routed without violation, and every routed netlist is proved equal
+  receiver): every run but the whole `bk_corr` closes at both corners, that is the eleven other
+  units (`bk_acq` at 64 PEs) and the `bk_corr` lane.
+  The whole `bk_corr` at 4 slots per lane misses setup at WC by 650.4 ps on the configuration
+  block's commit and restart readies, which are still formed from its inputs in the same cycle.
+  The twelve runs that close count the core ports from a register's clock pin at each corner. The
+  `bk_corr` run predates that and counts from a virtual port clock, which reads outputs some 140 ps
+  worse. The paths are listed in `doc/timing.rst`. Every run routed without violation, and every routed netlist is proved equal
   to its RTL. `bk_top` itself is not laid out.
 - A parity error on a slot's pending restart entry drops the entry but leaves the slot's generation
   one ahead of its dumps, so every update is discarded, the slot goes LOST and the integrity tail
