@@ -30,9 +30,10 @@ Clocks
 ~~~~~~
 
 The constraints create ``clk`` (1,745.6 ps) on its port and, on ``bk_top``
-and ``bk_fe``, ``fe_clk`` (48,876 ps). A unit laid out alone also gets the
-virtual clocks ``clk_ports`` and ``fe_clk_ports`` of the same periods for
-its port delays (see Clocks of the port delays).
+and ``bk_fe``, ``fe_clk`` (48,876 ps). A unit laid out alone counts its core
+port delays from ``clk`` at one of its own registers, and its sample port
+delays from the virtual clock ``fe_clk_ports`` (see Clocks of the port
+delays).
 
 Both real clocks come from one reference, but every signal that crosses
 between them goes through the asynchronous FIFO (``bk_async_fifo``) or a
@@ -78,14 +79,12 @@ part, so that a wire across the die with its repeaters still fits.
 
 Hold is budgeted apart from setup. The sender guarantees that an output does
 not change until 30 ps after the clock at its registers, and the receiver
-counts on no more, with no credit for the wire. The guarantee holds by
-construction, because the kit's flops take at least 34 ps from clock to
-output at BC (``DFFHQNx1`` at its smallest load), and an output that an
-input drives changes no sooner than that input. The outputs are not held to
-it in a unit's own layout, though. There the port clock has one latency for
-both corners, close to the late arrival of the WC tree, so a hold check at
-an output would capture late at BC and every output would need buffers worth
-the tree's skew. The outputs keep a minimum delay of 50 ps instead.
+counts on no more, with no credit for the wire. A unit's own layout holds
+every output to the guarantee with a minimum delay of -30 ps. The kit's
+flops take at least 34 ps from clock to output at BC (``DFFHQNx1`` at its
+smallest load), so an output register near its pin needs little or no
+padding. Synthesis keeps the 50 ps minimum that the outputs had before the
+budgets, because it does no hold repair.
 
 .. list-table:: Port delays of a unit laid out alone
    :header-rows: 1
@@ -96,19 +95,20 @@ the tree's skew. The outputs keep a minimum delay of 50 ps instead.
      - Maximum delay (ps)
      - Minimum delay (ps)
    * - every core input
-     - ``clk_ports``
+     - ``clk`` at the reference register
      - 500
      - 30
    * - every core output
-     - ``clk_ports``
+     - ``clk`` at the reference register
      - 1,395.6
-     - 50
+     - -30
    * - ``fe_valid``, ``fe_data`` and ``fe_rst_n``
      - ``fe_clk_ports``
      - 12,000
      - 1,000
 
-``bk_top`` takes the same figures against ``clk`` and ``fe_clk``. The sample
+``bk_top`` takes the same figures against ``clk`` and ``fe_clk``, but for
+an output minimum of 50 ps, as synthesis does. The sample
 port faces the front end, whose timing is far from critical at the
 ``fe_clk`` period. A unit without ``fe_clk`` has only core ports, so the
 ingress flags that ``bk_integ`` takes (``fe_overflow``, for example) and the
@@ -208,24 +208,22 @@ and to that neighbour, and ``bk_top`` uses none of them.
 
 A feedthrough's max delay covers only the path from its input. The part of
 the ready that starts at the unit's own flops keeps the plain sender's share.
-Note that the static timer adds the port clock's source latency to an input's arrival but
-not to the required time of a path delay, so in a unit's own layout a
-feedthrough is held to F less that latency. This errs on the tight side,
-and we keep it rather than guess the latency in the constraints.
+Note that the static timer adds the clock's arrival at the reference
+register to an input's arrival but not to the required time of a path
+delay, so in a unit's own layout a feedthrough is held to F less that
+arrival. This errs on the tight side, and we keep it rather than guess the
+arrival in the constraints.
 
 A few port paths of the audit are neither fixed nor carried, so a unit's
 own layout holds them to the plain split:
 
 * ``bk_corr``: ``u_config.visit_valid`` to ``state_error_slot``.
-* ``bk_corr_lane``: ``code_parity_error`` to ``code_error``, a feedthrough.
 * ``bk_integ``: ``corr_status_generation`` into the update writer's discard
   count.
 * ``bk_fe``: ``u_events.event_valid`` to ``event_valid``, a flop with 28
   loads.
 
-The feedthrough cannot meet the plain split, as said above, so the layout
-of ``bk_corr_lane`` will show it as negative setup slack until it is
-registered or carried as an exception. The other paths are
+No feedthrough is left among them. These paths are
 close to their shares and may meet them after layout.
 
 Clocks of the port delays
@@ -234,14 +232,38 @@ Clocks of the port delays
 At ``bk_top`` the port delays count from the ideal edge of ``clk`` or
 ``fe_clk``. A unit laid out alone stands for a block whose ports face the
 registers of its neighbours, and those sit behind a clock tree like the
-unit's own. Its port delays therefore count from ``clk_ports`` and
-``fe_clk_ports``, whose source latency is the arrival of the clock at the
-unit's registers. Layout keeps that latency equal to the tree it builds, at
-every step from the floorplan on, and writes it into each stage's SDC as an
-early value (the soonest arrival, used for hold) and a late one (used for
-setup). If the ports counted from the ideal edge, an input would launch
-hundreds of picoseconds before the clock reached its sinks, and hold repair
-would fill that gap with thousands of buffers.
+unit's own. Its core port delays therefore count from ``clk`` as it
+arrives at one of the unit's own registers, given to every core port as a
+reference pin. The reference is the clock pin of the first flip-flop of
+``clk`` in name order (macros are passed over), picked when layout first
+reads the constraints and kept in each stage's SDC. Before the clock tree
+the arrival is the ideal edge, and after it each corner takes the arrival
+that its own tree gives, so a port at WC counts from the WC tree and a port
+at BC from the BC tree. Note that the reference is a single register, so
+its skew to the unit's other registers (tens of picoseconds after the
+clock tree) moves every port's share by that much, in whichever direction
+it falls. If the ports counted from the ideal edge, an input
+would launch hundreds of picoseconds before the clock reached its sinks,
+and hold repair would fill that gap with thousands of buffers.
+
+We do not count the core ports from a virtual clock whose source latency
+follows the tree. Layout gives such a latency one figure for all corners,
+the soonest arrival of any corner (the BC tree) as its early value and the
+latest (the WC tree) as its late value. An output's setup check captures on
+the early value and its hold check on the late one, so every output would
+lose about 140 ps, the difference between the two trees, at WC setup and
+again at BC hold. For example, a path of 338 ps from the clock at its
+register, within the 350 ps share, reads as a miss of 138.8 ps at WC, and
+the hold buffers that every output then needs at BC cost it setup at WC.
+
+The sample port of ``bk_fe`` still counts from ``fe_clk_ports``, whose
+source latency follows the arrival of ``fe_clk`` at the unit's registers.
+That port's delays are far from critical at the ``fe_clk`` period.
+
+Synthesis reads the same constraints before there is a tree to refer to,
+so there every core port counts from the virtual clock ``clk_ports``, with
+no latency. ``PORT_CLOCK_REFERENCE`` in ``syn/config.mk`` selects the
+reference register for layout.
 
 The port budgets count from the same clocks. Each share counts from the
 clock at the registers on its own side of the crossing, and with every
@@ -618,6 +640,11 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - code parity flags into the lanes
      - ``bk_code`` registers the flag, and the lane reads it in S7.
    * - ``bk_code``
+     - row select behind the code macros to ``lane_chips``
+     - The one-port RAM wrapper registers the read row one-hot and picks
+       the macro outputs with an AND-OR, so no row decode follows the
+       register. The chips still arrive in S6.
+   * - ``bk_code``
      - ``lane_read`` to ``code_req_ready``, the host port's arbitration
      - The port has a skid entry behind the held request, and the ready is a
        register that is high while the skid entry is free. A request offered
@@ -705,6 +732,12 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - The words are registered at the port, and the late count before the
        response, which shows it as it stood one cycle earlier (integrity
        specification).
+   * - ``bk_integ``
+     - ``host_role`` to ``host_status_rsp``, the role and usable gating of
+       the host readback after the status read
+     - The gating is formed from the values that the entry, its check and
+       the role take at the next edge, and registered beside them, so the
+       response leaves from flops and shows the same word in every cycle.
    * - ``bk_integ``
      - ``meas_status_req_valid`` to ``meas_status_req_ready``, through the
        status table's read arbitration
@@ -966,149 +999,149 @@ unit's paths.
      - Equivalence
      - Commit
    * - ``bk_fe``
-     - 38,514
-     - 5,916
+     - 38,097
+     - 5,879
      - 0
-     - 29.9
-     - 61.3
-     - 233.1
-     - 21.5
+     - 118.3
+     - 25.7
+     - 242.2
+     - 17.2
      - 0
      - pass
      - equal
-     - ``d60e921``
+     - ``4cc97ca``
    * - ``bk_host_dma``
-     - 8,021
-     - 1,001
+     - 7,733
+     - 974
      - 0
-     - 70.4
-     - 15.3
-     - 244.0
-     - 39.3
-     - 0
-     - pass
-     - equal
-     - ``6cc1b4d``
-   * - ``bk_host_regs``
-     - 58,290
-     - 7,616
-     - 0
-     - 9.9
-     - 43.9
-     - 235.8
-     - 8.9
-     - 0
-     - pass
-     - equal
-     - ``6cc1b4d``
-   * - ``bk_snap``
-     - 15,518
-     - 1,620
-     - 8
-     - -14.9
-     - 50.9
-     - 206.1
-     - 15.9
-     - 0
-     - fail
-     - equal
-     - ``6cc1b4d``
-   * - ``bk_meas``
-     - 22,584
-     - 2,649
-     - 20
-     - 53.1
-     - 36.8
-     - 243.9
-     - 8.3
-     - 0
-     - pass
-     - equal
-     - ``6cc1b4d``
-   * - ``bk_acqq``
-     - 30,946
-     - 3,966
-     - 4
-     - 16.4
-     - 23.7
-     - 226.0
-     - 24.4
-     - 0
-     - pass
-     - equal
-     - ``6cc1b4d``
-   * - ``bk_loop``
-     - 51,803
-     - 6,159
-     - 42
-     - 18.4
-     - 46.0
-     - 230.0
-     - 8.5
-     - 0
-     - pass
-     - equal
-     - ``d60e921``
-   * - ``bk_lock``
-     - 70,479
-     - 8,637
-     - 37
-     - -44.4
-     - 40.9
-     - 216.8
-     - -6.4
-     - 0
-     - fail
-     - equal
-     - ``6cc1b4d``
-   * - ``bk_integ``
-     - 73,210
-     - 9,338
-     - 22
-     - -151.1
-     - 36.8
-     - -44.5
-     - 13.2
-     - 0
-     - fail
-     - equal
-     - ``6cc1b4d``
-   * - ``bk_code``
-     - 30,833
-     - 3,109
-     - 28
-     - -171.5
-     - 47.3
-     - -115.4
-     - 13.4
-     - 0
-     - fail
-     - equal
-     - ``6cc1b4d``
-   * - ``bk_corr_lane`` (one lane)
-     - 81,419
-     - 11,318
-     - 31
-     - -22.4
-     - 21.4
-     - 180.9
-     - 9.0
-     - 0
-     - fail
-     - equal
-     - ``01b9b8d``
-   * - ``bk_acq`` (64 PEs)
-     - 73,741
-     - 10,095
-     - 2
-     - -86.6
-     - 46.7
-     - 215.8
+     - 127.5
+     - 17.7
+     - 245.2
      - 18.9
      - 0
-     - fail
+     - pass
      - equal
-     - ``6cc1b4d``
+     - ``4cc97ca``
+   * - ``bk_host_regs``
+     - 53,196
+     - 7,195
+     - 0
+     - 96.2
+     - 26.8
+     - 229.4
+     - 20.9
+     - 0
+     - pass
+     - equal
+     - ``4cc97ca``
+   * - ``bk_snap``
+     - 13,788
+     - 1,503
+     - 8
+     - 191.4
+     - 22.5
+     - 261.7
+     - 17.6
+     - 0
+     - pass
+     - equal
+     - ``4cc97ca``
+   * - ``bk_meas``
+     - 17,629
+     - 2,244
+     - 20
+     - 112.0
+     - 2.8
+     - 232.7
+     - 12.8
+     - 0
+     - pass
+     - equal
+     - ``4cc97ca``
+   * - ``bk_acqq``
+     - 31,443
+     - 4,061
+     - 4
+     - 62.7
+     - 28.0
+     - 209.3
+     - 20.4
+     - 0
+     - pass
+     - equal
+     - ``4cc97ca``
+   * - ``bk_loop``
+     - 49,708
+     - 6,000
+     - 42
+     - 85.1
+     - 29.1
+     - 217.4
+     - 15.7
+     - 0
+     - pass
+     - equal
+     - ``4cc97ca``
+   * - ``bk_lock``
+     - 63,536
+     - 8,011
+     - 37
+     - 150.6
+     - 11.3
+     - 254.8
+     - 15.5
+     - 0
+     - pass
+     - equal
+     - ``174a76b``
+   * - ``bk_integ``
+     - 64,333
+     - 8,624
+     - 22
+     - 57.4
+     - 9.2
+     - 211.6
+     - 18.3
+     - 0
+     - pass
+     - equal
+     - ``174a76b``
+   * - ``bk_code``
+     - 31,661
+     - 3,139
+     - 28
+     - 42.4
+     - 28.9
+     - 111.9
+     - 27.5
+     - 0
+     - pass
+     - equal
+     - ``174a76b``
+   * - ``bk_corr_lane`` (one lane)
+     - 76,373
+     - 10,931
+     - 31
+     - 14.9
+     - 8.7
+     - 200.4
+     - 13.3
+     - 0
+     - pass
+     - equal
+     - ``4cc97ca``
+   * - ``bk_acq`` (64 PEs)
+     - 71,528
+     - 9,968
+     - 2
+     - 84.8
+     - 16.8
+     - 225.3
+     - 20.3
+     - 0
+     - pass
+     - equal
+     - ``4cc97ca``
    * - ``bk_corr`` (4 slots per lane)
      - 315,597
      - 46,113
@@ -1123,45 +1156,24 @@ unit's paths.
      - ``6cc1b4d``
 
 
-Six of the thirteen runs close at both corners. The other seven are routed
-with no open net and no router violation, and miss setup (``bk_lock`` and
-``bk_corr`` also miss hold) on these paths:
+The rows at ``174a76b`` and ``4cc97ca`` were laid out with the core ports
+counted from a register's clock pin at each corner (see Clocks of the port
+delays), and the two commits time the units alike. The rows at older
+commits are runs against a virtual port clock, under which every output
+reads about 140 ps worse at WC setup and at BC hold, and they have not been
+laid out again since.
 
-.. list-table:: Worst paths of the runs that miss (``make pnr``)
+Twelve of the thirteen runs close at both corners. The whole ``bk_corr``
+is routed with no open net and no router violation, and misses setup and
+hold on this path:
+
+.. list-table:: Worst path of the run that misses (``make pnr``)
    :header-rows: 1
    :widths: 18 52 30
 
    * - Top
      - Path
      - Slack (ps)
-   * - ``bk_snap``
-     - ``multiplied`` to the ``busy`` port, through the OR of the replay's
-       state flags
-     - -14.9 at WC
-   * - ``bk_lock``
-     - ``result`` to the ``result`` port, a register and a long wire to the
-       pin; and ``ctx_level`` to ``loop_ready`` for hold
-     - -44.4 at WC, hold -6.4 at BC
-   * - ``bk_integ``
-     - ``u_band.state`` to ``meas_status_req_ready``, the register part of
-       a ready that is still a feedthrough
-     - -151.1 at WC, -44.5 at BC
-   * - ``bk_code``
-     - ``lane_read`` to ``code_req_ready``, the host port's arbitration,
-       past its 130 ps feedthrough exception
-     - -171.5 at WC, -115.4 at BC
-   * - ``bk_corr_lane``
-     - ``u_retire.u_fifo.count`` to ``overrun``, the full test and the
-       push. Register outputs (``overrun_index``, ``snapshot``) miss by
-       up to 19 ps as well. Their registers see the clock about 130 ps
-       after the port clock's latency (272 against 139), and hold repair
-       against the 50 ps output minimum put five buffers in front of
-       ``overrun_index``.
-     - -22.4 at WC
-   * - ``bk_acq`` (64 PEs)
-     - ``u_head.job`` to ``bin_result``, the hypothesis adds of a closed
-       bin, past its 420 ps sender exception
-     - -86.6 at WC
    * - ``bk_corr`` (4 slots per lane)
      - ``restart`` to ``restart_ready`` in the configuration block, which
        looks up the slot's step bit and visit hold in the cycle of the
