@@ -58,6 +58,17 @@ module bk_async_fifo_checker #(
     end
   end
 
+  // First read clock edge of the run
+  // When the read side's reset synchronizer powers up low, Verilator sees no falling edge on it, so
+  // the read flops keep their random start values until they take the reset branch at the first
+  // rd_clk edge, and rd_empty is sampled at that same edge. We leave that one edge out of the quiet
+  // check, because the reset is level-sensitive in silicon and the proof covers it.
+  logic read_clocked = 1'b0;
+
+  always_ff @(posedge rd_clk) begin
+    read_clocked <= 1'b1;
+  end
+
   // Transfer counts and every written entry
   logic write_accept;
   logic read_accept;
@@ -173,6 +184,7 @@ module bk_async_fifo_checker #(
 
   // A port in reset offers nothing
   a_read_side_quiet_in_reset :
-  assert property (@(posedge rd_clk) disable iff (!reset_seen) !read_live |-> rd_empty);
+  assert property (@(posedge rd_clk) disable iff (!reset_seen)
+      read_clocked && !read_live |-> rd_empty);
 
 endmodule
