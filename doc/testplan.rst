@@ -706,11 +706,10 @@ range rate that seed gives a run of 73,000 samples. There the master, on band 1 
 a Costas error of about 30 degrees for the whole run, below ``PLI_LOCK``, and the slave was never
 valid, with the RTL and the chain model in agreement. 2.46 kHz on the -2.5 MHz IF turns the carrier
 by only -0.0146 cycle per code period modulo the Costas half cycle, so the eight start epochs that
-the bring-up chooses from span 0.1 cycle and the pair can start far off in phase. The top-level
-pull-in set, whose proportional gain stays below 1/2 with a non-negative exponent, then needs
-hundreds of dumps to pull the error in. The test therefore loads the short-code sets of the loop
-specification's pull-in and starts its first slip at sample 45,000, so that the pull-in and the
-slave's seed fit before it. Its 93,000 samples change the other draws of the scenario, hence the
+the bring-up chooses from span 0.1 cycle and the pair can start far off in phase. The test
+therefore loads the short-code sets of the loop specification's pull-in rather than the benches'
+default set and starts its first slip at sample 45,000, so that the pull-in and the slave's seed
+fit before it. Its 93,000 samples change the other draws of the scenario, hence the
 held range rate.
 
 The relative loop takes tens of milliseconds to settle after its seed step, so these runs do not

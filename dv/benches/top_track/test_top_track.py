@@ -673,8 +673,7 @@ async def relative_phase_long(dut):
     samples = lock_allowance + (ACCURACY_DUMPS + 4) * PERIOD + 3000
     tb = await start_bench(dut, samples + 30_000, "relative_phase_long")
     scenario = make_scenario("relative_phase_long", CN0_BLOCKAGE_RUN, samples + 4000)
-    # The relative loop keeps the 50 Hz of the other tests. At this dump period a gain word holds
-    # no more than about 58 Hz, far narrower per dump than a loop at 1 ms.
+    # The relative loop keeps the 50 Hz of the other tests
     run = await start_pairs(tb, scenario, [1], CN0_BLOCKAGE_RUN, default_thresholds())
     errors, events, decoded, model, log, last = await finish_run(tb, run, run.lag + samples)
     master, slave = run.pairs[0].master, run.pairs[0].slave
