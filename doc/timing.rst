@@ -818,6 +818,12 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - The next presented event is formed for both answers of the queue's
        ready and registered, so the port starts at flops. A drop of a lower
        ring while an event waits does not change the presented event.
+   * - ``bk_lock``
+     - magnitude differences of stage 2 (``u_part.stage[2]`` row magnitude
+       to ``mag_diff`` and ``mag_negated`` of stage 3)
+     - Both 33-bit differences are carry selects of two 16-bit halves, the
+       high half formed for either borrow, and each half is itself a carry
+       select over bytes.
 
 Layout
 ------

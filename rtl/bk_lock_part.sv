@@ -275,6 +275,17 @@ module bk_lock_part
     return low[8] ? {high_borrow[9:1], low[7:0]} : {high, low[7:0]};
   endfunction
 
+  // A 32-bit difference with its sign, from three 16-bit halves side by side
+  function automatic logic [32:0] difference_select(input logic [31:0] a, input logic [31:0] b);
+    logic [16:0] low;
+    logic [16:0] high;
+    logic [16:0] high_borrow;
+    low = subtract_select(a[15:0], b[15:0], 1'b0);
+    high = subtract_select(a[31:16], b[31:16], 1'b0);
+    high_borrow = subtract_select(a[31:16], b[31:16], 1'b1);
+    return {low[16] ? high_borrow : high, low[15:0]};
+  endfunction
+
   // A power level: the log of the deviation plus a threshold. The table part of the log arrives
   // late, behind the shift by the leading one, so the upper part of the sum is formed for both
   // carries from the leading one and the threshold alone. The parts are registered and the low
@@ -355,10 +366,10 @@ module bk_lock_part
     below_high = subtract_select(w.row.mag[31:16], w.in.mag[31:16], w.below_low[16]);
     w.below = below_high[16] ? '0 : {below_high[15:0], w.below_low[15:0]};
     w.pli_diff = 17'(w.pli) - 17'(w.row.pli_avg);
-    w.mag_diff = $signed({1'b0, w.in.mag}) - $signed({1'b0, w.row.mag});
+    w.mag_diff = $signed(difference_select(w.in.mag, w.row.mag));
 
     // The reverse difference is formed here too, so that the next stage's magnitude only selects
-    w.mag_negated = $signed({1'b0, w.row.mag}) - $signed({1'b0, w.in.mag});
+    w.mag_negated = $signed(difference_select(w.row.mag, w.in.mag));
     w.first_means = w.row.count == '0 || w.in.periods != w.row.avg_periods;
     w.lead_below = lead_one(w.below);
     w.drop_level = level_sum(w.row.dev, w.lead_old_n, limits.power_drop);
