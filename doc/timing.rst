@@ -824,6 +824,12 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - Both 33-bit differences are carry selects of two 16-bit halves, the
        high half formed for either borrow, and each half is itself a carry
        select over bytes.
+   * - ``bk_lock``
+     - deviation mean of stage 5 (``u_part.stage[5]`` start shift to the
+       row deviation of stage 6)
+     - Stage 4 picks the smaller of the deviation shift threshold and the
+       start shift into a register, so stage 5 shifts by that register
+       alone, and the add is a carry select of two 16-bit halves.
 
 Layout
 ------

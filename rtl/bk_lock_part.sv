@@ -132,6 +132,7 @@ module bk_lock_part
     logic frozen;
     logic [31:0] abs_diff;
     logic signed [32:0] dev_step;
+    logic [3:0] dev_shift;
     logic phase_lock;
     logic pli_drop;
     logic [4:0] lead_new_a;
@@ -284,6 +285,17 @@ module bk_lock_part
     high = subtract_select(a[31:16], b[31:16], 1'b0);
     high_borrow = subtract_select(a[31:16], b[31:16], 1'b1);
     return {low[16] ? high_borrow : high, low[15:0]};
+  endfunction
+
+  // A 32-bit sum from a low 16-bit half and the high half for either carry, side by side
+  function automatic logic [31:0] sum_select(input logic [31:0] a, input logic [31:0] b);
+    logic [16:0] low;
+    logic [15:0] high;
+    logic [15:0] high_carry;
+    low = {1'b0, a[15:0]} + {1'b0, b[15:0]};
+    high = a[31:16] + b[31:16];
+    high_carry = a[31:16] + b[31:16] + 16'd1;
+    return {low[16] ? high_carry : high, low[15:0]};
   endfunction
 
   // A power level: the log of the deviation plus a threshold. The table part of the log arrives
@@ -440,6 +452,10 @@ module bk_lock_part
         end
       end
     end
+
+    // The deviation mean steps by the smaller of the threshold shift and the start shift, picked
+    // here so that the next stage shifts by one register.
+    w.dev_shift = mean_dev_shift < w.start_shift ? mean_dev_shift : w.start_shift;
     next[5] = w;
   end
 
@@ -450,21 +466,16 @@ module bk_lock_part
     logic [5:0] count_now;
     logic [HIST_BINS-1:0][HIST_BIN_W-1:0] histogram;
     logic [SYNC_BITS-1:0] window;
-    logic signed [32:0] dev_by_limit;
-    logic signed [32:0] dev_by_start;
+    logic [31:0] dev_shifted;
     w = stage[5];
     bin = '0;
     count_now = '0;
     histogram = '0;
     window = '0;
 
-    // The mean steps by the smaller of the threshold shift and the start shift. Both shifts are
-    // formed beside the compare, so the threshold register reaches the add through one select.
-    dev_by_limit = w.dev_step >>> mean_dev_shift;
-    dev_by_start = w.dev_step >>> w.start_shift;
+    dev_shifted = 32'(w.dev_step >>> w.dev_shift);
     if (!w.frozen && !w.first_means) begin
-      w.row.dev = 32'($signed({1'b0, w.row.dev}) +
-                      (mean_dev_shift < w.start_shift ? dev_by_limit : dev_by_start));
+      w.row.dev = sum_select(w.row.dev, dev_shifted);
     end
     w.phase_lock = w.row.pli_started && w.row.pli_avg >= limits.pli_lock;
     w.pli_drop = w.row.pli_started && w.row.pli_avg < limits.pli_drop;
