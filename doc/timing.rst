@@ -830,6 +830,13 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - Stage 4 picks the smaller of the deviation shift threshold and the
        start shift into a register, so stage 5 shifts by that register
        alone, and the add is a carry select of two 16-bit halves.
+   * - ``bk_acqq``
+     - handoff sums (``u_handoff.state`` to ``u_handoff.base``,
+       ``u_handoff.target``, ``u_handoff.apply_index`` and the low halves)
+     - Every half sum of the handoff is registered in every cycle from its
+       operands, and each state takes the one that it needs. A carry into
+       a high half selects that half plus one, which is registered in the
+       same way. No cycle of the handoff moves.
 
 Layout
 ------

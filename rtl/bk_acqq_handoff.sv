@@ -62,6 +62,8 @@ module bk_acqq_handoff
   logic [HALF_W:0] target_low;
   logic [SAMPLE_INDEX_W-1:0] base;
   logic [SAMPLE_INDEX_W-1:0] target;
+  logic [HALF_W-1:0] base_high_carried;
+  logic [HALF_W-1:0] target_high_carried;
   logic [HALF_W:0] distance_low;
   logic [DIVIDEND_W-1:0] distance_bits;
   logic behind;
@@ -144,24 +146,18 @@ module bk_acqq_handoff
       end
 
       // S0 + 10h and F + 1024, and the period in input samples
-      HANDOFF_LOW: begin
-        base_low    <= (HALF_W + 1)'(base[HALF_W-1:0]) + (HALF_W + 1)'(offset);
-        target_low  <= (HALF_W + 1)'(target[HALF_W-1:0]) + (HALF_W + 1)'(LEAD);
-        fine_period <= {period_whole, PERIOD_FRACTION_W'(0)} - FINE_W'(excess);
-      end
+      HANDOFF_LOW: fine_period <= {period_whole, PERIOD_FRACTION_W'(0)} - FINE_W'(excess);
       HANDOFF_HIGH: begin
         samples_per_period <= (STEP_W'(fine_period) << 2) + STEP_W'(fine_period);
-        base <= {base[SAMPLE_INDEX_W-1:HALF_W] + HALF_W'(base_low[HALF_W]), base_low[HALF_W-1:0]};
+        base <= {
+          base_low[HALF_W] ? base_high_carried : base[SAMPLE_INDEX_W-1:HALF_W], base_low[HALF_W-1:0]
+        };
         target <= {
-          target[SAMPLE_INDEX_W-1:HALF_W] + HALF_W'(target_low[HALF_W]), target_low[HALF_W-1:0]
+          target_low[HALF_W] ? target_high_carried : target[SAMPLE_INDEX_W-1:HALF_W],
+          target_low[HALF_W-1:0]
         };
       end
 
-      // D - 1, where a borrow shows as the top bit of the low half
-      HANDOFF_DIFF_LOW: begin
-        distance_low <= (HALF_W + 1)'(target[HALF_W-1:0]) - (HALF_W + 1)'(base[HALF_W-1:0]) -
-            (HALF_W + 1)'(1);
-      end
       // D x 2^12 - 2^11 - 1 is D - 1 followed by a zero and eleven ones
       HANDOFF_DIFF_HIGH: begin
         distance_bits <= {
@@ -203,8 +199,6 @@ module bk_acqq_handoff
       // Whole samples of P - 1 - R, taken as P plus the inverted remainder
       HANDOFF_STEP: step_up <= WHOLE_W'((samples_per_period + ~remainder) >> PERIOD_FRACTION_W);
 
-      HANDOFF_APPLY_LOW: sum_low <= (HALF_W + 1)'(target[HALF_W-1:0]) + (HALF_W + 1)'(step_up);
-
       default: ;
     endcase
   end
@@ -217,11 +211,30 @@ module bk_acqq_handoff
         {1'b0, samples_per_period[TRIAL_LOW_W-1:0]};
   end
 
+  // The half sums are registered in every cycle, and each is taken only in the state after the one
+  // whose operands it needs. Formed under the state decode, they shared adders between states and
+  // the decode missed the clock. A carry into a high half only selects its sum plus one.
+  always_ff @(posedge clk) begin
+    // S0 + 10h and F + 1024, taken in the high state
+    base_low <= (HALF_W + 1)'(base[HALF_W-1:0]) + (HALF_W + 1)'(offset);
+    target_low <= (HALF_W + 1)'(target[HALF_W-1:0]) + (HALF_W + 1)'(LEAD);
+    base_high_carried <= base[SAMPLE_INDEX_W-1:HALF_W] + 1'b1;
+    target_high_carried <= target[SAMPLE_INDEX_W-1:HALF_W] + 1'b1;
+
+    // D - 1, where a borrow shows as the top bit of the low half
+    distance_low <= (HALF_W + 1)'(target[HALF_W-1:0]) - (HALF_W + 1)'(base[HALF_W-1:0]) -
+        (HALF_W + 1)'(1);
+
+    sum_low <= (HALF_W + 1)'(target[HALF_W-1:0]) + (HALF_W + 1)'(step_up);
+  end
+
   // F + 1024 + floor((P - 1 - R) / 2^12), or S0 + 10h itself when F + 1024 is not ahead of it
   always_ff @(posedge clk) begin
     if (state == HANDOFF_APPLY_HIGH) begin
-      apply_index <= behind ? base :
-          {target[SAMPLE_INDEX_W-1:HALF_W] + HALF_W'(sum_low[HALF_W]), sum_low[HALF_W-1:0]};
+      apply_index <= behind ? base : {
+        sum_low[HALF_W] ? target_high_carried : target[SAMPLE_INDEX_W-1:HALF_W],
+        sum_low[HALF_W-1:0]
+      };
     end
   end
 
