@@ -796,7 +796,7 @@ and the table says so. Otherwise no cycle that a port shows changes.
        (see Resets and the reset stage).
    * - ``bk_meas``
      - epoch step (``u_epoch.state`` to ``u_epoch.epoch_index``)
-     - The 48-bit step is summed in the test cycle into ``next_stepped``,
+     - The 48-bit step is formed in the test cycle into ``next_stepped``,
        and the step cycle only loads it.
    * - ``bk_meas``
      - ``u_build.entry_read`` to ``record``
@@ -837,6 +837,13 @@ and the table says so. Otherwise no cycle that a port shows changes.
        operands, and each state takes the one that it needs. A carry into
        a high half selects that half plus one, which is registered in the
        same way. No cycle of the handoff moves.
+   * - ``bk_meas``
+     - epoch step and distance high halves (``u_epoch.state`` to
+       ``u_epoch.diff_high`` and ``u_epoch.next_stepped``)
+     - The high half of the step is summed with and without the low half's
+       carry in the cycle that sums the low half, and the test cycle only
+       selects. Synthesis had shared one adder between the step and the
+       distance behind the state decode.
 
 Layout
 ------

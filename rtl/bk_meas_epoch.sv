@@ -33,7 +33,6 @@ module bk_meas_epoch
 );
 
   localparam int unsigned HALF_W = SAMPLE_INDEX_W / 2;
-  localparam int unsigned PERIOD_HIGH_W = 32 - HALF_W;
   localparam logic [HALF_W-1:0] BUILD_DELAY = HALF_W'(UPDATE_DELAY);
   localparam logic [FRAME_CYCLE_W-1:0] LAST_CYCLE = FRAME_CYCLE_W'(CFG.frame_cycles - 1);
 
@@ -58,7 +57,8 @@ module bk_meas_epoch
   logic ahead;
 
   logic [HALF_W:0] sum_low;
-  logic [PERIOD_HIGH_W-1:0] period_high;
+  logic [HALF_W-1:0] step_high;
+  logic [HALF_W-1:0] step_carried;
   logic [HALF_W:0] build_low;
   logic step_stage;
   logic step_pending;
@@ -70,10 +70,10 @@ module bk_meas_epoch
   assign frame_end = frame_cycle == LAST_CYCLE;
   assign epoch_hit = frame_start && state == EPOCH_WAIT && sample_index == epoch_index;
 
-  assign stepped_index = {
-    epoch_index[SAMPLE_INDEX_W-1:HALF_W] + HALF_W'(period_high) + HALF_W'(sum_low[HALF_W]),
-    sum_low[HALF_W-1:0]
-  };
+  // The high half of the step is summed with and without the low half's carry beside the low
+  // half, so the carry only selects. Summed in the next cycle, it shared one adder with the distance's high half behind
+  // the state decode, and that missed the clock.
+  assign stepped_index = {sum_low[HALF_W] ? step_carried : step_high, sum_low[HALF_W-1:0]};
 
   // An epoch within two samples of the index counts as passed
   assign ahead = !diff_high[HALF_W-1] && (diff_high != '0 || low_beyond_one);
@@ -90,7 +90,8 @@ module bk_meas_epoch
       diff_high      <= '0;
       low_beyond_one <= 1'b0;
       sum_low        <= '0;
-      period_high    <= '0;
+      step_high      <= '0;
+      step_carried   <= '0;
       step_stage     <= 1'b0;
       step_pending   <= 1'b0;
       next_stepped   <= '0;
@@ -120,11 +121,13 @@ module bk_meas_epoch
                 HALF_W'(diff_low[HALF_W]);
             low_beyond_one <= diff_low[HALF_W-1:1] != '0;
             sum_low <= {1'b0, epoch_index[HALF_W-1:0]} + {1'b0, epoch_period[HALF_W-1:0]};
-            period_high <= epoch_period[31:HALF_W];
+            step_high <= epoch_index[SAMPLE_INDEX_W-1:HALF_W] + HALF_W'(epoch_period[31:HALF_W]);
+            step_carried <= epoch_index[SAMPLE_INDEX_W-1:HALF_W] +
+                HALF_W'(epoch_period[31:HALF_W]) + 1'b1;
             state <= EPOCH_SEEK_TEST;
           end
-          // The step is summed in the test cycle, so that the epoch index only ever loads a
-          // register and the high sum has one destination
+          // The step is picked in the test cycle, so that the epoch index only ever loads a
+          // register
           EPOCH_SEEK_TEST: begin
             next_stepped <= stepped_index;
             state <= ahead ? EPOCH_WAIT : EPOCH_SEEK_STEP;
@@ -136,7 +139,9 @@ module bk_meas_epoch
           EPOCH_WAIT: begin
             if (epoch_hit) begin
               sum_low <= {1'b0, epoch_index[HALF_W-1:0]} + {1'b0, epoch_period[HALF_W-1:0]};
-              period_high <= epoch_period[31:HALF_W];
+              step_high <= epoch_index[SAMPLE_INDEX_W-1:HALF_W] + HALF_W'(epoch_period[31:HALF_W]);
+              step_carried <= epoch_index[SAMPLE_INDEX_W-1:HALF_W] +
+                  HALF_W'(epoch_period[31:HALF_W]) + 1'b1;
               step_stage <= 1'b1;
             end
             if (step_stage) begin
