@@ -844,6 +844,11 @@ and the table says so. Otherwise no cycle that a port shows changes.
        carry in the cycle that sums the low half, and the test cycle only
        selects. Synthesis had shared one adder between the step and the
        distance behind the state decode.
+   * - ``bk_corr_lane``
+     - carrier phase high word of S5 (``r5`` to ``r6``)
+     - The high word moves by one at most, so S4 registers it plus one and
+       minus one, and the sign of the frequency and the low word's carry
+       select in S5.
 
 Layout
 ------

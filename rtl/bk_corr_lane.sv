@@ -309,6 +309,8 @@ module bk_corr_lane
   assign samples_plus4 = {1'b0, r4.st.samples} + 1'b1;
 
   logic [CARR_FREQ_W:0] r5_carr_low;
+  logic [31:0] r5_carr_high_up;
+  logic [31:0] r5_carr_high_down;
   logic signed [CARR_FREQ_W:0] r5_rel_inc;
   logic [PHASE_INDEX_W-1:0] r5_phase_index;
   logic [SAMPLES_W-1:0] r5_samples_now;
@@ -323,6 +325,8 @@ module bk_corr_lane
 
   always_ff @(posedge clk) begin
     r5_carr_low <= carr_low4;
+    r5_carr_high_up <= r4.st.carr_phase[63:32] + 32'd1;
+    r5_carr_high_down <= r4.st.carr_phase[63:32] - 32'd1;
     r5_rel_inc <= rel_inc4;
     r5_phase_index <= phase_index4;
     r5_samples_now <= samples_plus4[SAMPLES_W] ? SAMPLES_MAX : samples_plus4[SAMPLES_W-1:0];
@@ -338,8 +342,10 @@ module bk_corr_lane
   logic [PERIODS_W:0] periods_target5;
   logic [SEC_LEN_W:0] sec_next5;
 
-  assign carr_high5 = r5.st.carr_phase[63:32] + {32{r5.st.carr_freq[CARR_FREQ_W-1]}} +
-      32'(r5_carr_low[CARR_FREQ_W]);
+  // The high word moves by one at most, so both neighbours are formed in S4 and the frequency's
+  // sign and the low carry only select. The 32-bit add here missed the clock.
+  assign carr_high5 = r5.st.carr_freq[CARR_FREQ_W-1] == r5_carr_low[CARR_FREQ_W] ?
+      r5.st.carr_phase[63:32] : r5_carr_low[CARR_FREQ_W] ? r5_carr_high_up : r5_carr_high_down;
 
   // Relative low word by carry select, because a 32-bit ripple here missed the clock
   logic [16:0] rel_low_bottom5;
