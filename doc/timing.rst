@@ -849,6 +849,11 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - The high word moves by one at most, so S4 registers it plus one and
        minus one, and the sign of the frequency and the low word's carry
        select in S5.
+   * - ``bk_corr_lane``
+     - accumulators of S8 (``r8`` to ``r9_acc``)
+     - Each correlation term is a few bits wide, so only the low 16 bits of
+       an accumulator are added, and the low carry and the term's sign pick
+       the high half, its increment or its decrement.
 
 Layout
 ------

@@ -571,10 +571,21 @@ module bk_corr_lane
   accs_t acc8;
   logic [31:0] snap_high8;
 
+  // The term is a few bits wide, so the high half of the accumulator only steps by one. The low
+  // half is added with the term, and its carry and the term's sign pick the high half, its
+  // increment or its decrement. A whole 32-bit add missed the clock.
   function automatic logic signed [ACC_W-1:0] correlate(input logic signed [ACC_W-1:0] acc,
                                                         input logic signed [WIPE_W-1:0] value,
                                                         input logic replica);
-    return replica ? acc - ACC_W'(value) : acc + ACC_W'(value);
+    logic signed [WIPE_W:0] term;
+    logic [16:0] low;
+    logic [15:0] high;
+    term = replica ? -(WIPE_W + 1)'(value) : (WIPE_W + 1)'(value);
+    low  = {1'b0, acc[15:0]} + {1'b0, 16'(term)};
+    if (term[WIPE_W] == low[16]) high = acc[31:16];
+    else if (low[16]) high = acc[31:16] + 16'd1;
+    else high = acc[31:16] - 16'd1;
+    return {high, low[15:0]};
   endfunction
 
   always_comb begin
