@@ -402,42 +402,42 @@ figures do not list at all. We therefore fix paths from the list of every
 endpoint near the clock rather than from the latest path of one run, and a
 path needs some margin in its unit's figures before the whole can pass.
 
-The slack of ``make synth`` at WC is as follows, at the commit before the
-last rows of Paths fixed in the RTL (from the tail's reacquisition test
-down) and at the commit that has them:
+The slack of ``make synth`` at WC is as follows, at ``e985c49`` and at
+``a6915d2``, which holds the last six rows of Paths fixed in the RTL (from
+the lock's magnitude differences down):
 
 .. list-table:: Full-size slack at WC (``make synth``)
    :header-rows: 1
    :widths: 40 30 30
 
    * - Figure
-     - At ``6773a9d``
-     - At ``dd6dd68``
+     - At ``e985c49``
+     - At ``a6915d2``
    * - Slack by the estimate of the layout, ``clk`` (the clock verdict)
-     - -36.0 ps, missed
-     - 2.0 ps, met
+     - -22.0 ps, missed
+     - 5.0 ps, met
    * - Latest path of the whole
-     - ``u_lock/limits`` to ``u_lock/u_part.stage[6]``, the threshold
-       words into lock stage 6
-     - ``u_corr`` lane 0 ``r8_early`` to ``r9_acc``, the early replica
-       into the accumulator adders
+     - ``u_lock/u_part.stage[2]`` to ``u_part.stage[3]``, the row
+       magnitude into the magnitude differences of the lock pipeline
+     - ``u_host/u_bus.word_addr`` to ``u_bus.remote_q``, the address
+       decode of the host register block
    * - Estimate paths listed, below 100 ps, below 50 ps
-     - 160, 125, 113
-     - 160, 122, 103
+     - 156, 119, 105
+     - 156, 115, 101
    * - Worst estimate path of the units' figures
-     - -30.3 ps, ``bk_acq`` ``u_results.result_rsp`` to the
-       ``result_rsp`` port
-     - -30.3 ps, the same path
+     - -25.1 ps, ``bk_corr`` ``u_config.restart_ready`` to the
+       ``restart_ready`` port
+     - -39.2 ps, the same path
    * - Worst slack before repair
-     - -1,621.2 ps, ``bk_integ`` ``u_head.loop_job_dump`` into
+     - -2,032.8 ps, ``bk_integ`` ``u_head.loop_job_dump`` into
        ``bk_loop`` ``ctx_spare``
-     - -2,050.3 ps, the same path
+     - -2,032.8 ps, the same path
    * - Total negative slack before repair
-     - -1,668,057 ps
-     - -1,833,720 ps
+     - -1,587,209 ps
+     - -1,128,779 ps
    * - Endpoints before repair below 100 ps, below 50 ps, negative
-     - 10,655, 8,034, 6,080
-     - 11,268, 8,840, 6,925
+     - 11,531, 9,034, 6,470
+     - 10,980, 8,176, 6,006
 
 The estimate paths and the endpoints before repair below 100 ps spread over
 slack as follows:
@@ -447,49 +447,49 @@ slack as follows:
    :widths: 40 30 30
 
    * - Slack (ps)
-     - At ``6773a9d``
-     - At ``dd6dd68``
+     - At ``e985c49``
+     - At ``a6915d2``
    * - -50 to 0
-     - 48
-     - 49
+     - 47
+     - 44
    * - 0 to 50
-     - 65
-     - 54
+     - 58
+     - 57
    * - 50 to 100
-     - 12
-     - 19
+     - 14
+     - 14
 
 .. list-table:: Endpoints before repair below 100 ps (``make synth``)
    :header-rows: 1
    :widths: 40 30 30
 
    * - Slack (ps)
-     - At ``6773a9d``
-     - At ``dd6dd68``
+     - At ``e985c49``
+     - At ``a6915d2``
    * - below -250
-     - 1,487
-     - 1,761
+     - 1,467
+     - 964
    * - -250 to -200
-     - 52
-     - 23
+     - 46
+     - 28
    * - -200 to -150
-     - 182
-     - 127
+     - 288
+     - 103
    * - -150 to -100
-     - 352
-     - 369
+     - 209
+     - 256
    * - -100 to -50
-     - 1,987
-     - 2,114
+     - 2,194
+     - 2,318
    * - -50 to 0
-     - 2,020
-     - 2,531
+     - 2,266
+     - 2,337
    * - 0 to 50
-     - 1,954
-     - 1,915
+     - 2,564
+     - 2,170
    * - 50 to 100
-     - 2,619
-     - 2,427
+     - 2,497
+     - 2,803
 
 The worst endpoints before repair sit behind a few nets with large fan-out,
 such as a bit of the integrity head's job register
@@ -498,13 +498,16 @@ state macros. Layout buffers such nets, and the estimate does not list
 them. Because of such nets the counts before repair move by several
 hundred from one run to the next.
 
-The clock verdict is a timing of the whole design. Its latest path stayed
-inside the lock pipeline while the last rows of the table below went in
-(the threshold shifts, then the symbol phase remainder, then the
-secondary-code remainder), and it is now the early accumulator of a
-correlator lane, which the units' figures do not list. The verdict is met
-by 2.0 ps only, so it can still turn on the tens of picoseconds by which
-the estimate moves between runs.
+The clock verdict is a timing of the whole design. At ``e985c49`` its latest
+path was the lock's stage 2 magnitude difference, which the units' figures
+put at -1.7 ps only. Each of the last rows of the table below took out the
+path that had become the latest of a run: the magnitude differences, the
+lock's deviation mean, the handoff sums of ``bk_acqq``, the epoch step of
+``bk_meas``, and the carrier high word and the accumulators of a correlator
+lane. The latest path is now the address decode of the host register
+block, which reads 4.6 ps in the units' figures. The verdict is met by
+5.0 ps only, so it can still turn on the tens of picoseconds by which the
+estimate moves between runs.
 
 The units' figures time a crossing path in two parts, one in each unit,
 and the estimate gives each part a share of the period before the units
@@ -519,32 +522,37 @@ record outputs of ``bk_meas`` and ``bk_lock`` no longer appear in the
 figures. The part inside ``bk_host_dma`` reads 9.9 ps, because the record of
 ``bk_acqq`` comes from logic on its flops and takes most of the period.
 
-The groups that ``make synth`` still lists below 50 ps at ``dd6dd68`` are
+The groups that ``make synth`` still lists below 50 ps at ``a6915d2`` are
 these:
 
 * A flop and its port buffer, with logic behind the port in the receiving
-  unit: the result, event, dump and code outputs of ``bk_acq``,
-  ``bk_corr`` and ``bk_code``, the loop result of ``bk_loop`` (``out``),
-  the status response of ``bk_integ`` (``host_status_rsp``), the job of
-  ``bk_acqq`` (``search_job``), the status request of ``bk_meas``, the
-  histogram count of ``bk_fe``, the ring write indices of ``bk_host_dma``,
-  the replay outputs of ``bk_snap``, the result of ``bk_lock`` with its
-  ready and the register outputs of ``bk_host_regs``, from -30.3 ps to
-  37.6 ps. The commit notice of ``bk_corr`` into ``bk_integ`` reads
-  -8.0 ps on the wire between them.
-* Inputs that ``bk_corr`` passes through one buffer to ``bk_code``
-  (``acq_copy_start``, ``acq_code_restart``, ``acq_code_index``) and the
-  lane address into ``bk_code``, -6.6 ps to -1.9 ps.
+  unit: the restart, commit and event readies and valids and the setback
+  of ``bk_corr``, the result outputs of ``bk_acq``, the loop ready and
+  result of ``bk_lock``, the loop result of ``bk_loop`` (``out``), the lock
+  ready and status response of ``bk_integ``, the histogram count of
+  ``bk_fe``, the code response of ``bk_code``, the capture and job outputs
+  of ``bk_acqq``, the event outputs and status request of ``bk_meas``, the
+  ring write indices of ``bk_host_dma``, the replay outputs of ``bk_snap``
+  and the register outputs of ``bk_host_regs``, from -39.2 ps to 35.5 ps.
+  The commit notice of ``bk_corr`` into ``bk_integ`` reads -7.9 ps on the
+  wire between them.
+* Inputs that ``bk_corr`` passes to ``bk_code`` (``tap_table``) and the
+  lane address into ``bk_code``, -9.9 ps and -7.4 ps.
 * The AXI4-Lite and AXI4 handshakes between the ports of ``bk_top`` and
-  the host units, 4.8 ps to 11.2 ps.
-* Paths inside units: the lock's issue select, row read and packet number
-  (``slave_issue`` and the row RAM to ``u_part.stage[1]`` and
-  ``u_part.stage[2]``, ``u_part.stage[11]`` to ``u_nav.number``), the
-  DMA's record registers, the queue's commit into its configuration macros
-  and its handoff steps, the between-band product,
-  the tail's slip count, status write and elapsed samples, the host
-  register block's address decode and commit ready, and the PE sums and
-  result requests of ``bk_acq``, from 3.5 ps to 48.6 ps.
+  the host units, 4.7 ps to 10.9 ps.
+* Paths inside units: the host register block's address decode
+  (``u_bus.word_addr`` to ``u_bus.remote_q`` and ``tables_read_q``), the
+  slave snapshot's high word in a correlator lane (``r7`` to
+  ``r8_snap_high``), the lock's issue select (``slave_issue`` to
+  ``u_part.stage[1]``), the between-band checks of ``bk_integ`` (the live
+  RAM read into ``u_band.first_ok`` and ``u_band.second_ok``,
+  ``u_band.ratio_byte`` to ``u_band.partial``), the tail's status write,
+  the queue's job build (``u_build.coherent_length`` to
+  ``u_build.total_length``, ``u_build.job`` to ``part``), the loop's
+  state read into ``ctx_rel``, from 4.6 ps to 48.5 ps. The DMA's record
+  registers, the record build of ``bk_meas``, the queue's commit into its
+  configuration macros and the result request of ``bk_acq`` start at a
+  port, from 9.9 ps to 48.5 ps.
 
 Paths fixed in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~
