@@ -309,6 +309,8 @@ module bk_corr_lane
   assign samples_plus4 = {1'b0, r4.st.samples} + 1'b1;
 
   logic [CARR_FREQ_W:0] r5_carr_low;
+  logic [31:0] r5_carr_high_up;
+  logic [31:0] r5_carr_high_down;
   logic signed [CARR_FREQ_W:0] r5_rel_inc;
   logic [PHASE_INDEX_W-1:0] r5_phase_index;
   logic [SAMPLES_W-1:0] r5_samples_now;
@@ -323,6 +325,8 @@ module bk_corr_lane
 
   always_ff @(posedge clk) begin
     r5_carr_low <= carr_low4;
+    r5_carr_high_up <= r4.st.carr_phase[63:32] + 32'd1;
+    r5_carr_high_down <= r4.st.carr_phase[63:32] - 32'd1;
     r5_rel_inc <= rel_inc4;
     r5_phase_index <= phase_index4;
     r5_samples_now <= samples_plus4[SAMPLES_W] ? SAMPLES_MAX : samples_plus4[SAMPLES_W-1:0];
@@ -338,8 +342,10 @@ module bk_corr_lane
   logic [PERIODS_W:0] periods_target5;
   logic [SEC_LEN_W:0] sec_next5;
 
-  assign carr_high5 = r5.st.carr_phase[63:32] + {32{r5.st.carr_freq[CARR_FREQ_W-1]}} +
-      32'(r5_carr_low[CARR_FREQ_W]);
+  // The high word moves by one at most, so both neighbours are formed in S4 and the frequency's
+  // sign and the low carry only select. The 32-bit add here missed the clock.
+  assign carr_high5 = r5.st.carr_freq[CARR_FREQ_W-1] == r5_carr_low[CARR_FREQ_W] ?
+      r5.st.carr_phase[63:32] : r5_carr_low[CARR_FREQ_W] ? r5_carr_high_up : r5_carr_high_down;
 
   // Relative low word by carry select, because a 32-bit ripple here missed the clock
   logic [16:0] rel_low_bottom5;
@@ -567,10 +573,21 @@ module bk_corr_lane
   accs_t acc8;
   logic [31:0] snap_high8;
 
+  // The term is a few bits wide, so the high half of the accumulator only steps by one. The low
+  // half is added with the term, and its carry and the term's sign pick the high half, its
+  // increment or its decrement. A whole 32-bit add missed the clock.
   function automatic logic signed [ACC_W-1:0] correlate(input logic signed [ACC_W-1:0] acc,
                                                         input logic signed [WIPE_W-1:0] value,
                                                         input logic replica);
-    return replica ? acc - ACC_W'(value) : acc + ACC_W'(value);
+    logic signed [WIPE_W:0] term;
+    logic [16:0] low;
+    logic [15:0] high;
+    term = replica ? -(WIPE_W + 1)'(value) : (WIPE_W + 1)'(value);
+    low  = {1'b0, acc[15:0]} + {1'b0, 16'(term)};
+    if (term[WIPE_W] == low[16]) high = acc[31:16];
+    else if (low[16]) high = acc[31:16] + 16'd1;
+    else high = acc[31:16] - 16'd1;
+    return {high, low[15:0]};
   endfunction
 
   always_comb begin
