@@ -472,7 +472,7 @@ Measured at 512 PEs, seed 1:
        the cycle budget in ``doc/acquisition.rst``
      - ``make test BENCH=acq_product TESTCASE=acq_product_pass``
    * - 2,046 hypotheses, 21 bins, 4 ms under 1.5 million cycles
-     - 1,461,269 cycles from the search request to the last bin (84 passes, 1,460,676 replayed
+     - 1,461,270 cycles from the search request to the last bin (84 passes, 1,460,676 replayed
        samples), Gold code, so no code copy, and without bk_acqq's own handling
      - ``make test BENCH=acq_product TESTCASE=acq_target_search``
 
@@ -530,8 +530,8 @@ Test                           Checks                                           
                                seed (long test). In
                                ``make test-long BENCH=top_chain TESTCASE=slave_relock`` the
                                slave left TRACK at its first fully blocked dump at both seeds and
-                               was back at the 7th clear dump at seed 1 (1,086,363 samples,
-                               913 s) and at the 14th at seed 11 (1,082,487 samples, 938 s)
+                               was back at the 7th clear dump at seed 1 (sample 1,065,996)
+                               and at the 14th at seed 11 (sample 1,066,570), at ``d98ba82``
 ``band_check_slip``            an L1 pair and an L5 pair of one satellite: a one-cycle slip on L5   ``top_track``
                                is flagged on L5 by its own innovation test, the L5 slave re-seeds
                                and returns to TRACK, and the L1 slave is never flagged and stays
@@ -693,10 +693,9 @@ test too.
 ``relative_phase_long`` (long test) measures the relative phase of a tracking pair over at least
 1,000 dumps after the slave reaches TRACK on the short code, at 60.1 dB-Hz, which gives each
 635-sample dump the energy of a 1 ms dump at 45 dB-Hz, with a 2 m baseline turning at 30 degrees
-per second. It asserts the target's 0.02 cycle RMS against the truth of the scenario. On the RTL
-before the capture wipe and the timing registers it gave 0.0103 cycle RMS and a largest error of
-0.0167 cycle over 1,080 dumps (669 records) in 1,149 s
-(``make test-long BENCH=top_track TESTCASE=relative_phase_long``). The relative loop runs at
+per second. It asserts the target's 0.02 cycle RMS against the truth of the scenario. At
+``d98ba82`` it gave 0.0104 cycle RMS and a largest error of 0.0168 cycle over 1,080 dumps
+(669 records) (``make test-long BENCH=top_track TESTCASE=relative_phase_long``). The relative loop runs at
 50 Hz there, as in the loop specification's short-code set, so the loop averages over more
 dumps than at 1 ms, and the loop bench's ``loop_rel_phase_accuracy`` remains the measurement of
 the target.
@@ -1131,8 +1130,8 @@ its own named test, long or not.
 Long tests
 ~~~~~~~~~~
 
-The last column gives the commit whose result rows hold the test's latest figures. A test marked
-"CI run" also passed in the coverage run whose times ``b14c55a`` records, and has not run since.
+The last column gives the commit of the test's latest run, whose figures the README and the result
+rows of this plan give.
 
 .. list-table::
    :header-rows: 1
@@ -1145,7 +1144,7 @@ The last column gives the commit whose result rows hold the test's latest figure
    * - ``acq_target_search``
      - ``acq_product``
      - the target search of 2,046 hypotheses, 21 bins and 4 ms in under 1.5 million cycles
-     - ``d222b79``
+     - ``433b39f``
    * - ``loop_pullin_sweep_full``
      - ``loop``
      - pull-in from -5 kHz to +5 kHz in 500 Hz steps and at +2.46 kHz, 88 masters
@@ -1161,75 +1160,75 @@ The last column gives the commit whose result rows hold the test's latest figure
    * - ``update_latency``
      - ``top_full``
      - update latency at the product size over four dump samples
-     - ``162500d``
+     - ``d98ba82``
    * - ``slave_relock``
      - ``top_chain``
      - the 50 ms blockage of the target end to end, 1.1 million samples
-     - ``bcc0b90``
+     - ``d98ba82``
    * - ``pair_track``
      - ``top_chain``
      - relative phase of a pair end to end, from the measurement ring
-     - ``e0a5131``, CI run
+     - ``d98ba82``
    * - ``recovery_long_integration``
      - ``top_acq``
      - a 20-period single shaded at no particular epoch, lost and reacquired
-     - ``96726b4``
+     - ``d98ba82``
    * - ``acq_handoff_long_integration``
      - ``top_acq``
      - a 20-period single started by a handoff, back to 20 periods at a secondary-code epoch
-     - ``7bb07aa``, CI run
+     - ``d98ba82``
    * - ``acq_capture_if``
      - ``top_acq``
      - acquisition at IF 0, +2.5, -2.5 and +4.5 MHz, and the loss without the capture wipe
-     - ``31393a7``, CI run
+     - ``d98ba82``
    * - ``recovery_setting_satellite``
      - ``top_acq``
      - reacquisition retries after ``REACQ_DELAY`` alternating with software jobs
-     - ``731b48b``, CI run
+     - ``d98ba82``
    * - ``relative_phase_long``
      - ``top_track``
      - relative phase over 1,000 dumps after TRACK on the short code
-     - ``1833595``
+     - ``d98ba82``
    * - ``nav_secondary_128``
      - ``top_track``
      - one 128-period symbol over 300,000 samples
-     - ``1833595``
+     - ``d98ba82``
    * - ``nav_secondary_128_short``
      - ``top_track``
      - one 128-period symbol, the restart placed from the sync bit
-     - ``85327b4``, CI run
+     - ``d98ba82``
    * - ``nav_secondary_10``
      - ``top_track``
      - symbol packets of a 10-chip secondary code
-     - ``ee69132``, CI run
+     - ``d98ba82``
    * - ``band_check_step``
      - ``top_track``
      - a step that only the between-band check sees
-     - ``ee69132``, CI run
+     - ``d98ba82``
    * - ``band_check_coast``
      - ``top_track``
      - a coasting L5 slave beside a healthy L1 slave
-     - ``ee69132``, CI run
+     - ``d98ba82``
    * - ``slip_master_antenna``
      - ``top_track``
      - slips on the master's antenna
-     - ``ee69132``, CI run
+     - ``d98ba82``
    * - ``half_cycle_wrap``
      - ``top_track``
      - a relative phase held at the half-cycle wrap end to end
-     - ``9efc1a0``, CI run
+     - ``d98ba82``
    * - ``data_edge_in_integration``
      - ``top_track``
      - data-bit edges inside a master's integration end to end
-     - CI run
+     - ``d98ba82``
    * - ``restart_mark_start``
      - ``top_track``
      - records after a start of a tracking master
-     - CI run
+     - ``d98ba82``
    * - ``restart_mark_sixteen``
      - ``top_track``
      - 16 starts between two jobs of a master
-     - CI run
+     - ``d98ba82``
 
 CI tests of each feature and target
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
