@@ -1329,3 +1329,16 @@ measures it at the smallest size that shows it.
    * - A FIFO gap that every slot skips identically
      - ``fifo_gap_all_slots``
      - ``corr_gaps``
+
+Known gaps
+----------
+
+The job queue bench starts its sample index at 0 and runs about 54,000 samples, so no handoff sum
+carries into bit 24 of the sample index. The carry selects of the handoff's start sample are
+therefore checked only where a test runs past that point, and no CI test does. A bench test that
+starts the sample index just below 2^24 would close this.
+
+The lane model knows the outcome of a parity error in a state word only where every flipped bit
+lies in the generation field (``corr_state_generation_parity`` and ``state_generation_recovery``
+flip those bits). A flipped restart mark of a slave, which the tracking specification's Bad state
+words section also covers, is not modelled and no test flips it.
