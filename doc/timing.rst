@@ -317,7 +317,7 @@ inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
 The units come out of ``make synth`` as follows, with cells counted without
 the macros:
 
-.. list-table:: Full-size synthesis by unit (``make synth`` at ``dd6dd68``)
+.. list-table:: Full-size synthesis by unit (``make synth`` at ``d6edd4d``)
    :header-rows: 1
    :widths: 22 14 14 14 36
 
@@ -331,70 +331,70 @@ the macros:
      - 2,716
      - 1,238
      - none
-   * - ``bk_fe``
-     - 32,992
-     - 8,908
-     - 5,538
+   * - ``bk_host_regs``
+     - 35,426
+     - 9,442
+     - 6,003
      - none
    * - ``bk_meas``
-     - 11,606
-     - 3,535
-     - 3,528
+     - 11,794
+     - 3,575
+     - 3,556
      - 20 fakeregfile_32x46
    * - ``bk_lock``
-     - 44,782
-     - 13,779
-     - 15,499
+     - 43,782
+     - 13,780
+     - 15,441
      - 37 fakeregfile_64x64
    * - ``bk_acqq``
-     - 23,801
-     - 5,638
-     - 4,391
+     - 25,905
+     - 5,687
+     - 4,648
      - 4 fakeregfile_64x64
-   * - ``bk_host_regs``
-     - 35,194
-     - 9,442
-     - 5,993
+   * - ``bk_fe``
+     - 33,002
+     - 8,908
+     - 5,539
      - none
+   * - ``bk_integ``
+     - 45,327
+     - 11,173
+     - 12,072
+     - 4 fakeregfile_32x46, 18 fakeregfile_64x64
+   * - ``bk_acq``
+     - 472,265
+     - 106,937
+     - 69,413
+     - 2 fakeregfile_64x64
    * - ``bk_code``
-     - 16,759
-     - 4,295
-     - 12,703
+     - 17,015
+     - 4,358
+     - 12,744
      - 28 fakeram7_256x34
    * - ``bk_corr``
-     - 244,646
-     - 75,924
-     - 51,063
+     - 246,097
+     - 76,467
+     - 51,326
      - 124 fakeregfile_32x46
-   * - ``bk_integ``
-     - 45,023
-     - 11,105
-     - 12,002
-     - 4 fakeregfile_32x46, 18 fakeregfile_64x64
    * - ``bk_loop``
-     - 35,642
+     - 35,660
      - 7,934
-     - 8,761
+     - 8,756
      - 42 fakeregfile_32x46
-   * - ``bk_acq``
-     - 468,397
-     - 106,843
-     - 69,278
-     - 2 fakeregfile_64x64
    * - ``bk_snap``
-     - 8,425
-     - 2,009
-     - 23,258
+     - 8,387
+     - 2,016
+     - 23,268
      - 8 fakeram7_256x256
    * - ``bk_top`` glue
-     - 323
+     - 329
      - 143
-     - 74
+     - 75
      - none
    * - Total
-     - 974,197
-     - 252,271
-     - 213,327
+     - 981,596
+     - 253,136
+     - 214,079
      - 287
 
 Synthesis gives two kinds of slack, and on this design they differ by a
@@ -424,42 +424,43 @@ figures do not list at all. We therefore fix paths from the list of every
 endpoint near the clock rather than from the latest path of one run, and a
 path needs some margin in its unit's figures before the whole can pass.
 
-The slack of ``make synth`` at WC is as follows, at ``e985c49`` and at
-``a6915d2``, which holds the last six rows of Paths fixed in the RTL (from
-the lock's magnitude differences down):
+The slack of ``make synth`` at WC is as follows, before the changes of this
+release's boundary and timing work (``6773a9d``) and at the final RTL
+(``d6edd4d``):
 
 .. list-table:: Full-size slack at WC (``make synth``)
    :header-rows: 1
    :widths: 40 30 30
 
    * - Figure
-     - At ``e985c49``
-     - At ``a6915d2``
+     - At ``6773a9d``
+     - At ``d6edd4d``
    * - Slack by the estimate of the layout, ``clk`` (the clock verdict)
-     - -22.0 ps, missed
-     - 5.0 ps, met
+     - -36.0 ps, missed
+     - 15.0 ps, met
    * - Latest path of the whole
-     - ``u_lock/u_part.stage[2]`` to ``u_part.stage[3]``, the row
-       magnitude into the magnitude differences of the lock pipeline
-     - ``u_host/u_bus.word_addr`` to ``u_bus.remote_q``, the address
-       decode of the host register block
+     - ``u_lock/limits`` to ``u_lock/u_part.stage[6]``, the threshold
+       words into lock stage 6
+     - ``u_integ/u_tail.state`` to the write data of the live status
+       RAM (``u_status.u_live_ram``)
    * - Estimate paths listed, below 100 ps, below 50 ps
-     - 156, 119, 105
-     - 156, 115, 101
+     - 160, 125, 113
+     - 156, 117, 101
    * - Worst estimate path of the units' figures
-     - -25.1 ps, ``bk_corr`` ``u_config.restart_ready`` to the
-       ``restart_ready`` port
-     - -39.2 ps, the same path
+     - -30.3 ps, ``bk_acq`` ``u_results.result_rsp`` to the
+       ``result_rsp`` port
+     - -29.7 ps, ``bk_corr`` ``u_events.event_valid`` to the
+       ``event_valid`` port
    * - Worst slack before repair
-     - -2,032.8 ps, ``bk_integ`` ``u_head.loop_job_dump`` into
+     - -1,621.2 ps, ``bk_integ`` ``u_head.loop_job_dump`` into
        ``bk_loop`` ``ctx_spare``
-     - -2,032.8 ps, the same path
+     - -2,033.0 ps, the same path
    * - Total negative slack before repair
-     - -1,587,209 ps
-     - -1,128,779 ps
+     - -1,668,057 ps
+     - -2,734,493 ps
    * - Endpoints before repair below 100 ps, below 50 ps, negative
-     - 11,531, 9,034, 6,470
-     - 10,980, 8,176, 6,006
+     - 10,655, 8,034, 6,080
+     - 10,660, 8,681, 6,577
 
 The estimate paths and the endpoints before repair below 100 ps spread over
 slack as follows:
@@ -469,49 +470,49 @@ slack as follows:
    :widths: 40 30 30
 
    * - Slack (ps)
-     - At ``e985c49``
-     - At ``a6915d2``
+     - At ``6773a9d``
+     - At ``d6edd4d``
    * - -50 to 0
-     - 47
-     - 44
+     - 48
+     - 43
    * - 0 to 50
+     - 65
      - 58
-     - 57
    * - 50 to 100
-     - 14
-     - 14
+     - 12
+     - 16
 
 .. list-table:: Endpoints before repair below 100 ps (``make synth``)
    :header-rows: 1
    :widths: 40 30 30
 
    * - Slack (ps)
-     - At ``e985c49``
-     - At ``a6915d2``
+     - At ``6773a9d``
+     - At ``d6edd4d``
    * - below -250
-     - 1,467
-     - 964
+     - 1,487
+     - 2,287
    * - -250 to -200
-     - 46
-     - 28
+     - 52
+     - 12
    * - -200 to -150
-     - 288
-     - 103
+     - 182
+     - 83
    * - -150 to -100
-     - 209
-     - 256
+     - 352
+     - 289
    * - -100 to -50
-     - 2,194
-     - 2,318
+     - 1,987
+     - 2,288
    * - -50 to 0
-     - 2,266
-     - 2,337
+     - 2,020
+     - 1,618
    * - 0 to 50
-     - 2,564
-     - 2,170
+     - 1,954
+     - 2,104
    * - 50 to 100
-     - 2,497
-     - 2,803
+     - 2,619
+     - 1,979
 
 The worst endpoints before repair sit behind a few nets with large fan-out,
 such as a bit of the integrity head's job register
@@ -520,16 +521,15 @@ state macros. Layout buffers such nets, and the estimate does not list
 them. Because of such nets the counts before repair move by several
 hundred from one run to the next.
 
-The clock verdict is a timing of the whole design. At ``e985c49`` its latest
-path was the lock's stage 2 magnitude difference, which the units' figures
-put at -1.7 ps only. Each of the last rows of the table below took out the
-path that had become the latest of a run: the magnitude differences, the
-lock's deviation mean, the handoff sums of ``bk_acqq``, the epoch step of
-``bk_meas``, and the carrier high word and the accumulators of a correlator
-lane. The latest path is now the address decode of the host register
-block, which reads 4.6 ps in the units' figures. The verdict is met by
-5.0 ps only, so it can still turn on the tens of picoseconds by which the
-estimate moves between runs.
+The clock verdict is a timing of the whole design, and its latest path is
+often one that the units' figures put well above zero. Each of the last
+rows of the table below took out a path that had become the latest of a
+run: the lock's magnitude differences and deviation mean, the handoff sums
+of ``bk_acqq``, the epoch step of ``bk_meas``, and the carrier high word and
+the accumulators of a correlator lane. At the final RTL the verdict is met
+by 15.0 ps, on the tail's status write of ``bk_integ``. That is less than the
+tens of picoseconds by which the estimate moves between runs of nearly the
+same RTL, so a later run can still miss.
 
 The units' figures time a crossing path in two parts, one in each unit,
 and the estimate gives each part a share of the period before the units
@@ -544,8 +544,8 @@ record outputs of ``bk_meas`` and ``bk_lock`` no longer appear in the
 figures. The part inside ``bk_host_dma`` reads 9.9 ps, because the record of
 ``bk_acqq`` comes from logic on its flops and takes most of the period.
 
-The groups that ``make synth`` still lists below 50 ps at ``a6915d2`` are
-these:
+The groups that ``make synth`` listed below 50 ps in the last runs are
+these (the 101 paths of the final run fall in the same groups):
 
 * A flop and its port buffer, with logic behind the port in the receiving
   unit: the restart, commit and event readies and valids and the setback
@@ -1290,26 +1290,25 @@ concurrent assertion that fails in the RTL replay fails ``make gate``.
 
 ``make gate`` gave these results:
 
-.. list-table:: Gate-level runs (``make gate THREADS=2``, netlist of commit ``8d54608``, whose RTL is that of ``6cc1b4d``)
+.. list-table:: Gate-level runs (``make gate THREADS=2``, netlist of commit ``d6edd4d``)
    :header-rows: 1
    :widths: 45 55
 
    * - Run
      - Result
    * - Synthesis at the test size
-     - 530,913 cells, 155,996 registers, 120,856 µm²
+     - 537,192 cells, 158,972 registers, 122,027 µm²
    * - Reset from unknown state: both resets held for 64 core cycles from
        time zero, then 2,000 core cycles watched with idle ports
      - pass, no control output unknown in any watched cycle
    * - ``top_pair::top_pair_dumps`` on the RTL, recording the stimulus:
-       3,500 samples from sample 651, 66,975 core cycles
+       3,500 samples from sample 651, 66,977 core cycles
      - pass
    * - Replay on the RTL, four-state
      - pass: 77 handshakes in step, 5 pair dumps, all 5 equal to the model,
        no assertion failing
    * - Replay on the netlist, four-state
-     - pass: the same 77 handshakes, 5 pair dumps, all 5 equal to the model,
-       in about 2 minutes of simulation
+     - pass: the same 77 handshakes, 5 pair dumps, all 5 equal to the model
 
 Known limitation
 ~~~~~~~~~~~~~~~~
