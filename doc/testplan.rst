@@ -1229,6 +1229,14 @@ rows of this plan give.
      - ``top_track``
      - 16 starts between two jobs of a master
      - ``d98ba82``
+   * - ``slip_sizes``
+     - ``top_track``
+     - slips of 0.5, 1, 2 and 3 cycles on a tracking pair end to end
+     - ``d98ba82``
+   * - ``acq_handoff_gold``
+     - ``top_acq``
+     - acquisition and handoff of a Gold-code pair end to end
+     - ``d98ba82``
 
 CI tests of each feature and target
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1260,13 +1268,13 @@ measures it at the smallest size that shows it.
        ``recovery_master_lost``
      - ``acqq_order``, ``acqq_pass_tests``, ``acqq_reacq_retry``, ``acqq_commit_around_decision``
    * - Code generators: Gold, memory, BOC(1,1), secondary code
-     - ``acq_handoff_gold``, ``acq_handoff_memory``, ``mixed_modes``
+     - ``acq_handoff_memory``, ``mixed_modes``
      - ``corr_gold``, ``corr_memory``, ``corr_boc``, ``corr_secondary``
    * - Correlator lanes, roles and dumps
      - ``top_pair_dumps``, ``mixed_modes``
      - ``corr_random``, ``corr_roles``
    * - Loop processor, discriminators and write-back
-     - ``slip_sizes``, ``mixed_modes``
+     - ``mixed_modes``, ``slip_limit``
      - ``loop_bitexact``, ``loop_modes``
    * - Relative phase within 0.02 cycle RMS
      -
@@ -1284,7 +1292,7 @@ measures it at the smallest size that shows it.
      - ``nav_bit_sync``, ``recovery_long_integration_short``
      - ``integ_cn0_accuracy``, ``integ_bitexact``, ``integ_symbol_saturation``
    * - Slips flagged within two epochs, false flags
-     - ``slip_sizes``, ``slip_limit``
+     - ``slip_limit``
      - ``integ_slip_rate``
    * - Between-band check
      - ``band_check_slip``

@@ -11,6 +11,7 @@ BENCH = {
     "python_paths": ["../top_chain"],
     "long_tests": [
         "recovery_long_integration", "acq_handoff_long_integration", "acq_capture_if", "recovery_setting_satellite",
+        "acq_handoff_gold",
     ],
     "timeout": 3600,
 }

@@ -12,7 +12,7 @@ BENCH = {
     "long_tests": [
         "nav_secondary_128", "relative_phase_long", "nav_secondary_128_short", "nav_secondary_10",
         "band_check_step", "band_check_coast", "slip_master_antenna", "half_cycle_wrap",
-        "data_edge_in_integration", "restart_mark_start", "restart_mark_sixteen",
+        "data_edge_in_integration", "restart_mark_start", "restart_mark_sixteen", "slip_sizes",
     ],
     "timeout": 5400,
 }
