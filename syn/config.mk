@@ -62,6 +62,12 @@ ifeq ($(UNIT),bk_host_regs)
 export CORE_UTILIZATION = 25
 endif
 
+# The snapshot inputs of bk_meas reach registers on late leaves of the tree, and hold repair without
+# a margin left one of them 1 ps short at WC
+ifeq ($(UNIT),bk_meas)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # The units with ten or more register-file macros left the router over a thousand violations on M4
 # at 40%, so they get more room and wider macro halos
 ifneq ($(filter $(UNIT),bk_loop bk_lock),)
