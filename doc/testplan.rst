@@ -1083,6 +1083,13 @@ the chain model, so blanking is checked in every dump as well as in the counts.
 Cover points
 ------------
 
+The cover points are SVA cover properties in ``dv/cover/``, bound into the units they watch, and
+``make coverage-report`` fails when a run of ``make test COVERAGE=1`` leaves one of them unreached.
+They name the states and meetings that a test must reach, for example every transition of the
+channel and slave state machines (``bk_cover_integ_tail.sv``), a start or a handoff held 16 cycles
+by the generation step limit, and a commit taken while the job queue holds its handoff decision,
+which then waits in the correlator's port buffer (``bk_cover_corr_restart.sv``).
+
 Proofs
 ------
 

@@ -1053,31 +1053,31 @@ unit's paths.
      - 0
      - pass
      - equal
-     - ``4cc97ca``
+     - ``d6edd4d``
    * - ``bk_host_dma``
-     - 7,733
-     - 974
+     - 9,563
+     - 1,451
      - 0
-     - 127.5
-     - 17.7
-     - 245.2
-     - 18.9
+     - 131.0
+     - 7.3
+     - 247.5
+     - 13.2
      - 0
      - pass
      - equal
-     - ``4cc97ca``
+     - ``d6edd4d``
    * - ``bk_host_regs``
-     - 53,196
-     - 7,195
+     - 52,139
+     - 7,118
      - 0
-     - 96.2
-     - 26.8
-     - 229.4
-     - 20.9
+     - 93.9
+     - 21.5
+     - 226.8
+     - 19.6
      - 0
      - pass
      - equal
-     - ``4cc97ca``
+     - ``d6edd4d``
    * - ``bk_snap``
      - 13,788
      - 1,503
@@ -1089,67 +1089,67 @@ unit's paths.
      - 0
      - pass
      - equal
-     - ``4cc97ca``
+     - ``d6edd4d``
    * - ``bk_meas``
-     - 17,629
-     - 2,244
+     - 18,596
+     - 2,324
      - 20
-     - 112.0
-     - 2.8
-     - 232.7
-     - 12.8
+     - 123.6
+     - 8.6
+     - 241.3
+     - 15.2
      - 0
      - pass
      - equal
-     - ``4cc97ca``
+     - ``4199f39``
    * - ``bk_acqq``
-     - 31,443
-     - 4,061
+     - 31,880
+     - 4,073
      - 4
-     - 62.7
-     - 28.0
-     - 209.3
-     - 20.4
-     - 0
-     - pass
-     - equal
-     - ``4cc97ca``
-   * - ``bk_loop``
-     - 49,708
-     - 6,000
-     - 42
      - 85.1
-     - 29.1
-     - 217.4
-     - 15.7
+     - 21.9
+     - 218.3
+     - 20.0
      - 0
      - pass
      - equal
-     - ``4cc97ca``
+     - ``d6edd4d``
+   * - ``bk_loop``
+     - 50,202
+     - 6,057
+     - 42
+     - 83.0
+     - 28.9
+     - 223.4
+     - 20.3
+     - 0
+     - pass
+     - equal
+     - ``d6edd4d``
    * - ``bk_lock``
-     - 63,536
-     - 8,011
+     - 64,526
+     - 8,068
      - 37
-     - 150.6
-     - 11.3
-     - 254.8
-     - 15.5
+     - 148.1
+     - 14.9
+     - 248.1
+     - 15.9
      - 0
      - pass
      - equal
-     - ``174a76b``
+     - ``d6edd4d``
    * - ``bk_integ``
-     - 64,333
-     - 8,624
+     - 65,934
+     - 8,803
      - 22
-     - 57.4
-     - 9.2
-     - 211.6
-     - 18.3
+     - 83.0
+     - 13.8
+     - 234.9
+     - 16.6
      - 0
      - pass
      - equal
-     - ``174a76b``
+     - ``d6edd4d``
    * - ``bk_code``
      - 31,661
      - 3,139
@@ -1161,19 +1161,19 @@ unit's paths.
      - 0
      - pass
      - equal
-     - ``174a76b``
+     - ``d6edd4d``
    * - ``bk_corr_lane`` (one lane)
-     - 76,373
-     - 10,931
+     - 76,368
+     - 10,905
      - 31
-     - 14.9
-     - 8.7
-     - 200.4
-     - 13.3
+     - 76.5
+     - 27.2
+     - 223.2
+     - 5.9
      - 0
      - pass
      - equal
-     - ``4cc97ca``
+     - ``d6edd4d``
    * - ``bk_acq`` (64 PEs)
      - 71,528
      - 9,968
@@ -1185,48 +1185,30 @@ unit's paths.
      - 0
      - pass
      - equal
-     - ``4cc97ca``
+     - ``d6edd4d``
    * - ``bk_corr`` (4 slots per lane)
-     - 315,597
-     - 46,113
+     - 297,046
+     - 44,401
      - 28
-     - -650.4
-     - -26.7
-     - -492.9
-     - -70.3
+     - 10.1
+     - 19.9
+     - 178.7
+     - 13.6
      - 0
-     - fail
+     - pass
      - equal
-     - ``6cc1b4d``
+     - ``d6edd4d``
 
-
-The rows at ``174a76b`` and ``4cc97ca`` were laid out with the core ports
+Every row was laid out at the final RTL (``d6edd4d``), with the core ports
 counted from a register's clock pin at each corner (see Clocks of the port
-delays), and the two commits time the units alike. The rows at older
-commits are runs against a virtual port clock, under which every output
-reads about 140 ps worse at WC setup and at BC hold, and they have not been
-laid out again since.
+delays). ``bk_meas`` was laid out again at ``4199f39``, whose RTL is the
+same, after its run at ``d6edd4d`` missed hold at WC by 1.0 ps on the
+snapshot input into ``write_snapshot``. That commit gives its layout a hold
+margin of 10 ps (``syn/config.mk``).
 
-Twelve of the thirteen runs close at both corners. The whole ``bk_corr``
-is routed with no open net and no router violation, and misses setup and
-hold on this path:
-
-.. list-table:: Worst path of the run that misses (``make pnr``)
-   :header-rows: 1
-   :widths: 18 52 30
-
-   * - Top
-     - Path
-     - Slack (ps)
-   * - ``bk_corr`` (4 slots per lane)
-     - ``restart`` to ``restart_ready`` in the configuration block, which
-       looks up the slot's step bit and visit hold in the cycle of the
-       offer; hold on ``restart_valid`` to ``restart_ready``
-     - -650.4 at WC, hold -70.3 at BC
-
-The commit ready of the configuration block is a feedthrough of the same
-kind. These paths need a registered ready with a skid entry, as the event
-ports of ``bk_integ`` have, or a ready formed a cycle ahead.
+All thirteen runs close at both corners with every net routed and no router
+or antenna violation. The closest figures are the whole ``bk_corr`` at WC
+setup (10.1 ps, test size) and the ``bk_corr`` lane at BC hold (5.9 ps).
 
 Equivalence
 -----------

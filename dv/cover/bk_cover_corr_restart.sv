@@ -25,9 +25,10 @@ module bk_cover_corr_restart
   c_handoff_held_by_step :
   cover property (@(posedge clk) disable iff (!rst_n) handoff_waits [* 16]);
 
+  // A commit taken while the job queue holds its decision waits in the port buffer
   c_commit_held_by_hold :
   cover property (@(posedge clk) disable iff (!rst_n)
-      commit_valid && !commit_ready && restart_hold && !restart_valid);
+      commit_valid && commit_ready && restart_hold && !restart_valid);
 
 endmodule
 
