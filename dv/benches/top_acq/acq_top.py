@@ -520,29 +520,6 @@ async def load_secondary(top, entry, chips):
     top.secondaries[entry] = [int(chip) for chip in chips]
 
 
-class RamArray:
-    """The word array g_flops.mem of a RAM wrapper's simulation model."""
-
-    def __init__(self, wrapper):
-        self.handle = wrapper.g_flops.mem
-
-    def flip(self, word, bit):
-        element = self.handle[word]
-        element.value = int(element.value) ^ (1 << bit)
-
-    def width(self, word):
-        return len(self.handle[word].value)
-
-
-def table_ram(dut, table, slot):
-    """(array, word) of a slot's word in a channel-state table, at the paths the tracking document gives."""
-    lane_number, offset = divmod(slot, SLOTS_PER_LANE)
-    block = dut.dut.u_corr.g_lane[lane_number].u_lane.u_tables
-    if table == lane.TABLE_SHADOW:
-        return RamArray(block.u_shadow_odd if offset % 2 else block.u_shadow_even), offset // 2
-    names = {lane.TABLE_STATE: "u_state", lane.TABLE_CONFIG: "u_config", lane.TABLE_UPDATE: "u_update",
-             lane.TABLE_RESTART: "u_restart"}
-    return RamArray(getattr(block, names[table])), offset
 
 
 def index_of_cycle(log, cycle, frame_cycles=FRAME_CYCLES):

@@ -11,11 +11,11 @@ from cocotb.triggers import RisingEdge
 import acq_top
 from acq_top import (BIN_STEP_HZ, FRAME_CYCLES, GOLD_ENTRY, IF_HZ, MEMORY_CODE, NUM_PE, PERIOD, AcqTop,
                      Satellite, acq_events, amplitude_for, compare_acq, gold_chips, hz_word, make_streams,
-                     memory_chips, ordered, pair_configs, push_job, search_job, state_changes, table_ram,
-                     tail_events, write_result)
+                     memory_chips, ordered, pair_configs, push_job, search_job, state_changes,
+                     tail_events, write_result, SLOTS_PER_LANE)
 from bk_model import acq, integ, lane, records
 from bk_model.signal import GOLD_PAIRS
-from chain_env import report, short_code_thresholds
+from chain_env import report, short_code_thresholds, table_ram
 
 sys.path.append(str(Path(__file__).resolve().parents[1] / "corr"))
 from packing import state_generation_bits  # noqa: E402
@@ -456,6 +456,16 @@ SETTLE_SAMPLES = 36_000
 RECOVER_SAMPLES = 56_000
 
 
+def reacquired_pair_events(number):
+    """Events of reacquisition job `number` handing a LOST master back, in order: the handoff, the
+    result, the master's PULL_IN and TRACK, and its slave's SEED and TRACK."""
+    return [(integ.EV_HANDOFF, MASTER, number), (integ.EV_ACQ_DONE, MASTER, number | 1 << 16),
+            (integ.EV_STATE, MASTER, integ.CH_PULL_IN | integ.CH_LOST << 4 | integ.REASON_RESTART << 8),
+            (integ.EV_STATE, MASTER, integ.CH_TRACK | integ.CH_PULL_IN << 4 | integ.REASON_LOCK << 8),
+            (integ.EV_STATE, SLAVE, integ.SL_SEED | integ.SL_WAIT_MASTER << 4),
+            (integ.EV_STATE, SLAVE, integ.SL_TRACK | integ.SL_SEED << 4 | integ.REASON_LOCK << 8)]
+
+
 @cocotb.test()
 async def recovery_master_lost(dut):
     """Master shaded to LOST while its slave keeps signal; reacquired and handed off with no register write."""
@@ -520,11 +530,7 @@ async def recovery_master_lost(dut):
     wanted += [(integ.EV_STATE, MASTER, integ.CH_LOST | integ.CH_DEGRADED << 4 | integ.REASON_LOSS << 8)]
     if handed:
         number = handed[0].job_number
-        wanted += [(integ.EV_HANDOFF, MASTER, number), (integ.EV_ACQ_DONE, MASTER, number | 1 << 16),
-                   (integ.EV_STATE, MASTER, integ.CH_PULL_IN | integ.CH_LOST << 4 | integ.REASON_RESTART << 8),
-                   (integ.EV_STATE, MASTER, integ.CH_TRACK | integ.CH_PULL_IN << 4 | integ.REASON_LOCK << 8),
-                   (integ.EV_STATE, SLAVE, integ.SL_SEED | integ.SL_WAIT_MASTER << 4),
-                   (integ.EV_STATE, SLAVE, integ.SL_TRACK | integ.SL_SEED << 4 | integ.REASON_LOCK << 8)]
+        wanted += reacquired_pair_events(number)
     else:
         errors.append(f"no reacquisition job handed off: {found}")
     if not ordered(events, wanted):
@@ -1218,7 +1224,7 @@ async def parity_recovery_run(dut, table, name):
     generation = [dump for dump in log.dumps if dump["slot"] == MASTER][-1]["generation"]
     cycle = log.frame_cycle(frame, FRAME_CYCLES) + 14
     await top.wait_cycle(cycle)
-    array, word = table_ram(dut, table, MASTER)
+    array, word = table_ram(dut, table, MASTER, SLOTS_PER_LANE)
     if table == lane.TABLE_STATE:
         bit = int(rng.choice(state_generation_bits(array.width(word))))
     array.flip(word, bit)
@@ -1288,11 +1294,7 @@ async def parity_recovery_run(dut, table, name):
     handed = [record for record in found if record.reacq and record.handoff]
     if handed:
         number = handed[0].job_number
-        wanted += [(integ.EV_HANDOFF, MASTER, number), (integ.EV_ACQ_DONE, MASTER, number | 1 << 16),
-                   (integ.EV_STATE, MASTER, integ.CH_PULL_IN | integ.CH_LOST << 4 | integ.REASON_RESTART << 8),
-                   (integ.EV_STATE, MASTER, integ.CH_TRACK | integ.CH_PULL_IN << 4 | integ.REASON_LOCK << 8),
-                   (integ.EV_STATE, SLAVE, integ.SL_SEED | integ.SL_WAIT_MASTER << 4),
-                   (integ.EV_STATE, SLAVE, integ.SL_TRACK | integ.SL_SEED << 4 | integ.REASON_LOCK << 8)]
+        wanted += reacquired_pair_events(number)
     else:
         errors.append(f"no reacquisition job handed off: {found}")
     if not ordered(events, wanted):

@@ -895,3 +895,28 @@ async def latency_test(dut, bench, slots_per_lane, frame_cycles, seed, periods=4
                     f"256 samples: {budget} cycles\n"
                     f"late updates (LATE_UPDATE_COUNT): {late_register}\n")
     assert not errors, report(errors)
+
+
+class RamArray:
+    """The word array g_flops.mem of a RAM wrapper's simulation model."""
+
+    def __init__(self, wrapper):
+        self.handle = wrapper.g_flops.mem
+
+    def flip(self, word, bit):
+        element = self.handle[word]
+        element.value = int(element.value) ^ (1 << bit)
+
+    def width(self, word):
+        return len(self.handle[word].value)
+
+
+def table_ram(dut, table, slot, slots_per_lane):
+    """(array, word) of a slot's word in a channel-state table, at the paths the tracking document gives."""
+    lane_number, offset = divmod(slot, slots_per_lane)
+    block = dut.dut.u_corr.g_lane[lane_number].u_lane.u_tables
+    if table == lane.TABLE_SHADOW:
+        return RamArray(block.u_shadow_odd if offset % 2 else block.u_shadow_even), offset // 2
+    names = {lane.TABLE_STATE: "u_state", lane.TABLE_CONFIG: "u_config", lane.TABLE_UPDATE: "u_update",
+             lane.TABLE_RESTART: "u_restart"}
+    return RamArray(getattr(block, names[table])), offset

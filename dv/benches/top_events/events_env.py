@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from bk_model import chain, ingress, lane, records
 from bk_model.signal import GOLD_PAIRS
-from chain_env import (CORE_PS, INDEX_MASK, REPO, ChainBench, Commit, LoopPlan, Scenario, check_frames,
+from chain_env import (CORE_PS, INDEX_MASK, REPO, ChainBench, Commit, LoopPlan, RamArray, Scenario, check_frames,
                        coefficient_words, compare_dumps, compare_records, compare_updates, config_words,
                        cycle_watchdog, hz_word, model_frames, pair_setup, record_invariants, reg,
                        short_code_thresholds, word_streams)
@@ -357,30 +357,8 @@ async def wait_valid(tb, slot, limit_samples, step=512, valid=True):
     return None
 
 
-class RamArray:
-    """The word array g_flops.mem of a RAM wrapper's simulation model."""
-
-    def __init__(self, wrapper):
-        self.handle = wrapper.g_flops.mem
-
-    def flip(self, word, bit):
-        element = self.handle[word]
-        element.value = int(element.value) ^ (1 << bit)
-
-
 def code_ram(dut, lane_number):
     return RamArray(dut.dut.u_corr.u_code.g_lane[lane_number].u_ram)
-
-
-def table_ram(dut, table, slot):
-    """(array, word) of a slot's word in a channel-state table, at the paths the tracking document gives."""
-    lane_number, offset = divmod(slot, SLOTS_PER_LANE)
-    block = dut.dut.u_corr.g_lane[lane_number].u_lane.u_tables
-    if table == lane.TABLE_SHADOW:
-        return RamArray(block.u_shadow_odd if offset % 2 else block.u_shadow_even), offset // 2
-    names = {lane.TABLE_STATE: "u_state", lane.TABLE_CONFIG: "u_config", lane.TABLE_UPDATE: "u_update",
-             lane.TABLE_RESTART: "u_restart"}
-    return RamArray(getattr(block, names[table])), offset
 
 
 def model_events(model):

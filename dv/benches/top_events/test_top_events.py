@@ -11,14 +11,14 @@ from bk_model import ingress, integ, lane, records
 from bk_model.signal import GOLD_PAIRS
 from chain_env import (CORE_PS, REPO, Firmware, LoopPlan, Scenario, coefficient_words, compare_records,
                        config_words, cycle_watchdog, hz_word, model_frames, record_invariants, reg, report,
-                       short_code_thresholds)
+                       short_code_thresholds, table_ram)
 from events_env import (CN0, CODE_PERIOD, EPOCH_PERIOD, FRAME_CYCLES, GOLD_ENTRY, GOLD_LENGTH, INDEX_MASK, MEAS_BASE,
                         MEMORY_CODE, PAIR_MASTER, PAIR_SLAVE, SLOTS, SLOTS_PER_LANE, build_parity_model,
                         carrier_phase_invariants, check_event_prefixes, check_frames, code_ram,
                         cross_source_inversions, event_key, event_source, EventsBench, every_stream, gap_frames,
                         gold_config, ingress_lane_frames, irq_check, load_secondary, model_errors, model_events,
                         record_checks, ring_contents, run_frames, scenario_for, start_bench, start_records,
-                        start_scenario_pair, start_traffic, startup_gap, table_ram, wait_valid)
+                        start_scenario_pair, start_traffic, startup_gap, wait_valid)
 
 NAV_BASE = 0x20_0000
 ACQ_BASE = 0x30_0000
@@ -598,7 +598,7 @@ async def parity_state_reload(dut):
     await tb.wait_cycle(cycle)
     flips = []
     for slot, table in ((PAIR_SLAVE, lane.TABLE_CONFIG), (single, lane.TABLE_SHADOW), (single, lane.TABLE_CONFIG)):
-        array, index = table_ram(dut, table, slot)
+        array, index = table_ram(dut, table, slot, SLOTS_PER_LANE)
         array.flip(index, 0)
         flips.append((cycle, slot, table))
 
