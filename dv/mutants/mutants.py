@@ -7,10 +7,12 @@ the same seed. It only appends rows. run plants each row's fault in a copy of rt
 build/mutants/slots/<bench>/, where the rows of one bench run one after another, and keeps the
 planted file and the run under build/mutants/<id>/. Only a failing test, which includes an
 assertion or the bench's cycle watchdog, kills a fault. A build error, a wall-clock time-out or a
-simulator that leaves no verdict does not. Rows whose test does not pass on the product are not run.
-A row whose line has moved is planted on the nearest line with its old text within 40 lines of the
-recorded one, or else on the only line of the unit's files that holds that text, which is where a
-split of the unit puts it. With no such line, or with more than one, the row's line is gone.
+simulator that leaves no verdict does not. A row whose line has moved is planted on the nearest line
+with its old text within 40 lines of the recorded one, or else on the only line of the unit's files
+that holds that text, which is where a split of the unit puts it. With no such line, or with more
+than one, the row's line is gone. A row is not run when its bench or test is missing, when its test
+does not pass on the product, or when its line is gone. Such a row fails the run as a survivor does,
+because a row leaves the table only by a change to the table.
 """
 
 import argparse
@@ -342,7 +344,7 @@ def locate(row, rtl_copy):
         if near and not (len(near) > 1 and near[0][0] == near[1][0]):
             return target, near[0][1]
         if len(near) > 1:
-            return None, "line gone"
+            return None, f"line gone: two lines hold its old text equally near {row['file']}:{number}"
 
     # The line left for another part of the unit, after a split: exactly one line of the unit's
     # files may hold the text, its own file included
@@ -350,7 +352,8 @@ def locate(row, rtl_copy):
              for match in exact_matches(path, row["old"])]
     if len(found) == 1:
         return found[0]
-    return None, "line gone"
+    return None, (f"line gone: its old text stands on no line within 40 of {row['file']}:{number}, "
+                  f"and on {len(found)} lines of the {row['unit']} files")
 
 
 def plant(row, rtl_copy):
@@ -414,6 +417,12 @@ def _run_row(row, benches, product_verdicts, seed):
     bench = benches.get(row["bench"])
     if bench is None:
         return row, "not run", f"no bench {row['bench']}"
+    try:
+        tests = bench.tests()
+    except benchlib.BenchError as error:
+        return row, "not run", str(error)
+    if row["test"] not in tests:
+        return row, "not run", f"bench {row['bench']} has no test {row['test']}"
     if not product_verdicts.get((row["bench"], row["test"])):
         return row, "not run", "its test does not pass on the product"
     # Every row of a bench is built in the same folder, one after another, so the generated files
@@ -533,11 +542,17 @@ def run(arguments):
     # A waived survivor still shows as survived, and only it may
     waived = waived_rows()
     unkilled = [row for row, verdict, _, _, _ in results
-                if verdict not in ("killed", "equivalent", "not run")
+                if verdict not in ("killed", "equivalent")
                 and not (verdict == "survived" and row["id"] in waived)]
     for row, verdict, _, _, _ in results:
         if verdict == "survived" and row["id"] in waived:
             print(f"{row['id']} survived and is waived: {waived[row['id']]}")
+    not_run = [(row, detail) for row, verdict, detail, _, _ in results if verdict == "not run"]
+    for row, detail in not_run:
+        print(f"FAIL {row['id']} ({row['bench']}::{row['test']}) was not run: {detail}")
+    if not_run:
+        print(f"A row not run fails the run. A row leaves {TABLE.name} only by a change to the table, and a row "
+              "whose line is gone is removed in the commit that draws its replacement.")
     return 1 if unkilled else 0
 
 
