@@ -398,6 +398,17 @@ Field                 Value
 ``reacq``             1
 ====================  ===========================================================================
 
+The job's ``code_rate`` equals the slot's rate in chips per decimated sample
+only while ``5 x r`` fits in 32 bits, which holds for r up to 0x33333333
+(0.2 chip per sample). Above that it wraps. For example, r = 0x80000000 (a
+10.23 Mcps code at 20.46 Msps) gives a job rate of 0.5 chip per decimated
+sample and a handoff rate of 0.1 chip per sample. A code that fast cannot be
+held by the 4.092 Msps capture, nor by a job rate below one chip per decimated
+sample, so reacquisition covers slot code rates up to 0x33333333. A LOST
+master or single with a faster code is not recovered by hardware. Its
+reacquisition jobs cannot find the signal, and software must restart the
+slot.
+
 Choosing the next job
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -447,7 +458,8 @@ A passing job with a valid target hands off unless it was cancelled. bk_acqq
 writes a restart to bk_corr with the target slot, the winner's carrier
 frequency ``f_w = (center_freq + w x bin_step) mod 2^32`` (w the winning
 bin), the code rate ``floor((code_rate + 2) / 5)`` (for a reacquisition job
-this gives back the slot's own rate) and the apply index::
+of a slot code rate up to 0x33333333 this gives back the slot's own rate) and
+the apply index::
 
     A = S0 + 10h + floor((k x Pq + 2048) / 4096)
     k = the smallest k >= 0 with A - (F + 1024) >= 0

@@ -927,7 +927,11 @@ role, or runs again after its master was SINGLE, OFF or not yet started. Such
 a slave re-seeds, which flags a slip with cause 3, and its records until that
 first job carry ``VALID`` 0 and ``SLIP`` 1.
 
-A LOST master or single asks for reacquisition. If the reacquisition job
+A LOST master or single asks for reacquisition, which covers slot code rates
+up to 0x33333333 (0.2 chip per sample). A LOST master or single with a faster
+code is not recovered by hardware, because its reacquisition jobs cannot find
+the signal (acquisition specification, Reacquisition jobs), and software must
+restart it. If the reacquisition job
 fails, or its handoff is cancelled, and the slot is still LOST, the request is
 set again after ``REACQ_DELAY`` samples, counted from the last request at the
 slot's dumps. Once a restart has been written to the slot (a passing handoff

@@ -84,6 +84,7 @@ them as expected failures.
 - The power tests wait `2**DEV_SHIFT` dumps after a change of integration, so a slot that has just gone to 20 periods is judged by the phase-lock average alone for 32 long dumps (`doc/integrity.rst`, Limits).
 - A handoff that waits out its slot's 32-sample generation block holds every commit for up to 32 samples, and restarts offered back to back step a generation once for every two (`doc/tracking.rst`, Restarts).
 - A parity error on the pending restart entry of an idle slot drops its start, which the `STATE_PARITY` event reports, and the slot stays idle until software starts it again (`doc/tracking.rst`, Dropped restarts).
+- Reacquisition covers slot code rates up to 0x33333333 (0.2 chip per sample), so a LOST master or single with a faster code is not recovered by hardware and must be restarted by software (`doc/acquisition.rst`, Reacquisition jobs).
 - The job queue proof holds five of its properties to depth 30 only, which no longer reaches a handoff's restart notice, and the lane entry proof is bounded (`formal/README.rst`).
 - The pair test runs on the netlist only as a four-state replay of the stimulus recorded from the RTL (`doc/timing.rst`, Gate level).
 - A RAM whose controls never become known is flagged only by the four-state simulator, so `ram controls_unknown_after_reset` is a listed failure on Verilator (`tools/README.rst`, Four-state runs).
