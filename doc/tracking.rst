@@ -369,7 +369,10 @@ j >= 1::
 The lane keeps reg1, reg2 and lfsr1_count of chip n + 1 in the state. When the
 next chip to generate has index 0 (the window is crossing the code epoch), both
 registers and the count are loaded from the config instead of stepped. A
-restart loads the states of chip 0 and takes one step to chip 1.
+restart loads the states of chip 0 and takes one step to chip 1. The
+registers are kept, loaded and stepped with the active config's tap entry
+whatever the code source, so under a memory code they follow tap entry
+``code_index`` at every chip advance.
 
 A memory code uses ``code_index`` 0 to 13 of the lane's code RAM. Chip j is bit
 ``j mod 32`` of word ``128 x code_index + (j mod 4096) / 32``. A code index of
