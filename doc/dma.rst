@@ -95,9 +95,10 @@ T - 1 is taken in cycle T, where ``record_ready`` is high.
 
 A record is dropped when, in the decision cycle, the ring is disabled, its
 ``ERROR`` bit is set, its size is below 2, or it is full. It is also dropped
-when the ring is disabled or stopped in the take cycle itself, so nothing is
-issued in a cycle where ``ERROR`` reads 1. Dropping needs no bus, so drops go
-ahead while a burst is under way, at most one every two cycles. A written
+when the ring is disabled or stopped in the take cycle itself. A record taken
+in the cycle an error response acts on its ring is still issued and completes
+as a drop. Dropping needs no bus, so drops go ahead while a burst is under
+way, at most one every two cycles. A written
 record is one burst every 10 cycles at best (decide, take, eight beats).
 
 The full test counts the bursts still in flight. We keep an issue index per
@@ -191,8 +192,9 @@ Every drop pulses ``ring_dropped`` for the ring, which sets
 ``RING_DROP`` event per ring for the event queue, stamped with the sample
 index of the drop. While a ring's event waits for the queue, further drops of
 that ring add no event, so a full ring that drops a thousand records raises
-one event and a drop count of a thousand. When several rings hold an event,
-the lowest ring goes first.
+one event and a drop count of a thousand. A drop in the cycle after another
+drop of the same ring always merges into its event. When several rings hold
+an event, the lowest ring goes first.
 
 Reset
 -----
