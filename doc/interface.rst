@@ -373,6 +373,12 @@ take their place in a window like any other. Windows follow back to back.
 Writing ``INGRESS_WINDOW`` (with any value) abandons the window in progress
 and its counts, and the next window starts with the next frame boundary
 after the write (within one frame of it).
+The write acts in the cycle its response is offered (``s_axil_bvalid``
+rises). A window whose last frame has reached its cycle 2 by then (counting
+that frame's ``frame_start`` cycle as 0) is no longer abandoned and is
+published as usual. For example, a write answered in cycle 1 of a window's
+last frame abandons that window, and one answered in cycle 2 is followed by
+its publication in cycle 3.
 A length of 0 stops windows. Nothing already published is cleared by the
 write.
 
@@ -1317,7 +1323,8 @@ Slot status read while a job of that slot finishes         order free, each word
 Result file read while a job writes that bin               order free, each word is old or new
 ``EPOCH_PERIOD`` write while epochs run                    the gap after the next epoch uses it
 ``IRQ_ENABLE`` write and a status set in one cycle         ``irq`` reflects both one cycle later
-``INGRESS_WINDOW`` write and a window end in one cycle     the write wins, the window is abandoned unpublished
+``INGRESS_WINDOW`` write in a window's last frame          abandoned unpublished if answered up to cycle 1 of the
+                                                           frame, published as usual if answered from cycle 2
 Histogram read while a window is published                 order free, each word is old or new (``SEQUENCE``
                                                            tells)
 Gap or blank event while the previous one still waits      merged into the waiting event
