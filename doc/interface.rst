@@ -1211,6 +1211,10 @@ A push that finds the queue full is refused with ``SLVERR``, sets
 ``PUSH_REJECT_COUNT`` and queues nothing. A job leaving the queue in the same
 cycle does not make room for it. The write response of an accepted push is
 returned once the queue has taken the job.
+A valid target of ``SLOTS`` or more is forbidden. Such a push is not refused,
+but a passing job with that target leaves the queue waiting for a restart
+notice, which the correlator does not send for a slot it lacks, so no further
+job starts until a restart is written to another slot.
 
 A job passes when the winner power is at least ``JOB_THRESHOLD`` and the
 winner power times 256 is at least ``JOB_RATIO`` times the runner-up power. A
