@@ -131,10 +131,29 @@ response that arrives after the reset is ignored.
 Samples at the front-end port are ignored while either reset is asserted.
 
 A reset of the fe domain alone empties the sample FIFO. The core keeps
-running, frames find the FIFO empty and become blank (an underflow is counted
-once, when the FIFO first runs dry), and slots keep their NCOs moving on blank
-samples. A short fe reset therefore need not cost lock. When ``fe_rst_n``
-rises, writes resume and the core side primes again at 8 entries.
+running, frames find the FIFO empty and become blank, and slots keep their
+NCOs moving on blank samples. A short fe reset therefore need not cost lock.
+When ``fe_rst_n`` rises, writes resume and the core side primes again at 8
+entries.
+
+The core side takes the fall of ``fe_rst_n`` through a two-stage synchronizer
+on ``clk``. Counting the rising edges of ``clk`` from the first one that
+samples ``fe_rst_n`` low (edge 1, which ends the cycle in which it falls), the
+FIFO reads as empty in every cycle from edge 2 on. The entry of frame n is popped in ``frame_cycle`` ``FRAME_CYCLES - 2`` of
+frame n - 1, so the first blank frame is the first one whose pop cycle starts
+at edge 2 or later:
+
+* ``fe_rst_n`` falls in the pop cycle or in the cycle before it: the pop still
+  takes its entry, frame n uses it and frame n + 1 is the first blank frame;
+* ``fe_rst_n`` falls two or more cycles before the pop cycle: frame n is the
+  first blank frame.
+
+With ``FRAME_CYCLES`` = 28, a fall in ``frame_cycle`` 0 to 24 of frame m makes
+frame m + 1 the first blank frame, and a fall in cycle 25, 26 or 27 makes it
+frame m + 2. If the core side was primed, exactly one underflow is counted, in
+the first blank frame, and the frames after it are blank and count nothing
+until the core side has primed again. Entries left in the FIFO when
+``fe_rst_n`` falls are dropped without being counted.
 
 A reset of the core domain alone clears all core state (slots, queues,
 registers, counters and the sample index). The fe side writes nothing into
