@@ -540,7 +540,7 @@ module bk_host_regs
             remote_comb = op_write && reason_comb == REASON_NONE ? REMOTE_COMMIT : REMOTE_NONE;
           end
           W_STATUS_INDEX: begin
-            refuse_comb = op_write && write_data >= SLOTS;
+            refuse_comb = op_write && write_data[SLOT_W-1:0] >= SLOT_W'(SLOTS);
           end
           W_STATUS_STATE, W_STATUS_CN0, W_STATUS_SLIPS, W_STATUS_LATE: begin
             remote_comb = op_write ? REMOTE_NONE : REMOTE_STATUS;

@@ -109,7 +109,7 @@ module bk_host_regs_dma
         RING_WRITE_INDEX: read_value[RING_INDEX_W-1:0] = ring_write_index[r];
         RING_READ_INDEX: begin
           read_value[RING_INDEX_W-1:0] = ring_read_index[r];
-          write_refused                = write_data >= 32'(ring_size[r]);
+          write_refused                = write_data[RING_INDEX_W-1:0] >= ring_size[r];
         end
         RING_CTRL:        read_value[0] = ring_enable[r];
         RING_STATUS:      read_value[1:0] = {ring_full[r], ring_error[r]};
