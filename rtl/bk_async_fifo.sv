@@ -1,9 +1,11 @@
 // Dual-clock FIFO with Gray-coded pointers
 //
 // Each side keeps a binary and a Gray pointer one bit wider than the address and sees the other
-// side's Gray pointer through bk_sync. Either reset clears both sides, because each side's reset
-// synchronizer takes the AND of the two resets. Read data shows the oldest entry while rd_empty is
-// low, and writes into a full FIFO and reads of an empty one are ignored.
+// side's Gray pointer through bk_sync. Either reset clears both sides. The write side takes the read
+// reset at once, while the read side takes the write reset through a synchronizer on rd_clk, so the
+// logic behind rd_empty, rd_level and rd_data sees the read side clear on a clock edge. A write reset
+// alone must therefore stay low for at least two rd_clk edges. Read data shows the oldest entry while
+// rd_empty is low, and writes into a full FIFO and reads of an empty one are ignored.
 module bk_async_fifo #(
     parameter int unsigned WIDTH = 33,
     parameter int unsigned DEPTH_LOG2 = 4,
@@ -42,8 +44,12 @@ module bk_async_fifo #(
     return bin;
   endfunction
 
+  localparam int unsigned WRITE_PTR_STAGES = 3;
+
   logic wr_side_rst_n;
   logic rd_side_rst_n;
+  logic rd_own_rst_n;
+  logic wr_run_rd;
 
   logic [WIDTH-1:0] mem[DEPTH];
 
@@ -68,14 +74,29 @@ module bk_async_fifo #(
 
   bk_reset_sync u_rd_reset_sync (
       .clk      (rd_clk),
-      .rst_n_in (rd_rst_n && wr_rst_n),
-      .rst_n_out(rd_side_rst_n)
+      .rst_n_in (rd_rst_n),
+      .rst_n_out(rd_own_rst_n)
   );
+
+  // The write reset reaches the read side as a synchronized level that falls on an rd_clk edge
+  bk_sync #(
+      .WIDTH (1),
+      .STAGES(2)
+  ) u_wr_reset_to_rd (
+      .clk  (rd_clk),
+      .rst_n(rd_rst_n),
+      .d    (wr_rst_n),
+      .q    (wr_run_rd)
+  );
+
+  assign rd_side_rst_n = rd_own_rst_n && wr_run_rd;
 
   // Write side
   assign wr_level = wr_bin_q - from_gray(rd_gray_synced);
   assign wr_full = wr_level == PTR_W'(DEPTH);
-  assign wr_accept = wr_en && !wr_full;
+  // Writes are gated in reset too, because the read side can still take old entries for two rd_clk
+  // edges after a write reset falls.
+  assign wr_accept = wr_en && !wr_full && wr_side_rst_n;
   assign wr_bin_next = wr_bin_q + PTR_W'(wr_accept);
 
   always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
@@ -121,9 +142,12 @@ module bk_async_fifo #(
     end
   end
 
+  // One stage more than the write reset's path to this side. A write reset clears the write pointer
+  // at once, and the extra stage keeps a pointer caught in that jump from reaching the read logic
+  // before the read side is itself in reset, even when the reset synchronizer resolves an edge late.
   bk_sync #(
       .WIDTH (PTR_W),
-      .STAGES(2)
+      .STAGES(WRITE_PTR_STAGES)
   ) u_wr_ptr_sync (
       .clk  (rd_clk),
       .rst_n(rd_side_rst_n),
@@ -173,6 +197,12 @@ module bk_async_fifo #(
   endproperty
   a_empty_matches_level :
   assert property (p_empty_matches_level);
+
+  property p_write_reset_reaches_read_side;
+    @(posedge rd_clk) disable iff (!rd_rst_n) !wr_rst_n |=> ##1 rd_empty && rd_level == '0;
+  endproperty
+  a_write_reset_reaches_read_side :
+  assert property (p_write_reset_reaches_read_side);
 
   property p_write_gray_one_step;
     @(posedge wr_clk) disable iff (wr_checks_off) $onehot0(

@@ -113,9 +113,10 @@ module bk_async_fifo_checker #(
     end
   end
 
-  // Each side's view of the other count two edges of its own clock ago
+  // Each side's view of the other count, three read edges or two write edges ago
   logic [PTR_W-1:0] write_count_seen;
   logic [PTR_W-1:0] write_count_old;
+  logic [PTR_W-1:0] write_count_oldest;
   logic [PTR_W-1:0] read_count_seen;
   logic [PTR_W-1:0] read_count_old;
   logic [1:0] read_live_edges;
@@ -123,13 +124,15 @@ module bk_async_fifo_checker #(
 
   always_ff @(posedge rd_clk or negedge both_rst_n) begin
     if (!both_rst_n) begin
-      write_count_seen <= '0;
-      write_count_old  <= '0;
-      read_live_edges  <= '0;
+      write_count_seen   <= '0;
+      write_count_old    <= '0;
+      write_count_oldest <= '0;
+      read_live_edges    <= '0;
     end else begin
-      write_count_seen <= write_count;
-      write_count_old  <= write_count_seen;
-      if (read_live && read_live_edges != 2'd2) begin
+      write_count_seen   <= write_count;
+      write_count_old    <= write_count_seen;
+      write_count_oldest <= write_count_old;
+      if (read_live && read_live_edges != 2'd3) begin
         read_live_edges <= read_live_edges + 1'b1;
       end
     end
@@ -146,6 +149,30 @@ module bk_async_fifo_checker #(
       if (write_live && write_live_edges != 2'd2) begin
         write_live_edges <= write_live_edges + 1'b1;
       end
+    end
+  end
+
+  // Read side held in reset
+  // A read reset holds it at once. A write reset alone reaches it through a synchronizer on rd_clk,
+  // so it is held from the second rd_clk edge that samples wr_rst_n low.
+  logic [1:0] write_low_edges = '0;
+  logic read_side_held = 1'b0;
+
+  always_ff @(posedge rd_clk) begin
+    if (wr_rst_n) begin
+      write_low_edges <= '0;
+    end else if (write_low_edges != 2'd2) begin
+      write_low_edges <= write_low_edges + 1'b1;
+    end
+  end
+
+  always_ff @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      read_side_held <= 1'b1;
+    end else if (!wr_rst_n && write_low_edges == 2'd1) begin
+      read_side_held <= 1'b1;
+    end else if (read_live) begin
+      read_side_held <= 1'b0;
     end
   end
 
@@ -173,10 +200,10 @@ module bk_async_fifo_checker #(
   assert property (@(posedge wr_clk) disable iff (!reset_seen)
       write_live |-> wr_level >= occupancy);
 
-  // Every transfer reaches the other side within two edges of its clock
+  // Every transfer reaches the reader within three of its edges and the writer within two
   a_write_seen_by_reader :
   assert property (@(posedge rd_clk) disable iff (!reset_seen)
-      read_live_edges == 2'd2 |-> rd_level >= write_count_old - read_count);
+      read_live_edges == 2'd3 |-> rd_level >= write_count_oldest - read_count);
 
   a_read_seen_by_writer :
   assert property (@(posedge wr_clk) disable iff (!reset_seen)
@@ -185,6 +212,6 @@ module bk_async_fifo_checker #(
   // A port in reset offers nothing
   a_read_side_quiet_in_reset :
   assert property (@(posedge rd_clk) disable iff (!reset_seen)
-      read_clocked && !read_live |-> rd_empty);
+      read_clocked && read_side_held |-> rd_empty);
 
 endmodule

@@ -134,9 +134,10 @@ module bk_async_fifo_formal #(
     end
   end
 
-  // Each side's view of the other count two edges of its own clock ago
+  // Each side's view of the other count, three read edges or two write edges ago
   logic [PTR_W-1:0] write_count_seen;
   logic [PTR_W-1:0] write_count_old;
+  logic [PTR_W-1:0] write_count_oldest;
   logic [PTR_W-1:0] read_count_seen;
   logic [PTR_W-1:0] read_count_old;
   logic [1:0] read_live_edges;
@@ -144,13 +145,15 @@ module bk_async_fifo_formal #(
 
   always_ff @(posedge rd_clk or negedge both_rst_n) begin
     if (!both_rst_n) begin
-      write_count_seen <= '0;
-      write_count_old  <= '0;
-      read_live_edges  <= '0;
+      write_count_seen   <= '0;
+      write_count_old    <= '0;
+      write_count_oldest <= '0;
+      read_live_edges    <= '0;
     end else begin
-      write_count_seen <= write_count;
-      write_count_old  <= write_count_seen;
-      if (read_live && read_live_edges != 2'd2) begin
+      write_count_seen   <= write_count;
+      write_count_old    <= write_count_seen;
+      write_count_oldest <= write_count_old;
+      if (read_live && read_live_edges != 2'd3) begin
         read_live_edges <= read_live_edges + 1'b1;
       end
     end
@@ -169,6 +172,34 @@ module bk_async_fifo_formal #(
       end
     end
   end
+
+  // Read side held in reset
+  // A read reset holds it at once. A write reset alone reaches it through a synchronizer on rd_clk,
+  // so it is held from the second rd_clk edge that samples wr_rst_n low.
+  logic [1:0] write_low_edges = '0;
+  logic read_side_held = 1'b0;
+
+  always_ff @(posedge rd_clk) begin
+    if (wr_rst_n) begin
+      write_low_edges <= '0;
+    end else if (write_low_edges != 2'd2) begin
+      write_low_edges <= write_low_edges + 1'b1;
+    end
+  end
+
+  always_ff @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      read_side_held <= 1'b1;
+    end else if (!wr_rst_n && write_low_edges == 2'd1) begin
+      read_side_held <= 1'b1;
+    end else if (read_live) begin
+      read_side_held <= 1'b0;
+    end
+  end
+
+  // A write reset alone stays low until the read side has taken it
+  a_write_reset_long_enough :
+  assume property (@(posedge wr_rst_n) write_low_edges == 2'd2);
 
   // Order, loss and duplication
   a_read_in_order :
@@ -192,10 +223,10 @@ module bk_async_fifo_formal #(
   a_write_level_conservative :
   assert property (@(posedge wr_clk) !reset_seen || !write_live || wr_level >= occupancy);
 
-  // Every transfer reaches the other side within two edges of its clock
+  // Every transfer reaches the reader within three of its edges and the writer within two
   a_write_seen_by_reader :
   assert property (@(posedge rd_clk)
-      !reset_seen || read_live_edges != 2'd2 || rd_level >= write_count_old - read_count);
+      !reset_seen || read_live_edges != 2'd3 || rd_level >= write_count_oldest - read_count);
 
   a_read_seen_by_writer :
   assert property (@(posedge wr_clk)
@@ -203,7 +234,7 @@ module bk_async_fifo_formal #(
 
   // A port in reset offers nothing
   a_read_side_quiet_in_reset :
-  assert property (@(posedge rd_clk) !reset_seen || read_live || rd_empty);
+  assert property (@(posedge rd_clk) !reset_seen || !read_side_held || rd_empty);
 
   // Reachability, including a tracked read after each side's reset alone
   logic write_reset_alone_n;

@@ -13,6 +13,8 @@ WIDTH = 33
 DEPTH = 16
 # A port stays deaf for two edges after its reset ends, the depth of the reset synchronizer
 HOLD_EDGES = 2
+# A write reset alone reaches the read side at the second read clock edge that samples it
+WRITE_RESET_READ_EDGES = 2
 WATCHDOG_CYCLES = 20_000
 
 CLOCK_PAIRS_PS = [
@@ -41,6 +43,7 @@ class FifoBench:
         self.write_period_ps = write_period_ps
         self.read_period_ps = read_period_ps
         self.model = deque()
+        self.in_flight = None
         self.write_port = Port()
         self.read_port = Port()
         self.next_value = 1
@@ -92,11 +95,21 @@ class FifoBench:
                 port.edges_since_release += 1
 
     async def reset_alone(self, signal_name, cycles):
-        """Asserts one reset alone between edges of its own clock; either one empties the FIFO."""
+        """Asserts one reset alone between edges of its own clock; either one empties the FIFO.
+
+        A read reset empties both sides at once. A write reset empties the write side at once and the
+        read side at the second read clock edge that samples it, and until then the reader may still
+        take the entries written before it, in order. The write reset is held at least that long.
+        """
         clock = self.dut.wr_clk if signal_name == "wr_rst_n" else self.dut.rd_clk
         await FallingEdge(clock)
         getattr(self.dut, signal_name).value = 0
         self.write_port.in_reset = True
+        if signal_name == "wr_rst_n":
+            self.in_flight = deque(self.model)
+            self.model.clear()
+            await ClockCycles(self.dut.rd_clk, WRITE_RESET_READ_EDGES)
+            self.in_flight = None
         self.read_port.in_reset = True
         self.model.clear()
         await ClockCycles(clock, cycles)
@@ -132,11 +145,12 @@ class FifoBench:
         dut = self.dut
         while True:
             await FallingEdge(dut.rd_clk)
+            queue = self.model if self.in_flight is None else self.in_flight
             empty = int(dut.rd_empty.value)
             level = int(dut.rd_level.value)
             assert level <= DEPTH, f"rd_level {level} is above the depth"
             assert empty == (level == 0), f"rd_empty {empty} with rd_level {level}"
-            assert level <= len(self.model), f"rd_level {level} with {len(self.model)} entries written"
+            assert level <= len(queue), f"rd_level {level} with {len(queue)} entries written"
             if self.read_port.in_reset:
                 assert empty, "read side offers data during a reset"
             enable = self.reading and random.random() < self.read_probability
@@ -148,8 +162,8 @@ class FifoBench:
                 continue
             assert self.read_port.live_at_next_edge(), "read side offers data before its reset ends"
             data = int(dut.rd_data.value)
-            assert self.model, f"read {data:#x} with nothing written"
-            expected = self.model.popleft()
+            assert queue, f"read {data:#x} with nothing written"
+            expected = queue.popleft()
             assert data == expected, f"read {data:#x}, expected {expected:#x}"
             self.read += 1
 

@@ -20,10 +20,13 @@ async def drive(clock, enable, data=None):
             data.value = random.getrandbits(WIDTH)
 
 
-async def reset_alone(clock, reset):
+async def reset_alone(clock, reset, reader_clock=None):
     await FallingEdge(clock)
     reset.value = 0
     await ClockCycles(clock, random.randint(1, 3))
+    if reader_clock is not None:
+        # A write reset alone is held until two read clock edges have taken it
+        await ClockCycles(reader_clock, 2)
     await FallingEdge(clock)
     reset.value = 1
 
@@ -52,7 +55,7 @@ async def traffic_and_resets(dut, periods):
     for round_index in range(12):
         await ClockCycles(slow_clock, random.randint(40, 80))
         if round_index % 3 == 1:
-            await reset_alone(dut.wr_clk, dut.wr_rst_n)
+            await reset_alone(dut.wr_clk, dut.wr_rst_n, dut.rd_clk)
         elif round_index % 3 == 2:
             await reset_alone(dut.rd_clk, dut.rd_rst_n)
 
