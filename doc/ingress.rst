@@ -229,22 +229,42 @@ Clock and reset crossings
 Only three things cross between the domains:
 
 * the FIFO pointers, inside ``bk_async_fifo``, as Gray codes through
-  two-stage synchronizers;
+  synchronizers of three stages into the core domain and two into the fe
+  domain;
 * the overflow event, as a toggle flop in the fe domain that is read through a
-  two-stage ``bk_sync`` and compared with its previous value in the core
+  three-stage ``bk_sync`` and compared with its previous value in the core
   domain, which gives one ``overflow_pulse`` per dropped write;
-* the resets, through ``bk_reset_sync`` in each direction.
+* the resets, the core reset through ``bk_reset_sync`` into the fe domain and
+  the fe reset through a two-stage ``bk_sync`` into the core domain.
 
 The toggle carries one event per ``fe_clk`` cycle at most, which the core
-side resolves in three cycles, so it is safe as long as ``clk`` is at least
-three times ``fe_clk``. The design has 16 or 28.
+side resolves in four cycles, so it is safe as long as ``clk`` is at least
+four times ``fe_clk``. The design has 16 or 28.
 
-The FIFO combines the two resets itself, each side through its own
-synchronizer, so either reset empties it. The toggle and its synchronizer use
-a reset of their own that either domain asserts at once and that each side
-releases on its own clock. We do this because the toggle goes back to 0 in an
-fe reset, and a core-side copy that stayed at 1 would report a false
-overflow. The counters and pulses themselves are cleared by core reset only.
+A core reset reaches the fe side at once. An fe reset reaches the core side
+only on a ``clk`` edge, because core registers that the fe reset does not
+clear (primed, the entry registers, the gap and overflow flags) read the
+FIFO's read side and the overflow synchronizer. Cleared at an arbitrary point
+of the ``clk`` period, those could be caught half cleared at the next edge,
+which would count an underflow twice or not at all, pass one stale entry as a
+good sample, or report a false overflow. So the FIFO's read side takes the
+write reset through a synchronizer on its own clock, and the toggle's
+synchronizer and its compare flop are cleared by core reset or by the
+synchronized fe reset. Both readers take the fe reset from the second ``clk``
+edge that samples it low, as the interface specification gives in Clocks and
+resets.
+
+The fe side clears its write pointer and toggle at once, while the core side
+still runs for two edges. The write pointer's synchronizer into the core and
+the toggle's synchronizer therefore have one stage more than the fe reset's
+path, so a value caught in that jump is still inside them when the reset
+arrives, even if the reset's first stage resolves an edge late. The FIFO also
+ignores writes while its write side is in reset, because ``wr_en`` carries no
+reset term and the read side can still take old entries in those two edges.
+A write reset alone must therefore stay low for at least two ``clk`` edges,
+which the fe reset synchronizer of the block gives, since it holds bk_fe's
+``fe_rst_n`` low for at least one ``fe_clk`` period. The counters and pulses
+themselves are cleared by core reset only.
 
 Note that the FIFO's write side leaves reset two ``fe_clk`` edges after
 ``fe_rst_n`` rises at bk_fe, so the samples at those two edges are ignored and
@@ -269,8 +289,9 @@ Resets of one domain
      - Emptied. Nothing is written until the core reset has passed the
        synchronizer.
    * - Primed and frames
-     - Unchanged, so the next pop finds the FIFO empty, counts one underflow
-       and primes again. Frames in between are blank.
+     - Unchanged, so the first pop whose cycle starts at the second ``clk``
+       edge after the fall finds the FIFO empty, counts one underflow and
+       primes again. Frames in between are blank.
      - Cleared, so frames are blank until the FIFO has 8 entries.
    * - DC accumulators
      - Kept.
@@ -297,7 +318,7 @@ What the counters count
      - in that frame's ``frame_start`` cycle
    * - ``overflow_count``
      - a write dropped because the FIFO was full
-     - three to four core cycles after the ``fe_clk`` edge, with
+     - four to five core cycles after the ``fe_clk`` edge, with
        ``overflow_pulse``
    * - ``gap_run_count``
      - a popped gap entry whose previous popped entry was not one, or the
@@ -320,10 +341,9 @@ entry, an underflow and another gap entry make one run.
 Known weaknesses
 ~~~~~~~~~~~~~~~~
 
-* An overflow in the last two or three core cycles before ``fe_rst_n`` falls
-  is lost, because the reset clears the synchronizer that carries it.
-* The FIFO pointers are cleared asynchronously. If ``fe_rst_n`` falls within
-  the pop cycle, that one frame can hold a corrupt entry.
+* An overflow in the last two core cycles before ``fe_rst_n`` falls is lost,
+  because the reset clears the synchronizer that carries it. One from just
+  before those can be counted up to three core cycles after the fall.
 * The upper half of the index increment first matters after 2^24 frames
   (about 0.8 s), which no simulation reaches. The step-by-one rule is
   asserted but is only exercised on the lower half.
@@ -356,7 +376,9 @@ only at a level of 8, ``frame_cycle`` steps by one and wraps at
 ``FRAME_CYCLES``, ``frame_start`` exactly at cycle 0, the index steps by one
 per frame and holds otherwise, the frame is stable outside ``frame_start``,
 blank entries and frames carry zero samples, no write is enabled into a full
-FIFO, the FIFO is empty while the sample side sees the core in reset, each
+FIFO, the FIFO is empty while the sample side sees the core in reset, the
+FIFO's read side is empty from the second ``clk`` edge that samples an fe
+reset, each
 counter steps with its pulse, each run counter steps by the run starts of its
 frame, the event port is idle for a cycle after each taken event, no source
 has an event in its holding register and in the output register at once, a
@@ -404,6 +426,10 @@ frame, so the cycle in which ``dc_shift`` is read is checked too.
    * - ``core_reset_mid_traffic``
      - Core reset alone. Frame timer, index, counters and DC state restart,
        nothing written during the reset is used.
+   * - ``fe_reset_every_cycle``
+     - An fe reset falling in each of the 16 cycles of a frame in turn. The
+       first blank frame is the one the interface specification gives for the
+       cycle of the fall, and exactly one underflow is counted, in that frame.
    * - ``fe_reset_first_entry``
      - The first entry after an fe reset is the sample of the third edge.
 

@@ -1353,6 +1353,11 @@ carries into bit 24 of the sample index. The carry selects of the handoff's star
 therefore checked only where a test runs past that point, and no CI test does. A bench test that
 starts the sample index just below 2^24 would close this.
 
+A zero-delay simulation cannot show an fe reset that clears the FIFO's read side part-way through
+a ``clk`` period, which is why the core side now takes that reset on a ``clk`` edge. The fe bench's
+``fe_reset_every_cycle`` checks the first blank frame and the single underflow for a fall in every
+cycle of a frame, but it sees the reset only at the edges, as the hardware would with no delays.
+
 The lane model knows the outcome of a parity error in a state word only where every flipped bit
 lies in the generation field (``corr_state_generation_parity`` and ``state_generation_recovery``
 flip those bits). A flipped restart mark of a slave, which the tracking specification's Bad state

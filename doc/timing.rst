@@ -295,9 +295,8 @@ reset at its ``rst_n`` port and feeds it only to its reset stage, so there
 ``rst_n`` is timed like any other core input.
 
 In ``bk_fe`` laid out alone, ``fe_rst_n`` is the output of the sample-side
-synchronizer of ``bk_top``, and it enters the core domain only at the first
-stage of two reset synchronizers (the unit's own and the read side of the
-FIFO). Synthesis times such an entry as data even across the clock groups,
+synchronizer of ``bk_top``, and it enters the core domain only at the data
+input of two synchronizers (the unit's own and the read side of the FIFO). Synthesis times such an entry as data even across the clock groups,
 and it ignores a false path that ends at a clock, so the constraints cut
 every path from the ``fe_rst_n`` port of ``bk_fe``. That also leaves the
 release into the sample-side write registers (``bk_fe_write``) untimed in

@@ -4,7 +4,8 @@
 // a free frame timer and, once the FIFO has primed, takes one entry per frame, blanks the streams hit
 // by a pulse, removes the DC per component and holds the result in the frame register for the whole
 // frame. Beside it the window unit counts histograms and watches for stuck bits. Either reset clears
-// both FIFO pointers, each side through its own reset synchronizer.
+// both FIFO pointers. The core side takes an fe reset on a clk edge, so its registers never see the
+// FIFO's read side half cleared.
 module bk_fe
   import bk_pkg::*;
 #(
@@ -120,19 +121,24 @@ module bk_fe
   event_t window_event;
 
   // Resets seen across domains
-  // The overflow toggle and its synchronizer are cleared by either reset, asserted at once in both
-  // domains and released on each side's own clock, so a reset of one domain never shows up as an
-  // overflow. The FIFO combines the two resets itself.
+  // The overflow toggle and its synchronizer are cleared by either reset, so a reset of one domain
+  // never shows up as an overflow. A core reset reaches the fe side at once. An fe reset reaches the
+  // core side through a plain synchronizer, so it asserts on a clk edge, like the FIFO's read side,
+  // which combines the two resets itself.
   bk_reset_sync u_core_to_fe_reset (
       .clk      (fe_clk),
       .rst_n_in (unit_rst_n),
       .rst_n_out(core_run_fe)
   );
 
-  bk_reset_sync u_fe_to_core_reset (
-      .clk      (clk),
-      .rst_n_in (fe_rst_n),
-      .rst_n_out(fe_run_core)
+  bk_sync #(
+      .WIDTH (1),
+      .STAGES(2)
+  ) u_fe_to_core_reset (
+      .clk  (clk),
+      .rst_n(unit_rst_n),
+      .d    (fe_rst_n),
+      .q    (fe_run_core)
   );
 
   assign fe_either_rst_n   = fe_rst_n && core_run_fe;

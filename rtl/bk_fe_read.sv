@@ -35,6 +35,8 @@ module bk_fe_read
     output logic   [    COUNT_W-1:0] gap_run_count
 );
 
+  localparam int unsigned OVERFLOW_STAGES = 3;
+
   logic underflow;
   logic gap;
   logic underflow_q;
@@ -90,10 +92,11 @@ module bk_fe_read
 
   // Overflow crossing
   // The synchronizer is cleared by either reset, as the sample side's toggle is, so that a reset of
-  // one domain alone never shows up as an overflow.
+  // one domain alone never shows up as an overflow. It has one stage more than the fe reset's path
+  // into this domain, so a toggle cleared by an fe reset is still inside it when that reset arrives.
   bk_sync #(
       .WIDTH (1),
-      .STAGES(2)
+      .STAGES(OVERFLOW_STAGES)
   ) u_overflow_sync (
       .clk  (clk),
       .rst_n(either_rst_n),

@@ -205,10 +205,10 @@ if {$::env(DESIGN_NAME) eq "bk_top"} {
 }
 
 # In bk_fe laid out alone fe_rst_n, the output of the sample-side synchronizer at bk_top, enters
-# the core domain only at the first stage of two reset synchronizers (the unit's own and the FIFO's
-# read side), which may go metastable, so it is not timed from the port. Synthesis times a reset
-# into such a stage even across the clock groups and ignores a false path that ends at a clock, so
-# the path is cut at the port. That also leaves its release into the sample-side write registers
+# the core domain only at the data input of two synchronizers (the unit's own and the FIFO's read
+# side), whose first stage may go metastable, so it is not timed from the port. Synthesis times such
+# an entry even across the clock groups and ignores a false path that ends at a clock, so the path
+# is cut at the port. That also leaves its release into the sample-side write registers
 # untimed here. bk_top times it from the register of that synchronizer.
 if {[llength $sample_clock] > 0 && $unit_alone} {
   set_false_path -from [get_ports fe_rst_n]

@@ -31,6 +31,12 @@ SETTLE_EDGES = 3
 # reset through its own two-stage synchronizer
 FE_RESET_IGNORED_EDGES = 2
 
+# The core side finds the FIFO empty from the second clk edge that samples fe_rst_n low
+FE_RESET_EMPTY_EDGE = 2
+
+# A dropped write just before an fe reset falls can still be counted this many core cycles after it
+OVERFLOW_AFTER_FE_RESET_CYCLES = 3
+
 
 # Control outputs that must stay low while the core reset is held
 CONTROL_OUTPUTS = ("frame_start", "underflow_pulse", "overflow_pulse", "gap_pulse", "blank_pulse",
@@ -402,7 +408,10 @@ class Ingress:
             pop_time = frame.time - POP_LEAD * tc
             if frame.index != number:
                 self.fail(f"{frame.time}: frame {number} of the epoch has index {frame.index}")
-            while pending_resets and pending_resets[0][0] < pop_time:
+            # pop_time is the middle of the pop cycle. A reset empties the FIFO for this pop only if
+            # its second sampling edge comes no later than the edge that starts the pop cycle.
+            empty_before = pop_time - tc // 2 - (FE_RESET_EMPTY_EDGE - 1) * tc
+            while pending_resets and pending_resets[0][0] < empty_before:
                 after_reset = self.first_entry_after(pending_resets.pop(0)[0])
                 flushed += sum(1 for e in self.entries[position:after_reset] if e.status == "yes")
                 position = max(position, after_reset)
@@ -481,7 +490,7 @@ class Ingress:
                     f"count {final.overflows}"
                 )
         for asserted, released in self.fe_resets:
-            quiet_from = asserted + CORE_PERIOD_PS
+            quiet_from = asserted + OVERFLOW_AFTER_FE_RESET_CYCLES * CORE_PERIOD_PS
             quiet_to = released + PRIME_LEVEL * self.fe_period_ps
             early = [t for t in epoch.overflow_pulse_times if quiet_from < t < quiet_to]
             if early:
@@ -698,6 +707,71 @@ async def fe_reset_first_entry(dut):
         f"first entry after the fe reset is from edge {after.index(first) + 1}, "
         f"want edge {FE_RESET_IGNORED_EDGES + 1}"
     )
+
+
+def first_blank_frame(fall_frame, fall_cycle, frame_cycles):
+    """The first blank frame after an fe reset that falls in the given frame and cycle.
+
+    The entry of frame n is popped in cycle FRAME_CYCLES - POP_LEAD of frame n - 1, and that pop finds
+    the FIFO empty if its cycle starts at the second clk edge after the fall or later. The edge that
+    ends the cycle of the fall is the first.
+    """
+    empty_from = fall_frame * frame_cycles + fall_cycle + FE_RESET_EMPTY_EDGE
+    frame = fall_frame + 1
+    while (frame - 1) * frame_cycles + frame_cycles - POP_LEAD < empty_from:
+        frame += 1
+    return frame
+
+
+@cocotb.test()
+async def fe_reset_every_cycle(dut):
+    """An fe reset falling in each cycle of a frame: the stated first blank frame and one underflow."""
+    cocotb.start_soon(watchdog(dut.clk, 120_000))
+    ingress = Ingress(dut, fe_period(dut))
+    await ingress.start()
+    fc = ingress.frame_cycles
+    falls = []
+    for fall_cycle in range(fc):
+        await ingress.run_frames(14)
+        while not int(dut.primed.value):
+            await ingress.run_frames(1)
+        await ingress.run_frames(2)
+        # Fall in the middle of the chosen cycle, clear of both clk edges
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.frame_cycle.value) == fall_cycle:
+                break
+        fall_frame = int(dut.frame_index.value)
+        await Timer(1, unit="ps")
+        asserted = ingress.now()
+        dut.fe_rst_n.value = 0
+        await ClockCycles(dut.fe_clk, random.randrange(2, 5))
+        await ingress.release_fe()
+        ingress.fe_resets.append((asserted, ingress.now()))
+        falls.append((fall_cycle, fall_frame))
+    await ingress.run_frames(20)
+    await ingress.stop_fe_and_drain()
+    summary = ingress.check()
+    log_summary(dut, summary)
+
+    assert len(ingress.epochs) == 1, "an fe reset restarted the core frames"
+    frames = ingress.epochs[0].frames
+    errors = []
+    for number, (fall_cycle, fall_frame) in enumerate(falls):
+        expected = first_blank_frame(fall_frame, fall_cycle, fc)
+        following = falls[number + 1][1] if number + 1 < len(falls) else fall_frame + 20
+        seen = next((f.index for f in frames[fall_frame + 1 : following] if f.blank), None)
+        steps = [f.index for f in frames[fall_frame + 1 : following + 1]
+                 if f.underflows != frames[f.index - 1].underflows]
+        if seen != expected or steps != [expected]:
+            errors.append(
+                f"fall in cycle {fall_cycle} of frame {fall_frame}: first blank frame {seen}, "
+                f"want {expected}; underflows counted in frames {steps}"
+            )
+    assert not errors, "\n".join(errors)
+    # One underflow for each reset and one for the drain at the end
+    assert summary["underflows"] == fc + 1, f"{summary['underflows']} underflows for {fc} fe resets"
 
 
 # Blanking, ingress window and events, against the model package
