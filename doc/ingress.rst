@@ -266,10 +266,15 @@ which the fe reset synchronizer of the block gives, since it holds bk_fe's
 ``fe_rst_n`` low for at least one ``fe_clk`` period. The counters and pulses
 themselves are cleared by core reset only.
 
-Note that the FIFO's write side leaves reset two ``fe_clk`` edges after
-``fe_rst_n`` rises at bk_fe, so the samples at those two edges are ignored and
-the first entry comes from the third edge. After a core reset the sample side
-likewise waits for the core reset to pass its synchronizer before it writes.
+Note that the ``fe_rst_n`` input of bk_fe is the block's ``fe_rst_n`` after
+the block's two-stage reset synchronizer on ``fe_clk``. It falls with the
+block's but rises two ``fe_clk`` edges later, and rising edges in this
+document are counted at bk_fe. The FIFO's write side leaves reset two
+``fe_clk`` edges after ``fe_rst_n`` rises at bk_fe, so the samples at those
+two edges are ignored and the first entry comes from the third edge. Counted
+from the block's ``fe_rst_n``, as in the interface specification, that is
+edge 5. After a core reset the sample side likewise waits for the core reset
+to pass its synchronizer before it writes.
 
 Resets of one domain
 ~~~~~~~~~~~~~~~~~~~~
@@ -285,7 +290,8 @@ Resets of one domain
      - Keep running.
      - Restart at index 0 in the first cycle out of reset.
    * - FIFO
-     - Emptied. Writes resume at the third edge.
+     - Emptied. Writes resume at the third edge after ``fe_rst_n`` rises
+       at bk_fe.
      - Emptied. Nothing is written until the core reset has passed the
        synchronizer.
    * - Primed and frames
@@ -431,7 +437,8 @@ frame, so the cycle in which ``dc_shift`` is read is checked too.
        first blank frame is the one the interface specification gives for the
        cycle of the fall, and exactly one underflow is counted, in that frame.
    * - ``fe_reset_first_entry``
-     - The first entry after an fe reset is the sample of the third edge.
+     - The first entry after an fe reset is the sample of the third edge
+       after ``fe_rst_n`` rises at bk_fe.
 
 Those tests also check that no control output (``frame_start``, the pulses,
 ``event_valid``, ``primed``) is high while the core reset is held.

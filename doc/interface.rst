@@ -156,10 +156,10 @@ until the core side has primed again. Entries left in the FIFO when
 ``fe_rst_n`` falls are dropped without being counted.
 
 A reset of the core domain alone clears all core state (slots, queues,
-registers, counters and the sample index). The fe side writes nothing into
-the FIFO while the core side is in reset and until the core reset has passed
-through its synchronizer, so the first frame after core reset starts from an
-empty FIFO.
+registers, counters and the sample index). The code RAMs keep their contents.
+The fe side writes nothing into the FIFO while the core side is in reset and
+until the core reset has passed through its synchronizer, so the first frame
+after core reset starts from an empty FIFO.
 
 Sample ingress
 --------------
