@@ -105,7 +105,7 @@ module bk_corr_apply
     slot.slave_init = 1'b0;
     st = checked.state;
 
-    // Parity: reload the active config from the shadow, or turn the slot off
+    // Parity: reload the active config from its shadow copy, or turn the slot off
     if (any_bad) begin
       events.state_parity = 1'b1;
       if (checked.state_bad) begin
@@ -117,11 +117,11 @@ module bk_corr_apply
       end else begin
         events.table_id = TABLE_RESTART;
       end
-      if (checked.own_shadow_bad) begin
+      if (checked.reload_bad) begin
         events.shadow_bad = 1'b1;
         slot = turn_off(slot);
       end else begin
-        slot = apply_config(slot, checked.own_shadow);
+        slot = apply_config(slot, checked.reload);
       end
     end
 

@@ -23,6 +23,7 @@ module bk_corr_check
     input  logic        [      CONFIG_W-1:0] config_rdata,
     input  logic        [      CONFIG_W-1:0] shadow_even_rdata,
     input  logic        [      CONFIG_W-1:0] shadow_odd_rdata,
+    input  logic        [      CONFIG_W-1:0] shadow_pair_rdata,
     input  logic        [      UPDATE_W-1:0] update_rdata,
     input  logic        [     RESTART_W-1:0] restart_rdata,
     // S3 register
@@ -66,7 +67,7 @@ module bk_corr_check
     checked.state = state_read;
     checked.active = config_read;
     checked.own_shadow = own_shadow_read;
-    checked.pair_shadow = shadow_odd_rdata[CONFIG_W-2:0];
+    checked.pair_shadow = shadow_pair_rdata[CONFIG_W-2:0];
     checked.update = update_read;
     checked.restart = restart_read;
     checked.state_bad = r1_valid && active1 && ^state_rdata;
@@ -76,7 +77,7 @@ module bk_corr_check
     // The parity of both shadow words is formed before the pick, to keep the wide fan-out of the
     // offset bit out of the parity tree
     checked.own_shadow_bad = r1_offset[0] ? ^shadow_odd_rdata : ^shadow_even_rdata;
-    checked.pair_shadow_bad = ^shadow_odd_rdata;
+    checked.pair_shadow_bad = ^shadow_pair_rdata;
     checked.update_current = update_read.generation == r1_flags.generation;
   end
 
@@ -108,8 +109,16 @@ module bk_corr_check
   assign restart_high = r2.index[SAMPLE_INDEX_W-1:LOW_W] - r2.restart.apply_index[SAMPLE_INDEX_W-1:LOW_W] -
       HIGH_W'(r2_restart_low[LOW_W]);
 
+  // S2: the copy that a parity reload takes. A slave's config always comes from a pair commit,
+  // because the slot's own commits are never SLAVE, so a slave reloads from the pair copy.
+  logic reload_from_pair;
+
+  assign reload_from_pair = r2.offset[0] && r2.flags.role == ROLE_SLAVE;
+
   always_comb begin
     due = r2;
+    due.reload = reload_from_pair ? r2.pair_shadow : r2.own_shadow;
+    due.reload_bad = reload_from_pair ? r2.pair_shadow_bad : r2.own_shadow_bad;
     due.update_due = !update_high[HIGH_W-1];
     due.update_late = update_high != '0 || r2_update_low[LOW_W-1:0] != '0;
     due.late_samples = update_high != '0 || r2_update_low[LOW_W-1:LATE_DETAIL_W] != '0 ? '1 :

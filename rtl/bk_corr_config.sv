@@ -278,9 +278,9 @@ module bk_corr_config
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
       entry_write[l] = '0;
-      entry_write[l].shadow_pair = commit_offset[SLOT_W-1:1];
-      entry_write[l].shadow_even = commit_q.first;
-      entry_write[l].shadow_odd = commit_q.pair ? commit_q.second : commit_q.first;
+      entry_write[l].shadow_addr = commit_offset[SLOT_W-1:1];
+      entry_write[l].own_shadow = commit_q.first;
+      entry_write[l].pair_shadow = commit_q.second;
       entry_write[l].update_offset = update_offset;
       entry_write[l].update.generation = update_q.generation;
       entry_write[l].update.apply_index = update_q.apply_index;
@@ -303,9 +303,12 @@ module bk_corr_config
         entry_write[l].restart.carr_freq   = commit_q.first.carr_freq;
         entry_write[l].restart.code_rate   = commit_q.first.code_rate;
       end
+      // The slot's own copy takes the first config, and a pair's second config has a copy of its
+      // own, so a pair commit and a commit of the odd slot never overwrite each other
       if (commit_write && commit_slot_valid && commit_lane == LANE_W'(l)) begin
-        entry_write[l].shadow_even_we = commit_q.pair || !commit_offset[0];
-        entry_write[l].shadow_odd_we  = commit_q.pair || commit_offset[0];
+        entry_write[l].shadow_even_we = !commit_offset[0];
+        entry_write[l].shadow_odd_we  = commit_offset[0];
+        entry_write[l].pair_shadow_we = commit_q.pair;
       end
       entry_write[l].update_we = update_accepted && update_lane == LANE_W'(l);
       entry_write[l].restart_we = restart_write && restart_slot_valid && restart_lane == LANE_W'(l);

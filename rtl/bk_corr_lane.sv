@@ -108,6 +108,7 @@ module bk_corr_lane
   logic [CONFIG_W-1:0] config_rdata;
   logic [CONFIG_W-1:0] shadow_even_rdata;
   logic [CONFIG_W-1:0] shadow_odd_rdata;
+  logic [CONFIG_W-1:0] shadow_pair_rdata;
   logic [UPDATE_W-1:0] update_rdata;
   logic [RESTART_W-1:0] restart_rdata;
   logic state_we;
@@ -135,6 +136,7 @@ module bk_corr_lane
       .config_rdata     (config_rdata),
       .shadow_even_rdata(shadow_even_rdata),
       .shadow_odd_rdata (shadow_odd_rdata),
+      .shadow_pair_rdata(shadow_pair_rdata),
       .update_rdata     (update_rdata),
       .restart_rdata    (restart_rdata)
   );
@@ -185,6 +187,7 @@ module bk_corr_lane
       .config_rdata     (config_rdata),
       .shadow_even_rdata(shadow_even_rdata),
       .shadow_odd_rdata (shadow_odd_rdata),
+      .shadow_pair_rdata(shadow_pair_rdata),
       .update_rdata     (update_rdata),
       .restart_rdata    (restart_rdata),
       .r3               (r3)

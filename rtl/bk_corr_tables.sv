@@ -1,4 +1,4 @@
-// Per-slot tables of one lane: state, active config, the two shadow banks, update and restart entries
+// Per-slot tables of one lane: state, active config, the shadow copies, update and restart entries
 module bk_corr_tables
   import bk_pkg::*;
   import bk_corr_pkg::*;
@@ -27,6 +27,7 @@ module bk_corr_tables
     output logic         [ CONFIG_W-1:0] config_rdata,
     output logic         [ CONFIG_W-1:0] shadow_even_rdata,
     output logic         [ CONFIG_W-1:0] shadow_odd_rdata,
+    output logic         [ CONFIG_W-1:0] shadow_pair_rdata,
     output logic         [ UPDATE_W-1:0] update_rdata,
     output logic         [RESTART_W-1:0] restart_rdata
 );
@@ -63,7 +64,18 @@ module bk_corr_tables
       .wdata(config_wdata)
   );
 
-  // Even cycles read both shadow banks, so a master sees its slave's shadow in its own read cycle
+  // Shadow copies: each slot's own commit, and the second config of a pair commit. The pair copy is
+  // read for the master, which applies it, and again for the slave, whose parity reload takes it.
+  logic [PAIR_ADDR_W-1:0] pair_addr;
+  logic [PAIR_ADDR_W-1:0] shadow_waddr;
+  logic [CONFIG_W-1:0] own_shadow_wdata;
+  logic [CONFIG_W-1:0] pair_shadow_wdata;
+
+  assign pair_addr = PAIR_ADDR_W'(read_offset >> 1);
+  assign shadow_waddr = PAIR_ADDR_W'(entry_write.shadow_addr);
+  assign own_shadow_wdata = {^entry_write.own_shadow, entry_write.own_shadow};
+  assign pair_shadow_wdata = {^entry_write.pair_shadow, entry_write.pair_shadow};
+
   bk_ram_1r1w #(
       .WIDTH(CONFIG_W),
       .DEPTH(SLOTS_PER_LANE / 2)
@@ -71,11 +83,11 @@ module bk_corr_tables
       .clk  (clk),
       .rst_n(rst_n),
       .re   (read && !read_offset[0]),
-      .raddr(PAIR_ADDR_W'(read_offset >> 1)),
+      .raddr(pair_addr),
       .rdata(shadow_even_rdata),
       .we   (entry_write.shadow_even_we),
-      .waddr(PAIR_ADDR_W'(entry_write.shadow_pair)),
-      .wdata({^entry_write.shadow_even, entry_write.shadow_even})
+      .waddr(shadow_waddr),
+      .wdata(own_shadow_wdata)
   );
 
   bk_ram_1r1w #(
@@ -84,12 +96,26 @@ module bk_corr_tables
   ) u_shadow_odd (
       .clk  (clk),
       .rst_n(rst_n),
-      .re   (read),
-      .raddr(PAIR_ADDR_W'(read_offset >> 1)),
+      .re   (read && read_offset[0]),
+      .raddr(pair_addr),
       .rdata(shadow_odd_rdata),
       .we   (entry_write.shadow_odd_we),
-      .waddr(PAIR_ADDR_W'(entry_write.shadow_pair)),
-      .wdata({^entry_write.shadow_odd, entry_write.shadow_odd})
+      .waddr(shadow_waddr),
+      .wdata(own_shadow_wdata)
+  );
+
+  bk_ram_1r1w #(
+      .WIDTH(CONFIG_W),
+      .DEPTH(SLOTS_PER_LANE / 2)
+  ) u_shadow_pair (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .re   (read),
+      .raddr(pair_addr),
+      .rdata(shadow_pair_rdata),
+      .we   (entry_write.pair_shadow_we),
+      .waddr(shadow_waddr),
+      .wdata(pair_shadow_wdata)
   );
 
   bk_ram_1r1w #(
@@ -119,5 +145,21 @@ module bk_corr_tables
       .waddr(ADDR_W'(entry_write.restart_offset)),
       .wdata({^entry_write.restart, entry_write.restart})
   );
+
+`ifndef SYNTHESIS
+  // A commit writes the own copy of exactly one slot, and a pair's second config goes beside its
+  // master's first
+  property p_one_own_copy;
+    @(posedge clk) disable iff (!rst_n) !(entry_write.shadow_even_we && entry_write.shadow_odd_we);
+  endproperty
+  a_one_own_copy :
+  assert property (p_one_own_copy);
+
+  property p_pair_beside_master;
+    @(posedge clk) disable iff (!rst_n) entry_write.pair_shadow_we |-> entry_write.shadow_even_we;
+  endproperty
+  a_pair_beside_master :
+  assert property (p_pair_beside_master);
+`endif
 
 endmodule

@@ -17,7 +17,7 @@ module bk_cover_corr_lane
   logic shadow_write_here;
 
   assign visit = r4.valid && (r4.run_code || r4.run_slave);
-  assign shadow_write_here = r6.valid && 32'(entry_write.shadow_pair) == 32'(r6.offset) / 2 &&
+  assign shadow_write_here = r6.valid && 32'(entry_write.shadow_addr) == 32'(r6.offset) / 2 &&
       (r6.offset[0] ? entry_write.shadow_odd_we : entry_write.shadow_even_we);
 
   // Roles
