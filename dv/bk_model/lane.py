@@ -336,6 +336,10 @@ class Slot:
     state: SlotState = field(default_factory=SlotState)
     running: bool = False
     shadow: Shadow = field(default_factory=Shadow)
+    # Second config of a pair commit to the even slot below, kept apart from the slot's own shadow
+    pair_shadow: Shadow = field(default_factory=Shadow)
+    # The active config came from pair_shadow, so a parity reload takes it from there
+    config_from_pair: bool = False
     commit: Entry = field(default_factory=Entry)
     restart: Entry = field(default_factory=Entry)
     update: Entry = field(default_factory=Entry)
@@ -421,7 +425,7 @@ class Correlator:
         master = self.slots[slot]
         master.shadow.write(written, replace(first))
         if pair:
-            self.slots[slot + 1].shadow.write(written, replace(second))
+            self.slots[slot + 1].pair_shadow.write(written, replace(second))
         master.commit.write(written, Commit(pair=int(bool(pair))))
         if start:
             self._write_restart(written, slot, apply_index, first.carr_freq, first.code_rate, pair)
@@ -600,7 +604,7 @@ class Correlator:
         index = frame.index
         self._check_tables(slot, lane, read_cycle, index)
         if forward.pair_commit == "now":
-            self._apply_config(slot, forward.slave_config)
+            self._apply_config(slot, forward.slave_config, from_pair=True)
 
         # Own commit at once, judged after the pair's
         if slot.commit.seen(read_cycle) is not None:
@@ -630,10 +634,11 @@ class Correlator:
         dump.push_cycle = read_cycle + READ_TO_DUMP
         self.dumps.append(dump)
 
-    def _apply_config(self, slot, config):
+    def _apply_config(self, slot, config, from_pair=False):
         old = slot.config.role
         new = config.role
         slot.config = replace(config)
+        slot.config_from_pair = from_pair
         if new == ROLE_OFF:
             self._stop(slot)
         elif new in (ROLE_SINGLE, ROLE_MASTER):
@@ -674,7 +679,7 @@ class Correlator:
             return False
         if table in (TABLE_STATE, TABLE_CONFIG):
             return True
-        written = {TABLE_SHADOW: slot.shadow.written, TABLE_UPDATE: slot.update.written,
+        written = {TABLE_SHADOW: slot.shadow.written + slot.pair_shadow.written, TABLE_UPDATE: slot.update.written,
                    TABLE_RESTART: slot.restart.written}[table]
         last = max(flips)
         if last in written:
@@ -741,7 +746,7 @@ class Correlator:
         if shadow_bad:
             self._turn_off(slot)
         else:
-            self._apply_config(slot, slot.shadow.at(read_cycle))
+            self._apply_config(slot, self._reload_source(slot).at(read_cycle), slot.config_from_pair)
             if TABLE_STATE in failed and not slot.zeroed and not generation_only:
                 slot.uncertain = True
             if slot.config.role != ROLE_OFF:
@@ -1061,7 +1066,7 @@ class Correlator:
                 return
             self._apply_config(slot, config)
         elif pair_at_dump:
-            self._apply_config(slot, pair_forward.slave_config)
+            self._apply_config(slot, pair_forward.slave_config, from_pair=True)
 
     def _commit_now(self, slot, lane, read_cycle, index):
         """A pending commit that applies before the sample is processed."""
@@ -1078,7 +1083,11 @@ class Correlator:
         partner = self.slots[slot.number + 1]
         if self._bad(partner, TABLE_SHADOW, read_cycle):
             self.unspecified.append(f"slot {partner.number}: shadow parity error in the slave half of a pair commit")
-        return partner.shadow.at(read_cycle)
+        return partner.pair_shadow.at(read_cycle)
+
+    @staticmethod
+    def _reload_source(slot):
+        return slot.pair_shadow if slot.config_from_pair else slot.shadow
 
     def _restart(self, slot, lane, restart, index):
         state = slot.state
