@@ -386,6 +386,10 @@ class CorrBench:
             item = entry.item
             self.model.commit(cycle - 1, item["slot"], item["pair"], item["start"], item["apply_index"],
                               item["first"], item["second"])
+            if item["pair"]:
+                self.tables.pair_written.add(item["slot"] + 1)
+            else:
+                self.tables.pair_written.discard(item["slot"])
 
     def _update_taken(self, cycle, entry):
         item = entry.item
@@ -871,12 +875,18 @@ class TableBackdoor:
 
     def __init__(self, dut):
         self.dut = dut
+        # Odd slots whose last shadow write came from a pair commit, so a flip of their shadow goes
+        # into the pair copy, which is the word the slot reads its config from
+        self.pair_written = set()
 
     def locate(self, table, slot):
         lane_number, offset = divmod(slot, SLOTS_PER_LANE)
         lane_block = self.dut.g_lane[lane_number].u_lane.u_tables
         if table == lane.TABLE_SHADOW:
-            wrapper = lane_block.u_shadow_odd if offset % 2 else lane_block.u_shadow_even
+            if slot in self.pair_written:
+                wrapper = lane_block.u_shadow_pair
+            else:
+                wrapper = lane_block.u_shadow_odd if offset % 2 else lane_block.u_shadow_even
             return RamArray(wrapper), offset // 2
         return RamArray(getattr(lane_block, TABLE_RAMS[table])), offset
 

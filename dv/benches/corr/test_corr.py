@@ -1102,7 +1102,7 @@ async def corr_odd_own_commit(dut):
     bench.commit(0, *pair_of(0), pair=True)
     taken = read_cycle(bench, 0, first) - 1
     plans.append(("own commit of slot 1", bench.commit(1, moved(1), not_before=taken), taken))
-    # Pair 2/3: the own commit goes first, so both commits carry the pair's slave config
+    # Pair 2/3: the own commit goes first and both apply at the dump, where slot 3 ends on its own
     bench.commit(3, moved(3))
     bench.commit(2, *pair_of(2), pair=True)
     # Pair 6/7: the slave's own commit starts it as a single in mid-integration
@@ -1131,8 +1131,8 @@ async def corr_odd_own_commit(dut):
 
     bench.expect(roles_at(1, second) == [lane.ROLE_SINGLE] and roles_at(0, second) == [lane.ROLE_SINGLE],
                  f"pair 0/1 at sample {second}: slot 0 {roles_at(0, second)}, slot 1 {roles_at(1, second)}")
-    bench.expect(roles_at(2, second) == [lane.ROLE_MASTER] and not roles_at(3, second),
-                 f"pair 2/3 made no pair dump at sample {second}")
+    bench.expect(roles_at(2, second) == [lane.ROLE_SINGLE] and roles_at(3, second) == [lane.ROLE_SINGLE],
+                 f"pair 2/3 at sample {second}: slot 2 {roles_at(2, second)}, slot 3 {roles_at(3, second)}")
     sevens = [d for d in dumps_of(bench, 7) if lane.index_diff(d["index"], restart_at) > 0]
     bench.expect(sevens and sevens[0]["samples"] == lane.index_diff(sevens[0]["index"], restart_at) + 1,
                  f"slot 7 did not start as a single at sample {restart_at}: {sevens[:1]}")
@@ -1145,6 +1145,82 @@ async def corr_odd_own_commit(dut):
     for slot, status in statuses.items():
         expected = bench.model.status(slot, bench.cycle)
         bench.expect(status["role"] == expected["role"], f"slot {slot} status {status}, model {expected}")
+    bench.report()
+
+
+@cocotb.test()
+async def corr_pair_and_own_shadow(dut):
+    """A pair commit and a commit of the odd slot, both pending, each keep their own config."""
+    bench = await start_bench(dut, 90000)
+    rng = bench.rng
+    now = bench.index_now()
+    start = now + 60
+    rate = stimulus.rate_for(127, 520)
+    first, second, third = epoch_samples(start, 127, rate, 3)
+
+    # Pairs 2/3 and 10/11 run, slot 5 runs as a single and slot 4 is OFF
+    pairs = {}
+    for master_slot in (2, 10):
+        master = gold_single(rng, lane.ROLE_MASTER)
+        pairs[master_slot] = (master, stimulus.random_slave(rng, master))
+        bench.commit(master_slot, *pairs[master_slot], pair=True, start=True, apply_index=start)
+    single = gold_single(rng)
+    bench.commit(5, single, start=True, apply_index=start)
+    await bench.until_index(start + 40)
+
+    # Slot 3 goes OFF at the first pair dump, and master 2 dumps alone at the second
+    bench.commit(3, lane.SlotConfig())
+
+    # Slot 11: its own commit, then a pair commit, both at the first pair dump, where it ends on its own
+    eleven = replace(pairs[10][0], role=lane.ROLE_SINGLE, band=1 - pairs[10][0].band)
+    bench.commit(11, eleven)
+    bench.commit(10, *pairs[10], pair=True)
+
+    # Slot 5: its own start, then a pair start that has already fallen due
+    own_at = start + 190
+    moved = replace(single, band=1 - single.band)
+    master = gold_single(rng, lane.ROLE_MASTER)
+    bench.commit(5, moved, start=True, apply_index=own_at)
+    bench.commit(4, master, stimulus.random_slave(rng, master), pair=True, start=True, apply_index=start)
+    await bench.until_index(start + 80)
+    as_slave = await bench.read_status(5)
+
+    # Slot 3, OFF: in the frame before master 2's second dump, a pair commit to apply at that dump,
+    # and after slot 3's visit a commit of its own, which it takes at once in the dump frame
+    plans = []
+    taken = read_cycle(bench, 2, second - 1) - 2
+    plans.append(("pair commit 2", bench.commit(2, *pairs[2], pair=True, not_before=taken), taken))
+    taken = read_cycle(bench, 3, second - 1) + 2
+    three = replace(pairs[2][0], role=lane.ROLE_SINGLE, band=1 - pairs[2][0].band)
+    plans.append(("own commit 3", bench.commit(3, three, not_before=taken), taken))
+    await bench.until_index(third + 40)
+    statuses = {slot: await bench.read_status(slot) for slot in (3, 5, 11)}
+    await bench.finish()
+
+    for what, entry, cycle in plans:
+        planned(bench, entry, cycle, what)
+
+    def roles_at(slot, index):
+        return [d["role"] for d in dumps_of(bench, slot) if d["index"] == index]
+
+    bench.expect(as_slave["role"] == lane.ROLE_SLAVE and as_slave["config_pending"] == 1 and
+                 as_slave["restart_pending"] == 1,
+                 f"slot 5 after the pair start: {as_slave}, a slave with its own commit and start pending expected")
+    bench.expect(statuses[3]["role"] == lane.ROLE_SLAVE, f"slot 3 ends as {statuses[3]}, a slave expected")
+    bench.expect(roles_at(2, second) == [lane.ROLE_SINGLE] and roles_at(2, third) == [lane.ROLE_MASTER],
+                 f"master 2 dumps {roles_at(2, second)} at {second} and {roles_at(2, third)} at {third}")
+    bench.expect(statuses[11]["role"] == lane.ROLE_SINGLE, f"slot 11 ends as {statuses[11]}, a single expected")
+    bench.expect(roles_at(10, first) == [lane.ROLE_MASTER] and roles_at(10, second) == [lane.ROLE_SINGLE],
+                 f"master 10 dumps {roles_at(10, first)} at {first} and {roles_at(10, second)} at {second}")
+    fives = [d for d in dumps_of(bench, 5) if lane.index_diff(d["index"], own_at) >= 0]
+    bench.expect(fives and fives[0]["role"] == lane.ROLE_SINGLE and
+                 fives[0]["samples"] == lane.index_diff(fives[0]["index"], own_at) + 1,
+                 f"slot 5 did not start as a single at sample {own_at}: {fives[:1]}")
+    bench.expect(statuses[5]["role"] == lane.ROLE_SINGLE and statuses[5]["config_pending"] == 0,
+                 f"slot 5 ends as {statuses[5]}, a single expected")
+    for slot, status in statuses.items():
+        expected = bench.model.status(slot, bench.cycle)
+        bench.expect(status == expected, f"slot {slot} status {status}, model {expected}")
     bench.report()
 
 
@@ -1196,7 +1272,7 @@ async def corr_lone_master(dut):
     for table in (lane.TABLE_CONFIG, lane.TABLE_SHADOW):
         bench.flip(table, 9, flip_cycle(bench, 9, first))
 
-    # Own commits go in after the pair commits have applied, because they share the slave's shadow word
+    # Own commits go in after the pair commits have applied
     after_start = read_cycle(bench, 0, start + 5)
     own = {
         7: bench.commit(7, gold_single(rng), start=True, apply_index=first, not_before=after_start),
