@@ -10,5 +10,6 @@ bind bk_corr_lane bk_corr_entries_checker #(
     .config_waddr(config_waddr),
     .config_wdata(config_wdata),
     .r4          (r4),
-    .r7_dump     (r7_dump)
+    .r7_dump     (r7_dump),
+    .flag_update (flag_update)
 );

@@ -14,7 +14,8 @@ module bk_corr_entries_checker
     input logic         [$clog2(SLOTS_PER_LANE)-1:0] config_waddr,
     input logic         [              CONFIG_W-1:0] config_wdata,
     input visit_t                                    r4,
-    input dump_info_t                                r7_dump
+    input dump_info_t                                r7_dump,
+    input flag_update_t                              flag_update
 );
 
   localparam int unsigned SLOTS = SLOTS_PER_LANE;
@@ -32,8 +33,8 @@ module bk_corr_entries_checker
     for (int s = 0; s < SLOTS; s++) begin
       restart_write[s] = entry_write.restart_we && 32'(entry_write.restart_offset) == s;
       update_write[s] = entry_write.update_we && 32'(entry_write.update_offset) == s;
-      own_commit_write[s] = 32'(entry_write.shadow_pair) == s / 2 && (s % 2 == 0 ?
-          entry_write.shadow_even_we : entry_write.shadow_odd_we && !entry_write.shadow_even_we);
+      own_commit_write[s] = 32'(entry_write.shadow_addr) == s / 2 && (s % 2 == 0 ?
+          entry_write.shadow_even_we : entry_write.shadow_odd_we);
     end
   end
 
@@ -162,10 +163,12 @@ module bk_corr_entries_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       r4.valid && r4.update_applied |-> visit_seen.stored != consumed[visit_slot]);
 
-  // Active configs as written, and the odd shadows a master reads
+  // Active configs as written, the pair shadows a master reads and the odd shadows a slave reads
   bk_slot_cfg_t [SLOTS-1:0] active;
   logic [SLOTS-1:0] active_known;
+  bk_slot_cfg_t [SLOTS/2-1:0] pair_shadow;
   bk_slot_cfg_t [SLOTS/2-1:0] odd_shadow;
+  bk_slot_cfg_t [READ_TO_S6-1:0][SLOTS/2-1:0] pair_shadow_line;
   bk_slot_cfg_t [READ_TO_S6-1:0][SLOTS/2-1:0] odd_shadow_line;
   bk_slot_cfg_t config_data;
   logic [READ_TO_S6-2:0][SLOTS-1:0] pending_line;
@@ -185,9 +188,13 @@ module bk_corr_entries_checker
     if (config_we) begin
       active[config_waddr] <= config_data;
     end
-    if (entry_write.shadow_odd_we) begin
-      odd_shadow[entry_write.shadow_pair] <= entry_write.shadow_odd;
+    if (entry_write.pair_shadow_we) begin
+      pair_shadow[entry_write.shadow_addr] <= entry_write.pair_shadow;
     end
+    if (entry_write.shadow_odd_we) begin
+      odd_shadow[entry_write.shadow_addr] <= entry_write.own_shadow;
+    end
+    pair_shadow_line <= {pair_shadow_line[READ_TO_S6-2:0], pair_shadow};
     odd_shadow_line <= {odd_shadow_line[READ_TO_S6-2:0], odd_shadow};
     pending_line <= {pending_line[READ_TO_S6-3:0], pending_now};
     pair_line <= {pair_line[READ_TO_S6-3:0], pair_now};
@@ -225,8 +232,14 @@ module bk_corr_entries_checker
       config_change |-> pending_line[READ_TO_S6-2][config_waddr] ||
       (config_waddr[0] && master_pair_read && config_waddr == slave_slot));
 
-  // The slave takes the odd shadow of the master's read cycle in the frame in which its master
-  // applies, or the slot's own commit written in that read cycle
+  // The slave takes the pair shadow of the master's read cycle in the frame in which its master
+  // applies, unless its own commit applies in the same visit and it ends on that, the odd shadow of
+  // its own read cycle
+  logic own_applied;
+
+  assign own_applied = flag_update.valid && flag_update.offset == SLOT_W'(slave_slot) &&
+      flag_update.clear_pending;
+
   function automatic bk_slot_cfg_t as_written(input bk_slot_cfg_t slot_config);
     return slot_config.role == ROLE_OFF ? '0 : slot_config;
   endfunction
@@ -235,8 +248,8 @@ module bk_corr_entries_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       pair_applied |-> config_we && config_waddr == slave_slot &&
       (config_data == as_written(
-      odd_shadow_line[READ_TO_S6-1][master_slot/2]
-  ) || config_data == as_written(
+      pair_shadow_line[READ_TO_S6-1][master_slot/2]
+  ) || own_applied && config_data == as_written(
       odd_shadow_line[READ_TO_S6-2][master_slot/2]
   )));
 

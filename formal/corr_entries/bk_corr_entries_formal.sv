@@ -460,10 +460,12 @@ module bk_corr_entries_formal
   assert property (@(posedge clk) disable iff (!rst_n)
       !(lane.r4.valid && lane.r4.update_applied) || visit_seen.stored != consumed[visit_slot]);
 
-  // Active configs as written, and the odd shadow a master reads
+  // Active configs as written, the pair shadow a master reads and the odd shadow a slave reads
   bk_slot_cfg_t [SLOTS-1:0] active;
   logic [SLOTS-1:0] active_known;
+  bk_slot_cfg_t pair_shadow;
   bk_slot_cfg_t odd_shadow;
+  bk_slot_cfg_t [READ_TO_S6:0] pair_shadow_line;
   bk_slot_cfg_t [READ_TO_S6:0] odd_shadow_line;
   logic config_write;
   logic config_slot;
@@ -485,10 +487,14 @@ module bk_corr_entries_formal
     if (config_write) begin
       active[config_slot] <= config_data;
     end
-    if (commit_accept && (commit_accepted.pair || commit_accepted.slot[0])) begin
-      odd_shadow <= commit_accepted.pair ? commit_accepted.second : commit_accepted.first;
+    if (commit_accept && commit_accepted.pair) begin
+      pair_shadow <= commit_accepted.second;
     end
-    odd_shadow_line <= {odd_shadow_line[READ_TO_S6-1:0], odd_shadow};
+    if (commit_accept && !commit_accepted.pair && commit_accepted.slot[0]) begin
+      odd_shadow <= commit_accepted.first;
+    end
+    pair_shadow_line <= {pair_shadow_line[READ_TO_S6-1:0], pair_shadow};
+    odd_shadow_line  <= {odd_shadow_line[READ_TO_S6-1:0], odd_shadow};
   end
 
   // Pending flags as each visit read them, seen from its S6
@@ -537,9 +543,14 @@ module bk_corr_entries_formal
   assert property (@(posedge clk) disable iff (!rst_n)
       !config_change || read_pending || (config_slot == 1'b1 && master_pair_read));
 
-  // The slave takes the odd shadow of the master's read cycle in the frame in which its master
-  // applies. The shadow may also be the slot's own commit written in that read cycle, which the
-  // slave then applies anyway.
+  // The slave takes the pair shadow of the master's read cycle in the frame in which its master
+  // applies, unless its own commit applies in the same visit and it ends on that, the odd shadow of
+  // its own read cycle
+  logic own_applied;
+
+  assign own_applied = flag_update[0].valid && flag_update[0].offset == SLOT_W'(1) &&
+      flag_update[0].clear_pending;
+
   function automatic bk_slot_cfg_t as_written(input bk_slot_cfg_t slot_config);
     return slot_config.role == ROLE_OFF ? '0 : slot_config;
   endfunction
@@ -548,8 +559,8 @@ module bk_corr_entries_formal
   assert property (@(posedge clk) disable iff (!rst_n)
       !pair_applied || (config_write && config_slot == 1'b1 &&
       (config_data == as_written(
-      odd_shadow_line[READ_TO_S6]
-  ) || config_data == as_written(
+      pair_shadow_line[READ_TO_S6]
+  ) || own_applied && config_data == as_written(
       odd_shadow_line[READ_TO_S6-1]
   ))));
 
