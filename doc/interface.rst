@@ -717,7 +717,10 @@ Offset   Name                    Type  Reset  Fields
 With ``PAIR`` = 0 the first config goes to ``SLOT``. With ``PAIR`` = 1 the
 first config goes to ``SLOT`` (the master) and the second to ``SLOT + 1`` (the
 slave), and both are applied in the same frame at the master's dump, so a
-master never sits beside a slave of an older config. With ``START`` = 1 the
+master never sits beside a slave of an older config. The slave's config is
+held apart from any commit with ``PAIR`` = 0 to ``SLOT + 1``, so when both are
+pending each applies with its own config and under its own conditions (see
+the tracking specification, Commits). With ``START`` = 1 the
 commit also writes a restart at the apply index, with the carrier frequency
 and code rate of the first config, which can step the slot's generation (see
 Loop updates and channel states). For a
@@ -942,7 +945,8 @@ jobs both wait, they are started alternately, beginning with whichever kind
 did not run last. A running job is never aborted.
 
 On a channel-state parity error the slot's active config is first reloaded
-from the parity-checked shadow, and then the slot takes its recovery path
+from the parity-checked shadow (a slave's from the second config of its last
+pair commit), and then the slot takes its recovery path
 (reacquisition for a master or single, re-seed for a slave). If the shadow
 also fails its parity check, the slot is turned OFF and a ``STATE_PARITY``
 event with detail bit 0 set is queued. When the bad word is the channel state

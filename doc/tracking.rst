@@ -151,7 +151,7 @@ works in cycle C + n.
 =====  ================================================================================
 Stage  Work
 =====  ================================================================================
-S0     read the state, active config, shadow config, update and restart tables, take
+S0     read the state, active config, shadow configs, update and restart tables, take
        the slot's flags and copy the frame
 S1     parity checks, low words of the due tests of the update and the restart,
        generation check
@@ -670,10 +670,27 @@ NCOs. Its dumps still carry the old generation, so their updates are discarded.
 Commits
 -------
 
-A commit that leaves its port buffer in cycle T writes its shadow config (both
-for a pair) in cycle T + 1 and sets the pending flag of its slot there, together with a pair flag
+A commit that leaves its port buffer in cycle T writes its shadow config in
+cycle T + 1 and sets the pending flag of its slot there, together with a pair flag
 when ``pair`` is 1. A commit replaces any commit to the same slot that has not
 applied. A visit whose read cycle is T + 2 or later sees it.
+
+Each lane keeps three shadow tables of one word per pair:
+
+=============  ====================================================  ==========================
+Shadow         Written by                                            Read in the read cycle of
+=============  ====================================================  ==========================
+even           the first config of any commit to the even slot       the even slot
+odd            the first config of a commit to the odd slot alone    the odd slot
+pair           the second config of a pair commit                    both slots
+=============  ====================================================  ==========================
+
+A pair commit writes the even and the pair shadow in the same cycle. The odd
+slot's own commits and the pair's second config never share a word, so a
+pair commit and a commit of the odd slot can both be pending and neither
+replaces the other. The master applies the slave's half from the pair shadow
+as read in its own read cycle, and the odd slot applies its own commit from
+the odd shadow.
 
 A pending commit applies in the first visit that sees it and in which:
 
@@ -717,7 +734,7 @@ that visit, the visit does not clear the pending flag. That is the rule behind
 same holds for restarts and updates, so an entry is always applied exactly
 once or replaced.
 
-Applying a config copies the shadow into the active config. The slot's state
+Applying a config copies the shadow word into the active config. The slot's state
 changes only with the role:
 
 ==============================  =====================================================
@@ -756,12 +773,20 @@ replica, dumps if its master dumped, and finally the end-of-visit commits.
 Parity
 ------
 
-Every word of the state, active config, shadow config, update and restart
+Every word of the state, active config, shadow, update and restart
 tables carries one even parity bit, written with the word and checked when the
 word is read. A table is checked only when its word is in use: the state and
 active config for every slot that is not OFF, the update entry when an update is
-stored, the restart entry when a restart is pending, and the shadow when a
-commit is applied or a reload needs it.
+stored, the restart entry when a restart is pending, and a shadow when a
+commit is applied from it or a reload needs it. The three shadow tables share
+table number 2.
+
+A reload takes the shadow that the active config came from. A slave's config
+always comes from a pair commit, because the host refuses a SLAVE config
+without ``pair``, so a slave reloads from the pair shadow read in its own read
+cycle. Every other slot reloads from its own shadow (even or odd). Either way
+the word is the last one written there, which is a commit still pending when
+one has been written since the config was applied.
 
 An error in the state, active config, update or restart table of slot s:
 
@@ -769,8 +794,9 @@ An error in the state, active config, update or restart table of slot s:
   state, 1 active config, 2 shadow, 3 update, 4 restart, the lowest number when
   several fail), increments ``state_parity_count`` and queues a
   ``STATE_PARITY`` event with detail 0
-* reloads the active config from the shadow in the same visit, or, if the
-  shadow fails its check too, turns the slot OFF and sets detail bit 0
+* reloads the active config from its shadow (see above) in the same visit,
+  or, if the shadow fails its check too, turns the slot OFF and sets detail
+  bit 0
 * drops a bad update or restart entry
 * for a bad state word of a running single or master, rebuilds its
   ``generation`` and clears its ``restarted`` mark (see Bad state words)
@@ -1076,8 +1102,9 @@ RAM                          Path                                         Addres
 code RAM of lane L           ``u_code.g_lane[L].u_ram``                   word W
 slot state                   ``g_lane[L].u_lane.u_tables.u_state``        slot offset
 active config                ``g_lane[L].u_lane.u_tables.u_config``       slot offset
-shadow config of even slots  ``g_lane[L].u_lane.u_tables.u_shadow_even``  slot offset / 2
-shadow config of odd slots   ``g_lane[L].u_lane.u_tables.u_shadow_odd``   slot offset / 2
+even shadow                  ``g_lane[L].u_lane.u_tables.u_shadow_even``  slot offset / 2
+odd shadow                   ``g_lane[L].u_lane.u_tables.u_shadow_odd``   slot offset / 2
+pair shadow                  ``g_lane[L].u_lane.u_tables.u_shadow_pair``  slot offset / 2
 loop update entry            ``g_lane[L].u_lane.u_tables.u_update``       slot offset
 restart entry                ``g_lane[L].u_lane.u_tables.u_restart``      slot offset
 ===========================  ===========================================  ===============
