@@ -54,6 +54,15 @@ Unit benches
      - The same on a pair's master through the restart port. The slave is not initialized and the
        degraded pair dump carries no ``slave_restarted``.
      - ``corr``
+   * - ``corr_pair_and_own_shadow``
+     - A pair commit and a commit of the odd slot alone, both pending. An OFF odd slot takes its
+       own SINGLE commit, written after the pair's, at once and the pair's SLAVE config at the end
+       of the master's dump visit, and ends as a slave. A running single whose own start waits
+       for its apply index becomes a slave at once through a pair start that has fallen due, shows
+       both its commit and its restart pending, and starts as a single at its own apply sample.
+       An own commit written ahead of a pair commit, both at the pair's dump, leaves the odd slot
+       on its own config. Dumps and status readback against the lane model.
+     - ``corr``
    * - ``corr_state_generation_parity``
      - Two running singles and two running masters of pairs, one single and one master with a
        restart parked about 700 samples ahead. One bit of each state word's generation field is
