@@ -171,17 +171,24 @@ module bk_integ
     end
   end
 
-  // Epoch of the status copies
+  // Epochs of the status copies: the latest and the one before it, which bound the interval
+  // that the slip and dirty flags describe
   logic epoch_valid;
   logic [SAMPLE_INDEX_W-1:0] epoch_sample;
+  logic epoch_previous_valid;
+  logic [SAMPLE_INDEX_W-1:0] epoch_previous;
 
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
-      epoch_valid  <= 1'b0;
-      epoch_sample <= '0;
+      epoch_valid          <= 1'b0;
+      epoch_sample         <= '0;
+      epoch_previous_valid <= 1'b0;
+      epoch_previous       <= '0;
     end else if (epoch_taken) begin
-      epoch_valid  <= 1'b1;
-      epoch_sample <= epoch_last;
+      epoch_valid          <= 1'b1;
+      epoch_sample         <= epoch_last;
+      epoch_previous_valid <= epoch_valid;
+      epoch_previous       <= epoch_sample;
     end
   end
 
@@ -315,28 +322,30 @@ module bk_integ
   bk_integ_status #(
       .CFG(CFG)
   ) u_status (
-      .clk             (clk),
-      .rst_n           (unit_rst_n),
-      .read_req        (read_req),
-      .read_slot       (read_slot),
-      .read_grant      (read_grant),
-      .rsp_valid       (rsp_valid),
-      .rsp_reader      (rsp_reader),
-      .rsp_live        (rsp_live),
-      .rsp_live_ok     (rsp_live_ok),
-      .rsp_live_bad    (rsp_live_bad),
-      .rsp_epoch       (rsp_epoch),
-      .rsp_epoch_ok    (rsp_epoch_ok),
-      .rsp_epoch_bad   (rsp_epoch_bad),
-      .epoch_valid     (epoch_valid),
-      .epoch_sample    (epoch_sample),
-      .write_valid     (write_valid),
-      .write_slot      (write_slot),
-      .write_entry     (write_entry),
-      .write_copy      (write_copy),
-      .write_copy_entry(write_copy_entry),
-      .write_copy_known(write_copy_known),
-      .known           (status_known)
+      .clk                 (clk),
+      .rst_n               (unit_rst_n),
+      .read_req            (read_req),
+      .read_slot           (read_slot),
+      .read_grant          (read_grant),
+      .rsp_valid           (rsp_valid),
+      .rsp_reader          (rsp_reader),
+      .rsp_live            (rsp_live),
+      .rsp_live_ok         (rsp_live_ok),
+      .rsp_live_bad        (rsp_live_bad),
+      .rsp_epoch           (rsp_epoch),
+      .rsp_epoch_ok        (rsp_epoch_ok),
+      .rsp_epoch_bad       (rsp_epoch_bad),
+      .epoch_valid         (epoch_valid),
+      .epoch_sample        (epoch_sample),
+      .epoch_previous_valid(epoch_previous_valid),
+      .epoch_previous      (epoch_previous),
+      .write_valid         (write_valid),
+      .write_slot          (write_slot),
+      .write_entry         (write_entry),
+      .write_copy          (write_copy),
+      .write_copy_entry    (write_copy_entry),
+      .write_copy_known    (write_copy_known),
+      .known               (status_known)
   );
 
   // Head
@@ -394,47 +403,49 @@ module bk_integ
       .event_t (event_t),
       .reacq_t (reacq_t)
   ) u_tail (
-      .clk               (clk),
-      .rst_n             (unit_rst_n),
-      .lock_valid        (lock_valid),
-      .lock_ready        (lock_ready),
-      .lock_result       (lock_result),
-      .limits            (limits),
-      .reacq_delay       (reacq_delay),
-      .epoch_valid       (epoch_valid),
-      .epoch_sample      (epoch_sample),
-      .read_req          (read_req[READER_TAIL]),
-      .read_slot         (read_slot[READER_TAIL]),
-      .rsp_valid         (rsp_valid),
-      .rsp_reader        (rsp_reader),
-      .rsp_live          (rsp_live),
-      .rsp_live_ok       (rsp_live_ok),
-      .write_valid       (write_valid),
-      .write_slot        (write_slot),
-      .write_entry       (write_entry),
-      .write_copy        (write_copy),
-      .write_copy_entry  (write_copy_entry),
-      .write_copy_known  (write_copy_known),
-      .generation_lookup (tail_lookup),
-      .generation_slot   (tail_lookup_slot),
-      .current_generation(corr_status_generation),
-      .loop_wb_valid     (loop_wb_valid),
-      .loop_wb_slot      (loop_wb_slot),
-      .loop_wb_accept    (loop_wb_accept),
-      .update_valid      (tail_update_valid),
-      .update            (tail_update),
-      .update_room       (writer_room),
-      .event_valid       (chain_event_valid),
-      .event_ready       (chain_event_ready),
-      .event_out         (chain_event),
-      .reacq_valid       (reacq_valid),
-      .reacq_ready       (reacq_ready),
-      .reacq             (reacq),
-      .lost_valid        (lost_valid),
-      .lost_slot         (lost_slot),
-      .lost_value        (lost_value),
-      .slip_count        (slip_count),
-      .parity_count      (tail_parity_count)
+      .clk                 (clk),
+      .rst_n               (unit_rst_n),
+      .lock_valid          (lock_valid),
+      .lock_ready          (lock_ready),
+      .lock_result         (lock_result),
+      .limits              (limits),
+      .reacq_delay         (reacq_delay),
+      .epoch_valid         (epoch_valid),
+      .epoch_sample        (epoch_sample),
+      .epoch_previous_valid(epoch_previous_valid),
+      .epoch_previous      (epoch_previous),
+      .read_req            (read_req[READER_TAIL]),
+      .read_slot           (read_slot[READER_TAIL]),
+      .rsp_valid           (rsp_valid),
+      .rsp_reader          (rsp_reader),
+      .rsp_live            (rsp_live),
+      .rsp_live_ok         (rsp_live_ok),
+      .write_valid         (write_valid),
+      .write_slot          (write_slot),
+      .write_entry         (write_entry),
+      .write_copy          (write_copy),
+      .write_copy_entry    (write_copy_entry),
+      .write_copy_known    (write_copy_known),
+      .generation_lookup   (tail_lookup),
+      .generation_slot     (tail_lookup_slot),
+      .current_generation  (corr_status_generation),
+      .loop_wb_valid       (loop_wb_valid),
+      .loop_wb_slot        (loop_wb_slot),
+      .loop_wb_accept      (loop_wb_accept),
+      .update_valid        (tail_update_valid),
+      .update              (tail_update),
+      .update_room         (writer_room),
+      .event_valid         (chain_event_valid),
+      .event_ready         (chain_event_ready),
+      .event_out           (chain_event),
+      .reacq_valid         (reacq_valid),
+      .reacq_ready         (reacq_ready),
+      .reacq               (reacq),
+      .lost_valid          (lost_valid),
+      .lost_slot           (lost_slot),
+      .lost_value          (lost_value),
+      .slip_count          (slip_count),
+      .parity_count        (tail_parity_count)
   );
 
   always_ff @(posedge clk or negedge unit_rst_n) begin

@@ -28,6 +28,8 @@ module bk_integ_status
 
     input logic                      epoch_valid,
     input logic [SAMPLE_INDEX_W-1:0] epoch_sample,
+    input logic                      epoch_previous_valid,
+    input logic [SAMPLE_INDEX_W-1:0] epoch_previous,
 
     input logic                          write_valid,
     input logic             [SLOT_W-1:0] write_slot,
@@ -155,15 +157,32 @@ module bk_integ_status
   assign rsp_live_ok = live_ok;
   assign rsp_live_bad = live_known_q && !live_ok;
 
+  // An entry last written at or before the previous epoch had no job in this epoch's interval,
+  // so its slip and dirty flags belong to an older one and read as 0. Both words are tested
+  // before the pick, which keeps the compare beside the parity tree.
   always_comb begin
     logic use_copy;
+    logic live_stale;
+    logic copy_stale;
+    bk_status_entry_t live_shown;
+    bk_status_entry_t copy_shown;
     use_copy = epoch_valid && live_ok && !at_or_before(live_word.entry.stamp, epoch_sample);
+    live_stale = epoch_previous_valid && at_or_before(live_word.entry.stamp, epoch_previous);
+    copy_stale = epoch_previous_valid && at_or_before(copy_word.entry.stamp, epoch_previous);
+
+    live_shown = rsp_live;
+    live_shown.slip = rsp_live.slip && !live_stale;
+    live_shown.dirty = rsp_live.dirty && !live_stale;
+    copy_shown = copy_ok ? copy_word.entry : '0;
+    copy_shown.slip = copy_shown.slip && !copy_stale;
+    copy_shown.dirty = copy_shown.dirty && !copy_stale;
+
     if (use_copy) begin
-      rsp_epoch = copy_ok ? copy_word.entry : '0;
+      rsp_epoch = copy_shown;
       rsp_epoch_ok = copy_ok;
       rsp_epoch_bad = copy_known_q && !copy_ok;
     end else begin
-      rsp_epoch = rsp_live;
+      rsp_epoch = live_shown;
       rsp_epoch_ok = live_ok;
       rsp_epoch_bad = rsp_live_bad;
     end

@@ -26,6 +26,8 @@ module bk_integ_tail
     input logic       [              31:0] reacq_delay,
     input logic                            epoch_valid,
     input logic       [SAMPLE_INDEX_W-1:0] epoch_sample,
+    input logic                            epoch_previous_valid,
+    input logic       [SAMPLE_INDEX_W-1:0] epoch_previous,
 
     output logic                          read_req,
     output logic             [SLOT_W-1:0] read_slot,
@@ -385,6 +387,13 @@ module bk_integ_tail
     slave_step = s;
   end
 
+  // Epoch intervals of the job and its entries
+  logic after_previous;
+  logic master_stamp_before_previous;
+  logic slave_stamp_before_previous;
+  logic master_fresh;
+  logic slave_fresh;
+
   // New entries, copies and the slips of the job
 
   always_comb begin
@@ -417,8 +426,8 @@ module bk_integ_tail
     master_new.bit_sync = job.bit_sync;
     master_new.sec_sync = job.sec_sync;
     master_new.cn0 = job.master.cn0;
-    master_new.slip = master_copy ? 1'b0 : base.slip;
-    master_new.dirty = (master_copy ? 1'b0 : base.dirty) || !master_valid;
+    master_new.slip = master_fresh ? 1'b0 : base.slip;
+    master_new.dirty = (master_fresh ? 1'b0 : base.dirty) || !master_valid;
     master_new.locked = master_valid;
     master_new.lock_start = master_valid && !master_was_valid ? ctx.index : base.lock_start;
     master_new.stamp = ctx.index;
@@ -446,8 +455,8 @@ module bk_integ_tail
     slave_new.sec_sync = 1'b0;
     slave_new.cn0 = job.slave.cn0;
     slave_new.slip_count = base.slip_count + 32'(slips);
-    slave_new.slip = (slave_copy ? 1'b0 : base.slip) || slave_done.slip;
-    slave_new.dirty = (slave_copy ? 1'b0 : base.dirty) || !slave_valid || slips != '0 || seed_step;
+    slave_new.slip = (slave_fresh ? 1'b0 : base.slip) || slave_done.slip;
+    slave_new.dirty = (slave_fresh ? 1'b0 : base.dirty) || !slave_valid || slips != '0 || seed_step;
     slave_new.locked = slave_valid;
     slave_new.lock_start = slave_valid && (!slave_was_valid || slips != '0) ? ctx.index :
         base.lock_start;
@@ -471,23 +480,28 @@ module bk_integ_tail
   // Schedule
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state               <= TAIL_IDLE;
-      job                 <= '0;
-      master_old          <= '0;
-      master_known        <= 1'b0;
-      slave_old           <= '0;
-      slave_known         <= 1'b0;
-      after_epoch         <= 1'b0;
-      master_stamp_before <= 1'b0;
-      slave_stamp_before  <= 1'b0;
-      reacq_elapsed       <= '0;
-      reacq_delay_held    <= '0;
-      reacq_due           <= 1'b0;
-      restart_written     <= 1'b0;
-      read_generation     <= '0;
-      master_done         <= '0;
-      accepted_done       <= 1'b0;
-      slave_done          <= '0;
+      state                        <= TAIL_IDLE;
+      job                          <= '0;
+      master_old                   <= '0;
+      master_known                 <= 1'b0;
+      slave_old                    <= '0;
+      slave_known                  <= 1'b0;
+      after_epoch                  <= 1'b0;
+      after_previous               <= 1'b0;
+      master_stamp_before          <= 1'b0;
+      slave_stamp_before           <= 1'b0;
+      master_stamp_before_previous <= 1'b0;
+      slave_stamp_before_previous  <= 1'b0;
+      master_fresh                 <= 1'b0;
+      slave_fresh                  <= 1'b0;
+      reacq_elapsed                <= '0;
+      reacq_delay_held             <= '0;
+      reacq_due                    <= 1'b0;
+      restart_written              <= 1'b0;
+      read_generation              <= '0;
+      master_done                  <= '0;
+      accepted_done                <= 1'b0;
+      slave_done                   <= '0;
     end else begin
       if (rsp_valid && rsp_reader == READER_TAIL) begin
         if (state == TAIL_READ_SLAVE) begin
@@ -520,7 +534,9 @@ module bk_integ_tail
         end
         TAIL_COMPARE: begin
           after_epoch <= epoch_valid && !at_or_before(ctx.index, epoch_sample);
+          after_previous <= epoch_previous_valid && !at_or_before(ctx.index, epoch_previous);
           master_stamp_before <= at_or_before(master_old.stamp, epoch_sample);
+          master_stamp_before_previous <= at_or_before(master_old.stamp, epoch_previous);
           reacq_elapsed <= ctx.index - master_old.reacq_index;
           reacq_delay_held <= reacq_delay;
           state <= TAIL_MASTER;
@@ -530,14 +546,22 @@ module bk_integ_tail
         TAIL_MASTER: begin
           reacq_due <= reacq_elapsed >= {16'b0, reacq_delay_held};
           slave_stamp_before <= at_or_before(slave_old.stamp, epoch_sample);
+          slave_stamp_before_previous <= at_or_before(slave_old.stamp, epoch_previous);
           restart_written <= current_generation != ctx.generation;
           read_generation <= current_generation;
           master_done <= master_step;
           accepted_done <= accepted;
           state <= TAIL_SLAVE;
         end
+        // A job starts the interval flags afresh when its dump lies in a later epoch interval
+        // than the entry's stamp. The dump can lie before the latest epoch when that epoch was
+        // taken while the job was in the chain, and is then first of the interval before it.
         TAIL_SLAVE: begin
           slave_done <= slave_step;
+          master_fresh <= master_copy ||
+              (!after_epoch && after_previous && master_stamp_before_previous);
+          slave_fresh <= slave_copy ||
+              (!after_epoch && after_previous && slave_stamp_before_previous);
           state <= TAIL_WRITE_MASTER;
         end
         TAIL_WRITE_MASTER: state <= ctx.pair ? TAIL_WRITE_SLAVE : TAIL_IDLE;
