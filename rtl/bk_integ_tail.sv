@@ -188,7 +188,9 @@ module bk_integ_tail
     s.bad = master_old.bad;
     s.dwell = master_old.dwell;
     s.reason = REASON_NONE;
-    good = !ctx.degraded && job.master.power_ok;
+    // power_ok passes noise while the power test waits or its means have learnt noise, so the
+    // phase lock must hold too. Its average is frozen here, at its value on leaving TRACK.
+    good = !ctx.degraded && job.master.power_ok && job.master.phase_lock;
     dwell_next = {1'b0, master_old.dwell} + 17'd1;
     if (ctx.master_restart) begin
       s.state = CH_PULL_IN;
