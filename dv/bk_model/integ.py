@@ -666,7 +666,7 @@ class IntegModel:
         state_m = old_m.state
         target = None
         reason = REASON_NONE
-        good_m = not dump["degraded"] and lock_m.power_ok
+        good_m = not dump["degraded"] and lock_m.power_ok and lock_m.phase_lock
         if head.restart_master:
             target, reason = CH_PULL_IN, REASON_RESTART
             new_m.reacq_index = 0
