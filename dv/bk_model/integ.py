@@ -64,6 +64,7 @@ EVENT_DEPTH = 64
 NAV_QUEUE_DEPTH = 4
 SYMBOLS_PER_PACKET = 48
 NUM_PARTNERS = 56
+EPOCH_HISTORY = 4
 
 
 def sext(value, bits):
@@ -333,8 +334,9 @@ class IntegModel:
         self.slip_pending = [False] * n
         self.packet_number = [0] * n
         self.late_count = [0] * n
-        # No E until the first epoch is taken
+        # No E until the first epoch is taken. The epochs taken before E bound the older intervals.
         self.epoch = None
+        self.epoch_history = []
         self.cur_phase = [0] * self.pairs
         self.prev_phase = [0] * self.pairs
         self.cur_seen = [False] * self.pairs
@@ -381,6 +383,15 @@ class IntegModel:
 
     def epoch_taken(self, index):
         self.epoch = index & INDEX_MASK
+        self.epoch_history = (self.epoch_history + [self.epoch])[-EPOCH_HISTORY:]
+
+    def previous_epoch(self):
+        return self.epoch_history[-2] if len(self.epoch_history) > 1 else None
+
+    def later_interval(self, stamp, index):
+        """index lies in a later epoch interval than stamp: an epoch taken at or after stamp and
+        before index."""
+        return any(at_or_before(stamp, epoch) and after(index, epoch) for epoch in self.epoch_history)
 
     # Status table
 
@@ -392,9 +403,16 @@ class IntegModel:
     def as_of_epoch(self, slot):
         live = self.entry(slot)
         if self.epoch is None or at_or_before(live.stamp, self.epoch):
-            return live
-        found = self.copy[slot]
-        return replace(found) if found is not None else StatusEntry()
+            status = live
+        else:
+            found = self.copy[slot]
+            status = replace(found) if found is not None else StatusEntry()
+
+        # Flags of an interval before the epoch's own read as clear
+        previous = self.previous_epoch()
+        if previous is not None and at_or_before(status.stamp, previous):
+            status.slip = status.dirty = 0
+        return status
 
     def lost_map(self):
         bits = 0
@@ -862,7 +880,7 @@ class IntegModel:
         new.phase_lock = lock.phase_lock
         new.cn0 = lock.cn0
         dirty = int(not valid or dirty_extra)
-        if self._first_after_epoch(slot, old, index):
+        if self.status[slot] is None or self.later_interval(old.stamp, index):
             new.slip, new.dirty = own_slip, dirty
         else:
             new.slip, new.dirty = old.slip | own_slip, old.dirty | dirty
