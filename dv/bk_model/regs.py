@@ -271,3 +271,52 @@ def _staging_mask(header, word):
 
 def by_name(registers=None):
     return {r.name: r for r in (registers or register_map())}
+
+
+# Writes that a register refuses by its own rule
+
+EPOCH_PERIOD_MIN = 1024
+ROLE_SINGLE, ROLE_MASTER, ROLE_SLAVE = 1, 2, 3
+
+
+@dataclass
+class WriteOutcome:
+    accepted: bool
+    stored: int | None
+    reason: int = 0
+
+
+def ring_read_index_write(value, ring_size):
+    """RING_READ_INDEX keeps [15:0]; a field at or above RING_SIZE is refused."""
+    field = value & 0xFFFF
+    return WriteOutcome(True, field) if field < ring_size else WriteOutcome(False, None)
+
+
+def slot_status_index_write(value, slots):
+    """SLOT_STATUS_INDEX keeps [6:0]; a slot of SLOTS or more is refused."""
+    field = value & 0x7F
+    return WriteOutcome(True, field) if field < slots else WriteOutcome(False, None)
+
+
+def epoch_period_write(value):
+    field = value & 0xFFFFFFFF
+    return WriteOutcome(True, field) if field >= EPOCH_PERIOD_MIN else WriteOutcome(False, None)
+
+
+def commit_write(value, slots, first_role, second_role=0, first_in_range=True):
+    """A COMMIT word against the staged roles: the lowest refusal reason, or an accepted commit.
+    COMMIT is write-only, so nothing is stored."""
+    slot = value & 0x7F
+    pair = bool(value >> 8 & 1)
+    reasons = []
+    if slot >= slots or (pair and slot + 1 >= slots):
+        reasons.append(1)
+    if pair and slot & 1:
+        reasons.append(2)
+    if pair and (first_role != ROLE_MASTER or second_role != ROLE_SLAVE):
+        reasons.append(3)
+    if not pair and first_role in (ROLE_MASTER, ROLE_SLAVE):
+        reasons.append(4)
+    if first_role in (ROLE_SINGLE, ROLE_MASTER) and not first_in_range:
+        reasons.append(5)
+    return WriteOutcome(not reasons, None, min(reasons) if reasons else 0)
