@@ -1303,13 +1303,14 @@ measures it at the smallest size that shows it.
      - ``integ_slip_rate``
    * - Between-band check
      - ``band_check_slip``
-     - ``integ_between_band_in_flight``, ``integ_between_band_coast``
+     - ``integ_between_band_in_flight``, ``integ_between_band_coast``, ``integ_epoch_interval``
    * - Blockage and re-lock within 30 dumps
      - ``recovery_slave_blockage``, ``blockage_short``
      - ``integ_blockage``
    * - Parity, loss of lock, re-seed, handoff to reacquisition
      - ``parity_code_ram``, ``parity_state_reload``, ``recovery_master_lost``, ``band_check_slip``
-     - ``integ_parity_reload``, ``integ_states``, ``integ_reseed``, ``integ_reacq_handoff``
+     - ``integ_parity_reload``, ``integ_states``, ``integ_reseed``, ``integ_reacq_handoff``,
+       ``integ_degraded_noise``
    * - 20-period integration after a handoff and after a loss
      - ``recovery_long_integration_short``
      - ``acqq_handoff_fine_period``

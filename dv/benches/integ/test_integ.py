@@ -40,13 +40,14 @@ async def setup(dut, cycles=200_000, thresholds=DIRECTED):
 class Channel:
     """A single or a master and slave pair driven with dumps of chosen angles."""
 
-    def __init__(self, bench, slot, pair=True, band=0, index=1000, sets=(0, 1)):
+    def __init__(self, bench, slot, pair=True, band=0, index=1000, sets=(0, 1), period=PERIOD):
         self.bench = bench
         self.slot = slot
         self.pair = pair
         self.band = band
         self.index = index
         self.sets = sets
+        self.period = period
         self.generation = 0
 
     def start(self, periods=1, sec_enable=0, sec_index=0):
@@ -59,8 +60,9 @@ class Channel:
 
     def make(self, **values):
         role = im.ROLE_MASTER if self.pair else im.ROLE_SINGLE
-        self.index = (self.index + PERIOD) & ((1 << 48) - 1)
+        self.index = (self.index + self.period) & ((1 << 48) - 1)
         generation = values.pop("generation", self.generation)
+        values.setdefault("samples", self.period)
         return phasor_dump(self.slot, generation, self.index, role=role, **values)
 
     async def dump(self, **values):
@@ -455,6 +457,75 @@ async def integ_between_band_coast(dut):
 
 
 @cocotb.test()
+async def integ_epoch_interval(dut):
+    """Epochs one sample after each 1,024-sample dump, so every job reaches the tail after the epoch
+    of its own interval. Each record's slip flag covers exactly the jobs of its interval, a slave
+    with no job in an interval reads 0 for it, and the between-band check returns once both
+    slaves have had two clean intervals after a slip."""
+    bench = await setup(dut)
+    bench.set_band_ratio(slips.band_ratio_word(slips.L5_HZ, slips.L1_HZ))
+    bench.set_partner(1, 3)
+    low = Channel(bench, 2, band=0, period=1024)
+    high = Channel(bench, 6, band=1, index=1100, period=1024)
+    low.start()
+    high.start()
+    await bench.drain()
+    jobs = {3: [], 7: []}
+    for channel, slave in ((low, 3), (high, 7)):
+        for _ in range(12):
+            job = await channel.dump(phase=0.01)
+            jobs[slave].append(job)
+            if job.outcome.master.valid and job.outcome.slave.valid:
+                break
+        expect(bench, job.outcome.slave.valid, f"slave {slave} did not reach TRACK")
+
+    # Rounds: the L5 values, whether L5 dumps, and an L1 jump in cycles
+    plan = [({}, True, 0)] * 3 + [({"rel": 0.3}, True, 0), ({}, False, 0)]
+    plan += [({}, True, 0)] * 14 + [({}, True, 1)]
+    cycle = 1 << 32
+    phases = [0, 0]
+    seen = {3: [], 7: []}
+    want = {3: [], 7: []}
+    verdicts = []
+    for values, low_dumps, jump in plan:
+        if low_dumps:
+            jobs[3].append(bench.submit(low.make(phase=0.01, **values)))
+        else:
+            low.index += low.period
+        jobs[7].append(bench.submit(high.make(phase=0.01)))
+        bench.epoch(high.index + 1)
+        await bench.drain()
+        phases = [phases[0] + 2 * cycle,
+                  phases[1] + int(2 * cycle * 1575.42 / 1176.45) + jump * cycle]
+        bench.band([(3, phases[0]), (7, phases[1])])
+        bench.meas_request(3)
+        bench.meas_request(7)
+        await bench.drain()
+        verdicts.append(bench.verdicts[-1])
+        for slot, status in bench.meas_results[-2:]:
+            seen[slot].append(status["slip"])
+
+        # The slave's own slips of the interval, from the model's events of its jobs
+        for slave in (3, 7):
+            own = [ev for job in jobs[slave] for ev in job.outcome.events
+                   if ev["kind"] == im.EV_SLIP and ev["slot"] == slave
+                   and ev["detail"] != im.CAUSE_BETWEEN_BAND]
+            want[slave].append(int(bool(own)))
+            jobs[slave] = []
+
+    dut._log.info(f"slip flags by epoch {seen}, verdicts {[hex(v) for v in verdicts]}")
+    for slave in (3, 7):
+        expect(bench, seen[slave] == want[slave],
+               f"slip flags of slave {slave} by epoch {seen[slave]}, expected {want[slave]}")
+    expect(bench, want[3][0] == 1 and want[3][3] == 1 and want[3][4] == 0 and sum(want[3]) == 3,
+           f"the L5 slave's slips fell in other intervals than planned: {want[3]}")
+    expect(bench, verdicts == [0] * (len(plan) - 1) + [(1 << 3) | (1 << 7)],
+           f"verdicts {verdicts}")
+    bench.check_counters()
+    bench.check("integ_epoch_interval")
+
+
+@cocotb.test()
 async def integ_events(dut):
     """The event queue: 64 entries, fixed priority, a full queue drops and counts, pop."""
     bench = await setup(dut)
@@ -592,6 +663,96 @@ async def integ_master_lost(dut):
     job = await to_track(pair, phase=0.02)
     bench.check_counters()
     bench.check("integ_master_lost")
+
+
+# Words of a short-code pair with four-period data bits, whose power test waits eight dumps
+NOISE_WORDS = replace(im.DEFAULT_THRESHOLDS, pli_shift=1, mag_shift=3, dev_shift=3, freq_dumps=3,
+                      bit_periods=4, bit_edges=3, recover_dumps=2, loss_dumps=2, lock_dumps=3)
+
+
+@cocotb.test()
+async def integ_degraded_noise(dut):
+    """A DEGRADED master or single needs its phase lock to count a dump as good, so noise that
+    passes the power test does not bring it back to TRACK. A pair whose primary antenna loses the
+    satellite one dump after the master reached TRACK, while the power test still waits, and a
+    single that passed its lock test on noise and learnt its means there, both go LOST after
+    LOSS_DUMPS bad dumps, ask for reacquisition and report no valid status until restarted."""
+    bench = await setup(dut, thresholds=NOISE_WORDS)
+    rng = random.Random(cocotb.RANDOM_SEED)
+
+    async def epoch_status(channel):
+        bench.epoch(channel.index + 100)
+        bench.meas_request(channel.slot)
+        await bench.drain()
+        return bench.meas_results[-1][1]
+
+    def noise(mag=3000, lucky=False):
+        # Discriminators of noise, or of noise that happens to sit near zero phase and frequency
+        if lucky:
+            error, frequency = rng.randint(-2000, 2000), rng.randint(-4000, 4000)
+        else:
+            error = rng.choice((-1, 1)) * rng.randint(9000, 16000)
+            frequency = rng.randint(-20000, 20000)
+        return loop_result(carr_disc=error, rel_disc=rng.randint(-32000, 32000),
+                           mag=mag + rng.randint(-800, 800), slave_mag=30000, freq_disc=frequency)
+
+    cases = []
+
+    # Pair: TRACK, then seven dumps of noise on the primary antenna
+    pair = Channel(bench, 40, period=1024)
+    pair.start()
+    await bench.drain()
+    for _ in range(8):
+        job = await chosen_dump(pair, loop_result(mag=30000 + rng.randint(-600, 600)))
+        if job.outcome.master.state == im.CH_TRACK:
+            break
+    expect(bench, job.outcome.master.state == im.CH_TRACK, "the master did not reach TRACK")
+    blocked = []
+    for _ in range(7):
+        await chosen_dump(pair, noise(mag=2000))
+        blocked.append(await epoch_status(pair))
+    cases.append(("pair", pair, blocked))
+
+    # Single: its lock test passes on noise, and its means settle there before the noise turns
+    single = Channel(bench, 25, pair=False, index=pair.index + 4096, period=1024)
+    single.start()
+    await bench.drain()
+    for _ in range(12):
+        job = await chosen_dump(single, noise(lucky=True))
+    expect(bench, job.outcome.master.state == im.CH_TRACK, "the single did not pass on noise")
+    blocked = []
+    for _ in range(7):
+        await chosen_dump(single, noise())
+        blocked.append(await epoch_status(single))
+    cases.append(("single", single, blocked))
+
+    # States and validity as the status port reports them, against the rule
+    for name, channel, blocked in cases:
+        states = [status["state"] for status in blocked]
+        dut._log.info(f"{name}: states on noise {states}, valid "
+                      f"{[status['valid'] for status in blocked]}")
+        expect(bench, im.CH_DEGRADED in states, f"{name}: never left TRACK on noise: {states}")
+        if im.CH_DEGRADED in states:
+            first = states.index(im.CH_DEGRADED)
+            lost_at = first + NOISE_WORDS.loss_dumps - 1
+            want = [im.CH_TRACK] * first + [im.CH_DEGRADED] * (lost_at - first)
+            want += [im.CH_LOST] * (len(states) - lost_at)
+            expect(bench, states == want, f"{name}: states on noise {states}, expected {want}")
+            shown = [status["valid"] for status in blocked[first:]]
+            expect(bench, not any(shown), f"{name}: valid status after leaving TRACK {shown}")
+        asked = [request["slot"] for _, request in bench.reacq_log]
+        expect(bench, channel.slot in asked, f"{name}: no reacquisition request ({asked})")
+
+        # The handoff restarts the slot, and the satellite is back
+        channel.start()
+        await bench.drain()
+        for _ in range(8):
+            job = await chosen_dump(channel, loop_result())
+            if job.outcome.master.state == im.CH_TRACK:
+                break
+        expect(bench, job.outcome.master.state == im.CH_TRACK, f"{name}: not reacquired")
+    bench.check_counters()
+    bench.check("integ_degraded_noise")
 
 
 @cocotb.test()
