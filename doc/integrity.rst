@@ -677,7 +677,7 @@ event reason r.
 Master and single
 ~~~~~~~~~~~~~~~~~
 
-``good`` is ``not degraded and power_ok``.
+``good`` is ``not degraded and power_ok and phase_lock``.
 
 =================  ==================================================================
 State              Rule, first match wins
@@ -697,6 +697,22 @@ LOST               stays until a restart
 
 A restart job of a slot that is already in PULL_IN still counts as a state
 change for the event. Parity pending in a LOST slot changes nothing.
+
+The power test alone cannot tell a DEGRADED master that its signal is back,
+because ``power_ok`` is 1 while the test waits (for ``2**DEV_SHIFT`` dumps
+after a row reset or a change of ``periods``) and for noise once the means
+have been learnt on noise. So a good dump needs ``phase_lock`` as well. The PLI
+average is frozen while the master is DEGRADED, so ``phase_lock`` keeps the
+value it had when the master left TRACK. A master that left on ``pli_drop``
+therefore goes LOST after ``LOSS_DUMPS`` dumps and is reacquired, and one that
+left on a power drop or a degraded dump comes back after ``RECOVER_DUMPS``
+dumps that pass the power test. For example, with ``PLI_SHIFT`` 1,
+``DEV_SHIFT`` 3 and ``LOSS_DUMPS`` 2, a pair whose primary antenna is blocked
+at the dump after its master reached TRACK goes DEGRADED (3) at the first
+blocked dump whose Costas error pulls the average below ``PLI_DROP``, and LOST
+(3) at the next, although the power test has not started and calls both dumps
+good. The ``integ_degraded_noise`` test runs this case and a single that passed
+its lock test on noise and learnt its means there.
 
 Slave
 ~~~~~
@@ -729,6 +745,12 @@ DEGRADED, LOST     good: ``good + 1``, ``bad = 0``, and at ``good >= RECOVER_DUM
                    go SEED (0); otherwise ``bad + 1``, ``good = 0``, and in DEGRADED
                    at ``bad >= LOSS_DUMPS`` go LOST (3)
 =================  ==================================================================
+
+The slave's ``good`` has no ``phase_lock`` term. Its PLI average is frozen in
+DEGRADED and LOST too, so a slave that left TRACK on ``pli_drop`` would never
+count a dump as good while its master tracks, and the way back already leads
+through SEED, the seed step and the lock test of ``RELOCK`` before the slave
+is valid again.
 
 The dump after a seed step is skipped because the step lands 256 samples into
 its integration, so its relative error is a mix of before and after. A seed
@@ -767,7 +789,9 @@ Validity
 A master or single is valid when its new state is TRACK. A slave is valid
 when its new state is TRACK and ``Sm'`` is TRACK. A slave therefore goes
 invalid at the first dump that its tests find bad, and a slave whose master
-leaves TRACK goes invalid in the same job.
+leaves TRACK goes invalid in the same job. A master or single that has left
+TRACK is valid again only after ``RECOVER_DUMPS`` dumps in a row that pass
+both the power test and the phase lock, or after a restart and a new pull-in.
 
 Verdict and loop write-back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -883,29 +907,63 @@ Epoch copy
 ~~~~~~~~~~
 
 Let ``E`` be the sample of the last epoch taken (``epoch_last`` at the latest
-``epoch_taken``). There is no ``E`` between reset and the first
-``epoch_taken``, and in that time no job copies its entry. When a job finds
-that its entry's ``stamp`` is at or before ``E`` (or that the entry has never
-been written) and ``dump.index`` is after ``E``, it is the slot's first job
-after the epoch. It writes the old entry into the epoch copy in the same cycle
-as the new entry (a never-written entry gives a never-written copy), and the
-new entry's interval flags ``slip`` and ``dirty`` start from this job alone.
-Otherwise they are ORed with this job's.
+``epoch_taken``) and ``Ep`` that of the epoch taken before it. There is no
+``E`` between reset and the first ``epoch_taken``, and no ``Ep`` before the
+second. The interval flags ``slip`` and ``dirty`` of an entry describe one
+*epoch interval*, the dumps after one epoch taken and at or before the next.
+The first interval holds every dump up to the first epoch.
+
+The tail places ``dump.index`` and the ``stamp`` of the entry it read in one
+of three intervals, by the epochs it holds when the job reaches it: after
+``E``, after ``Ep`` and at or before ``E``, or at or before ``Ep`` (an epoch
+that does not exist yet is passed by nothing). When the dump lies in a later
+interval than the stamp, the job is the first of its interval, and the new
+entry's ``slip`` and ``dirty`` start from this job alone. Otherwise they are
+ORed with this job's. A never-written entry starts from zeros either way. Note
+that the dump can lie at or before ``E``. An epoch is taken at its own sample
+(measurement, Epoch timing), and a dump just before it is still in the chain,
+so its job reaches the tail after the epoch and is the first of the interval
+that ends there. Epochs are at least 1,024 samples apart and a job passes the
+chain in far less, so no dump lies at or before ``Ep`` when its job reaches the
+tail, and the two epochs decide every case.
+
+When a job finds that its entry's ``stamp`` is at or before ``E`` (or that the
+entry has never been written) and ``dump.index`` is after ``E``, it is the
+slot's first job after the epoch. It writes the old entry into the epoch copy
+in the same cycle as the new entry (a never-written entry gives a never-written
+copy).
 
 The status of slot s *as of the epoch* is the entry if its ``stamp`` is at or
-before ``E`` or there is no ``E`` yet, and otherwise the copy. A reader reads
-both in one cycle, so a job writing the slot in that cycle gives the old entry
-or the copy of it, which are the same. An entry never written reads as all
-zeros.
+before ``E`` or there is no ``E`` yet, and otherwise the copy. When the entry
+or copy so picked has a ``stamp`` at or before ``Ep``, the slot had no job in
+the interval, and its ``slip`` and ``dirty`` read as 0. A reader reads both
+in one cycle, so a job writing the slot in that cycle gives the old entry or
+the copy of it, which are the same. An entry never written reads as all zeros.
+
+For example, take a pair on 1,024-sample dumps at samples 9,215, 10,239 and
+11,263, epochs one sample after each (9,216, 10,240 and 11,264) and a seed
+step, a slip with cause 3, in the dump at 10,239. Every job reaches the tail a
+few samples after the epoch just past its dump. The job of 10,239 holds ``E``
+10,240 and ``Ep`` 9,216. Its dump lies after ``Ep`` and the stamp, 9,215, at or
+before it, so it starts the flags afresh with ``slip`` 1, and the record of
+10,240 shows ``SLIP`` 1. The job of 11,263 holds ``E`` 11,264 and ``Ep``
+10,240, and finds the stamp 10,239 at or before ``Ep``, so it starts afresh
+again, and the record of 11,264 shows ``SLIP`` 0. Had the pair made no dump
+between 10,240 and 11,264, the read for 11,264 would find the entry stamped
+10,239, at or before ``Ep``, and show ``SLIP`` 0 as well. The
+``integ_epoch_interval`` test runs epochs one sample after every dump through
+slips, a re-seed, an interval without a dump and the between-band check.
 
 Readback
 ~~~~~~~~
 
 bk_meas reads the status as of the epoch. The response carries ``state``,
 ``generation``, ``valid``, ``phase_lock``, ``bit_sync``, ``sec_sync``,
-``slip``, ``cn0``, ``slip_count``, ``locked`` and ``lock_start``. An entry or
-copy that fails its parity check reads as all zeros and is counted in
-``parity_count``.
+``slip``, ``cn0``, ``slip_count``, ``locked`` and ``lock_start``. So ``slip``
+covers exactly the slot's jobs whose ``dump.index`` lies after ``Ep`` and at
+or before ``E`` (every job up to the first epoch for the first), and it is 0
+for a slot with no job in that interval. An entry or copy that fails its
+parity check reads as all zeros and is counted in ``parity_count``.
 
 The host reads the live entry and bk_corr's status port for the slot, and the
 response has ``role``, ``generation``, ``config_pending`` and
@@ -954,7 +1012,11 @@ the two slaves when all of these hold:
 * their config copies have different bands;
 * ``BAND_RATIO`` is not 0.
 
-Otherwise it flags nothing. With ``d`` the change of a slave's phase since the
+Otherwise it flags nothing. Like ``slip``, ``dirty`` as of the epoch covers
+exactly the slave's jobs whose dump lies in the epoch's interval (see `Epoch
+copy`_), so an invalid job, a slip or a seed step keeps the slave out of the
+check of its own epoch and the next, and a slave with no job in the interval
+reads ``dirty`` clear. With ``d`` the change of a slave's phase since the
 previous epoch, ``(cur - prev) mod 2**48`` as a signed 48-bit value, ``d0``
 that of the band-0 slave and ``d1`` that of the band-1 slave::
 
@@ -1274,7 +1336,15 @@ enough to turn clean dumps into false flags, so the design does not do it.
 The power tests wait for ``2**DEV_SHIFT`` dumps after a row is reset or its
 ``periods`` changes (32 dumps with the default words), because the mean
 deviation is not yet settled. In that time only the innovation and lock tests
-can take a slave out of TRACK. ``CN0_DUMPS`` counts from the same reset.
+can take a slave out of TRACK, and only the PLI average can take a master or
+single out of TRACK or keep a DEGRADED one from counting noise as good.
+Because that average is frozen in DEGRADED, such a master goes LOST and is
+reacquired whenever it left TRACK on ``pli_drop``, even if its signal returns
+before ``LOSS_DUMPS`` dumps. The same holds once a slot's means have been
+learnt on noise, for example a single that passed its lock test on noise
+before its satellite appeared. It stays in TRACK, and valid, for as long as
+its PLI average holds above ``PLI_DROP``. ``CN0_DUMPS`` counts from the same
+reset.
 
 One set of threshold words serves every slot. Under the default words the
 integ bench, 28 satellites on L5 and L1 with a 2 m baseline turning at 30
