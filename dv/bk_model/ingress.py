@@ -222,6 +222,23 @@ def simulate_fifo(write_times, entries, frame_times, read_sees_write_after, writ
     return FifoResult(frames, underflows, overflows, gaps, dropped, underflow_frames)
 
 
+
+# An fe reset alone, as the core side sees it
+
+# The core side reads the FIFO as empty from the second clk edge that samples fe_rst_n low, and the
+# entry of frame n is popped in frame_cycle FRAME_CYCLES - 2 of frame n - 1.
+FE_RESET_EMPTY_EDGE = 2
+POP_CYCLE_FROM_END = 2
+
+
+def first_blank_after_fe_reset(frame, frame_cycle, frame_cycles):
+    """First blank frame when fe_rst_n falls in `frame_cycle` of `frame`: the first frame whose pop
+    cycle starts at the empty edge or later. Its underflow is the only one counted for the reset."""
+    pop_cycle = frame_cycles - POP_CYCLE_FROM_END
+    empty_from = frame_cycle + FE_RESET_EMPTY_EDGE
+    return frame + 1 if pop_cycle >= empty_from else frame + 2
+
+
 # Blanking, histograms, stuck bits and ingress events, frame by frame
 
 BLANK_COUNT_BITS = 32
