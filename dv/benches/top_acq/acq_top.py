@@ -206,6 +206,13 @@ async def push_job(tb, job, at_index=None):
     return before
 
 
+def pair_coefficients(period=PERIOD, chip_rate=CHIP_RATE):
+    """Pull-in and tracking sets at the bandwidths of the pair tests."""
+    plan = LoopPlan(integration=period / SAMPLE_RATE, pll=100.0, fll=50.0, dll=10.0, rel=50.0, spacing=1.0,
+                    chip_rate=chip_rate, carrier=1575.42e6)
+    return coefficient_words(plan, True), coefficient_words(plan, False)
+
+
 # The bench
 
 class AcqTop:
@@ -232,12 +239,10 @@ class AcqTop:
         self.words = words
         tb.write_stream(np.ones(len(words), dtype=bool), words)
 
-        # The bandwidths of the pair tests
+        pull_in, track = pair_coefficients()
+        await firmware.load_coefficients(0, pull_in)
+        await firmware.load_coefficients(1, track)
         integration = PERIOD / SAMPLE_RATE
-        plan = LoopPlan(integration=integration, pll=100.0, fll=50.0, dll=10.0, rel=50.0, spacing=1.0,
-                        chip_rate=CHIP_RATE, carrier=1575.42e6)
-        await firmware.load_coefficients(0, coefficient_words(plan, True))
-        await firmware.load_coefficients(1, coefficient_words(plan, False))
         if thresholds is None:
             thresholds = short_code_thresholds(10 ** (65 / 10) * integration)
             if loss_dumps is not None:

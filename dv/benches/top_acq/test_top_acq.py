@@ -13,9 +13,9 @@ from acq_top import (BIN_STEP_HZ, FRAME_CYCLES, GOLD_ENTRY, IF_HZ, MEMORY_CODE, 
                      Satellite, acq_events, amplitude_for, compare_acq, gold_chips, hz_word, make_streams,
                      memory_chips, ordered, pair_configs, push_job, search_job, state_changes,
                      tail_events, write_result, SLOTS_PER_LANE)
-from bk_model import acq, integ, lane, records
+from bk_model import acq, ingress, integ, lane, records
 from bk_model.signal import GOLD_PAIRS
-from chain_env import report, short_code_thresholds, table_ram
+from chain_env import ThresholdPlan, report, short_code_thresholds, table_ram
 
 sys.path.append(str(Path(__file__).resolve().parents[1] / "corr"))
 from packing import state_generation_bits  # noqa: E402
@@ -1348,3 +1348,128 @@ async def state_generation_recovery(dut):
     no register write, and the pair returns to TRACK. Dumps, updates, records, jobs and events against the
     model."""
     await parity_recovery_run(dut, lane.TABLE_STATE, "state_generation_recovery")
+
+
+# Quick lock and loss, with the slip flags of each epoch interval
+
+EIGHTH_LENGTH = 128
+EIGHTH_PERIOD = 1024
+EIGHTH_RATE = 1 << 29
+# A whole number of carrier cycles per code period, so a start at a code epoch starts in phase
+EIGHTH_IF_HZ = -5 * acq_top.SAMPLE_RATE / EIGHTH_PERIOD
+EPOCH_MARGIN = 1200
+
+
+def quick_thresholds():
+    """Threshold words of a pair that locks within a few dumps and goes LOST after two bad ones."""
+    return ThresholdPlan(pli_lock=13107, pli_drop=4096, pli_shift=1, mag_shift=3, dev_shift=3, power_drop=620,
+                         power_ok=400, freq_lock=8192, freq_dumps=3, bit_periods=4, bit_edges=3, innov=16384,
+                         relock=8192, recover_dumps=2, loss_dumps=2, lock_dumps=3)
+
+
+def eighth_chip_streams(count, chips, start, carrier_hz, amplitude, rng, relative=0.3, relative_rate_hz=2.0):
+    """One satellite on band 1 of both antennas with a 128-chip code at exactly 1/8 chip per sample, so
+    every code period is 1,024 samples; chip 0 starts at line `start`."""
+    lines = np.arange(count)
+    iq = rng.normal(0.0, acq_top.NOISE_SIGMA, (4, count, 2))
+    chip = ((lines - start) // 8) % EIGHTH_LENGTH
+    code = 1.0 - 2.0 * np.asarray(chips, dtype=np.float64)[chip]
+    phase = carrier_hz * (lines - start) / acq_top.SAMPLE_RATE
+    for antenna in (0, 1):
+        turns = phase + (relative + relative_rate_hz * lines / acq_top.SAMPLE_RATE if antenna else 0.0)
+        value = amplitude * code * np.exp(2j * np.pi * turns)
+        iq[2 * antenna + 1, :, 0] += value.real
+        iq[2 * antenna + 1, :, 1] += value.imag
+    return ingress.pack_streams(np.clip(np.rint(iq), -8, 7).astype(np.int64))
+
+
+async def first_dump(top, slot, not_before, limit):
+    """Index of the slot's first dump from the port log, polled until the sample `limit`."""
+    await top.wait_until(not_before)
+    while True:
+        log = await top.tb.read_log()
+        dumps = [dump["index"] for dump in log.dumps if dump["slot"] == slot]
+        if dumps:
+            return dumps[0]
+        if top.now() > limit:
+            raise AssertionError(f"slot {slot} made no dump by sample {top.now()}")
+        await top.wait_samples(256)
+
+
+async def meas_records(top):
+    count = await top.tb.firmware.read("RING_WRITE_INDEX", records.RING_MEAS)
+    return [records.MeasRecord.from_words(top.tb.read_raw_record(acq_top.MEAS_BASE, index))
+            for index in range(count)]
+
+
+@cocotb.test()
+async def slip_flag_one_interval(dut):
+    """A pair with one dump per epoch interval, one sample before the epoch: the slave's seed slip shows
+    SLIP in the record of the next epoch only, and the records after it show SLIP 0."""
+    lines = 21_000
+    top = AcqTop(dut, BENCH, lines + 10_000, "slip_flag_one_interval")
+    rng = top.rng
+    chips = rng.integers(0, 2, EIGHTH_LENGTH)
+    start = int(rng.integers(0, EIGHTH_PERIOD))
+    carrier_hz = EIGHTH_IF_HZ + 1.0
+    words = eighth_chip_streams(lines, chips, start, carrier_hz, amplitude_for(CN0), rng)
+    await top.start(words, thresholds=quick_thresholds(), epochs=False)
+    firmware = top.tb.firmware
+    pull_in, track = acq_top.pair_coefficients(EIGHTH_PERIOD, acq_top.SAMPLE_RATE / 8)
+    await firmware.load_coefficients(0, pull_in)
+    await firmware.load_coefficients(1, track)
+    await firmware.load_memory_code(MASTER // SLOTS_PER_LANE, MEMORY_CODE, 1 - 2 * chips)
+    master, slave = pair_configs(1, lane.CODE_SRC_MEMORY, carrier_hz + 1.0)
+    master = replace(master, code_length=EIGHTH_LENGTH, code_rate=EIGHTH_RATE)
+    line = start + EIGHTH_PERIOD * -(-(top.now() + 1500 - top.lag - start) // EIGHTH_PERIOD)
+    apply_index = line + top.lag
+    await firmware.commit(MASTER, master, slave, True, apply_index)
+
+    # Epochs one sample after the pair's dumps, from the first one still 1,024 samples ahead
+    dump = await first_dump(top, MASTER, apply_index + EIGHTH_PERIOD, apply_index + 4 * EIGHTH_PERIOD)
+    first_epoch = dump + 1 + EIGHTH_PERIOD * -(-(top.now() + EPOCH_MARGIN - dump - 1) // EIGHTH_PERIOD)
+    await firmware.start_epochs(first_epoch, EIGHTH_PERIOD)
+    await top.wait_until(lines + top.lag - 1_500)
+    events = await firmware.pop_events()
+    model, log, last, errors = await top.model_run()
+    seen_tail = tail_events(events, last)
+    model_tail = tail_events(model.events, last)
+    if seen_tail != model_tail:
+        errors.append(f"tail events (seen, model): {seen_tail} {model_tail}")
+
+    # The case: the seed dump lies one sample before an epoch, and no slip follows it
+    slips = [item["index"] for item in model.events if item["kind"] == integ.EV_SLIP and item["slot"] == SLAVE]
+    seeds = [item["index"] for item in model.events if item["kind"] == integ.EV_SLIP and item["slot"] == SLAVE
+             and item["detail"] == integ.CAUSE_RESEED]
+    summary = [f"pair start {apply_index}, epochs from {first_epoch} every {EIGHTH_PERIOD}",
+               f"slave SLIP events in the model at {slips}, seeds at {seeds}",
+               f"slave state changes (sample, old, new, reason) {state_changes(model.events, SLAVE)}"]
+    if len(slips) != 1 or len(seeds) != 1:
+        errors.append("the model's slave does not slip exactly once, by its seed")
+        assert not errors, report(errors + summary)
+    seed = seeds[0]
+    flagged = seed + 1
+    if flagged < first_epoch or (flagged - first_epoch) % EIGHTH_PERIOD:
+        errors.append(f"the seed dump {seed} is not one sample before an epoch")
+
+    # SLIP 1 at the epoch after the seed and 0 at every later one, in the model and in the ring
+    wanted = {record.index: record for record in model.records if record.slot == SLAVE
+              and record.index + 256 + 64 <= last}
+    found = {record.index: record for record in await meas_records(top) if record.slot == SLAVE}
+    later = sorted(index for index in wanted if index > flagged)
+    if flagged not in wanted or len(later) < 3:
+        errors.append(f"the model built no slave record at {flagged} or fewer than three after it: "
+                      f"{sorted(wanted)}")
+    else:
+        model_flags = [wanted[index].slip for index in [flagged] + later]
+        if model_flags != [1] + [0] * len(later):
+            errors.append(f"model slave SLIP from epoch {flagged}: {model_flags}")
+        seen_flags = [(index, found[index].slip, found[index].slip_count) for index in [flagged] + later
+                      if index in found]
+        summary.append(f"slave records from {flagged} (epoch, SLIP, slip count): {seen_flags}")
+        if [flag for _, flag, _ in seen_flags] != model_flags or len(seen_flags) != len(model_flags):
+            errors.append(f"slave SLIP from epoch {flagged} (epoch, SLIP, slip count) {seen_flags}, the model's "
+                          f"{model_flags}")
+    write_result(top.tb, "slip_flag_one_interval.txt", summary)
+    assert not errors, report(errors + summary)
+
