@@ -13,9 +13,10 @@ from acq_top import (BIN_STEP_HZ, FRAME_CYCLES, GOLD_ENTRY, IF_HZ, MEMORY_CODE, 
                      Satellite, acq_events, amplitude_for, compare_acq, gold_chips, hz_word, make_streams,
                      memory_chips, ordered, pair_configs, push_job, search_job, state_changes,
                      tail_events, write_result, SLOTS_PER_LANE)
-from bk_model import acq, ingress, integ, lane, records
+from bk_model import acq, chain, ingress, integ, lane, records
 from bk_model.signal import GOLD_PAIRS
-from chain_env import ThresholdPlan, report, short_code_thresholds, table_ram
+from chain_env import (ThresholdPlan, memory_code_words, report, short_code_thresholds, table_ram,
+                       word_streams)
 
 sys.path.append(str(Path(__file__).resolve().parents[1] / "corr"))
 from packing import state_generation_bits  # noqa: E402
@@ -1473,3 +1474,124 @@ async def slip_flag_one_interval(dut):
     write_result(top.tb, "slip_flag_one_interval.txt", summary)
     assert not errors, report(errors + summary)
 
+
+BLOCK_AFTER_TRACK = 7
+START_LINE = 2_500
+BLOCKED_RECOVER_LINES = 28_000
+
+
+def model_track_line(words, chips, master, slave, start_line, thresholds, limit):
+    """Line of the dump at which the chain model takes the master into TRACK, run on the stream alone with
+    the sample index equal to the line."""
+    model = chain.ChainModel(SLOTS_PER_LANE, FRAME_CYCLES)
+    pull_in, track = acq_top.pair_coefficients()
+    model.set_coef(0, pull_in)
+    model.set_coef(1, track)
+    model.set_thresholds(thresholds.words())
+    for address, word in memory_code_words(MEMORY_CODE, 1 - 2 * chips).items():
+        model.write_code(MASTER // SLOTS_PER_LANE, address, word)
+    model.commit(FRAME_CYCLES * (start_line - 1_000), MASTER, True, True, start_line, master, slave)
+    seen = 0
+    for line in range(limit):
+        model.frame(line, FRAME_CYCLES * line, word_streams(int(words[line])))
+        if len(model.events) != seen:
+            seen = len(model.events)
+            tracked = [index for index, _, new, _ in model.state_changes(MASTER) if new == integ.CH_TRACK]
+            if tracked:
+                return tracked[0]
+    return None
+
+
+@cocotb.test()
+async def recovery_master_blocked_at_track(dut):
+    """Antenna 0 loses the satellite within one period of the master reaching TRACK, for seven periods, while
+    antenna 1 keeps it: the master leaves TRACK and goes LOST before the signal returns, none of its records
+    in the blockage is valid, and it is reacquired with no register write."""
+    lines = START_LINE + 12_000 + BLOCK_AFTER_TRACK * PERIOD + BLOCKED_RECOVER_LINES
+    top = AcqTop(dut, BENCH, lines + 10_000, "recovery_master_blocked_at_track")
+    rng = top.rng
+    chips = memory_chips(rng)
+    sat = Satellite(chips, 1, start=int(rng.integers(0, PERIOD)), doppler_hz=1.0, amplitude=amplitude_for(CN0))
+    periods = lines // PERIOD + 2
+    sat.secondary = np.repeat(rng.integers(0, 2, periods // 4 + 1), 4)[:periods]
+    noise_seed = int(rng.integers(0, 1 << 32))
+    thresholds = quick_thresholds()
+    settings = acq_top.reacq_settings(bins=3, threshold=LONG_THRESHOLD, ratio=RATIO, coherent=16, noncoherent=1)
+    master, slave = pair_configs(1, lane.CODE_SRC_MEMORY, IF_HZ[1])
+    master = replace(master, carr_freq=hz_word(sat.carrier_hz + 1.0))
+    start_line = sat.start + PERIOD * -(-(START_LINE - sat.start) // PERIOD)
+
+    # The blockage starts at the code epoch after the master's TRACK dump in a model run of the clear stream
+    clear = make_streams(lines, [sat], np.random.default_rng(noise_seed))
+    track_line = model_track_line(clear, chips, master, slave, start_line, thresholds, start_line + 12_000)
+    assert track_line is not None, "the master does not reach TRACK in a model run of the clear stream"
+    shade_from = track_line + 1
+    shade_to = shade_from + BLOCK_AFTER_TRACK * PERIOD
+    sat.shades = [(0, shade_from, shade_to)]
+    words = make_streams(lines, [sat], np.random.default_rng(noise_seed))
+    await top.start(words, thresholds=thresholds, reacq=settings, reacq_delay=REACQ_DELAY)
+    firmware = top.tb.firmware
+    await firmware.load_memory_code(MASTER // SLOTS_PER_LANE, MEMORY_CODE, 1 - 2 * chips)
+    apply_index = start_line + top.lag
+    assert apply_index > top.now() + 256, f"the start at {apply_index} is too close to sample {top.now()}"
+    await firmware.commit(MASTER, master, slave, True, apply_index)
+    await top.wait_until(lines + top.lag - 2_000)
+    after = (await status_state(firmware, MASTER), await status_state(firmware, SLAVE))
+    found = await top.acq_records()
+    events = await firmware.pop_events(limit=256)
+    model, log, last, errors = await top.model_run()
+    job_errors, restarts, wanted_events = acq_top.check_jobs(top, found, model, {MASTER: (master, chips)},
+                                                             settings, [])
+    errors += job_errors
+    if top.restarts_seen != restarts:
+        errors.append(f"handoff restarts taken by u_corr {top.restarts_seen}, the model's {restarts}")
+    if acq_events(events) != [tuple(item) for item in wanted_events]:
+        errors.append(f"acquisition events {acq_events(events)}, the model's {wanted_events}")
+    seen_tail = tail_events(events, last)
+    model_tail = tail_events(model.events, last)
+    if seen_tail != model_tail:
+        errors.append(f"tail events (seen, model): {seen_tail} {model_tail}")
+    if after != ((integ.CH_TRACK, 1), (integ.SL_TRACK, 1)):
+        errors.append(f"at the end (state, valid) master {after[0]}, slave {after[1]}")
+
+    # TRACK where the model run of the clear stream put it, then out of TRACK for good until LOST
+    blocked_from, blocked_to = shade_from + top.lag, shade_to + top.lag
+    master_changes = state_changes(events, MASTER)
+    tracked = [change for change in master_changes if change[2] == integ.CH_TRACK]
+    summary = [f"antenna 0 blocked from sample {blocked_from} to {blocked_to}",
+               f"master state changes (sample, old, new, reason) {master_changes}",
+               f"slave state changes {state_changes(events, SLAVE)}"]
+    if not tracked or tracked[0][0] != track_line + top.lag:
+        errors.append(f"the master reached TRACK at {tracked[0][0] if tracked else None}, the model run of the "
+                      f"clear stream at {track_line + top.lag}")
+    inside = [change for change in master_changes if blocked_from <= change[0] < blocked_to]
+    lost = [change for change in inside if change[2] == integ.CH_LOST]
+    if not lost or any(change[2] == integ.CH_TRACK for change in inside):
+        errors.append("the master did not go from TRACK to LOST without returning to TRACK in the blockage")
+    elif lost[0][1] != integ.CH_DEGRADED or lost[0][3] != integ.REASON_LOSS:
+        errors.append(f"the master went LOST from state {lost[0][1]} with reason {lost[0][3]}")
+    handed = [record for record in found if record.reacq and record.handoff]
+    wanted = [(integ.EV_STATE, MASTER, integ.CH_LOST | integ.CH_DEGRADED << 4 | integ.REASON_LOSS << 8)]
+    if handed:
+        wanted += reacquired_pair_events(handed[0].job_number)
+    else:
+        errors.append(f"no reacquisition job handed off: {found}")
+    if not ordered(events, wanted):
+        errors.append(f"events out of the specified order; wanted in order {wanted}")
+
+    # No valid master record from the dump at which the model takes the master out of TRACK to the end of
+    # the blockage. The averaged phase-lock test may keep it in TRACK for a blocked dump or two.
+    left = [index for index, old, _, _ in model.state_changes(MASTER)
+            if old == integ.CH_TRACK and blocked_from <= index < blocked_to]
+    master_records = [record for record in await meas_records(top) if record.slot == MASTER]
+    blocked = [record for record in master_records if left and left[0] <= record.index < blocked_to]
+    inside_records = [(record.index, record.state, record.valid) for record in master_records
+                      if blocked_from <= record.index < blocked_to]
+    summary.append(f"master records in the blockage (epoch, state, valid) {inside_records}")
+    if not left:
+        errors.append("the model's master does not leave TRACK in the blockage")
+    elif not blocked or any(record.valid for record in blocked):
+        errors.append(f"master records from its model exit from TRACK at {left[0]} to the end of the blockage "
+                      f"are missing or valid")
+    write_result(top.tb, "recovery_master_blocked_at_track.txt", summary)
+    assert not errors, report(errors + summary)
