@@ -7,7 +7,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from bk_model import chain, integ, lane, records
+from bk_model import chain, integ, lane, records, regs
 from chain_env import (INDEX_MASK, MEMORY_CODE, REPO, SAMPLE_RATE, SHORT_PERIOD, ChainBench, Firmware, Scenario,
                        build_model, check_frames, compare_dumps, compare_records, compare_updates, cycle_watchdog,
                        latency_test, memory_code_words, model_frames, pair_setup, record_invariants, reg, report,
@@ -600,3 +600,87 @@ async def slave_relock(dut):
         errors.append("no valid slave record after the blockage")
     tb.write_result("slave_relock.txt", "\n".join(summary) + "\n")
     assert not errors, report(errors + summary)
+
+
+# Registers that refuse a written value by their own rule
+
+OKAY = 0
+SLVERR = 2
+
+
+async def write_word(tb, address, value):
+    response = await tb.axil.write(address, (value & 0xFFFF_FFFF).to_bytes(4, "little"))
+    return int(response.resp)
+
+
+async def read_word(tb, address):
+    response = await tb.axil.read(address, 4)
+    return int.from_bytes(response.data, "little"), int(response.resp)
+
+
+@cocotb.test()
+async def range_checked_writes(dut):
+    """Every register that range-checks its written field: a word with reserved bits set around a legal field is
+    taken with OKAY and reads back the field, and an illegal field, with or without reserved bits, gets SLVERR
+    and leaves the register as it was. Responses and values from the model's write rules."""
+    tb = await start_bench(dut, 20_000, "range_checked_writes")
+    errors = []
+    lines = []
+
+    async def attempt(name, address, value, outcome, held, readable=True):
+        """One write and its read-back; returns the value the register holds afterwards."""
+        response = await write_word(tb, address, value)
+        want_response = OKAY if outcome.accepted else SLVERR
+        want = outcome.stored if outcome.accepted else held
+        seen, read_response = await read_word(tb, address)
+        shown = want if readable else 0
+        lines.append(f"{name} <- 0x{value:08x}: response {response}, reads 0x{seen:08x}; model {want_response}, "
+                     f"0x{shown:08x}")
+        if response != want_response or read_response != OKAY or seen != shown:
+            errors.append(lines[-1])
+        return want
+
+    # Read indices of disabled rings of 100 records
+    ring_size = 100
+    ring_values = (0x8A1D_0005, 0x0000_0063, 0x0000_0064, 0xFFFF_0064, 0x8A1D_FFFF, 0xFFFF_0000)
+    for ring in range(3):
+        await tb.firmware.write("RING_CTRL", 0, ring)
+        if await write_word(tb, reg("RING_SIZE", ring), ring_size) != OKAY:
+            errors.append(f"ring {ring}: RING_SIZE {ring_size} refused")
+        held = 0
+        for value in ring_values:
+            held = await attempt(f"ring {ring} RING_READ_INDEX", reg("RING_READ_INDEX", ring), value,
+                                 regs.ring_read_index_write(value, ring_size), held)
+
+    # Slot status index at the test build's slot count
+    held = 0
+    for value in (0xFFFF_FF83, 0x0000_0010, 0xFFFF_FF90, 0x8000_000F, 0x0000_007F, 0xFFFF_FF80):
+        held = await attempt("SLOT_STATUS_INDEX", reg("SLOT_STATUS_INDEX"), value,
+                             regs.slot_status_index_write(value, tb.slots), held)
+
+    # Epoch period, whose field is the whole word
+    held, _ = await read_word(tb, reg("EPOCH_PERIOD"))
+    for value in (0x8000_0400, regs.EPOCH_PERIOD_MIN - 1, 0xFFFF_FFFF, 0, regs.EPOCH_PERIOD_MIN):
+        held = await attempt("EPOCH_PERIOD", reg("EPOCH_PERIOD"), value, regs.epoch_period_write(value), held)
+
+    # Commits of the reset staging words (OFF), with bit 7 and bits 31:10 set
+    reserved = 0xFFFF_FC80
+    accepted = refused = 0
+    for slot, pair in ((15, 0), (tb.slots, 0), (5, 1), (14, 1), (0, 0), (tb.slots - 1, 1)):
+        value = reserved | slot | (reg("COMMIT_PAIR") if pair else 0)
+        outcome = regs.commit_write(value, tb.slots, lane.ROLE_OFF, lane.ROLE_OFF)
+        await attempt(f"COMMIT slot {slot} pair {pair}", reg("COMMIT"), value, outcome, 0, readable=False)
+        accepted += outcome.accepted
+        refused += not outcome.accepted
+        if not outcome.accepted:
+            status, _ = await read_word(tb, reg("COMMIT_STATUS"))
+            reason = (status & reg("COMMIT_REASON_MASK")) >> reg("COMMIT_REASON_SHIFT")
+            if reason != outcome.reason or not status & reg("COMMIT_STATUS_ERROR"):
+                errors.append(f"COMMIT slot {slot} pair {pair}: COMMIT_STATUS 0x{status:08x}, model reason "
+                              f"{outcome.reason}")
+    counts = (await tb.firmware.read("COMMIT_COUNT"), await tb.firmware.read("COMMIT_REJECT_COUNT"))
+    lines.append(f"COMMIT_COUNT and COMMIT_REJECT_COUNT {counts}, model {(accepted, refused)}")
+    if counts != (accepted, refused):
+        errors.append(lines[-1])
+    tb.write_result("range_checked_writes.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors)
