@@ -7,9 +7,9 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from bk_model import ingress, records
 from chain_env import Firmware, compare_records, record_invariants, reg, report, word_streams
-from events_env import (EPOCH_PERIOD, MEAS_BASE, PAIR_SLAVE, build_parity_model, check_frames, event_source,
-                        gap_frames, ingress_lane_frames, irq_check, model_errors, ring_contents, scenario_for,
-                        start_bench, start_scenario_pair, start_traffic, wait_valid)
+from events_env import (EPOCH_PERIOD, FRAME_CYCLES, MEAS_BASE, PAIR_SLAVE, build_parity_model, check_frames,
+                        event_source, gap_frames, ingress_lane_frames, irq_check, model_errors, ring_contents,
+                        scenario_for, start_bench, start_scenario_pair, start_traffic, wait_valid)
 
 BENCH = "top_ingress"
 BLANK_THRESHOLD = 80
@@ -486,3 +486,106 @@ async def ingress_run_counts(dut):
                     f"runs {seen}, events read {len(taken)}, dropped {counts['EVENT_DROP_COUNT']}, events off "
                     f"from sample {events_off}\n")
     assert not errors, report(errors)
+
+
+FE_RESET_SPACING = 160
+FE_RESET_FRAMES = 3
+
+
+@cocotb.test()
+async def ingress_fe_reset_every_cycle(dut):
+    """fe_rst_n alone falls once in every core cycle of a frame, under traffic: the first blank frame is the
+    one the interface states for that cycle, each reset counts exactly one underflow with its event in that
+    frame, the frames before it and after the refill are the stream's in order, dumps, updates and records
+    match the model, and a register write in the first cycle after each reset ends is taken."""
+    frame_cycles = FRAME_CYCLES
+    samples = 3_000 + frame_cycles * FE_RESET_SPACING
+    tb = await start_bench(dut, samples + 2_000, "ingress_fe_reset_every_cycle", BENCH)
+    firmware = tb.firmware
+    errors = []
+    lines = []
+    lag, live = await tb.start_noise_run(samples, cocotb.RANDOM_SEED)
+    await start_traffic(tb)
+    await tb.wait_samples(200)
+    log = await tb.read_log()
+    base_cycle, base_index = log.discontinuities[-1]
+
+    def frame_start(index):
+        return base_cycle + (index - base_index) * frame_cycles
+
+    resets = []
+    scratch = 0x5EED_0000
+    for offset in range(frame_cycles):
+        underflows = await firmware.read("UNDERFLOW_COUNT")
+        frame = int(dut.frame_index.value) + 4
+        await tb.wait_cycle(frame_start(frame) + offset)
+        dut.fe_rst_n.value = 0
+        for _ in range(FE_RESET_FRAMES):
+            await FallingEdge(dut.fe_clk)
+        dut.fe_rst_n.value = 1
+        released = int(dut.cycle.value)
+
+        # The line the FIFO takes at fe edge 5 after the release, and a write in the next core cycle
+        async def fifth_line():
+            for _ in range(5):
+                await RisingEdge(dut.fe_clk)
+            return int(dut.player_lines.value) - 1
+
+        line_task = cocotb.start_soon(fifth_line())
+        response, offered = await tb.write_at(reg("SCRATCH"), scratch + offset, released + 1)
+        line5 = await line_task
+        if response != 0 or offered != released + 1:
+            errors.append(f"offset {offset}: SCRATCH write offered at cycle {offered} after the release in cycle "
+                          f"{released}, response {response}")
+        resets.append((frame, offset, ingress.first_blank_after_fe_reset(frame, offset, frame_cycles), line5))
+        await tb.wait_samples(FE_RESET_SPACING - 4 - FE_RESET_FRAMES)
+        counted = await firmware.read("UNDERFLOW_COUNT") - underflows
+        if counted != 1:
+            errors.append(f"offset {offset}: UNDERFLOW_COUNT grew by {counted} over one fe reset")
+        if await firmware.read("SCRATCH") != scratch + offset:
+            errors.append(f"offset {offset}: SCRATCH does not read back the write after the release")
+
+    events = await firmware.pop_events(limit=64)
+    found = await ring_contents(tb, records.RING_MEAS, MEAS_BASE)
+    log = await tb.read_log()
+    last = max(log.frames)
+
+    # Frames: the stream up to the first blank frame, blank until the refill, then the stream from line 5
+    expected = {}
+    segment_lag, segment_from = lag, min(log.frames)
+    for frame, offset, first_blank, line5 in resets + [(None, None, last + 1, None)]:
+        for index in range(segment_from, first_blank):
+            line = index - segment_lag
+            blank = index < live or not 0 <= line < len(tb.words)
+            expected[index] = (blank, 0 if blank else int(tb.words[line]))
+        if frame is None:
+            break
+        blank_seen = min((index for index in log.frames if index >= frame and log.frames[index][0]), default=None)
+        refill = min((index for index in log.frames if blank_seen is not None and index > blank_seen
+                      and not log.frames[index][0]), default=None)
+        lines.append(f"fall in frame_cycle {offset} of frame {frame}: first blank frame {blank_seen}, stated "
+                     f"{first_blank}, refill at {refill} with line {line5}")
+        if blank_seen != first_blank:
+            errors.append(lines[-1])
+        if refill is None:
+            errors.append(f"offset {offset}: no live frame after the fe reset")
+            break
+        for index in range(first_blank, refill):
+            expected[index] = (True, 0)
+        segment_lag, segment_from = refill - line5, refill
+    frames = [(index, blank, word) for index, (blank, word) in sorted(expected.items())]
+    mismatch = check_frames(log, frames)
+    if mismatch is not None:
+        errors.append(f"frames taken by u_corr: {mismatch}")
+
+    seen = [item["index"] for item in events if item["kind"] == ingress.EV_FE_UNDERFLOW]
+    want = [first_blank for _, _, first_blank, _ in resets]
+    if seen != want:
+        errors.append(f"FE_UNDERFLOW events at {seen}, the stated first blank frames {want}")
+    model = run_chain(tb, log, firmware, frames)
+    errors += model_errors(log, model, last)
+    errors += compare_records(found, model.records, last)
+    if not found:
+        errors.append("no measurement records in the ring")
+    tb.write_result("ingress_fe_reset_every_cycle.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors + lines)
