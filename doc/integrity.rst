@@ -1337,14 +1337,17 @@ The power tests wait for ``2**DEV_SHIFT`` dumps after a row is reset or its
 ``periods`` changes (32 dumps with the default words), because the mean
 deviation is not yet settled. In that time only the innovation and lock tests
 can take a slave out of TRACK, and only the PLI average can take a master or
-single out of TRACK or keep a DEGRADED one from counting noise as good.
-Because that average is frozen in DEGRADED, such a master goes LOST and is
-reacquired whenever it left TRACK on ``pli_drop``, even if its signal returns
-before ``LOSS_DUMPS`` dumps. The same holds once a slot's means have been
-learnt on noise, for example a single that passed its lock test on noise
-before its satellite appeared. It stays in TRACK, and valid, for as long as
-its PLI average holds above ``PLI_DROP``. ``CN0_DUMPS`` counts from the same
-reset.
+single out of TRACK or keep a DEGRADED one from counting noise as good. The
+same holds once a slot's means have been learnt on noise, for example for a
+single that passed its lock test on noise before its satellite appeared, which
+stays in TRACK, and valid, for as long as its PLI average holds above
+``PLI_DROP``. Because that average is frozen in DEGRADED, a master or single
+that left TRACK on ``pli_drop`` goes LOST and is reacquired even if its signal
+returns before ``LOSS_DUMPS`` dumps, and with ``PLI_SHIFT`` 1 one bad dump can
+be enough. In ``top_acq recovery_master_blocked_at_track`` the reacquired
+master leaves TRACK on a PLI drop two dumps after reaching it, on a clear
+signal, and is lost again (a listed known issue). ``CN0_DUMPS`` counts from
+the same reset.
 
 One set of threshold words serves every slot. Under the default words the
 integ bench, 28 satellites on L5 and L1 with a 2 m baseline turning at 30
