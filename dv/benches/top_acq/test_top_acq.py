@@ -1477,7 +1477,17 @@ async def slip_flag_one_interval(dut):
 
 BLOCK_AFTER_TRACK = 7
 START_LINE = 2_500
-BLOCKED_RECOVER_LINES = 28_000
+TRACK_LINES = 20_000
+BLOCKED_RECOVER_LINES = 36_000
+
+
+def blocked_track_thresholds():
+    """The short-code words with a fast phase-lock average and two-dump loss and recovery. The master
+    reaches TRACK after FREQ_DUMPS (20) dumps, while the power test still waits 2**DEV_SHIFT (32)
+    dumps after the restart, and the tight frequency test keeps the pull-in after a handoff sound."""
+    words = short_code_thresholds(10 ** (CN0 / 10) * PERIOD / acq_top.SAMPLE_RATE)
+    return replace(words, pli_lock=13107, pli_drop=4096, pli_shift=1, bit_periods=4, bit_edges=3,
+                   recover_dumps=2, loss_dumps=2, lock_dumps=3)
 
 
 def model_track_line(words, chips, master, slave, start_line, thresholds, limit):
@@ -1507,7 +1517,7 @@ async def recovery_master_blocked_at_track(dut):
     """Antenna 0 loses the satellite within one period of the master reaching TRACK, for seven periods, while
     antenna 1 keeps it: the master leaves TRACK and goes LOST before the signal returns, none of its records
     in the blockage is valid, and it is reacquired with no register write."""
-    lines = START_LINE + 12_000 + BLOCK_AFTER_TRACK * PERIOD + BLOCKED_RECOVER_LINES
+    lines = START_LINE + TRACK_LINES + BLOCK_AFTER_TRACK * PERIOD + BLOCKED_RECOVER_LINES
     top = AcqTop(dut, BENCH, lines + 10_000, "recovery_master_blocked_at_track")
     rng = top.rng
     chips = memory_chips(rng)
@@ -1515,7 +1525,7 @@ async def recovery_master_blocked_at_track(dut):
     periods = lines // PERIOD + 2
     sat.secondary = np.repeat(rng.integers(0, 2, periods // 4 + 1), 4)[:periods]
     noise_seed = int(rng.integers(0, 1 << 32))
-    thresholds = quick_thresholds()
+    thresholds = blocked_track_thresholds()
     settings = acq_top.reacq_settings(bins=3, threshold=LONG_THRESHOLD, ratio=RATIO, coherent=16, noncoherent=1)
     master, slave = pair_configs(1, lane.CODE_SRC_MEMORY, IF_HZ[1])
     master = replace(master, carr_freq=hz_word(sat.carrier_hz + 1.0))
@@ -1523,7 +1533,8 @@ async def recovery_master_blocked_at_track(dut):
 
     # The blockage starts at the code epoch after the master's TRACK dump in a model run of the clear stream
     clear = make_streams(lines, [sat], np.random.default_rng(noise_seed))
-    track_line = model_track_line(clear, chips, master, slave, start_line, thresholds, start_line + 12_000)
+    track_line = model_track_line(clear, chips, master, slave, start_line, thresholds,
+                                  start_line + TRACK_LINES)
     assert track_line is not None, "the master does not reach TRACK in a model run of the clear stream"
     shade_from = track_line + 1
     shade_to = shade_from + BLOCK_AFTER_TRACK * PERIOD
