@@ -275,6 +275,24 @@ and compared with the model's, in order.
      - The same with a shade that starts at no particular epoch and a longer run. A long test
        (``make test-long``), whose handoff once landed 4 chips late (below).
      - ``top_acq``
+   * - ``recovery_master_blocked_at_track``
+     - Antenna 0 loses the satellite at the first sample after the master's TRACK dump, for seven
+       periods, while antenna 1 keeps it. Data bits of four periods, the short-code threshold words
+       with ``PLI_SHIFT`` 1, ``PLI_DROP`` 4,096 and ``LOSS_DUMPS`` and ``RECOVER_DUMPS`` of 2, so the
+       master reaches TRACK at its 20th dump while the power test still waits (32 dumps at
+       ``DEV_SHIFT`` 5). The TRACK dump comes from a chain model run on the clear stream before the
+       simulation. The master must go from TRACK through DEGRADED to LOST without returning to
+       TRACK inside the blockage, none of its records from its exit from TRACK to the end of the
+       blockage is valid, and it is reacquired and handed back with no register write. Dumps,
+       updates, records, acquisition records, restarts and events against the models.
+     - ``top_acq``
+   * - ``slip_flag_one_interval``
+     - A pair on a 128-chip memory code at 1/8 chip per sample (1,024-sample periods), with epochs
+       every 1,024 samples from one sample after a dump, so every epoch interval holds one dump at
+       its last sample but one and its job reaches the tail after that epoch. The slave's re-seed
+       slip shows SLIP in the record of the next epoch and in none after it, with the slip count
+       unchanged. Dumps, updates, records and events against the chain model.
+     - ``top_acq``
 
 Both 20-period recovery tests load a ``DEV_SHIFT`` of 1. The power statistics start again when a
 slot switches to 20 periods, and the power tests wait for ``2**DEV_SHIFT`` dumps, which at the
@@ -333,6 +351,14 @@ Each acquisition and recovery rule is asserted at the top level by these tests:
        with no register write, events in order
      - ``recovery_master_lost``
      -
+   * - A DEGRADED master counts a dump as good only with phase lock, so a master blocked while
+       its power test waits goes LOST and is reacquired instead of returning to TRACK on noise
+     - ``recovery_master_blocked_at_track``
+     - the blockage starts at the TRACK dump that a model run of the clear stream gives
+   * - A record's SLIP covers exactly the slot's dumps since the previous epoch, whenever their jobs
+       reach the tail
+     - ``slip_flag_one_interval``
+     - epochs one sample after each dump of 1,024-sample periods
    * - A parity error on a tracked master's pending restart or stored loop update entry drops the
        entry, keeps the generation of its dumps current, and the pair recovers through LOST and
        reacquisition with no register write
@@ -868,6 +894,14 @@ carrier phase must equal its master's plus its own relative phase.
        of them match the model, ``GAP_COUNT`` grows by 300, one ``FE_GAP`` event marks the start and
        ``FE_GAP`` is raised, masked and cleared.
      - ``top_events``
+   * - ``range_checked_writes``
+     - Every register that range-checks its written field (``RING_READ_INDEX`` of each ring with a
+       size of 100, ``SLOT_STATUS_INDEX``, ``EPOCH_PERIOD`` and ``COMMIT``) is written with reserved
+       bits set around a legal field and with illegal fields, with and without reserved bits. A
+       legal field gets ``OKAY`` and reads back alone, an illegal one gets ``SLVERR`` and leaves the
+       register as it was, and a refused commit reports its lowest reason in ``COMMIT_STATUS``, all
+       from the model's write rules. ``COMMIT_COUNT`` and ``COMMIT_REJECT_COUNT`` must match.
+     - ``top_chain``
 
 Measured on seed 1, each with ``make test BENCH=top_events TESTCASE=<test>``:
 
@@ -1078,6 +1112,18 @@ the chain model, so blanking is checked in every dump as well as in the counts.
      - Core reset in the middle of a window with blanking on. Every ingress register and histogram word
        reads its reset value, no window runs until ``INGRESS_WINDOW`` is written again, and the
        windows after that match the model.
+     - ``top_ingress``
+   * - ``ingress_fe_reset_every_cycle``
+     - ``fe_rst_n`` alone falls once in each of the 16 core cycles of a frame, under a pair and
+       three singles, for three ``fe_clk`` periods each. The first blank frame is the one the
+       interface gives for that cycle (``bk_model.ingress.first_blank_after_fe_reset``),
+       ``UNDERFLOW_COUNT`` grows by exactly one and the ``FE_UNDERFLOW`` event carries that frame,
+       the frames before it and from the refill on are the stream's in order, and a write offered
+       in the first core cycle after the release is taken. Dumps, updates and records against the
+       chain model. In a zero-delay simulation an asynchronous clear of the read side and the
+       synchronized fall differ only in the cycle from which the FIFO reads empty, so the test
+       checks that cycle and cannot show a hazard of a clear under core registers that the fe
+       reset does not reset.
      - ``top_ingress``
 
 Cover points
@@ -1323,11 +1369,13 @@ measures it at the smallest size that shows it.
      - ``mixed_modes``, ``commit_at_dump_single``
      - ``epochs_and_records``
    * - Registers, shadowed configuration, DMA rings
-     - ``reg_access_types``, ``commit_at_dump_pair``, ``dma_backpressure``, ``dma_full_ring``
+     - ``reg_access_types``, ``range_checked_writes``, ``commit_at_dump_pair``, ``dma_backpressure``,
+       ``dma_full_ring``
      - ``dma`` bench
    * - Each reset alone in mid-traffic, and an access in the first cycle after it
      - ``reset_core_alone``, ``reset_fe_alone``, ``core_reset_alone``, ``axil_after_reset``,
-       ``ingress_reset_core_mid_window``, ``ingress_reset_fe_mid_window``, ``dma_reset_mid_burst``
+       ``ingress_reset_core_mid_window``, ``ingress_reset_fe_mid_window``,
+       ``ingress_fe_reset_every_cycle``, ``dma_reset_mid_burst``
      - ``corr_reset``, ``loop_reset``, ``integ_reset``, ``acqq_reset``, ``fe_reset_mid_traffic``
    * - A master losing lock while its slave has signal
      - ``recovery_master_lost``
