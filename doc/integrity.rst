@@ -1344,10 +1344,13 @@ stays in TRACK, and valid, for as long as its PLI average holds above
 ``PLI_DROP``. Because that average is frozen in DEGRADED, a master or single
 that left TRACK on ``pli_drop`` goes LOST and is reacquired even if its signal
 returns before ``LOSS_DUMPS`` dumps, and with ``PLI_SHIFT`` 1 one bad dump can
-be enough. In ``top_acq recovery_master_blocked_at_track`` the reacquired
-master leaves TRACK on a PLI drop two dumps after reaching it, on a clear
-signal, and is lost again (a listed known issue). ``CN0_DUMPS`` counts from
-the same reset.
+be enough. A pull-in must therefore end with the phase settled. For example,
+under ``FREQ_DUMPS`` 3 and ``FREQ_LOCK`` 8192 a handed-off master on a clear
+65 dB-Hz short-code signal reached TRACK two dumps after its restart, left it
+on a PLI drop two dumps later and was lost again. With ``FREQ_DUMPS`` 20 and a
+``FREQ_LOCK`` sized to the dump's SNR the same master holds TRACK after its
+handoff (``top_acq recovery_master_blocked_at_track``). ``CN0_DUMPS`` counts
+from the same reset.
 
 One set of threshold words serves every slot. Under the default words the
 integ bench, 28 satellites on L5 and L1 with a 2 m baseline turning at 30
