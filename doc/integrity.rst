@@ -924,8 +924,10 @@ that the dump can lie at or before ``E``. An epoch is taken at its own sample
 (measurement, Epoch timing), and a dump just before it is still in the chain,
 so its job reaches the tail after the epoch and is the first of the interval
 that ends there. Epochs are at least 1,024 samples apart and a job passes the
-chain in far less, so no dump lies at or before ``Ep`` when its job reaches the
-tail, and the two epochs decide every case.
+chain in far less, so no dump lies at or before ``Ep`` when its job reaches
+the tail. A testbench can still send one. Its job ORs its flags, and no read
+shows them, because the entry's new ``stamp`` lies at or before ``Ep`` and the
+next job with a dump after ``Ep`` starts afresh.
 
 When a job finds that its entry's ``stamp`` is at or before ``E`` (or that the
 entry has never been written) and ``dump.index`` is after ``E``, it is the
