@@ -125,6 +125,8 @@ class SlotState:
     lfsr2: int = 0
     lfsr1_count: int = 0
     periods_done: int = 0
+    # Periods actually integrated, which the epoch adjust leaves alone; dump.periods reports it
+    periods_integrated: int = 0
     samples: int = 0
     sec_count: int = 0
     sec_sync: int = 0
@@ -992,7 +994,7 @@ class Correlator:
             dump = Dump(
                 slot=slot.number, role=ROLE_MASTER if pair else ROLE_SINGLE,
                 generation=state.generation, index=index,
-                periods=min(state.periods_done + 1, 31), samples=samples_now & SAMPLES_MAX,
+                periods=min(state.periods_integrated + 1, 31), samples=samples_now & SAMPLES_MAX,
                 degraded=state.degraded,
                 early_i=wrap32(state.early_i), early_q=wrap32(state.early_q),
                 prompt_i=wrap32(state.prompt_i), prompt_q=wrap32(state.prompt_q),
@@ -1004,12 +1006,14 @@ class Correlator:
             state.restarted = 0
             slot.dump_numbers[index] = slot.restart_number
             state.periods_done = 0
+            state.periods_integrated = 0
             state.samples = 0
             state.clear_accumulators()
             state.degraded = 0
         else:
             if epoch:
                 state.periods_done = min(state.periods_done + 1, 31)
+                state.periods_integrated = min(state.periods_integrated + 1, 31)
             state.samples = min(samples_now, SAMPLES_MAX)
         if epoch:
             state.sec_count = 0 if state.sec_count + 1 >= sec_entry.length else (state.sec_count + 1) & 0xFF
@@ -1096,6 +1100,7 @@ class Correlator:
         state.generation = self.generation_at(slot.number, restart.written + 1)
         slot.restart_number = self.generation_count_at(slot.number, restart.written + 1)
         state.periods_done = 0
+        state.periods_integrated = 0
         state.samples = 0
         state.sec_count = 0
         state.sec_sync = 0
