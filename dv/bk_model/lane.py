@@ -301,8 +301,9 @@ class Entry:
     def consume(self, read_cycle):
         self.writes = [entry for entry in self.writes if entry.written >= read_cycle]
 
-    def pending(self):
-        return bool(self.writes)
+    def pending(self, cycle=None):
+        """An entry waits to be applied; with a cycle, only writes made before it count."""
+        return any(cycle is None or entry.written < cycle for entry in self.writes)
 
 
 class Shadow:
@@ -1227,7 +1228,7 @@ class Correlator:
     def status(self, slot, cycle):
         target = self.slots[slot]
         return dict(role=target.config.role, generation=self.generation_at(slot, cycle),
-                    config_pending=target.commit.pending(), restart_pending=target.restart.pending())
+                    config_pending=target.commit.pending(cycle), restart_pending=target.restart.pending(cycle))
 
 
 def host_access_cycle(ram_busy, taken):
