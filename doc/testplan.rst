@@ -808,6 +808,23 @@ carrier phase must equal its master's plus its own relative phase.
        relative frequency zero), one sample earlier the master dumps alone, one later the pair dump is
        whole.
      - ``top_events``
+   * - ``pair_commit_meets_own_off_slot``
+     - Slot 3 of pair 2/3 is turned OFF by a commit of its own, and master 2 dumps alone. A pair
+       commit 2/3 without ``START`` is then written for the master's dump at sample k, and a SINGLE
+       commit to slot 3 is taken between slot 3's visit in frame k - 1 and the master's read cycle in
+       frame k. Slot 3 takes its own config at once and the pair's SLAVE config at the end of the
+       visit, so ``SLOT_STATUS_STATE`` of slot 3 reads ROLE 3 afterwards and pair dumps follow. The
+       status reads (ROLE, GENERATION, CONFIG_PENDING, RESTART_PENDING), every dump and update and
+       the records against the model.
+     - ``top_events``
+   * - ``pair_commit_meets_own_start``
+     - Single 3 gets a start of its own due 200 samples ahead, and then a pair start 2/3 whose apply
+       index has passed. Slot 3 becomes master 2's slave at once and reads ROLE 3 with
+       CONFIG_PENDING and RESTART_PENDING set. At its apply sample its own config applies at once
+       with the restart, it reads ROLE 1 with nothing pending, and its first dump comes a period
+       later on its own carrier word while master 2 dumps alone. Status reads, dumps, updates and
+       records against the model.
+     - ``top_events``
    * - ``irq_host_and_acquisition``
      - ``COMMIT_ERROR``, ``PUSH_ERROR``, ``ACQ_DONE``, ``ACQ_RECORD``, ``EVENT`` and
        ``ACQ_RING_ERR`` each raised, held off ``irq`` while masked, driving ``irq`` once enabled and

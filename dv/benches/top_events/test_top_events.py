@@ -255,6 +255,182 @@ async def slave_slot_start_at_dump(dut):
     assert not errors, report(errors)
 
 
+# A pair commit and an own commit of the odd slot, each from its own storage
+
+async def read_slot_status(tb, slot):
+    """SLOT_STATUS_STATE of a slot as (role, generation, config pending, restart pending) and the cycle read."""
+    await tb.firmware.write("SLOT_STATUS_INDEX", slot)
+    word = await tb.firmware.read("SLOT_STATUS_STATE")
+    fields = dict(role=(word & reg("SLOT_ROLE_MASK")) >> reg("SLOT_ROLE_SHIFT"),
+                  generation=(word & reg("SLOT_GENERATION_MASK")) >> reg("SLOT_GENERATION_SHIFT"),
+                  config_pending=int(bool(word & reg("SLOT_CONFIG_PENDING"))),
+                  restart_pending=int(bool(word & reg("SLOT_RESTART_PENDING"))))
+    return fields, tb.cycle()
+
+
+def frame_of(log, cycle, frame_cycles):
+    """Sample index of the frame under way in `cycle`."""
+    base_cycle, base_index = max((item for item in log.discontinuities if item[0] <= cycle), default=(None, None))
+    if base_cycle is None:
+        raise AssertionError(f"no frame start logged at or before cycle {cycle}")
+    return base_index + (cycle - base_cycle) // frame_cycles
+
+
+def status_checks(tb, log, frames, model, reads, errors):
+    """Runs the model over the frames and compares each status read with the model's status in its frame."""
+    wanted = {}
+    for number, (label, slot, _, cycle) in enumerate(reads):
+        wanted.setdefault(frame_of(log, cycle, tb.frame_cycles), []).append(number)
+    expected = {}
+
+    def watch(model_now, index):
+        for number in wanted.get(index, ()):
+            _, slot, _, cycle = reads[number]
+            status = model_now.corr.status(slot, cycle)
+            expected[number] = {name: int(status[name]) for name in
+                                ("role", "generation", "config_pending", "restart_pending")}
+
+    run_frames(tb, model, log, frames, watch)
+    lines = []
+    for number, (label, slot, seen, cycle) in enumerate(reads):
+        want = expected.get(number)
+        lines.append(f"{label}: slot {slot} in cycle {cycle} reads {seen}, model {want}")
+        if want is None:
+            errors.append(f"{label}: the status read in cycle {cycle} falls in no frame that the model ran")
+        elif seen != want:
+            errors.append(f"{label}: slot {slot} status (seen, model) {seen}, {want}")
+    return lines
+
+
+@cocotb.test()
+async def pair_commit_meets_own_off_slot(dut):
+    """Slot 3 OFF beside master 2, a pair commit 2/3 due at the master's dump and an own SINGLE commit to
+    slot 3 written between slot 3's visit and the master's: slot 3 takes SINGLE at once and the pair's SLAVE
+    config at the end of the visit, so it runs as the master's slave."""
+    samples = 16_000
+    tb = await start_bench(dut, samples + 4000, "pair_commit_meets_own_off_slot")
+    lag, live = await tb.start_noise_run(samples, cocotb.RANDOM_SEED)
+    firmware = tb.firmware
+    errors = []
+    reads = []
+    latency = await commit_latency(tb, 7)
+    await start_records(tb)
+    master = gold_config(role=lane.ROLE_MASTER)
+    slave = lane.SlotConfig(role=lane.ROLE_SLAVE, antenna=1, band=0, rel_freq=hz_word(2.0))
+    start = int(dut.frame_index.value) + 600
+    await firmware.commit(PAIR_MASTER, master, slave, True, start)
+
+    # Slot 3 goes OFF at the second pair dump, and master 2 dumps alone from then on
+    await tb.wait_until(start + CODE_PERIOD + 64)
+    await firmware.commit(PAIR_SLAVE, lane.SlotConfig(), None, False, 0)
+    off_dump = start + 2 * CODE_PERIOD - 1
+    await tb.wait_until(off_dump + 64)
+    reads.append(("slot 3 after its OFF commit", PAIR_SLAVE, *await read_slot_status(tb, PAIR_SLAVE)))
+
+    # The pair commit is due at the master's dump at k, and slot 3's own SINGLE commit is taken in frame
+    # k - 1 after slot 3's visit, so only the master's visit at k can see both
+    dump_k = off_dump + CODE_PERIOD
+    await firmware.commit(PAIR_MASTER, master, slave, False, 0)
+    reads.append(("master 2 with the pair commit pending", PAIR_MASTER, *await read_slot_status(tb, PAIR_MASTER)))
+    log = await tb.read_log()
+    frame_before = log.frame_cycle(dump_k - 1, tb.frame_cycles)
+    own_taken = frame_before + 8
+    own = gold_config(antenna=1, carrier_hz=-1.25e6)
+    await tb.commit_at(PAIR_SLAVE, own, None, False, 0, own_taken - latency)
+    await tb.wait_until(dump_k + 300)
+    reads.append(("slot 3 after frame k", PAIR_SLAVE, *await read_slot_status(tb, PAIR_SLAVE)))
+    reads.append(("master 2 after frame k", PAIR_MASTER, *await read_slot_status(tb, PAIR_MASTER)))
+    await tb.wait_until(dump_k + 3 * CODE_PERIOD + 100)
+    reads.append(("slot 3 three pair dumps later", PAIR_SLAVE, *await read_slot_status(tb, PAIR_SLAVE)))
+    found = await ring_contents(tb, records.RING_MEAS, MEAS_BASE)
+
+    log = await tb.read_log()
+    taken = [commit["cycle"] for commit in log.commits if commit["slot"] == PAIR_SLAVE]
+    slave_read = frame_before + PAIR_SLAVE % SLOTS_PER_LANE
+    master_read = log.frame_cycle(dump_k, tb.frame_cycles) + PAIR_MASTER % SLOTS_PER_LANE
+    if not taken or not slave_read - 1 <= taken[-1] <= master_read - 2:
+        errors.append(f"slot 3's own commit taken in cycle {taken[-1:]}, outside cycles {slave_read - 1} to "
+                      f"{master_read - 2} between slot 3's visit at {dump_k - 1} and the master's at {dump_k}")
+    frames, first, last = tb.frames(log, lag, live)
+    mismatch = check_frames(log, frames)
+    assert mismatch is None, f"u_corr took frames that are not the stream file's: {mismatch}"
+    model = build_parity_model(tb, log, firmware)
+    lines = status_checks(tb, log, frames, model, reads, errors)
+    errors += model_errors(log, model, last)
+    errors += compare_records(found, model.records, last)
+    if model.corr.unspecified:
+        errors.append(f"the run reached cases the specification leaves open: {model.corr.unspecified[:4]}")
+
+    # The model's own account: SLAVE from the end of the visit at k, so pair dumps follow
+    if model.corr.slots[PAIR_SLAVE].config.role != lane.ROLE_SLAVE:
+        errors.append(f"the model ends slot 3 in role {model.corr.slots[PAIR_SLAVE].config.role}, not SLAVE")
+    pair_dumps = [dump["index"] for dump in log.dumps if dump["slot"] == PAIR_MASTER and dump["index"] > dump_k
+                  and dump["role"] == lane.ROLE_MASTER]
+    lines.append(f"commit latency {latency}, own commit taken in cycle {taken[-1:]}, pair dumps after k {pair_dumps}")
+    if len(pair_dumps) < 2:
+        errors.append(f"pair dumps of master 2 after {dump_k}: {pair_dumps}, at least two expected")
+    tb.write_result("pair_commit_meets_own_off_slot.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors + lines)
+
+
+@cocotb.test()
+async def pair_commit_meets_own_start(dut):
+    """Single 3 with its own start pending is made master 2's slave by a pair start that applies at once;
+    at its own apply sample its config applies at once with the restart and it runs as a single again."""
+    samples = 14_000
+    tb = await start_bench(dut, samples + 4000, "pair_commit_meets_own_start")
+    lag, live = await tb.start_noise_run(samples, cocotb.RANDOM_SEED)
+    firmware = tb.firmware
+    errors = []
+    reads = []
+    await start_records(tb)
+    single = gold_config(antenna=1, carrier_hz=-1.25e6)
+    start = int(dut.frame_index.value) + 600
+    await firmware.commit(PAIR_SLAVE, single, None, True, start)
+    await tb.wait_until(start + 2 * CODE_PERIOD + 100)
+
+    # Own start 200 samples ahead, then the pair start with an apply index already passed
+    own_due = int(dut.frame_index.value) + 200
+    own = gold_config(antenna=1, carrier_hz=-1.26e6)
+    await firmware.commit(PAIR_SLAVE, own, None, True, own_due)
+    master = gold_config(role=lane.ROLE_MASTER)
+    slave = lane.SlotConfig(role=lane.ROLE_SLAVE, antenna=1, band=0, rel_freq=hz_word(2.0))
+    await firmware.commit(PAIR_MASTER, master, slave, True, int(dut.frame_index.value) - 20)
+    await tb.wait_samples(8)
+    reads.append(("slot 3 as a slave, own start pending", PAIR_SLAVE, *await read_slot_status(tb, PAIR_SLAVE)))
+    before_due = int(dut.frame_index.value)
+    await tb.wait_until(own_due + 100)
+    reads.append(("slot 3 after its apply sample", PAIR_SLAVE, *await read_slot_status(tb, PAIR_SLAVE)))
+    await tb.wait_until(own_due + 2 * CODE_PERIOD + 100)
+    reads.append(("slot 3 two periods later", PAIR_SLAVE, *await read_slot_status(tb, PAIR_SLAVE)))
+    reads.append(("master 2 two periods later", PAIR_MASTER, *await read_slot_status(tb, PAIR_MASTER)))
+    found = await ring_contents(tb, records.RING_MEAS, MEAS_BASE)
+
+    log = await tb.read_log()
+    if before_due >= own_due:
+        errors.append(f"the first status read ended at sample {before_due}, after the own apply sample {own_due}")
+    frames, first, last = tb.frames(log, lag, live)
+    mismatch = check_frames(log, frames)
+    assert mismatch is None, f"u_corr took frames that are not the stream file's: {mismatch}"
+    model = build_parity_model(tb, log, firmware)
+    lines = status_checks(tb, log, frames, model, reads, errors)
+    errors += model_errors(log, model, last)
+    errors += compare_records(found, model.records, last)
+    if model.corr.unspecified:
+        errors.append(f"the run reached cases the specification leaves open: {model.corr.unspecified[:4]}")
+
+    # The own start runs slot 3 as a single: its first dump a period after the apply sample, on its own words
+    own_dumps = [dump for dump in log.dumps if dump["slot"] == PAIR_SLAVE and dump["index"] >= own_due]
+    lines.append(f"own start due at {own_due}, slot 3 dumps after it "
+                 f"{[(dump['index'], dump['role'], dump['carr_freq']) for dump in own_dumps[:3]]}")
+    if not own_dumps or own_dumps[0]["index"] != own_due + CODE_PERIOD - 1 \
+            or own_dumps[0]["carr_freq"] != own.carr_freq or own_dumps[0]["role"] != lane.ROLE_SINGLE:
+        errors.append(f"slot 3's own start due at {own_due}: first dump {own_dumps[:1]}, expected a single's dump "
+                      f"at {own_due + CODE_PERIOD - 1} on carrier word {own.carr_freq}")
+    tb.write_result("pair_commit_meets_own_start.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors + lines)
+
+
 # Interrupts
 
 def stage_job(firmware):
