@@ -7,11 +7,13 @@ import numpy as np
 
 from bk_model import integ, lane, records
 from bk_model import loop as lm
-from chain_env import compare_records, hz_word, record_invariants, reg, report
+from bk_model.signal import SPEED_OF_LIGHT
+from chain_env import (LoopPlan, coefficient_words, compare_records, hz_word, pair_setup, record_invariants, reg,
+                       report)
 from track_env import (CN0_BLOCKAGE_RUN, EPOCH_PERIOD, MEAS_BASE, NAV_BASE, PERIOD,
-                       SAMPLE_RATE, compare_events, default_thresholds, decode, health, make_scenario,
-                       model_check, nav_symbols, nav_words, ring_records, seed_of, short_code_thresholds,
-                       start_bench, start_pairs, state_changes)
+                       SAMPLE_RATE, Pair, TrackRun, compare_events, default_thresholds, decode, health,
+                       make_scenario, model_check, nav_symbols, nav_words, ring_records, seed_of,
+                       short_code_thresholds, start_bench, start_pairs, state_changes)
 
 STRONG_CN0 = 65.0
 
@@ -658,6 +660,158 @@ async def data_edge_in_integration(dut):
     tb.write_result("data_edge_in_integration.txt", "\n".join(lines) + "\n")
     assert not errors, report(errors + lines)
 
+
+
+# Long integration lined up with the data bits
+
+BIT_SYNC_PERIODS = 4
+BIT_SYNC_OFFSET = -1
+
+
+def bit_numbers(scenario, lines):
+    """Data bit number of the signal at the given stream lines, from the generator's geometry of antenna 0."""
+    satellite = scenario.meta["satellites"][0]
+    seconds = np.asarray(lines, dtype=float) / SAMPLE_RATE
+    travelled = satellite["range_rate"] * seconds + 0.5 * satellite["range_accel"] * seconds ** 2
+    transmit = satellite["transmit_offset"] + seconds - travelled / SPEED_OF_LIGHT
+    return np.floor((transmit - satellite["data_offset"]) * satellite["data_rate"]).astype(np.int64)
+
+
+def bit_values(scenario, numbers):
+    bits = np.asarray(scenario.meta["satellites"][0]["data_bits"])
+    return bits[np.mod(numbers, len(bits))]
+
+
+@cocotb.test()
+async def nav_long_integration(dut):
+    """A single set for 4 periods on data bits of 4 periods: after bit sync every dump covers 4 periods and
+    ends on a bit edge, every later update's epoch adjust is 0 and each symbol is one data bit."""
+    name = "nav_long_integration"
+    samples = 60_000
+    single = 0
+    band = 1
+    tb = await start_bench(dut, samples + 20_000, name)
+    scenario = make_scenario(name, STRONG_CN0, samples + 4000, no_secondary=True, bit_periods=BIT_SYNC_PERIODS,
+                             data_offset=BIT_SYNC_OFFSET)
+    firmware = tb.firmware
+    tb.link_stream(scenario.folder / "fe.hex")
+    await firmware.load_memory_code(0, 3, scenario.chips(band))
+    await firmware.write("INGRESS_CTRL", 0)
+    await firmware.write("CONTROL", reg("CONTROL_ENABLE"))
+    await firmware.setup_ring(records.RING_MEAS, MEAS_BASE, 1024)
+    await firmware.setup_ring(records.RING_NAV, NAV_BASE, 64)
+    await tb.play()
+    lag, live = await tb.find_lag(scenario.words)
+
+    # Pull-in set for one period, tracking set for the configured four
+    setup = pair_setup(scenario, int(dut.frame_index.value) + 1500, lag, STRONG_CN0, band=band)
+    config = replace(setup.master, role=lane.ROLE_SINGLE, periods=BIT_SYNC_PERIODS, pull_in_set=2, track_set=3)
+    spec = scenario.meta["bands"][band]
+    length = scenario.code(band)["length"]
+    plans = [LoopPlan(integration=periods * length / spec["code_rate"], pll=100.0, fll=50.0, dll=10.0, rel=50.0,
+                      spacing=1.0, chip_rate=spec["code_rate"], carrier=spec["carrier_hz"])
+             for periods in (1, BIT_SYNC_PERIODS)]
+    await firmware.load_coefficients(2, coefficient_words(plans[0], True))
+    await firmware.load_coefficients(3, coefficient_words(plans[1], False))
+    thresholds = short_code_thresholds(dump_snr(STRONG_CN0))
+    thresholds.bit_periods = BIT_SYNC_PERIODS
+    thresholds.bit_edges = 2
+    await firmware.load_thresholds(thresholds.words())
+    start = setup.apply_index
+    assert start > int(dut.frame_index.value) + 256, f"the start at {start} is too close"
+    await firmware.commit(single, config, None, True, start)
+    await firmware.start_epochs(start + 1500, EPOCH_PERIOD)
+    run = TrackRun(scenario, [Pair(single, band, replace(setup, master=config))], lag, live, start + 1500, start)
+
+    # A restart with the same words closes the open packet short
+    restart_at = lag + samples - 3000
+    await tb.wait_until(restart_at - 2000)
+    await firmware.commit(single, config, None, True, restart_at)
+    await tb.wait_until(lag + samples)
+    errors = await health(tb)
+    events = await firmware.pop_events(limit=256)
+    found = await ring_records(tb, records.RING_MEAS, MEAS_BASE)
+    packets = await ring_records(tb, records.RING_NAV, NAV_BASE)
+    model, log, last, model_errors = await model_check(tb, run)
+    errors += model_errors + compare_records(found, model.records, last)
+    errors += compare_events(events, model.events, last - 64)
+    errors += record_invariants(decode(found), 1, EPOCH_PERIOD)[0]
+
+    # The update that switches to the configured integration, and every later one of that generation
+    updates = sorted((update for update in log.updates if update["slot"] == single
+                      and update["apply_index"] < restart_at), key=lambda update: update["apply_index"])
+    switch = next((update for update in updates if update["full_periods"]), None)
+    lines = [f"lag {lag}, start {start}, restart at {restart_at}",
+             f"state changes {state_changes(events, single)}"]
+    if switch is None:
+        assert False, report(errors + ["no update switched the single to its configured integration"] + lines)
+    adjust = switch["epoch_adjust"]
+    lines.append(f"switching update due at {switch['apply_index']} with epoch adjust {adjust}")
+    if adjust == 0:
+        errors.append("the switching update has epoch adjust 0, so the run cannot show the alignment")
+    later = [(update["apply_index"], update["epoch_adjust"]) for update in updates
+             if update["apply_index"] > switch["apply_index"] and update["generation"] == switch["generation"]]
+    if not later or any(value for _, value in later):
+        errors.append(f"epoch adjusts of the updates after the switch (apply index, adjust): {later}")
+
+    # Dumps after the switch against the bit edges of the signal
+    dumps = [dump for dump in log.dumps if dump["slot"] == single
+             and switch["apply_index"] < dump["index"] < restart_at]
+    half = PERIOD // 2
+    shape = []
+    for number, dump in enumerate(dumps):
+        end = dump["index"] - lag
+        first = end - dump["samples"] + 1
+        inside = bit_numbers(scenario, [first + half, end - half])
+        across = bit_numbers(scenario, [end - half, end + half])
+        periods = BIT_SYNC_PERIODS - adjust if number == 0 else BIT_SYNC_PERIODS
+        shape.append((dump["index"], dump["periods"], dump["samples"]))
+        if dump["periods"] != periods or abs(dump["samples"] - periods * PERIOD) > 2 \
+                or inside[0] != inside[1] or across[0] == across[1]:
+            errors.append(f"dump at {dump['index']}: periods {dump['periods']}, samples {dump['samples']}, bits "
+                          f"{inside.tolist()} inside and {across.tolist()} across its end; expected {periods} "
+                          f"periods of one bit ending on a bit edge")
+    lines.append(f"dumps after the switch (index, periods, samples): {shape}")
+    if len(dumps) < 10:
+        errors.append(f"only {len(dumps)} dumps after the switch")
+
+    # Packets against the model, and each symbol against the bit of its dump
+    expected = [packet for packet in run.nav_packets if packet["index"] + 2 * 256 < last]
+    if len(packets) != len(expected) or not expected:
+        errors.append(f"{len(packets)} navigation packets in the ring, the model sent {len(expected)}")
+    by_index = {dump["index"]: number for number, dump in enumerate(dumps)}
+    signs, numbers = [], []
+    for number, (words, packet) in enumerate(zip(packets, expected)):
+        if words != nav_words(packet):
+            errors.append(f"packet {number}: (seen, model) {[hex(w) for w in words]} "
+                          f"{[hex(w) for w in nav_words(packet)]}")
+        values, symbols = nav_symbols(words)
+        lines.append(f"packet {number}: index {values['index']}, {values['count']} symbols of "
+                     f"{values['dumps_per_symbol']} dumps, symbols {symbols}")
+        position = by_index.get(values["index"])
+        if position is None or values["dumps_per_symbol"] != 1:
+            errors.append(f"packet {number} starts at {values['index']} with {values['dumps_per_symbol']} dumps "
+                          f"a symbol, not on a dump after the switch with one dump a symbol")
+            continue
+        for offset, symbol in enumerate(symbols):
+            if position + offset >= len(dumps):
+                errors.append(f"packet {number} symbol {offset} has no dump after the switch")
+                break
+            dump = dumps[position + offset]
+            signs.append(int(np.sign(symbol)))
+            numbers.append(int(bit_numbers(scenario, [dump["index"] - lag - dump["samples"] // 2])[0]))
+
+    # One symbol a bit: the symbols must be the generator's bits in a row from the first symbol's bit on
+    if signs:
+        bits = bit_values(scenario, numbers[0] + np.arange(len(signs)))
+        polarity = signs[0] * int(bits[0])
+        differ = sum(1 for sign, bit in zip(signs, bits) if sign * polarity != bit)
+        lines.append(f"{len(signs)} symbols against the generator's bits {numbers[0]} to "
+                     f"{numbers[0] + len(signs) - 1}, {differ} differ, symbols on bits {numbers}")
+        if differ or len(signs) < 8:
+            errors.append(f"{differ} of {len(signs)} symbols differ from the generator's bits in a row")
+    tb.write_result(f"{name}.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors + lines)
 
 
 # Relative phase accuracy
