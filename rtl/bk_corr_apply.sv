@@ -175,6 +175,7 @@ module bk_corr_apply
         st.chip_frac = '0;
         st.window = '0;
         st.periods_done = '0;
+        st.periods_integrated = '0;
         st.samples = '0;
         st.sec_count = '0;
         st.sec_sync = 1'b0;
@@ -209,6 +210,8 @@ module bk_corr_apply
           events.late_samples = checked.late_samples;
           st.carr_freq = checked.update.carr_freq;
           st.code_rate = checked.update.code_rate;
+          // The adjust moves only the count that decides the dump. The integrated count stays, so
+          // the dump still reports the periods it holds.
           periods_target = checked.update.full_periods ? {1'b0, slot.cfg.periods} : (PERIODS_W + 1)'(1);
           periods_sum = {1'b0, st.periods_done} + {1'b0, checked.update.epoch_adjust};
           if (periods_sum >= periods_target) begin

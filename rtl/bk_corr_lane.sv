@@ -339,6 +339,8 @@ module bk_corr_lane
   logic [31:0] carr_high5;
   logic [32:0] rel_low5;
   logic [PERIODS_W:0] periods_next5;
+  logic [PERIODS_W-1:0] periods_count5;
+  logic [PERIODS_W:0] integrated_next5;
   logic [PERIODS_W:0] periods_target5;
   logic [SEC_LEN_W:0] sec_next5;
 
@@ -361,6 +363,9 @@ module bk_corr_lane
     rel_low_bottom5[16] ? rel_low_top_carry5[17:1] : rel_low_top5, rel_low_bottom5[15:0]
   };
   assign periods_next5 = {1'b0, r5.st.periods_done} + 1'b1;
+  assign periods_count5 = periods_next5 > (PERIODS_W + 1)'(PERIODS_MAX) ? PERIODS_W'(PERIODS_MAX) :
+      periods_next5[PERIODS_W-1:0];
+  assign integrated_next5 = {1'b0, r5.st.periods_integrated} + 1'b1;
   assign periods_target5 = r5.st.full_periods ? {1'b0, r5.cfg.periods} : (PERIODS_W + 1)'(1);
   assign sec_next5 = {1'b0, r5.st.sec_count} + 1'b1;
 
@@ -368,8 +373,8 @@ module bk_corr_lane
     visit5 = r5;
     dump5.dump = r5.run_code && code_epoch && periods_next5 >= periods_target5 &&
         32'(r5_samples_now) >= MIN_DUMP_SAMPLES;
-    dump5.periods = periods_next5 > (PERIODS_W + 1)'(PERIODS_MAX) ? PERIODS_W'(PERIODS_MAX) :
-        periods_next5[PERIODS_W-1:0];
+    dump5.periods = integrated_next5 > (PERIODS_W + 1)'(PERIODS_MAX) ? PERIODS_W'(PERIODS_MAX) :
+        integrated_next5[PERIODS_W-1:0];
     dump5.samples = r5_samples_now;
     dump5.sec_used = r5.st.sec_count;
     if (r5.run_code) begin
@@ -378,11 +383,13 @@ module bk_corr_lane
       visit5.st.chip_frac = code_chip_frac;
       if (dump5.dump) begin
         visit5.st.periods_done = '0;
+        visit5.st.periods_integrated = '0;
         visit5.st.samples = '0;
       end else begin
         visit5.st.samples = r5_samples_now;
         if (code_epoch) begin
-          visit5.st.periods_done = dump5.periods;
+          visit5.st.periods_done = periods_count5;
+          visit5.st.periods_integrated = dump5.periods;
         end
       end
       if (code_epoch) begin

@@ -45,6 +45,7 @@ package bk_corr_pkg;
     logic [LFSR_W-1:0] lfsr2;
     logic [LFSR_W-1:0] lfsr1_count;
     logic [PERIODS_W-1:0] periods_done;
+    logic [PERIODS_W-1:0] periods_integrated;
     logic [SAMPLES_W-1:0] samples;
     logic [SEC_LEN_W-1:0] sec_count;
     logic sec_sync;
