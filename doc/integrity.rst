@@ -570,6 +570,13 @@ The job that finds sync does not advance it and adds nothing to a symbol,
 because the ``edge_phase`` it sets already counts its own periods (bit sync) or
 ends with this dump (secondary sync).
 
+``dump.periods`` is the number of code periods the dump holds. An epoch adjust
+shortens the lane's integration in progress without changing that count
+(tracking, Loop updates), so the first dump after an adjust of a periods
+reports ``P - a``, and it ends on the symbol edge that the adjust aimed at.
+``edge_phase`` is then 0 and every later adjust is 0. The symbol that ends
+with that dump holds only the ``P - a`` periods of it, all from one data bit.
+
 Each job also reports two adjusts for the writer, computed from the phase after
 the job, which for the job that finds sync is the phase it set. With ``P`` the
 configured integration, ``epoch_adjust = edge_phase mod P``. For a
@@ -826,10 +833,11 @@ dropped or rejected is made good by the next one, and adjusts of a slot that is
 already aligned are 0. For example, a 20-period L1 slot found bit sync at a
 dump that ended 7 periods after a bit edge. The switching update applies 256
 samples into the next period with an epoch adjust of 7, so the lane counts
-that period as the 8th of its integration and the next dump ends on the bit
-edge, 13 periods later. The alignment needs ``P`` to divide the symbol length,
-which software must see to. A slot configured for one period switches gains
-only.
+that period as the 8th towards its dump and dumps 13 periods later, on the bit
+edge, with ``periods`` 13. That job takes ``edge_phase`` from 7 to 0, and from
+then on every adjust is 0 and every dump holds 20 periods. The alignment needs
+``P`` to divide the symbol length, which software must see to. A slot
+configured for one period switches gains only.
 
 Status table
 ------------
@@ -1274,7 +1282,10 @@ enough to turn clean dumps into false flags, so the design does not do it.
 The power tests wait for ``2**DEV_SHIFT`` dumps after a row is reset or its
 ``periods`` changes (32 dumps with the default words), because the mean
 deviation is not yet settled. In that time only the innovation and lock tests
-can take a slave out of TRACK. ``CN0_DUMPS`` counts from the same reset.
+can take a slave out of TRACK. ``CN0_DUMPS`` counts from the same reset. A
+switch to the configured integration with a nonzero epoch adjust changes
+``periods`` twice, at the shortened first dump and at the first full one, so
+both counts start again at the first full dump.
 
 One set of threshold words serves every slot. Under the default words the
 integ bench, 28 satellites on L5 and L1 with a 2 m baseline turning at 30

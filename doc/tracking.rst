@@ -244,7 +244,8 @@ code_rate           32     unsigned code rate word, chips per sample x 2^32
 window              3      chips n - 1, n and n + 1
 lfsr1, lfsr2        14     Gold registers at chip n + 1
 lfsr1_count         14     chips since the first register was last loaded, at chip n + 1
-periods_done        5      code epochs since the integration started
+periods_done        5      code epochs counted towards the dump, epoch adjusts included
+periods_integrated  5      code epochs integrated since the integration started
 samples             22     samples since the integration started
 sec_count           8      secondary chip index of the current primary period
 sec_sync            1      secondary code applied to the replicas
@@ -472,15 +473,21 @@ until a loop update sets it. In the visit of sample k::
 
     samples_now = samples + 1                          # this sample included
     if epoch and periods_done + 1 >= P and samples_now >= 512:
-        dump;  periods_done = 0;  samples = 0
+        dump;  periods_done = 0;  periods_integrated = 0;  samples = 0
     else:
-        if epoch: periods_done = min(periods_done + 1, 31)
+        if epoch:
+            periods_done = min(periods_done + 1, 31)
+            periods_integrated = min(periods_integrated + 1, 31)
         samples = min(samples_now, 2**22 - 1)
     if epoch:
         sec_count = 0 if sec_count + 1 >= SEC_LENGTH else sec_count + 1
 
 ``SEC_LENGTH`` is the length of the slot's secondary-code table entry. The
 secondary count runs whether or not the code is enabled.
+
+The two period counts differ only after an epoch adjust (see Loop updates).
+``periods_done`` decides the dump, and ``periods_integrated`` is what the dump
+reports.
 
 A configuration whose integration would be shorter than the minimum dump period
 of 512 samples is not refused. The dump waits for the first code epoch at
@@ -499,7 +506,7 @@ slot                the single or master
 role                MASTER for a pair dump, SINGLE for a single or a master dumping alone
 generation          the slot's state ``generation``
 index               k, the epoch sample
-periods             ``min(periods_done + 1, 31)``
+periods             ``min(periods_integrated + 1, 31)``, the code periods the dump holds
 samples             ``samples_now``
 degraded            a parity error in this integration (master or slave for a pair)
 restarted           ``restarted`` of the single or master in visit k, before the dump's clear
@@ -569,7 +576,8 @@ code_rate          new code rate (used for the add of this visit)
 rel_freq           new relative word of the slave, if the master has a running slave
 rel_phase_step     added once to the slave's relative phase in this visit's add
 epoch_adjust       ``t = periods_done + epoch_adjust``, less ``P`` once if ``t >= P``,
-                   then ``periods_done = min(t, 31)``
+                   then ``periods_done = min(t, 31)``, with ``periods_integrated``
+                   left as it is
 sec_adjust         ``t = sec_count + sec_adjust``, less ``SEC_LENGTH`` once if
                    ``t >= SEC_LENGTH``, then ``sec_count = t mod 256``
 sec_sync           replaces ``sec_sync``
@@ -577,8 +585,15 @@ full_periods       replaces ``full_periods``
 =================  =========================================================================
 
 ``P`` in the epoch adjust uses the ``full_periods`` of the update. Both adjusts
-count relative to wherever the counters stand, so an adjust of a periods makes
-the integration behave as if it had started a periods earlier.
+count relative to wherever the counters stand. An epoch adjust of a periods
+moves only the count that decides the dump, so it ends the integration in
+progress a periods sooner, and that dump reports the periods it actually
+holds. For example, a 20-period slot whose switching update carries
+``full_periods`` 1 and an adjust of 7, and applies 256 samples into a period,
+dumps 13 periods later with ``periods`` 13. With no further adjust the dumps
+after it hold 20 periods. When the sum wraps (``t >= P``), the dump falls ``P - a`` periods
+later than it would without the adjust, and it reports every period it holds,
+up to the saturation at 31.
 
 The apply visit wipes and correlates its sample at the carrier and code phases
 of sample k, which the new words do not change. Everything else in that visit
@@ -654,8 +669,9 @@ Then, if the slot is a single or master, the restart:
 * makes the slot running and copies the entry's generation into the state
 * sets the code phase to chip 0 with zero fraction and the window to
   (c(0), c(0), c(1)), loading the Gold registers from the config
-* clears ``periods_done``, ``samples``, ``sec_count``, ``sec_sync``,
-  ``full_periods``, ``degraded`` and the accumulators
+* clears ``periods_done``, ``periods_integrated``, ``samples``,
+  ``sec_count``, ``sec_sync``, ``full_periods``, ``degraded`` and the
+  accumulators
 * loads ``carr_freq`` and ``code_rate`` from the entry, keeping the carrier
   phase
 * initializes the slave, if the slot is a master followed by a SLAVE.
