@@ -134,6 +134,23 @@ Unit benches
        handoff's.
        Every commit is applied, with dumps, events and counters against the lane model.
      - ``corr``
+   * - ``corr_epoch_adjust_periods``
+     - Four singles on 127-chip Gold codes get epoch adjusts from the bench: a 4-period single
+       adjusted by 1 when it switches to its integration, the 20-period example of the integrity
+       specification adjusted by 7, a 4-period single adjusted by 3 two periods into a long
+       integration, which wraps and makes it 5 periods long, and a 20-period single adjusted by 5
+       fifteen periods in, whose 35-period integration reports 31. Every dump's sample and
+       ``periods`` against a reference of the integration rule written in the test, and every dump
+       against the lane model.
+     - ``corr``
+   * - ``integ_epoch_adjust_edge``
+     - A 4-period single with data bits of 4 periods finds bit sync one period after an edge. The
+       bench plays the lane, with one-period dumps until an update sets ``full_periods`` and then
+       the configured periods less the update's epoch adjust, each dump reporting the periods it
+       holds. The switching update carries adjust 1, every later one 0, every integration after it
+       ends on a bit edge, and every stored symbol has the sign of its bit. Jobs, updates and
+       packets against the chain model.
+     - ``integ``
 
 Top level: acquisition, handoff and recovery
 --------------------------------------------
@@ -1279,7 +1296,7 @@ measures it at the smallest size that shows it.
      - ``corr_gold``, ``corr_memory``, ``corr_boc``, ``corr_secondary``
    * - Correlator lanes, roles and dumps
      - ``top_pair_dumps``, ``mixed_modes``
-     - ``corr_random``, ``corr_roles``
+     - ``corr_random``, ``corr_roles``, ``corr_epoch_adjust_periods``
    * - Loop processor, discriminators and write-back
      - ``mixed_modes``, ``slip_limit``
      - ``loop_bitexact``, ``loop_modes``
@@ -1297,7 +1314,8 @@ measures it at the smallest size that shows it.
      -
    * - Lock indicator, C/N0, bit and secondary-code sync, symbols
      - ``nav_bit_sync``, ``recovery_long_integration_short``
-     - ``integ_cn0_accuracy``, ``integ_bitexact``, ``integ_symbol_saturation``
+     - ``integ_cn0_accuracy``, ``integ_bitexact``, ``integ_symbol_saturation``,
+       ``integ_epoch_adjust_edge``
    * - Slips flagged within two epochs, false flags
      - ``slip_limit``
      - ``integ_slip_rate``

@@ -1998,3 +1998,99 @@ async def corr_state_generation_parity(dut):
         bench.expect(len(runs) >= 3 and runs[1]["carr_freq"] == later[slot].carr_freq,
                      f"slot {slot} dump at {after_park[1]} does not run on the update of generation {step}")
     bench.report()
+
+
+def reference_dumps(epochs, start, periods, updates):
+    """(epoch number, periods) of each dump of a single under the integration rule of the tracking
+    specification, with updates given as (apply index, epoch adjust, full_periods), all applied on time."""
+    done = integrated = full = 0
+    first = start
+    made = []
+    pending = sorted(updates)
+    for number, epoch in enumerate(epochs, 1):
+        while pending and pending[0][0] <= epoch:
+            _, adjust, full = pending.pop(0)
+            target = periods if full else 1
+            total = done + adjust
+            done = min(total - target if total >= target else total, 31)
+        target = periods if full else 1
+        if done + 1 >= target and epoch - first + 1 >= lane.MIN_DUMP_SAMPLES:
+            made.append((number, min(integrated + 1, 31)))
+            done = integrated = 0
+            first = epoch + 1
+        else:
+            done = min(done + 1, 31)
+            integrated = min(integrated + 1, 31)
+    return made
+
+
+@cocotb.test()
+async def corr_epoch_adjust_periods(dut):
+    """Epoch adjusts of long integrations: the dump falls early, or late when the adjust wraps, and its
+    periods are those it integrated, up to the saturation at 31."""
+    bench = await start_bench(dut, 900_000)
+    rng = bench.rng
+    now = bench.index_now()
+    start = now + 80
+
+    # slot: (configured periods, samples per period, planned updates) with each update as (epoch
+    # whose dump sends it, apply epoch or None for 256 samples after that dump, samples after the
+    # apply epoch, epoch adjust)
+    plans = {
+        # The reported case: 4-period bits, sync one period after an edge
+        5: (4, 540, [(3, None, 0, 1), (6, None, 0, 0), (10, None, 0, 0), (14, None, 0, 0)]),
+        # The specification's example: 20 periods, sync 7 periods after an edge
+        34: (20, 520, [(2, None, 0, 7), (15, None, 0, 0)]),
+        # An adjust that wraps in the middle of a long integration makes it longer
+        63: (4, 540, [(2, None, 0, 0), (6, None, 0, 0), (10, 12, 100, 3), (15, None, 0, 0)]),
+        # A wrap after 15 periods of a 20-period integration holds 35 periods
+        92: (20, 180, [(3, None, 0, 0), (23, 38, 50, 5)]),
+    }
+    epochs = {}
+    for slot, (periods, samples, _) in plans.items():
+        config = replace(gold_single(rng), code_rate=stimulus.rate_for(127, samples), periods=periods)
+        bench.commit(slot, config, start=True, apply_index=start)
+        epochs[slot] = epoch_samples(start, 127, config.code_rate, 120)
+
+    sent = {slot: [] for slot in plans}
+
+    def send(cycle, dump):
+        slot = dump["slot"]
+        if slot not in plans or dump["index"] not in epochs[slot]:
+            return
+        number = epochs[slot].index(dump["index"]) + 1
+        for after, apply_epoch, offset, adjust in plans[slot][2]:
+            if after != number:
+                continue
+            apply_index = dump["index"] + lane.UPDATE_DELAY if apply_epoch is None else \
+                epochs[slot][apply_epoch - 1] + offset
+            update = lane.Update(slot=slot, generation=dump["generation"], apply_index=apply_index,
+                                 carr_freq=dump["carr_freq"], code_rate=dump["code_rate"],
+                                 epoch_adjust=adjust, full_periods=1)
+            sent[slot].append((apply_index, adjust, 1))
+            bench.update(update, not_before=cycle)
+
+    bench.dump_listeners.append(send)
+    last = max(epochs[slot][35] for slot in plans)
+    await bench.until_index(last + 100)
+    await bench.finish()
+
+    for slot, (periods, _, planned) in plans.items():
+        updates = [(epochs[slot][after - 1] + lane.UPDATE_DELAY if apply_epoch is None else
+                    epochs[slot][apply_epoch - 1] + offset, adjust, 1)
+                   for after, apply_epoch, offset, adjust in planned]
+        expected = [made for made in reference_dumps(epochs[slot], start, periods, updates)
+                    if epochs[slot][made[0] - 1] <= last]
+        seen = [(epochs[slot].index(d["index"]) + 1 if d["index"] in epochs[slot] else d["index"], d["periods"])
+                for d in dumps_of(bench, slot)]
+        bench.expect(seen == expected, f"slot {slot} dumps (epoch, periods) {seen}, {expected} expected")
+        bench.expect(sorted(sent[slot]) == sorted(updates),
+                     f"slot {slot} sent updates {sent[slot]}, the plan has {updates}")
+
+    # The plans must reach the cases they are written for
+    example = reference_dumps(epochs[34], start, 20, [(epochs[34][1] + lane.UPDATE_DELAY, 7, 1)])
+    bench.expect(example[2] == (15, 13), f"the 20-period example dumps {example[:3]}")
+    bench.expect(any(made[1] == 31 for made in reference_dumps(
+        epochs[92], start, 20, [(epochs[92][2] + lane.UPDATE_DELAY, 0, 1), (epochs[92][37] + 50, 5, 1)])),
+        "no dump of slot 92 saturates")
+    bench.report()

@@ -1616,3 +1616,72 @@ async def integ_slave_degraded_master_track(dut):
     expect(bench, job.outcome.slave.valid, "the slave is not valid again")
     bench.check_counters()
     bench.check("integ_slave_degraded_master_track")
+
+
+@cocotb.test()
+async def integ_epoch_adjust_edge(dut):
+    """A 4-period single with bits of 4 periods takes the epoch adjust of its bit sync once. The lane's
+    shortened dump that follows, with the periods it holds, ends on a bit edge, every later adjust is
+    0, and every stored symbol is one data bit."""
+    bench = await setup(dut, 120_000, replace(DIRECTED, bit_periods=4, bit_edges=2))
+    single = Channel(bench, 24, pair=False)
+    single.start(periods=4)
+    await bench.drain()
+    configured = 4
+    strength = 6000
+
+    # Bit j covers code periods 4j to 4j + 3, and the first dump ends one period after an edge
+    rng = random.Random(cocotb.RANDOM_SEED)
+    bits = [1, -1, 1] + [rng.choice((1, -1)) for _ in range(40)]
+    period = 4
+    single.index += PERIOD * period
+
+    # The lane's rule: one-period dumps until an update sets full_periods, then the configured
+    # integration less the update's epoch adjust, counted from the dump the update answers
+    length = 1
+    long_dumps = []
+    switch = None
+    later_adjusts = []
+    packets = []
+    while period < 4 * (len(bits) - 2):
+        prompt = strength * sum(bits[q // 4] for q in range(period, period + length))
+        single.index += PERIOD * (length - 1)
+        job = await chosen_dump(single, loop_result(mag=30000), prompt_i=prompt, periods=length,
+                                samples=PERIOD * length)
+        packets += job.outcome.nav
+        if length > 1 or switch is not None:
+            long_dumps.append((period, length, bits[period // 4]))
+        period += length
+        update = job.outcome.update
+        expect(bench, update is not None, f"no update for the dump ending at period {period}")
+        if update is None:
+            break
+        if update["full_periods"] and switch is None:
+            switch = (period, update["epoch_adjust"])
+        elif switch is not None:
+            later_adjusts.append(update["epoch_adjust"])
+        length = configured - update["epoch_adjust"] if update["full_periods"] else 1
+
+    # A restart sends the open packet
+    single.start(periods=4)
+    await bench.drain()
+    job = await chosen_dump(single, loop_result(mag=30000), prompt_i=strength)
+    packets += job.outcome.nav
+
+    dut._log.info(f"switch at period {switch}, {len(long_dumps)} long dumps, {len(packets)} packets, "
+                  f"adjusts after the switch {later_adjusts}")
+    expect(bench, switch is not None and switch[1] == switch[0] % 4,
+           f"switch (period, adjust) {switch}, the adjust of the bit phase expected")
+    expect(bench, len(later_adjusts) >= 8 and not any(later_adjusts),
+           f"adjusts after the switch {later_adjusts}, all 0 expected")
+    ends = [start + count for start, count, _ in long_dumps]
+    expect(bench, ends and all(end % 4 == 0 for end in ends),
+           f"integrations after the switch end at periods {ends}, bit edges expected")
+    symbols = [symbol for packet in packets for symbol in packet["symbols"]]
+    signs = [(symbol > 0) - (symbol < 0) for symbol in symbols]
+    wanted = [bit for _, _, bit in long_dumps]
+    expect(bench, signs == wanted, f"symbol signs {signs}, data bits {wanted}")
+    expect(bench, bench.nav_count == len(packets),
+           f"{bench.nav_count} packets seen, {len(packets)} expected")
+    bench.check_counters()
+    bench.check("integ_epoch_adjust_edge")
