@@ -125,6 +125,8 @@ class SlotState:
     lfsr2: int = 0
     lfsr1_count: int = 0
     periods_done: int = 0
+    # Periods actually integrated, which the epoch adjust leaves alone; dump.periods reports it
+    periods_integrated: int = 0
     samples: int = 0
     sec_count: int = 0
     sec_sync: int = 0
@@ -299,8 +301,9 @@ class Entry:
     def consume(self, read_cycle):
         self.writes = [entry for entry in self.writes if entry.written >= read_cycle]
 
-    def pending(self):
-        return bool(self.writes)
+    def pending(self, cycle=None):
+        """An entry waits to be applied; with a cycle, only writes made before it count."""
+        return any(cycle is None or entry.written < cycle for entry in self.writes)
 
 
 class Shadow:
@@ -336,6 +339,10 @@ class Slot:
     state: SlotState = field(default_factory=SlotState)
     running: bool = False
     shadow: Shadow = field(default_factory=Shadow)
+    # Second config of a pair commit to the even slot below, kept apart from the slot's own shadow
+    pair_shadow: Shadow = field(default_factory=Shadow)
+    # The active config came from pair_shadow, so a parity reload takes it from there
+    config_from_pair: bool = False
     commit: Entry = field(default_factory=Entry)
     restart: Entry = field(default_factory=Entry)
     update: Entry = field(default_factory=Entry)
@@ -421,7 +428,7 @@ class Correlator:
         master = self.slots[slot]
         master.shadow.write(written, replace(first))
         if pair:
-            self.slots[slot + 1].shadow.write(written, replace(second))
+            self.slots[slot + 1].pair_shadow.write(written, replace(second))
         master.commit.write(written, Commit(pair=int(bool(pair))))
         if start:
             self._write_restart(written, slot, apply_index, first.carr_freq, first.code_rate, pair)
@@ -600,7 +607,7 @@ class Correlator:
         index = frame.index
         self._check_tables(slot, lane, read_cycle, index)
         if forward.pair_commit == "now":
-            self._apply_config(slot, forward.slave_config)
+            self._apply_config(slot, forward.slave_config, from_pair=True)
 
         # Own commit at once, judged after the pair's
         if slot.commit.seen(read_cycle) is not None:
@@ -630,10 +637,11 @@ class Correlator:
         dump.push_cycle = read_cycle + READ_TO_DUMP
         self.dumps.append(dump)
 
-    def _apply_config(self, slot, config):
+    def _apply_config(self, slot, config, from_pair=False):
         old = slot.config.role
         new = config.role
         slot.config = replace(config)
+        slot.config_from_pair = from_pair
         if new == ROLE_OFF:
             self._stop(slot)
         elif new in (ROLE_SINGLE, ROLE_MASTER):
@@ -674,7 +682,7 @@ class Correlator:
             return False
         if table in (TABLE_STATE, TABLE_CONFIG):
             return True
-        written = {TABLE_SHADOW: slot.shadow.written, TABLE_UPDATE: slot.update.written,
+        written = {TABLE_SHADOW: slot.shadow.written + slot.pair_shadow.written, TABLE_UPDATE: slot.update.written,
                    TABLE_RESTART: slot.restart.written}[table]
         last = max(flips)
         if last in written:
@@ -741,7 +749,7 @@ class Correlator:
         if shadow_bad:
             self._turn_off(slot)
         else:
-            self._apply_config(slot, slot.shadow.at(read_cycle))
+            self._apply_config(slot, self._reload_source(slot).at(read_cycle), slot.config_from_pair)
             if TABLE_STATE in failed and not slot.zeroed and not generation_only:
                 slot.uncertain = True
             if slot.config.role != ROLE_OFF:
@@ -987,7 +995,7 @@ class Correlator:
             dump = Dump(
                 slot=slot.number, role=ROLE_MASTER if pair else ROLE_SINGLE,
                 generation=state.generation, index=index,
-                periods=min(state.periods_done + 1, 31), samples=samples_now & SAMPLES_MAX,
+                periods=min(state.periods_integrated + 1, 31), samples=samples_now & SAMPLES_MAX,
                 degraded=state.degraded,
                 early_i=wrap32(state.early_i), early_q=wrap32(state.early_q),
                 prompt_i=wrap32(state.prompt_i), prompt_q=wrap32(state.prompt_q),
@@ -999,12 +1007,14 @@ class Correlator:
             state.restarted = 0
             slot.dump_numbers[index] = slot.restart_number
             state.periods_done = 0
+            state.periods_integrated = 0
             state.samples = 0
             state.clear_accumulators()
             state.degraded = 0
         else:
             if epoch:
                 state.periods_done = min(state.periods_done + 1, 31)
+                state.periods_integrated = min(state.periods_integrated + 1, 31)
             state.samples = min(samples_now, SAMPLES_MAX)
         if epoch:
             state.sec_count = 0 if state.sec_count + 1 >= sec_entry.length else (state.sec_count + 1) & 0xFF
@@ -1061,7 +1071,7 @@ class Correlator:
                 return
             self._apply_config(slot, config)
         elif pair_at_dump:
-            self._apply_config(slot, pair_forward.slave_config)
+            self._apply_config(slot, pair_forward.slave_config, from_pair=True)
 
     def _commit_now(self, slot, lane, read_cycle, index):
         """A pending commit that applies before the sample is processed."""
@@ -1078,7 +1088,11 @@ class Correlator:
         partner = self.slots[slot.number + 1]
         if self._bad(partner, TABLE_SHADOW, read_cycle):
             self.unspecified.append(f"slot {partner.number}: shadow parity error in the slave half of a pair commit")
-        return partner.shadow.at(read_cycle)
+        return partner.pair_shadow.at(read_cycle)
+
+    @staticmethod
+    def _reload_source(slot):
+        return slot.pair_shadow if slot.config_from_pair else slot.shadow
 
     def _restart(self, slot, lane, restart, index):
         state = slot.state
@@ -1087,6 +1101,7 @@ class Correlator:
         state.generation = self.generation_at(slot.number, restart.written + 1)
         slot.restart_number = self.generation_count_at(slot.number, restart.written + 1)
         state.periods_done = 0
+        state.periods_integrated = 0
         state.samples = 0
         state.sec_count = 0
         state.sec_sync = 0
@@ -1213,7 +1228,7 @@ class Correlator:
     def status(self, slot, cycle):
         target = self.slots[slot]
         return dict(role=target.config.role, generation=self.generation_at(slot, cycle),
-                    config_pending=target.commit.pending(), restart_pending=target.restart.pending())
+                    config_pending=target.commit.pending(cycle), restart_pending=target.restart.pending(cycle))
 
 
 def host_access_cycle(ram_busy, taken):
