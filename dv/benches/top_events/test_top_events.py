@@ -277,7 +277,8 @@ def frame_of(log, cycle, frame_cycles):
 
 
 def status_checks(tb, log, frames, model, reads, errors):
-    """Runs the model over the frames and compares each status read with the model's status in its frame."""
+    """Runs the model over the frames and compares each status read with the model's status in its frame;
+    returns the report lines and the model's statuses in read order."""
     wanted = {}
     for number, (label, slot, _, cycle) in enumerate(reads):
         wanted.setdefault(frame_of(log, cycle, tb.frame_cycles), []).append(number)
@@ -299,7 +300,7 @@ def status_checks(tb, log, frames, model, reads, errors):
             errors.append(f"{label}: the status read in cycle {cycle} falls in no frame that the model ran")
         elif seen != want:
             errors.append(f"{label}: slot {slot} status (seen, model) {seen}, {want}")
-    return lines
+    return lines, [expected.get(number) for number in range(len(reads))]
 
 
 @cocotb.test()
@@ -355,11 +356,14 @@ async def pair_commit_meets_own_off_slot(dut):
     mismatch = check_frames(log, frames)
     assert mismatch is None, f"u_corr took frames that are not the stream file's: {mismatch}"
     model = build_parity_model(tb, log, firmware)
-    lines = status_checks(tb, log, frames, model, reads, errors)
+    lines, wanted = status_checks(tb, log, frames, model, reads, errors)
     errors += model_errors(log, model, last)
     errors += compare_records(found, model.records, last)
     if model.corr.unspecified:
         errors.append(f"the run reached cases the specification leaves open: {model.corr.unspecified[:4]}")
+    if wanted[0] is None or wanted[0]["role"] != lane.ROLE_OFF or wanted[1] is None \
+            or wanted[1]["config_pending"] != 1:
+        errors.append(f"slot 3 is not OFF with the pair commit pending before frame k: the model gives {wanted[:2]}")
 
     # The model's own account: SLAVE from the end of the visit at k, so pair dumps follow
     if model.corr.slots[PAIR_SLAVE].config.role != lane.ROLE_SLAVE:
@@ -413,11 +417,15 @@ async def pair_commit_meets_own_start(dut):
     mismatch = check_frames(log, frames)
     assert mismatch is None, f"u_corr took frames that are not the stream file's: {mismatch}"
     model = build_parity_model(tb, log, firmware)
-    lines = status_checks(tb, log, frames, model, reads, errors)
+    lines, wanted = status_checks(tb, log, frames, model, reads, errors)
     errors += model_errors(log, model, last)
     errors += compare_records(found, model.records, last)
     if model.corr.unspecified:
         errors.append(f"the run reached cases the specification leaves open: {model.corr.unspecified[:4]}")
+    if wanted[0] is None or (wanted[0]["role"], wanted[0]["config_pending"], wanted[0]["restart_pending"]) \
+            != (lane.ROLE_SLAVE, 1, 1):
+        errors.append(f"the first read does not fall while slot 3 is a slave with its own start pending: the model "
+                      f"gives {wanted[0]}")
 
     # The own start runs slot 3 as a single: its first dump a period after the apply sample, on its own words
     own_dumps = [dump for dump in log.dumps if dump["slot"] == PAIR_SLAVE and dump["index"] >= own_due]
