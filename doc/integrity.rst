@@ -570,13 +570,6 @@ The job that finds sync does not advance it and adds nothing to a symbol,
 because the ``edge_phase`` it sets already counts its own periods (bit sync) or
 ends with this dump (secondary sync).
 
-``dump.periods`` is the number of code periods the dump holds. An epoch adjust
-shortens the lane's integration in progress without changing that count
-(tracking, Loop updates), so the first dump after an adjust of a periods
-reports ``P - a``, and it ends on the symbol edge that the adjust aimed at.
-``edge_phase`` is then 0 and every later adjust is 0. The symbol that ends
-with that dump holds only the ``P - a`` periods of it, all from one data bit.
-
 Each job also reports two adjusts for the writer, computed from the phase after
 the job, which for the job that finds sync is the phase it set. With ``P`` the
 configured integration, ``epoch_adjust = edge_phase mod P``. For a
@@ -584,6 +577,14 @@ secondary-synced slot the expected secondary chip of the period that ended with
 the dump is ``x = (edge_phase + Ls - 1) mod Ls``, and ``sec_adjust = (x -
 dump.sec_count) mod Ls``. Both are 0 before sync, and ``sec_adjust`` is 0 for a
 bit-synced slot.
+
+``dump.periods`` is the number of code periods the dump holds. An epoch adjust
+shortens the lane's integration in progress without changing that count
+(tracking, Loop updates), so the first dump after an adjust of a periods
+reports ``P - a`` and ends on the symbol edge that the adjust aimed at.
+``edge_phase`` is then 0 and every later adjust is 0. After bit sync the first
+symbol is short, because it starts after the job that found sync, but every
+symbol holds periods of one data bit only.
 
 Symbols and navigation packets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
