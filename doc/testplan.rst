@@ -568,13 +568,13 @@ Test                           Checks                                           
                                sync bit so that exactly one 128-period symbol ends before it, and
                                the packet must hold that symbol
 ``nav_secondary_128``          128 chips over 300,000 samples (long test)                           ``top_track``
-``nav_long_integration``       a single set for 4 periods on data bits of 4 periods, whose edges    ``top_track``
-                               are moved so that bit sync falls one period after an edge (adjust
-                               1 at seed 1, and an adjust of 0 fails the test): the first long
-                               dump holds 4 - a periods and every later one 4, each ends on a bit
-                               edge of the generator's geometry, every later adjust is 0, and the
-                               symbols are the generator's bits in a row. Dumps, updates,
-                               records, events and packets against the model
+``nav_long_integration``       a single set for 4 periods on data bits of 4 periods. A run of the   ``top_track``
+                               chain model alone on the signal places the bit edges so that the
+                               switching update carries epoch adjust 1 (an adjust of 0 fails the
+                               test). The first long dump holds 4 - a periods and every later one
+                               4, each ends on a bit edge of the generator's geometry, every later
+                               adjust is 0, and the symbols are the generator's bits in a row.
+                               Dumps, updates, records, events and packets against the model
 ``relative_phase_long``        relative phase within 0.02 cycle RMS of truth over 1,000 dumps or    ``top_track``
                                more after the slave reaches TRACK, short code (long test)
 ``data_edge_in_integration``   data bits of 2 periods whose edges fall a quarter into a period:     ``top_track``

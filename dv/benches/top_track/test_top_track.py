@@ -5,13 +5,13 @@ from dataclasses import replace
 import cocotb
 import numpy as np
 
-from bk_model import integ, lane, records
+from bk_model import chain, integ, lane, records
 from bk_model import loop as lm
 from bk_model.signal import SPEED_OF_LIGHT
-from chain_env import (LoopPlan, coefficient_words, compare_records, hz_word, pair_setup, record_invariants, reg,
-                       report)
-from track_env import (CN0_BLOCKAGE_RUN, EPOCH_PERIOD, MEAS_BASE, NAV_BASE, PERIOD,
-                       SAMPLE_RATE, Pair, TrackRun, compare_events, default_thresholds, decode, health,
+from chain_env import (LoopPlan, coefficient_words, compare_records, hz_word, memory_code_words, pair_setup,
+                       record_invariants, reg, report, word_streams)
+from track_env import (CN0_BLOCKAGE_RUN, EPOCH_PERIOD, FRAME_CYCLES, MEAS_BASE, NAV_BASE, PERIOD,
+                       SAMPLE_RATE, SLOTS_PER_LANE, Pair, TrackRun, compare_events, default_thresholds, decode, health,
                        make_scenario, model_check, nav_symbols, nav_words, ring_records, seed_of,
                        short_code_thresholds, start_bench, start_pairs, state_changes)
 
@@ -665,7 +665,8 @@ async def data_edge_in_integration(dut):
 # Long integration lined up with the data bits
 
 BIT_SYNC_PERIODS = 4
-BIT_SYNC_OFFSET = -1
+BIT_SYNC_START_LINE = 3000
+BIT_SYNC_BAND = 1
 
 
 def bit_numbers(scenario, lines):
@@ -682,6 +683,43 @@ def bit_values(scenario, numbers):
     return bits[np.mod(numbers, len(bits))]
 
 
+def long_single(scenario, lag):
+    """The single set for 4 periods, started at the code epoch that pair_setup picks after the fixed start line,
+    with its pull-in set for one period, its tracking set for four and the threshold words."""
+    band = BIT_SYNC_BAND
+    setup = pair_setup(scenario, BIT_SYNC_START_LINE + lag, lag, STRONG_CN0, band=band)
+    config = replace(setup.master, role=lane.ROLE_SINGLE, periods=BIT_SYNC_PERIODS, pull_in_set=2, track_set=3)
+    spec = scenario.meta["bands"][band]
+    length = scenario.code(band)["length"]
+    plans = [LoopPlan(integration=periods * length / spec["code_rate"], pll=100.0, fll=50.0, dll=10.0, rel=50.0,
+                      spacing=1.0, chip_rate=spec["code_rate"], carrier=spec["carrier_hz"])
+             for periods in (1, BIT_SYNC_PERIODS)]
+    sets = {2: coefficient_words(plans[0], True), 3: coefficient_words(plans[1], False)}
+    thresholds = short_code_thresholds(dump_snr(STRONG_CN0))
+    thresholds.bit_periods = BIT_SYNC_PERIODS
+    thresholds.bit_edges = 2
+    return setup, config, sets, thresholds
+
+
+def predicted_switch_adjust(scenario):
+    """Epoch adjust of the update that switches the single to 4 periods, from the chain model run alone on the
+    scenario, or None if it never switches."""
+    setup, config, sets, thresholds = long_single(scenario, 0)
+    model = chain.ChainModel(SLOTS_PER_LANE, FRAME_CYCLES)
+    for address, word in memory_code_words(3, scenario.chips(BIT_SYNC_BAND)).items():
+        model.write_code(0, address, word)
+    for number, words in sets.items():
+        model.set_coef(number, words)
+    model.set_thresholds(thresholds.words())
+    model.commit(0, 0, 0, 1, setup.apply_index, config)
+    for index in range(len(scenario.words)):
+        model.frame(index, (index + 1) * FRAME_CYCLES, word_streams(int(scenario.words[index])))
+        switch = next((update for _, update in model.updates if update["full_periods"]), None)
+        if switch is not None:
+            return switch["epoch_adjust"]
+    return None
+
+
 @cocotb.test()
 async def nav_long_integration(dut):
     """A single set for 4 periods on data bits of 4 periods: after bit sync every dump covers 4 periods and
@@ -689,10 +727,22 @@ async def nav_long_integration(dut):
     name = "nav_long_integration"
     samples = 60_000
     single = 0
-    band = 1
+    band = BIT_SYNC_BAND
     tb = await start_bench(dut, samples + 20_000, name)
-    scenario = make_scenario(name, STRONG_CN0, samples + 4000, no_secondary=True, bit_periods=BIT_SYNC_PERIODS,
-                             data_offset=BIT_SYNC_OFFSET)
+
+    # The switch must come one period after a bit edge (adjust 1). The chain model, run alone on the signal,
+    # gives the adjust. Moving the bit edges d periods earlier raises it by d while the switch stays on the
+    # same dump, which the second model run shows.
+    options = dict(no_secondary=True, bit_periods=BIT_SYNC_PERIODS)
+    scenario = make_scenario(name, STRONG_CN0, samples + 4000, **options)
+    predicted = predicted_switch_adjust(scenario)
+    assert predicted is not None, "the chain model never switches the single to its configured integration"
+    offset = -((1 - predicted) % BIT_SYNC_PERIODS)
+    if offset:
+        scenario = make_scenario(f"{name}_early{-offset}", STRONG_CN0, samples + 4000, data_offset=offset,
+                                 **options)
+        predicted = predicted_switch_adjust(scenario)
+
     firmware = tb.firmware
     tb.link_stream(scenario.folder / "fe.hex")
     await firmware.load_memory_code(0, 3, scenario.chips(band))
@@ -702,20 +752,9 @@ async def nav_long_integration(dut):
     await firmware.setup_ring(records.RING_NAV, NAV_BASE, 64)
     await tb.play()
     lag, live = await tb.find_lag(scenario.words)
-
-    # Pull-in set for one period, tracking set for the configured four
-    setup = pair_setup(scenario, int(dut.frame_index.value) + 1500, lag, STRONG_CN0, band=band)
-    config = replace(setup.master, role=lane.ROLE_SINGLE, periods=BIT_SYNC_PERIODS, pull_in_set=2, track_set=3)
-    spec = scenario.meta["bands"][band]
-    length = scenario.code(band)["length"]
-    plans = [LoopPlan(integration=periods * length / spec["code_rate"], pll=100.0, fll=50.0, dll=10.0, rel=50.0,
-                      spacing=1.0, chip_rate=spec["code_rate"], carrier=spec["carrier_hz"])
-             for periods in (1, BIT_SYNC_PERIODS)]
-    await firmware.load_coefficients(2, coefficient_words(plans[0], True))
-    await firmware.load_coefficients(3, coefficient_words(plans[1], False))
-    thresholds = short_code_thresholds(dump_snr(STRONG_CN0))
-    thresholds.bit_periods = BIT_SYNC_PERIODS
-    thresholds.bit_edges = 2
+    setup, config, sets, thresholds = long_single(scenario, lag)
+    for number, words in sets.items():
+        await firmware.load_coefficients(number, words)
     await firmware.load_thresholds(thresholds.words())
     start = setup.apply_index
     assert start > int(dut.frame_index.value) + 256, f"the start at {start} is too close"
@@ -741,7 +780,8 @@ async def nav_long_integration(dut):
     updates = sorted((update for update in log.updates if update["slot"] == single
                       and update["apply_index"] < restart_at), key=lambda update: update["apply_index"])
     switch = next((update for update in updates if update["full_periods"]), None)
-    lines = [f"lag {lag}, start {start}, restart at {restart_at}",
+    lines = [f"lag {lag}, start {start}, restart at {restart_at}, bit edges moved {-offset} periods "
+             f"earlier, predicted switching adjust {predicted}",
              f"state changes {state_changes(events, single)}"]
     if switch is None:
         assert False, report(errors + ["no update switched the single to its configured integration"] + lines)
