@@ -578,6 +578,14 @@ the dump is ``x = (edge_phase + Ls - 1) mod Ls``, and ``sec_adjust = (x -
 dump.sec_count) mod Ls``. Both are 0 before sync, and ``sec_adjust`` is 0 for a
 bit-synced slot.
 
+``dump.periods`` is the number of code periods the dump holds. An epoch adjust
+shortens the lane's integration in progress without changing that count
+(tracking, Loop updates), so the first dump after an adjust of a periods
+reports ``P - a`` and ends on the symbol edge that the adjust aimed at.
+``edge_phase`` is then 0 and every later adjust is 0. After bit sync the first
+symbol is short, because it starts after the job that found sync, but every
+symbol holds periods of one data bit only.
+
 Symbols and navigation packets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -850,10 +858,11 @@ dropped or rejected is made good by the next one, and adjusts of a slot that is
 already aligned are 0. For example, a 20-period L1 slot found bit sync at a
 dump that ended 7 periods after a bit edge. The switching update applies 256
 samples into the next period with an epoch adjust of 7, so the lane counts
-that period as the 8th of its integration and the next dump ends on the bit
-edge, 13 periods later. The alignment needs ``P`` to divide the symbol length,
-which software must see to. A slot configured for one period switches gains
-only.
+that period as the 8th towards its dump and dumps 13 periods later, on the bit
+edge, with ``periods`` 13. That job takes ``edge_phase`` from 7 to 0, and from
+then on every adjust is 0 and every dump holds 20 periods. The alignment needs
+``P`` to divide the symbol length, which software must see to. A slot
+configured for one period switches gains only.
 
 Status table
 ------------
@@ -1352,7 +1361,9 @@ under ``FREQ_DUMPS`` 3 and ``FREQ_LOCK`` 8192 a handed-off master on a clear
 on a PLI drop two dumps later and was lost again. With ``FREQ_DUMPS`` 20 and a
 ``FREQ_LOCK`` sized to the dump's SNR the same master holds TRACK after its
 handoff (``top_acq recovery_master_blocked_at_track``). ``CN0_DUMPS`` counts
-from the same reset.
+from the same reset. A switch to the configured integration with a nonzero
+epoch adjust changes ``periods`` twice, at the shortened first dump and at the
+first full one, so both counts start again at the first full dump.
 
 One set of threshold words serves every slot. Under the default words the
 integ bench, 28 satellites on L5 and L1 with a 2 m baseline turning at 30

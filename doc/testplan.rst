@@ -143,6 +143,23 @@ Unit benches
        handoff's.
        Every commit is applied, with dumps, events and counters against the lane model.
      - ``corr``
+   * - ``corr_epoch_adjust_periods``
+     - Four singles on 127-chip Gold codes get epoch adjusts from the bench: a 4-period single
+       adjusted by 1 when it switches to its integration, the 20-period example of the integrity
+       specification adjusted by 7, a 4-period single adjusted by 3 two periods into a long
+       integration, which wraps and makes it 5 periods long, and a 20-period single adjusted by 5
+       fifteen periods in, whose 35-period integration reports 31. Every dump's sample and
+       ``periods`` against a reference of the integration rule written in the test, and every dump
+       against the lane model.
+     - ``corr``
+   * - ``integ_epoch_adjust_edge``
+     - A 4-period single with data bits of 4 periods finds bit sync one period after an edge. The
+       bench plays the lane, with one-period dumps until an update sets ``full_periods`` and then
+       the configured periods less the update's epoch adjust, each dump reporting the periods it
+       holds. The switching update carries adjust 1, every later one 0, every integration after it
+       ends on a bit edge, and every stored symbol has the sign of its bit. Jobs, updates and
+       packets against the chain model.
+     - ``integ``
 
 Top level: acquisition, handoff and recovery
 --------------------------------------------
@@ -586,6 +603,13 @@ Test                           Checks                                           
                                sync bit so that exactly one 128-period symbol ends before it, and
                                the packet must hold that symbol
 ``nav_secondary_128``          128 chips over 300,000 samples (long test)                           ``top_track``
+``nav_long_integration``       a single set for 4 periods on data bits of 4 periods. A run of the   ``top_track``
+                               chain model alone on the signal places the bit edges so that the
+                               switching update carries epoch adjust 1 (an adjust of 0 fails the
+                               test). The first long dump holds 4 - a periods and every later one
+                               4, each ends on a bit edge of the generator's geometry, every later
+                               adjust is 0, and the symbols are the generator's bits in a row.
+                               Dumps, updates, records, events and packets against the model
 ``relative_phase_long``        relative phase within 0.02 cycle RMS of truth over 1,000 dumps or    ``top_track``
                                more after the slave reaches TRACK, short code (long test)
 ``data_edge_in_integration``   data bits of 2 periods whose edges fall a quarter into a period:     ``top_track``
@@ -842,6 +866,23 @@ carrier phase must equal its master's plus its own relative phase.
        sample itself the master's part goes out as a lone master dump (role SINGLE, slave sums and
        relative frequency zero), one sample earlier the master dumps alone, one later the pair dump is
        whole.
+     - ``top_events``
+   * - ``pair_commit_meets_own_off_slot``
+     - Slot 3 of pair 2/3 is turned OFF by a commit of its own, and master 2 dumps alone. A pair
+       commit 2/3 without ``START`` is then written for the master's dump at sample k, and a SINGLE
+       commit to slot 3 is taken between slot 3's visit in frame k - 1 and the master's read cycle in
+       frame k. Slot 3 takes its own config at once and the pair's SLAVE config at the end of the
+       visit, so ``SLOT_STATUS_STATE`` of slot 3 reads ROLE 3 afterwards and pair dumps follow. The
+       status reads (ROLE, GENERATION, CONFIG_PENDING, RESTART_PENDING), every dump and update and
+       the records against the model.
+     - ``top_events``
+   * - ``pair_commit_meets_own_start``
+     - Single 3 gets a start of its own due 200 samples ahead, and then a pair start 2/3 whose apply
+       index has passed. Slot 3 becomes master 2's slave at once and reads ROLE 3 with
+       CONFIG_PENDING and RESTART_PENDING set. At its apply sample its own config applies at once
+       with the restart, it reads ROLE 1 with nothing pending, and its first dump comes a period
+       later on its own carrier word while master 2 dumps alone. Status reads, dumps, updates and
+       records against the model.
      - ``top_events``
    * - ``irq_host_and_acquisition``
      - ``COMMIT_ERROR``, ``PUSH_ERROR``, ``ACQ_DONE``, ``ACQ_RECORD``, ``EVENT`` and
@@ -1334,7 +1375,7 @@ measures it at the smallest size that shows it.
      - ``corr_gold``, ``corr_memory``, ``corr_boc``, ``corr_secondary``
    * - Correlator lanes, roles and dumps
      - ``top_pair_dumps``, ``mixed_modes``
-     - ``corr_random``, ``corr_roles``
+     - ``corr_random``, ``corr_roles``, ``corr_epoch_adjust_periods``
    * - Loop processor, discriminators and write-back
      - ``mixed_modes``, ``slip_limit``
      - ``loop_bitexact``, ``loop_modes``
@@ -1352,7 +1393,8 @@ measures it at the smallest size that shows it.
      -
    * - Lock indicator, C/N0, bit and secondary-code sync, symbols
      - ``nav_bit_sync``, ``recovery_long_integration_short``
-     - ``integ_cn0_accuracy``, ``integ_bitexact``, ``integ_symbol_saturation``
+     - ``integ_cn0_accuracy``, ``integ_bitexact``, ``integ_symbol_saturation``,
+       ``integ_epoch_adjust_edge``
    * - Slips flagged within two epochs, false flags
      - ``slip_limit``
      - ``integ_slip_rate``

@@ -125,6 +125,8 @@ class SlotState:
     lfsr2: int = 0
     lfsr1_count: int = 0
     periods_done: int = 0
+    # Periods actually integrated, which the epoch adjust leaves alone; dump.periods reports it
+    periods_integrated: int = 0
     samples: int = 0
     sec_count: int = 0
     sec_sync: int = 0
@@ -299,8 +301,9 @@ class Entry:
     def consume(self, read_cycle):
         self.writes = [entry for entry in self.writes if entry.written >= read_cycle]
 
-    def pending(self):
-        return bool(self.writes)
+    def pending(self, cycle=None):
+        """An entry waits to be applied; with a cycle, only writes made before it count."""
+        return any(cycle is None or entry.written < cycle for entry in self.writes)
 
 
 class Shadow:
@@ -992,7 +995,7 @@ class Correlator:
             dump = Dump(
                 slot=slot.number, role=ROLE_MASTER if pair else ROLE_SINGLE,
                 generation=state.generation, index=index,
-                periods=min(state.periods_done + 1, 31), samples=samples_now & SAMPLES_MAX,
+                periods=min(state.periods_integrated + 1, 31), samples=samples_now & SAMPLES_MAX,
                 degraded=state.degraded,
                 early_i=wrap32(state.early_i), early_q=wrap32(state.early_q),
                 prompt_i=wrap32(state.prompt_i), prompt_q=wrap32(state.prompt_q),
@@ -1004,12 +1007,14 @@ class Correlator:
             state.restarted = 0
             slot.dump_numbers[index] = slot.restart_number
             state.periods_done = 0
+            state.periods_integrated = 0
             state.samples = 0
             state.clear_accumulators()
             state.degraded = 0
         else:
             if epoch:
                 state.periods_done = min(state.periods_done + 1, 31)
+                state.periods_integrated = min(state.periods_integrated + 1, 31)
             state.samples = min(samples_now, SAMPLES_MAX)
         if epoch:
             state.sec_count = 0 if state.sec_count + 1 >= sec_entry.length else (state.sec_count + 1) & 0xFF
@@ -1096,6 +1101,7 @@ class Correlator:
         state.generation = self.generation_at(slot.number, restart.written + 1)
         slot.restart_number = self.generation_count_at(slot.number, restart.written + 1)
         state.periods_done = 0
+        state.periods_integrated = 0
         state.samples = 0
         state.sec_count = 0
         state.sec_sync = 0
@@ -1222,7 +1228,7 @@ class Correlator:
     def status(self, slot, cycle):
         target = self.slots[slot]
         return dict(role=target.config.role, generation=self.generation_at(slot, cycle),
-                    config_pending=target.commit.pending(), restart_pending=target.restart.pending())
+                    config_pending=target.commit.pending(cycle), restart_pending=target.restart.pending(cycle))
 
 
 def host_access_cycle(ram_busy, taken):
