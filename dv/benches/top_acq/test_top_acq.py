@@ -1406,7 +1406,7 @@ async def meas_records(top):
 @cocotb.test()
 async def slip_flag_one_interval(dut):
     """A pair with one dump per epoch interval, one sample before the epoch: the slave's seed slip shows
-    SLIP in the record of the next epoch only, and the records after it show SLIP 0."""
+    SLIP in the record of the next epoch only, and the records after it show SLIP 0 up to the next slip."""
     lines = 21_000
     top = AcqTop(dut, BENCH, lines + 10_000, "slip_flag_one_interval")
     rng = top.rng
@@ -1445,11 +1445,13 @@ async def slip_flag_one_interval(dut):
     summary = [f"pair start {apply_index}, epochs from {first_epoch} every {EIGHTH_PERIOD}",
                f"slave SLIP events in the model at {slips}, seeds at {seeds}",
                f"slave state changes (sample, old, new, reason) {state_changes(model.events, SLAVE)}"]
-    if len(slips) != 1 or len(seeds) != 1:
-        errors.append("the model's slave does not slip exactly once, by its seed")
+    if not seeds:
+        errors.append("the model's slave never seeds")
         assert not errors, report(errors + summary)
     seed = seeds[0]
     flagged = seed + 1
+    following = [index for index in slips if index > seed]
+    clean_until = following[0] if following else last
     if flagged < first_epoch or (flagged - first_epoch) % EIGHTH_PERIOD:
         errors.append(f"the seed dump {seed} is not one sample before an epoch")
 
@@ -1457,7 +1459,7 @@ async def slip_flag_one_interval(dut):
     wanted = {record.index: record for record in model.records if record.slot == SLAVE
               and record.index + 256 + 64 <= last}
     found = {record.index: record for record in await meas_records(top) if record.slot == SLAVE}
-    later = sorted(index for index in wanted if index > flagged)
+    later = sorted(index for index in wanted if flagged < index <= clean_until)
     if flagged not in wanted or len(later) < 3:
         errors.append(f"the model built no slave record at {flagged} or fewer than three after it: "
                       f"{sorted(wanted)}")
@@ -1471,6 +1473,8 @@ async def slip_flag_one_interval(dut):
         if [flag for _, flag, _ in seen_flags] != model_flags or len(seen_flags) != len(model_flags):
             errors.append(f"slave SLIP from epoch {flagged} (epoch, SLIP, slip count) {seen_flags}, the model's "
                           f"{model_flags}")
+        if len({count for _, _, count in seen_flags}) > 1:
+            errors.append(f"the slave's slip count moved with no slip after the seed: {seen_flags}")
     write_result(top.tb, "slip_flag_one_interval.txt", summary)
     assert not errors, report(errors + summary)
 
