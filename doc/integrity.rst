@@ -1337,14 +1337,20 @@ The power tests wait for ``2**DEV_SHIFT`` dumps after a row is reset or its
 ``periods`` changes (32 dumps with the default words), because the mean
 deviation is not yet settled. In that time only the innovation and lock tests
 can take a slave out of TRACK, and only the PLI average can take a master or
-single out of TRACK or keep a DEGRADED one from counting noise as good.
-Because that average is frozen in DEGRADED, such a master goes LOST and is
-reacquired whenever it left TRACK on ``pli_drop``, even if its signal returns
-before ``LOSS_DUMPS`` dumps. The same holds once a slot's means have been
-learnt on noise, for example a single that passed its lock test on noise
-before its satellite appeared. It stays in TRACK, and valid, for as long as
-its PLI average holds above ``PLI_DROP``. ``CN0_DUMPS`` counts from the same
-reset.
+single out of TRACK or keep a DEGRADED one from counting noise as good. The
+same holds once a slot's means have been learnt on noise, for example for a
+single that passed its lock test on noise before its satellite appeared, which
+stays in TRACK, and valid, for as long as its PLI average holds above
+``PLI_DROP``. Because that average is frozen in DEGRADED, a master or single
+that left TRACK on ``pli_drop`` goes LOST and is reacquired even if its signal
+returns before ``LOSS_DUMPS`` dumps, and with ``PLI_SHIFT`` 1 one bad dump can
+be enough. A pull-in must therefore end with the phase settled. For example,
+under ``FREQ_DUMPS`` 3 and ``FREQ_LOCK`` 8192 a handed-off master on a clear
+65 dB-Hz short-code signal reached TRACK two dumps after its restart, left it
+on a PLI drop two dumps later and was lost again. With ``FREQ_DUMPS`` 20 and a
+``FREQ_LOCK`` sized to the dump's SNR the same master holds TRACK after its
+handoff (``top_acq recovery_master_blocked_at_track``). ``CN0_DUMPS`` counts
+from the same reset.
 
 One set of threshold words serves every slot. Under the default words the
 integ bench, 28 satellites on L5 and L1 with a 2 m baseline turning at 30
