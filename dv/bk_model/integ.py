@@ -64,7 +64,7 @@ EVENT_DEPTH = 64
 NAV_QUEUE_DEPTH = 4
 SYMBOLS_PER_PACKET = 48
 NUM_PARTNERS = 56
-EPOCH_HISTORY = 4
+EPOCH_HISTORY = 2
 
 
 def sext(value, bits):
@@ -334,7 +334,7 @@ class IntegModel:
         self.slip_pending = [False] * n
         self.packet_number = [0] * n
         self.late_count = [0] * n
-        # No E until the first epoch is taken. The epochs taken before E bound the older intervals.
+        # No E until the first epoch is taken, and no previous epoch until the second
         self.epoch = None
         self.epoch_history = []
         self.cur_phase = [0] * self.pairs
@@ -388,10 +388,16 @@ class IntegModel:
     def previous_epoch(self):
         return self.epoch_history[-2] if len(self.epoch_history) > 1 else None
 
+    def interval(self, index):
+        """The tail's place for a sample: 2 after E, 1 after the previous epoch and at or before E,
+        else 0. An epoch not taken yet is passed by nothing."""
+        if self.epoch is not None and after(index, self.epoch):
+            return 2
+        previous = self.previous_epoch()
+        return 1 if previous is not None and after(index, previous) else 0
+
     def later_interval(self, stamp, index):
-        """index lies in a later epoch interval than stamp: an epoch taken at or after stamp and
-        before index."""
-        return any(at_or_before(stamp, epoch) and after(index, epoch) for epoch in self.epoch_history)
+        return self.interval(index) > self.interval(stamp)
 
     # Status table
 
