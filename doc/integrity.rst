@@ -584,7 +584,8 @@ shortens the lane's integration in progress without changing that count
 reports ``P - a`` and ends on the symbol edge that the adjust aimed at.
 ``edge_phase`` is then 0 and every later adjust is 0. After bit sync the first
 symbol is short, because it starts after the job that found sync, but every
-symbol holds periods of one data bit only.
+symbol holds periods of one data bit only. Adjusts are 0 before sync, so the
+bit-sync histogram and the secondary-code window never see a shortened dump.
 
 Symbols and navigation packets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
