@@ -518,10 +518,18 @@ class IntegModel:
         result.power_ok = int(ratio <= t.power_ok)
         frozen = bool(dump["degraded"]) or coasting or bool(result.power_drop)
 
+        # A DEGRADED master or single keeps its PLI average moving, so that
+        # phase_lock can tell it the signal is back
+        if slave:
+            pli_frozen = frozen
+        else:
+            pli_frozen = (bool(dump["degraded"]) or bool(result.power_drop)
+                          or (head.state_master == CH_LOST and not reset))
+
         pli = PT[u]
         if held:
             row.started = 0
-        elif not frozen:
+        elif not pli_frozen:
             if row.started:
                 row.pli_avg = row.pli_avg + ((pli - row.pli_avg) >> t.pli_shift)
             else:
