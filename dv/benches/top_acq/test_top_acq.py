@@ -1606,3 +1606,95 @@ async def recovery_master_blocked_at_track(dut):
                       f"are missing or valid")
     write_result(top.tb, "recovery_master_blocked_at_track.txt", summary)
     assert not errors, report(errors + summary)
+
+
+FADE_AFTER_TRACK = 2
+FADE_PERIODS = 6
+FADE_LOSS_DUMPS = 14
+FADE_RECOVER_LINES = 12_000
+
+
+@cocotb.test()
+async def recovery_master_fade(dut):
+    """Antenna 0 fades for six periods from two dumps after the master reaches TRACK, while the power test
+    still waits: the master leaves TRACK on its PLI drop, none of its records in DEGRADED is valid, and it
+    returns to TRACK once its PLI average is back, without going LOST or asking for reacquisition."""
+    lines = START_LINE + TRACK_LINES + (FADE_AFTER_TRACK + FADE_PERIODS) * PERIOD + FADE_RECOVER_LINES
+    top = AcqTop(dut, BENCH, lines + 10_000, "recovery_master_fade")
+    rng = top.rng
+    chips = memory_chips(rng)
+    sat = Satellite(chips, 1, start=int(rng.integers(0, PERIOD)), doppler_hz=1.0, amplitude=amplitude_for(CN0))
+    periods = lines // PERIOD + 2
+    sat.secondary = np.repeat(rng.integers(0, 2, periods // 4 + 1), 4)[:periods]
+    noise_seed = int(rng.integers(0, 1 << 32))
+    thresholds = replace(blocked_track_thresholds(), loss_dumps=FADE_LOSS_DUMPS)
+    master, slave = pair_configs(1, lane.CODE_SRC_MEMORY, IF_HZ[1])
+    master = replace(master, carr_freq=hz_word(sat.carrier_hz + 1.0))
+    start_line = sat.start + PERIOD * -(-(START_LINE - sat.start) // PERIOD)
+
+    # The fade starts at a code epoch after the master's TRACK dump in a model run of the clear stream
+    clear = make_streams(lines, [sat], np.random.default_rng(noise_seed))
+    track_line = model_track_line(clear, chips, master, slave, start_line, thresholds,
+                                  start_line + TRACK_LINES)
+    assert track_line is not None, "the master does not reach TRACK in a model run of the clear stream"
+    fade_from = track_line + 1 + FADE_AFTER_TRACK * PERIOD
+    fade_to = fade_from + FADE_PERIODS * PERIOD
+    sat.shades = [(0, fade_from, fade_to)]
+    words = make_streams(lines, [sat], np.random.default_rng(noise_seed))
+    await top.start(words, thresholds=thresholds)
+    firmware = top.tb.firmware
+    await firmware.load_memory_code(MASTER // SLOTS_PER_LANE, MEMORY_CODE, 1 - 2 * chips)
+    apply_index = start_line + top.lag
+    assert apply_index > top.now() + 256, f"the start at {apply_index} is too close to sample {top.now()}"
+    await firmware.commit(MASTER, master, slave, True, apply_index)
+    await top.wait_until(lines + top.lag - 2_000)
+    after = (await status_state(firmware, MASTER), await status_state(firmware, SLAVE))
+    found = await top.acq_records()
+    events = await firmware.pop_events(limit=256)
+    model, log, last, errors = await top.model_run()
+    if found or acq_events(events):
+        errors.append(f"acquisition records {found} and events {acq_events(events)}, none expected")
+    seen_tail = tail_events(events, last)
+    model_tail = tail_events(model.events, last)
+    if seen_tail != model_tail:
+        errors.append(f"tail events (seen, model): {seen_tail} {model_tail}")
+    if after != ((integ.CH_TRACK, 1), (integ.SL_TRACK, 1)):
+        errors.append(f"at the end (state, valid) master {after[0]}, slave {after[1]}")
+
+    # TRACK where the clear run put it, out on the PLI drop inside the fade, back to TRACK after it
+    faded_from, faded_to = fade_from + top.lag, fade_to + top.lag
+    master_changes = state_changes(events, MASTER)
+    slave_changes = state_changes(events, SLAVE)
+    summary = [f"antenna 0 faded from sample {faded_from} to {faded_to}",
+               f"master state changes (sample, old, new, reason) {master_changes}",
+               f"slave state changes {slave_changes}"]
+    tracked = [change for change in master_changes if change[2] == integ.CH_TRACK]
+    if not tracked or tracked[0][0] != track_line + top.lag:
+        errors.append(f"the master reached TRACK at {tracked[0][0] if tracked else None}, the model run of the "
+                      f"clear stream at {track_line + top.lag}")
+    later = [change for change in master_changes if change[0] > track_line + top.lag]
+    wanted = [(integ.CH_TRACK, integ.CH_DEGRADED, integ.REASON_LOSS),
+              (integ.CH_DEGRADED, integ.CH_TRACK, integ.REASON_LOCK)]
+    if [change[1:] for change in later] != wanted:
+        errors.append(f"master changes after TRACK {later}, wanted (old, new, reason) {wanted}")
+    elif not faded_from <= later[0][0] < faded_to + PERIOD or later[1][0] < faded_to:
+        errors.append(f"the master left TRACK at {later[0][0]} and returned at {later[1][0]}, the fade is from "
+                      f"{faded_from} to {faded_to}")
+    returned = [change for change in slave_changes if later and change[0] > later[0][0]
+                and change[2] == integ.SL_TRACK]
+    if not returned:
+        errors.append("the slave did not return to TRACK after the fade")
+
+    # Every master record from its exit from TRACK to its return reads DEGRADED and invalid
+    master_records = [record for record in await meas_records(top) if record.slot == MASTER]
+    if len(later) == 2:
+        degraded = [record for record in master_records if later[0][0] <= record.index < later[1][0]]
+        summary.append(f"master records in DEGRADED (epoch, state, valid) "
+                       f"{[(record.index, record.state, record.valid) for record in degraded]}")
+        if not degraded or any(record.valid or record.state != integ.CH_DEGRADED for record in degraded):
+            errors.append("master records from its exit from TRACK to its return are missing, valid or not "
+                          "DEGRADED")
+    if any(record.valid for record in master_records if record.state == integ.CH_DEGRADED):
+        errors.append("a master record in DEGRADED is valid")
+    write_result(top.tb, "recovery_master_fade.txt", summary)
+    assert not errors, report(errors + summary)
