@@ -130,6 +130,7 @@ module bk_lock_part
     logic power_drop;
     logic power_ok;
     logic frozen;
+    logic pli_frozen;
     logic [31:0] abs_diff;
     logic signed [32:0] dev_step;
     logic [3:0] dev_shift;
@@ -404,6 +405,11 @@ module bk_lock_part
     w.power_ok = !w.power_test || log_below <= level_pick(w.ok_level);
     w.frozen = w.in.degraded || w.in.head_state == CH_DEGRADED || w.in.head_state == CH_LOST ||
         w.power_drop;
+
+    // A master or single keeps its PLI average running in DEGRADED, so that its phase lock there
+    // is evidence of the signal and not the value it left TRACK with
+    w.pli_frozen = w.in.degraded || (w.in.slave && w.in.head_state == CH_DEGRADED) ||
+        w.in.head_state == CH_LOST || w.power_drop;
     magnitude = w.mag_diff < 0 ? unsigned'(w.mag_negated) : unsigned'(w.mag_diff);
     w.abs_diff = magnitude[32] ? '1 : magnitude[31:0];
 
@@ -424,7 +430,7 @@ module bk_lock_part
     // average starts again at the first dump after the step and the skipped dump.
     if (w.in.pli_hold) begin
       w.row.pli_started = 1'b0;
-    end else if (!w.frozen) begin
+    end else if (!w.pli_frozen) begin
       if (!w.row.pli_started) begin
         w.row.pli_avg = w.pli;
         w.row.pli_started = 1'b1;
