@@ -755,6 +755,55 @@ async def integ_degraded_noise(dut):
     bench.check("integ_degraded_noise")
 
 
+# Words of a master that leaves TRACK on one faded dump while its power test still waits
+FADE_WORDS = replace(NOISE_WORDS, loss_dumps=6)
+
+
+@cocotb.test()
+async def integ_degraded_fade(dut):
+    """A master whose primary antenna fades for two dumps leaves TRACK on its PLI drop and, since
+    its PLI average keeps running in DEGRADED, comes back to TRACK once the average has climbed
+    over PLI_LOCK again, with no loss and no reacquisition. Its slave waits and seeds again."""
+    bench = await setup(dut, thresholds=FADE_WORDS)
+    pair = Channel(bench, 44, period=1024)
+    pair.start()
+    await bench.drain()
+    for _ in range(8):
+        job = await chosen_dump(pair, loop_result())
+        if job.outcome.master.state == im.CH_TRACK:
+            break
+    expect(bench, job.outcome.master.state == im.CH_TRACK, "the master did not reach TRACK")
+    start = len(bench.popped)
+
+    # Faded dumps at PT[62] = -16340 take the average from 16379 to 19, a drop, and then to -8161.
+    # Clean dumps take it to 4109, 10244, 13311 (phase lock) and 14845, so the master counts
+    # four bad dumps in DEGRADED, two under LOSS_DUMPS, and then RECOVER_DUMPS good ones.
+    fade = [loop_result(carr_disc=16000, mag=2000, slave_mag=30000),
+            loop_result(carr_disc=-16000, mag=2000, slave_mag=30000)]
+    states = []
+    for out in fade + [loop_result()] * 6:
+        await chosen_dump(pair, out)
+        status = await pair.status()
+        states.append((status["state"], status["valid"], status["phase_lock"]))
+    want = [(im.CH_DEGRADED, 0, 0)] * 5 + [(im.CH_TRACK, 1, 1)] * 3
+    want[4] = (im.CH_DEGRADED, 0, 1)
+    expect(bench, states == want, f"(state, valid, phase_lock) {states}, expected {want}")
+    found = [ev for ev in events_of(bench, start, kinds=(im.EV_STATE,)) if ev[1] == 44]
+    expect(bench, found == [(im.EV_STATE, 44, 0x323), (im.EV_STATE, 44, 0x932)],
+           f"master state events {found}")
+    expect(bench, not bench.reacq_log, f"reacquisition requests {bench.reacq_log}")
+    expect(bench, bench.lost_map() == 0, f"lost_map {bench.lost_map():#x}")
+
+    # The slave seeds again behind its master
+    for _ in range(12):
+        job = await chosen_dump(pair, loop_result())
+        if job.outcome.slave.state == im.SL_TRACK:
+            break
+    expect(bench, job.outcome.slave.state == im.SL_TRACK, "the slave did not re-lock")
+    bench.check_counters()
+    bench.check("integ_degraded_fade")
+
+
 @cocotb.test()
 async def integ_slip(dut):
     """Slips by innovation and by lock drop, with their counts, flags and recovery."""
