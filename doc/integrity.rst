@@ -344,6 +344,10 @@ The dump fields ``index``, ``periods``, ``samples``, ``degraded``,
 ``prompt_i`` and ``sec_count`` come with the context, and ``e_f`` is
 ``freq_disc``. ``frozen`` is 1 when ``degraded`` is set, when the part's state
 at the head is DEGRADED or LOST, or when the power test below finds a drop.
+The PLI average has a rule of its own, ``pli_frozen``. For a slave it equals
+``frozen``. For a master or single it leaves DEGRADED out, so it is 1 when
+``degraded`` is set, when the state at the head is LOST, or when the power test
+finds a drop.
 A slave part is *held* when its state at the head is WAIT_MASTER (a restart
 included), or SEED with ``seed_due`` or ``seed_skip`` set, which are the job
 of a seed step and the skipped job after it. A master or single is never held.
@@ -369,7 +373,7 @@ cos(2 phi) of the Costas error phi, so a data bit changes nothing. For the
 slave it is cos(2 pi e_r), because the differenced prompt carries no data.
 The row keeps the smoothed value ``pli_avg`` and a flag ``started``, both 0 in
 a reset row. A held part sets ``started`` to 0 and leaves ``pli_avg``.
-Otherwise, unless the part is frozen::
+Otherwise, unless ``pli_frozen`` is 1::
 
     started == 0:  pli_avg = pli, started = 1
     otherwise:     pli_avg = pli_avg + ((pli - pli_avg) >> PLI_SHIFT)
@@ -378,13 +382,19 @@ Otherwise, unless the part is frozen::
 ``started and pli_avg < PLI_DROP``, both taken after the update. Until the
 average has started a part reports neither.
 
-So the average starts at the first job after a reset that is neither frozen nor
-held, and a bad first dump cannot seed it. For example, with ``PLI_SHIFT`` 2
-and ``PLI_LOCK`` 13107, a single whose first dump after a restart is degraded
-with the prompt at 0.2 cycle (``PT[51]`` = -13395), followed by clean dumps at
+So the average starts at the first job after a reset that is neither
+``pli_frozen`` nor held, and a bad first dump cannot seed it. For example, with
+``PLI_SHIFT`` 2 and ``PLI_LOCK`` 13107, a single whose first dump after a
+restart is degraded with the prompt at 0.2 cycle (``PT[51]`` = -13395), followed by clean dumps at
 0 cycle (``PT[0]`` = 16379), has ``pli_avg`` 0 and neither flag after the first
 job, and ``pli_avg`` 16379 with ``phase_lock`` after the second. For a master
-``started`` is 0 exactly when ``count`` below is 0.
+``started`` is 0 exactly when ``count`` below is 0, except after a row reset in
+DEGRADED, where the average can start while the means wait for TRACK.
+
+A master or single keeps its average running in DEGRADED, so that
+``phase_lock`` there tells whether the signal is back (see `Master and
+single`_). A slave's average stays frozen in DEGRADED, because its way back
+leads through SEED and the test of ``RELOCK`` instead.
 
 A slave's average starts again after every seed step. We hold it through
 WAIT_MASTER and the seed because the relative phase before the step is not the
@@ -710,17 +720,42 @@ The power test alone cannot tell a DEGRADED master that its signal is back,
 because ``power_ok`` is 1 while the test waits (for ``2**DEV_SHIFT`` dumps
 after a row reset or a change of ``periods``) and for noise once the means
 have been learnt on noise. So a good dump needs ``phase_lock`` as well. The PLI
-average is frozen while the master is DEGRADED, so ``phase_lock`` keeps the
-value it had when the master left TRACK. A master that left on ``pli_drop``
-therefore goes LOST after ``LOSS_DUMPS`` dumps and is reacquired, and one that
-left on a power drop or a degraded dump comes back after ``RECOVER_DUMPS``
-dumps that pass the power test. For example, with ``PLI_SHIFT`` 1,
-``DEV_SHIFT`` 3 and ``LOSS_DUMPS`` 2, a pair whose primary antenna is blocked
-at the dump after its master reached TRACK goes DEGRADED (3) at the first
-blocked dump whose Costas error pulls the average below ``PLI_DROP``, and LOST
-(3) at the next, although the power test has not started and calls both dumps
-good. The ``integ_degraded_noise`` test runs this case and a single that passed
-its lock test on noise and learnt its means there.
+average keeps running in DEGRADED and stops only on a degraded dump or a power
+drop, so ``phase_lock`` follows the signal. A master that left TRACK on any
+cause comes back after ``RECOVER_DUMPS`` good dumps in a row, unless it first
+counts ``LOSS_DUMPS`` bad dumps in a row. One that left on ``pli_drop`` first
+has to bring its average back over ``PLI_LOCK``, which takes a few clean dumps.
+
+For example, take ``PLI_SHIFT`` 1, ``DEV_SHIFT`` 3, ``RECOVER_DUMPS`` 2 and
+``LOSS_DUMPS`` 6, and a pair whose primary antenna fades for two dumps soon
+after its master reached TRACK, while the power test still waits. The faded
+dumps carry a Costas error near a quarter cycle (``PT[62]`` = -16340), and the
+clean dumps around them an error near 0 (``PT[0]`` = 16379).
+
+=====================  =========  ===============  =============================
+Dump                   ``pli``    ``pli_avg``      State after the job
+=====================  =========  ===============  =============================
+last clean             16379      16379            TRACK
+faded 1                -16340     19               DEGRADED (3), ``bad`` 1
+faded 2                -16340     -8161            DEGRADED, ``bad`` 2
+clean 1                16379      4109             DEGRADED, ``bad`` 3
+clean 2                16379      10244            DEGRADED, ``bad`` 4
+clean 3                16379      13311            DEGRADED, ``good`` 1
+clean 4                16379      14845            TRACK (9)
+=====================  =========  ===============  =============================
+
+The master never reaches six bad dumps, so it is not lost, and its slave waits
+in WAIT_MASTER and seeds again once the master is back. With ``LOSS_DUMPS`` 4
+the same fade would take it to LOST at clean 2. The ``integ_degraded_fade``
+test runs this case.
+
+Noise keeps the Costas error spread, so the average stays low and the master
+counts bad dumps until it is lost. With ``LOSS_DUMPS`` 2, a pair whose primary
+antenna is blocked at the dump after its master reached TRACK goes DEGRADED
+(3) at the first blocked dump whose Costas error pulls the average below
+``PLI_DROP``, and LOST (3) at the next, although the power test has not started
+and calls both dumps good. The ``integ_degraded_noise`` test runs this case and
+a single that passed its lock test on noise and learnt its means there.
 
 Slave
 ~~~~~
@@ -755,7 +790,7 @@ DEGRADED, LOST     good: ``good + 1``, ``bad = 0``, and at ``good >= RECOVER_DUM
 =================  ==================================================================
 
 The slave's ``good`` has no ``phase_lock`` term. Its PLI average is frozen in
-DEGRADED and LOST too, so a slave that left TRACK on ``pli_drop`` would never
+DEGRADED and LOST, so a slave that left TRACK on ``pli_drop`` would never
 count a dump as good while its master tracks, and the way back already leads
 through SEED, the seed step and the lock test of ``RELOCK`` before the slave
 is valid again.
@@ -1352,14 +1387,15 @@ single out of TRACK or keep a DEGRADED one from counting noise as good. The
 same holds once a slot's means have been learnt on noise, for example for a
 single that passed its lock test on noise before its satellite appeared, which
 stays in TRACK, and valid, for as long as its PLI average holds above
-``PLI_DROP``. Because that average is frozen in DEGRADED, a master or single
-that left TRACK on ``pli_drop`` goes LOST and is reacquired even if its signal
-returns before ``LOSS_DUMPS`` dumps, and with ``PLI_SHIFT`` 1 one bad dump can
-be enough. A pull-in must therefore end with the phase settled. For example,
-under ``FREQ_DUMPS`` 3 and ``FREQ_LOCK`` 8192 a handed-off master on a clear
-65 dB-Hz short-code signal reached TRACK two dumps after its restart, left it
-on a PLI drop two dumps later and was lost again. With ``FREQ_DUMPS`` 20 and a
-``FREQ_LOCK`` sized to the dump's SNR the same master holds TRACK after its
+``PLI_DROP``. A master or single that left TRACK on ``pli_drop`` comes back
+only once that average has climbed over ``PLI_LOCK`` again and it has counted
+``RECOVER_DUMPS`` good dumps, so its signal must return early enough for that
+to happen before ``LOSS_DUMPS`` bad dumps in a row, or it goes LOST and is
+reacquired. From an average near -1 the climb takes four clean dumps with
+``PLI_SHIFT`` 1 and 36 with the default 4. A pull-in that ends before the phase
+has settled can therefore still cost a reacquisition under a short
+``LOSS_DUMPS``. With ``FREQ_DUMPS`` 20 and a ``FREQ_LOCK`` sized to the dump's
+SNR a handed-off master on a clear short-code signal holds TRACK after its
 handoff (``top_acq recovery_master_blocked_at_track``). ``CN0_DUMPS`` counts
 from the same reset. A switch to the configured integration with a nonzero
 epoch adjust changes ``periods`` twice, at the shortened first dump and at the

@@ -81,7 +81,7 @@ them as expected failures.
 - The synthesis estimate still lists 101 paths within 50 ps of the clock, most of them a unit's output flop and its port buffer, which the estimate charges against the receiver's logic (`doc/timing.rst`, Full-size synthesis).
 - Layout counts the core ports from the clock at one register of the unit, the first by name, so that register's skew to the rest moves every port's share by tens of picoseconds (`doc/timing.rst`, Clocks of the port delays).
 - `integ_blockage` misses one slave of 56 (slot 47) at its first blocked dump, and `top_track blockage_short` goes invalid one dump late (`doc/integrity.rst`, Limits).
-- The power tests wait `2**DEV_SHIFT` dumps after a restart or a change of integration (32 long dumps after a switch to 20 periods) and pass noise once a slot's means have learnt it. In that time a slot is judged by its phase-lock average alone, and a master or single that leaves TRACK on it goes LOST after `LOSS_DUMPS` dumps even if its signal returns (`doc/integrity.rst`, Limits).
+- The power tests wait `2**DEV_SHIFT` dumps after a restart or a change of integration (32 long dumps after a switch to 20 periods) and pass noise once a slot's means have learnt it. In that time a slot is judged by its phase-lock average alone, and a master or single that leaves TRACK on it comes back only if that average climbs over `PLI_LOCK` before `LOSS_DUMPS` bad dumps in a row, which takes four clean dumps from the bottom with `PLI_SHIFT` 1 and 36 with the default 4 (`doc/integrity.rst`, Limits).
 - A handoff that waits out its slot's 32-sample generation block holds every commit for up to 32 samples, and restarts offered back to back step a generation once for every two (`doc/tracking.rst`, Restarts).
 - A parity error on the pending restart entry of an idle slot drops its start, which the `STATE_PARITY` event reports, and the slot stays idle until software starts it again (`doc/tracking.rst`, Dropped restarts).
 - Reacquisition covers slot code rates up to 0x33333333 (0.2 chip per sample), so a LOST master or single with a faster code is not recovered by hardware and must be restarted by software (`doc/acquisition.rst`, Reacquisition jobs).
