@@ -312,6 +312,15 @@ and compared with the model's, in order.
        blockage is valid, and it is reacquired and handed back with no register write. Dumps,
        updates, records, acquisition records, restarts and events against the models.
      - ``top_acq``
+   * - ``recovery_master_fade``
+     - Antenna 0 fades for six periods from the second dump after the master's TRACK dump, while
+       antenna 1 keeps the signal and the power test still waits. The words are those of
+       ``recovery_master_blocked_at_track`` with ``LOSS_DUMPS`` 14, and the TRACK dump again comes
+       from a model run of the clear stream. The master must leave TRACK on its PLI drop (reason 3)
+       at a faded dump and return to TRACK (reason 9) after the fade, with no LOST and no
+       reacquisition. Every master record between the two changes reads DEGRADED and invalid, and
+       the pair ends in TRACK and valid. Dumps, updates, records and events against the chain model.
+     - ``top_acq``
    * - ``slip_flag_one_interval``
      - A pair on a 128-chip memory code at 1/8 chip per sample (1,024-sample periods), with epochs
        every 1,024 samples from one sample after a dump, so every epoch interval holds one dump at
@@ -381,6 +390,10 @@ Each acquisition and recovery rule is asserted at the top level by these tests:
        its power test waits goes LOST and is reacquired instead of returning to TRACK on noise
      - ``recovery_master_blocked_at_track``
      - the blockage starts at the TRACK dump that a model run of the clear stream gives
+   * - A DEGRADED master keeps its PLI average running, so a master that left TRACK on a PLI drop
+       returns to TRACK once its signal is back, before ``LOSS_DUMPS`` bad dumps
+     - ``recovery_master_fade``
+     -
    * - A record's SLIP covers exactly the slot's dumps since the previous epoch, whenever their jobs
        reach the tail
      - ``slip_flag_one_interval``
@@ -455,6 +468,10 @@ Measured on seed 1 (samples at 20.46 Msps):
      - slave DEGRADED at the first blocked dump, LOST 7 dumps later, SEED at the 5th clear dump and
        TRACK at the 12th (limit 30), master in TRACK throughout
      - ``recovery_slave_blockage``
+   * - Primary-antenna fade of six periods, ``LOSS_DUMPS`` 14
+     - master DEGRADED (3) at the first faded dump, back in TRACK 8 dumps later with four invalid
+       DEGRADED records in between, slave in TRACK 5 dumps after its master
+     - ``recovery_master_fade``
 
 Each runs with ``make test BENCH=top_acq TESTCASE=<test>``. Under a load of about 30 on the
 8-core machine, ``recovery_slave_blockage`` took 476 s of wall-clock time. ``acq_capture_if`` took
