@@ -381,6 +381,10 @@ Each acquisition and recovery rule is asserted at the top level by these tests:
        its power test waits goes LOST and is reacquired instead of returning to TRACK on noise
      - ``recovery_master_blocked_at_track``
      - the blockage starts at the TRACK dump that a model run of the clear stream gives
+   * - A DEGRADED master keeps its PLI average running, so a master that leaves TRACK on a PLI drop
+       during a short fade of its antenna returns to TRACK without going LOST
+     - ``recovery_master_fade``
+     - six faded periods under ``LOSS_DUMPS`` 14, ``RECOVER_DUMPS`` 2 and ``PLI_SHIFT`` 1
    * - A record's SLIP covers exactly the slot's dumps since the previous epoch, whenever their jobs
        reach the tail
      - ``slip_flag_one_interval``
@@ -1407,7 +1411,7 @@ measures it at the smallest size that shows it.
    * - Parity, loss of lock, re-seed, handoff to reacquisition
      - ``parity_code_ram``, ``parity_state_reload``, ``recovery_master_lost``, ``band_check_slip``
      - ``integ_parity_reload``, ``integ_states``, ``integ_reseed``, ``integ_reacq_handoff``,
-       ``integ_degraded_noise``
+       ``integ_degraded_noise``, ``integ_degraded_fade``
    * - 20-period integration after a handoff and after a loss
      - ``recovery_long_integration_short``
      - ``acqq_handoff_fine_period``
