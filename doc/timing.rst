@@ -79,12 +79,13 @@ part, so that a wire across the die with its repeaters still fits.
 
 Hold is budgeted apart from setup. The sender guarantees that an output does
 not change until 30 ps after the clock at its registers, and the receiver
-counts on no more, with no credit for the wire. A unit's own layout holds
-every output to the guarantee with a minimum delay of -30 ps. The kit's
-flops take at least 34 ps from clock to output at BC (``DFFHQNx1`` at its
-smallest load), so an output register near its pin needs little or no
-padding. Synthesis keeps the 50 ps minimum that the outputs had before the
-budgets, because it does no hold repair.
+counts on no more, with no credit for the wire. Every output is held to the
+guarantee with a minimum delay of -30 ps, in a unit's own layout, in
+synthesis and at ``bk_top``, so an integrator who times the AXI outputs with
+these constraints gets a real hold check. The kit's flops take at least
+34 ps from clock to output at BC (``DFFHQNx1`` at its smallest load), so an
+output register near its pin needs little or no padding. Synthesis does no
+hold repair, so its hold figures at the outputs are only a guide.
 
 .. list-table:: Port delays of a unit laid out alone
    :header-rows: 1
@@ -107,13 +108,78 @@ budgets, because it does no hold repair.
      - 12,000
      - 1,000
 
-``bk_top`` takes the same figures against ``clk`` and ``fe_clk``, but for
-an output minimum of 50 ps, as synthesis does. The sample
-port faces the front end, whose timing is far from critical at the
+``bk_top`` takes the same figures against ``clk`` and ``fe_clk``, and
+synthesis of a unit alone against its virtual clocks (see Clocks of the port
+delays). The sample port faces the front end, whose timing is far from critical at the
 ``fe_clk`` period. A unit without ``fe_clk`` has only core ports, so the
 ingress flags that ``bk_integ`` takes (``fe_overflow``, for example) and the
 ingress interrupt sources of ``bk_host_regs`` are timed as core inputs even
 though their names start with ``fe_``.
+
+Port loads and drivers
+~~~~~~~~~~~~~~~~~~~~~~
+
+A unit laid out alone would otherwise see ideal pins. An output that drives
+nothing needs no buffer, and an input switches in no time. The constraints
+therefore load every output of the top with what it drives in the
+assembled design, and give every input but the clocks the cell that drives
+it there.
+
+.. list-table:: Port loads and drivers (``syn/constraints.sdc``)
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Figure
+     - Value
+     - Reason
+   * - Receiving pins
+     - 2.0 fF
+     - about four cell inputs of the kit, such as the receiving units'
+       port buffers (0.51 fF at the input of ``BUFx2``)
+   * - Crossing wire
+     - 220 µm, 38.1 fF
+     - the longest wire that the 150 ps wire allowance holds without a
+       repeater
+   * - Load on every output
+     - 40.1 fF
+     - the receiving pins and the crossing wire
+   * - Driver of every input but ``clk`` and ``fe_clk``
+     - ``BUFx2_ASAP7_75t_R``, pin ``Y``
+     - the buffer that layout puts on a sender's output
+
+The wire follows from the allowance and the kit's signal wire, 0.0323 kΩ
+and 0.173 fF per µm (the platform's RC figures). By Elmore delay a wire of
+length L into the receiving pins takes 0.5 r c L² + r L C, which reaches
+150 ps at 220 µm. The longest crossing part of the full-size synthesis
+estimate is about half the allowance (see Port budgets), so the figure is an
+upper bound. A longer crossing wire gets repeaters in the layout of the
+assembled design, and the sender's pin buffer then drives only its first
+stretch. The load is capacitance alone, so the sender pays for its buffer
+driving the wire, and the wire's own delay stays in the allowance.
+
+The flow puts the kit's smallest usable buffer (``BUFx2``, as cells of the
+``x1p`` and ``xp`` sizes are not used) on every port, and repair sizes it
+up only where timing asks. That buffer is therefore the driver of an
+input. Its name is the same in the WC and BC libraries, so each corner times
+it from its own library. The timer adds the driving cell's delay into the
+input's own pins to the input delay, a few picoseconds that the sender's
+share already holds, and we keep that small pessimism. The slew at the input
+is that of the buffer into the receiving unit's pins, not that at the far
+end of the wire, which the allowance covers. The clock ports get no driver,
+because the clock tree starts at the port and the port delays count from
+the clock at a register.
+
+``bk_top`` gets the same load on its outputs and the same driver on its
+inputs. Its AXI ports and its sample port face the integrator's logic,
+which we treat as one more neighbour across a crossing of the same budget.
+An integrator whose interconnect drives or loads the ports differently
+should replace the two figures.
+
+Our synthesis reads the same lines. It places an output's load behind the
+port buffer that layout will add and adds the driving cell's delay to each
+input, so the estimate of every unit and of ``bk_top`` counts them. The
+stock flow's synthesis would take a driver and a load from its own
+variables (``ABC_DRIVER_CELL`` and ``ABC_LOAD_IN_FF``), which are not used.
 
 Port audit
 ~~~~~~~~~~
@@ -1201,7 +1267,9 @@ unit's paths.
 
 Every row was laid out at the final RTL (``d6edd4d``), with the core ports
 counted from a register's clock pin at each corner (see Clocks of the port
-delays). ``bk_meas`` was laid out again at ``4199f39``, whose RTL is the
+delays). These runs predate the port loads and drivers (see Port loads and
+drivers), so their outputs drove no load and their inputs switched in no
+time. The units are to be laid out again under the present constraints. ``bk_meas`` was laid out again at ``4199f39``, whose RTL is the
 same, after its run at ``d6edd4d`` missed hold at WC by 1.0 ps on the
 snapshot input into ``write_snapshot``. That commit gives its layout a hold
 margin of 10 ps (``syn/config.mk``).

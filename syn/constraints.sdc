@@ -96,20 +96,28 @@ set wire_allowance 150
 set receiver_share [expr {$core_period - $sender_share - $wire_allowance}]
 
 # For hold the sender guarantees at least 30 ps from the clock at its registers to the output pin,
-# and the receiver takes that as its earliest input, with no credit for the wire. Layout holds
-# every output to it (a minimum delay of -30). Synthesis and bk_top keep the 50 ps minimum that the
-# outputs had before the budgets.
+# and the receiver takes that as its earliest input, with no credit for the wire. Every output is
+# held to it by a minimum delay of -30, in layout, in synthesis and at bk_top.
 set sender_hold 30
-if {$port_reference ne ""} {
-  set output_hold [expr {-$sender_hold}]
-} else {
-  set output_hold 50
-}
+set output_hold [expr {-$sender_hold}]
 
 set_input_delay {*}$core_port_timing -max [expr {$core_period - $receiver_share}] $core_inputs
 set_input_delay {*}$core_port_timing -min $sender_hold $core_inputs
 set_output_delay {*}$core_port_timing -max [expr {$core_period - $sender_share}] $core_outputs
 set_output_delay {*}$core_port_timing -min $output_hold $core_outputs
+
+# Port loads and drivers
+# Outputs carry the receiving pins (fF) and the longest crossing wire (um) that the 150 ps wire
+# allowance holds without a repeater, and inputs are driven by the buffer that layout puts on a
+# sender's pin. The ports of bk_top face an integrator and get the same (Timing, Port loads and
+# drivers).
+set port_driver BUFx2_ASAP7_75t_R
+set receiver_pins 2.0
+set crossing_wire 220
+set wire_capacitance 0.173
+set port_load [expr {$receiver_pins + $crossing_wire * $wire_capacitance}]
+set_load $port_load $core_outputs
+set_driving_cell -lib_cell $port_driver -pin Y [concat $core_inputs $sample_inputs]
 
 # Port budget exceptions
 # Each row is a port path of the audit (doc/timing.rst, Port audit) that keeps its logic, with its
