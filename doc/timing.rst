@@ -133,41 +133,48 @@ it there.
      - Value
      - Reason
    * - Receiving pins
-     - 2.0 fF
-     - about four cell inputs of the kit, such as the receiving units'
-       port buffers (0.51 fF at the input of ``BUFx2``)
+     - 2.55 fF
+     - five port buffers of 0.51 fF (the input of ``BUFx2`` or ``BUFx4``)
    * - Crossing wire
-     - 220 µm, 38.1 fF
+     - 217 µm, 37.6 fF
      - the longest wire that the 150 ps wire allowance holds without a
        repeater
    * - Load on every output
-     - 40.1 fF
+     - 40.2 fF
      - the receiving pins and the crossing wire
    * - Driver of every input but ``clk`` and ``fe_clk``
-     - ``BUFx2_ASAP7_75t_R``, pin ``Y``
-     - the buffer that layout puts on a sender's output
+     - ``BUFx4_ASAP7_75t_R``, pin ``Y``
+     - the smallest buffer that layout leaves on a loaded output
+
+Layout puts a buffer on every port, so a unit's input pin is the input of
+one small buffer, and repair leaves it there. In the full-size synthesis
+netlist most nets between units reach one unit and some reach two, and the
+sample frame of ``bk_fe`` (``frame``) reaches five, the most of any. The receiving
+pins are therefore five port buffers.
 
 The wire follows from the allowance and the kit's signal wire, 0.0323 kΩ
 and 0.173 fF per µm (the platform's RC figures). By Elmore delay a wire of
-length L into the receiving pins takes 0.5 r c L² + r L C, which reaches
-150 ps at 220 µm. The longest crossing part of the full-size synthesis
-estimate is about half the allowance (see Port budgets), so the figure is an
-upper bound. A longer crossing wire gets repeaters in the layout of the
-assembled design, and the sender's pin buffer then drives only its first
-stretch. The load is capacitance alone, so the sender pays for its buffer
-driving the wire, and the wire's own delay stays in the allowance.
+length L into the receiving pins C takes 0.5 r c L² + r L C, which reaches
+150 ps at 217 µm. The constraints compute the length from the allowance in
+this way. The longest crossing part of the full-size synthesis estimate is
+about half the allowance (see Port budgets), so the figure is an upper
+bound. A longer crossing wire gets repeaters in the layout of the assembled
+design, and the sender's pin buffer then drives only its first stretch. The
+load is capacitance alone, so the sender pays for its buffer driving the
+wire, and the wire's own delay stays in the allowance.
 
-The flow puts the kit's smallest usable buffer (``BUFx2``, as cells of the
-``x1p`` and ``xp`` sizes are not used) on every port, and repair sizes it
-up only where timing asks. That buffer is therefore the driver of an
-input. Its name is the same in the WC and BC libraries, so each corner times
-it from its own library. The timer adds the driving cell's delay into the
-input's own pins to the input delay, a few picoseconds that the sender's
-share already holds, and we keep that small pessimism. The slew at the input
-is that of the buffer into the receiving unit's pins, not that at the far
-end of the wire, which the allowance covers. The clock ports get no driver,
-because the clock tree starts at the port and the port delays count from
-the clock at a register.
+The flow first puts the kit's smallest usable buffer (``BUFx2``, as cells of
+the ``x1p`` and ``xp`` sizes are not used) on every port, and repair sizes
+it against the load. Under these loads repair left no output of ``bk_fe``,
+``bk_host_dma`` or ``bk_host_regs`` on a buffer smaller than ``BUFx4``
+(``make pnr``), so that buffer drives an input. Its name is the same in the
+WC and BC libraries, so each corner times it from its own library. The timer
+adds the driving cell's delay into the input's own pins to the input delay,
+a few picoseconds that the sender's share already holds, and we keep that
+small pessimism. The slew at the input is that of the buffer into the
+receiving unit's pins, not that at the far end of the wire, which the
+allowance covers. The clock ports get no driver, because the clock tree
+starts at the port and the port delays count from the clock at a register.
 
 ``bk_top`` gets the same load on its outputs and the same driver on its
 inputs. Its AXI ports and its sample port face the integrator's logic,
@@ -176,10 +183,11 @@ An integrator whose interconnect drives or loads the ports differently
 should replace the two figures.
 
 Our synthesis reads the same lines. It places an output's load behind the
-port buffer that layout will add and adds the driving cell's delay to each
-input, so the estimate of every unit and of ``bk_top`` counts them. The
-stock flow's synthesis would take a driver and a load from its own
-variables (``ABC_DRIVER_CELL`` and ``ABC_LOAD_IN_FF``), which are not used.
+port buffer that layout will add, taken as a ``BUFx4`` for the reason
+above, and adds the driving cell's delay to each input, so the estimate of
+every unit and of ``bk_top`` counts them. The stock flow's synthesis would
+take a driver and a load from its own variables (``ABC_DRIVER_CELL`` and
+``ABC_LOAD_IN_FF``), which are not used.
 
 Port audit
 ~~~~~~~~~~

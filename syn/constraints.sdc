@@ -107,14 +107,18 @@ set_output_delay {*}$core_port_timing -max [expr {$core_period - $sender_share}]
 set_output_delay {*}$core_port_timing -min $output_hold $core_outputs
 
 # Port loads and drivers
-# Outputs carry the receiving pins (fF) and the longest crossing wire (um) that the 150 ps wire
-# allowance holds without a repeater, and inputs are driven by the buffer that layout puts on a
-# sender's pin. The ports of bk_top face an integrator and get the same (Timing, Port loads and
-# drivers).
-set port_driver BUFx2_ASAP7_75t_R
-set receiver_pins 2.0
-set crossing_wire 220
+# Outputs carry the receiving port buffers and the longest crossing wire that the wire allowance
+# holds without a repeater, found from the Elmore delay of the kit's signal wire (kohm and fF per
+# um) into those buffers. Inputs are driven by the buffer that layout leaves on a sender's loaded
+# pin. The ports of bk_top face an integrator and get the same (Timing, Port loads and drivers).
+set port_driver BUFx4_ASAP7_75t_R
+set receiver_pins [expr {5 * 0.51}]
+set wire_resistance 0.0323
 set wire_capacitance 0.173
+set elmore_square [expr {0.5 * $wire_resistance * $wire_capacitance}]
+set elmore_linear [expr {$wire_resistance * $receiver_pins}]
+set crossing_wire [expr {(sqrt($elmore_linear ** 2 + 4 * $elmore_square * $wire_allowance) \
+  - $elmore_linear) / (2 * $elmore_square)}]
 set port_load [expr {$receiver_pins + $crossing_wire * $wire_capacitance}]
 set_load $port_load $core_outputs
 set_driving_cell -lib_cell $port_driver -pin Y [concat $core_inputs $sample_inputs]
