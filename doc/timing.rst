@@ -144,7 +144,7 @@ it there.
      - the receiving pins and the crossing wire
    * - Driver of every input but ``clk`` and ``fe_clk``
      - ``BUFx4_ASAP7_75t_R``, pin ``Y``
-     - the smallest buffer that layout leaves on a loaded output
+     - the buffer that layout leaves on most loaded outputs
 
 Layout puts a buffer on every port, so a unit's input pin is the input of
 one small buffer, and repair leaves it there. In the full-size synthesis
@@ -165,9 +165,10 @@ wire, and the wire's own delay stays in the allowance.
 
 The flow first puts the kit's smallest usable buffer (``BUFx2``, as cells of
 the ``x1p`` and ``xp`` sizes are not used) on every port, and repair sizes
-it against the load. Under these loads repair left no output of ``bk_fe``,
-``bk_host_dma`` or ``bk_host_regs`` on a buffer smaller than ``BUFx4``
-(``make pnr``), so that buffer drives an input. Its name is the same in the
+it against the load. Under these loads repair left nearly every output of
+the units on ``BUFx4`` or larger (``make pnr``), and the only smaller ones
+were a fifth of the outputs of ``bk_corr_lane`` on ``BUFx3``. That buffer is
+therefore the driver of an input. Its name is the same in the
 WC and BC libraries, so each corner times it from its own library. The timer
 adds the driving cell's delay into the input's own pins to the input delay,
 a few picoseconds that the sender's share already holds, and we keep that

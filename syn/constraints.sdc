@@ -109,8 +109,9 @@ set_output_delay {*}$core_port_timing -min $output_hold $core_outputs
 # Port loads and drivers
 # Outputs carry the receiving port buffers and the longest crossing wire that the wire allowance
 # holds without a repeater, found from the Elmore delay of the kit's signal wire (kohm and fF per
-# um) into those buffers. Inputs are driven by the buffer that layout leaves on a sender's loaded
-# pin. The ports of bk_top face an integrator and get the same (Timing, Port loads and drivers).
+# um) into those buffers. Inputs are driven by the buffer that layout leaves on most loaded
+# output pins. The ports of bk_top face an integrator and get the same (Timing, Port loads and
+# drivers).
 set port_driver BUFx4_ASAP7_75t_R
 set receiver_pins [expr {5 * 0.51}]
 set wire_resistance 0.0323
