@@ -33,8 +33,8 @@ if {$::env(SYNTH_UNITS) ne ""} {
   set_keep_hierarchy -ports {*}$::env(SYNTH_UNITS)
 }
 
-# Layout sizes every loaded output buffer up from the smallest to BUFx4 or more against the port
-# load of the constraints, so the estimate counts that size at the outputs
+# Layout sizes nearly every loaded output buffer up from the smallest to BUFx4 or more against
+# the port load of the constraints, so the estimate counts that size at the outputs
 set_layout_estimate -port_buffer BUFx4_ASAP7_75t_R
 
 # Registers keep their polarity so that the netlist can be proved against the RTL
