@@ -110,11 +110,11 @@ hold repair, so its hold figures at the outputs are only a guide.
 
 ``bk_top`` takes the same figures against ``clk`` and ``fe_clk``, and
 synthesis of a unit alone against its virtual clocks (see Clocks of the port
-delays). The sample port faces the front end, whose timing is far from critical at the
-``fe_clk`` period. A unit without ``fe_clk`` has only core ports, so the
-ingress flags that ``bk_integ`` takes (``fe_overflow``, for example) and the
-ingress interrupt sources of ``bk_host_regs`` are timed as core inputs even
-though their names start with ``fe_``.
+delays). The sample port faces the front end, whose timing is far from
+critical at the ``fe_clk`` period. A unit without ``fe_clk`` has only core
+ports, so the ingress flags that ``bk_integ`` takes (``fe_overflow``, for
+example) and the ingress interrupt sources of ``bk_host_regs`` are timed as
+core inputs even though their names start with ``fe_``.
 
 Port loads and drivers
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -149,8 +149,8 @@ it there.
 Layout puts a buffer on every port, so a unit's input pin is the input of
 one small buffer, and repair leaves it there. In the full-size synthesis
 netlist most nets between units reach one unit and some reach two, and the
-sample frame of ``bk_fe`` (``frame``) reaches five, the most of any. The receiving
-pins are therefore five port buffers.
+sample frame of ``bk_fe`` (``frame``) reaches five, the most of any. The
+receiving pins are therefore five port buffers.
 
 The wire follows from the allowance and the kit's signal wire, 0.0323 kΩ
 and 0.173 fF per µm (the platform's RC figures). By Elmore delay a wire of
@@ -168,14 +168,14 @@ the ``x1p`` and ``xp`` sizes are not used) on every port, and repair sizes
 it against the load. Under these loads repair left nearly every output of
 the units on ``BUFx4`` or larger (``make pnr``), and the only smaller ones
 were a fifth of the outputs of ``bk_corr_lane`` on ``BUFx3``. That buffer is
-therefore the driver of an input. Its name is the same in the
-WC and BC libraries, so each corner times it from its own library. The timer
-adds the driving cell's delay into the input's own pins to the input delay,
-a few picoseconds that the sender's share already holds, and we keep that
-small pessimism. The slew at the input is that of the buffer into the
-receiving unit's pins, not that at the far end of the wire, which the
-allowance covers. The clock ports get no driver, because the clock tree
-starts at the port and the port delays count from the clock at a register.
+therefore the driver of an input. Its name is the same in the WC and BC
+libraries, so each corner times it from its own library. The timer adds the
+driving cell's delay into the input's own pins to the input delay, a few
+picoseconds that the sender's share already holds, and we keep that small
+pessimism. The slew at the input is that of the buffer into the receiving
+unit's pins, not that at the far end of the wire, which the allowance
+covers. The clock ports get no driver, because the clock tree starts at the
+port and the port delays count from the clock at a register.
 
 ``bk_top`` gets the same load on its outputs and the same driver on its
 inputs. Its AXI ports and its sample port face the integrator's logic,
@@ -1276,12 +1276,13 @@ unit's paths.
 
 Every row was laid out at the final RTL (``d6edd4d``), with the core ports
 counted from a register's clock pin at each corner (see Clocks of the port
-delays). These runs predate the port loads and drivers (see Port loads and
-drivers), so their outputs drove no load and their inputs switched in no
-time. The units are to be laid out again under the present constraints. ``bk_meas`` was laid out again at ``4199f39``, whose RTL is the
+delays). ``bk_meas`` was laid out again at ``4199f39``, whose RTL is the
 same, after its run at ``d6edd4d`` missed hold at WC by 1.0 ps on the
 snapshot input into ``write_snapshot``. That commit gives its layout a hold
-margin of 10 ps (``syn/config.mk``).
+margin of 10 ps (``syn/config.mk``). These runs predate the port loads and
+drivers (see Port loads and drivers), so their outputs drove no load and
+their inputs switched in no time. The units are to be laid out again under
+the present constraints.
 
 All thirteen runs close at both corners with every net routed and no router
 or antenna violation. The closest figures are the whole ``bk_corr`` at WC
