@@ -1086,7 +1086,10 @@ and M7 vertical), because some units have several thousand port bits.
    * - ``bk_corr``
      - 30%
      - 8
-     - test size (``CFG bk_pkg::BK_CFG_TEST``)
+     - test size (``CFG bk_pkg::BK_CFG_TEST``), and a setup margin of 30 ps
+       for repair, without which the state error outputs
+       (``state_error_slot``, from ``u_config.visit_valid``) were left short
+       of their share at WC under the port loads
    * - ``bk_top``
      - 40%
      - 2
