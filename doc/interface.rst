@@ -139,9 +139,10 @@ entries.
 The core side takes the fall of ``fe_rst_n`` through a two-stage synchronizer
 on ``clk``. Counting the rising edges of ``clk`` from the first one that
 samples ``fe_rst_n`` low (edge 1, which ends the cycle in which it falls), the
-FIFO reads as empty in every cycle from edge 2 on. The entry of frame n is popped in ``frame_cycle`` ``FRAME_CYCLES - 2`` of
-frame n - 1, so the first blank frame is the first one whose pop cycle starts
-at edge 2 or later:
+FIFO reads as empty from edge 2 on, until entries written after the release
+reach the core side. The entry of frame n is popped in ``frame_cycle``
+``FRAME_CYCLES - 2`` of frame n - 1, so the first blank frame is the first one
+whose pop cycle starts at edge 2 or later:
 
 * ``fe_rst_n`` falls in the pop cycle or in the cycle before it: the pop still
   takes its entry, frame n uses it and frame n + 1 is the first blank frame;
@@ -152,8 +153,8 @@ With ``FRAME_CYCLES`` = 28, a fall in ``frame_cycle`` 0 to 24 of frame m makes
 frame m + 1 the first blank frame, and a fall in cycle 25, 26 or 27 makes it
 frame m + 2. If the core side was primed, exactly one underflow is counted, in
 the first blank frame, and the frames after it are blank and count nothing
-until the core side has primed again. Entries left in the FIFO when
-``fe_rst_n`` falls are dropped without being counted.
+until the core side has primed again. Entries still in the FIFO at edge 2 are
+dropped without being counted.
 
 A reset of the core domain alone clears all core state (slots, queues,
 registers, counters and the sample index). The code RAMs keep their contents.
@@ -813,7 +814,7 @@ counts come from the loop, lock and integrity units).
 =======  ==========================  ====  =====  =======================================================
 Offset   Name                        Type  Reset  Fields
 =======  ==========================  ====  =====  =======================================================
-0x880    ``SLOT_STATUS_INDEX``       RW    0      [6:0] slot; a write of ``SLOTS`` or more gets ``SLVERR``
+0x880    ``SLOT_STATUS_INDEX``       RW    0      [6:0] slot; a slot of ``SLOTS`` or more gets ``SLVERR``
 0x884    ``SLOT_STATUS_STATE``       RO    0      [1:0] ROLE, [6:4] STATE, [11:8] GENERATION,
                                                   [16] PHASE_LOCK, [17] VALID, [18] BIT_SYNC,
                                                   [19] SEC_SYNC, [20] FREQ_LOCK, [24] CONFIG_PENDING,
@@ -943,8 +944,11 @@ Masters and singles move through OFF, PULL_IN, TRACK, DEGRADED and LOST.
 Slaves move through WAIT_MASTER, SEED, TRACK, DEGRADED and LOST. From every
 restart until the slot has frequency lock and bit or secondary-code sync, it
 dumps every code period with its pull-in coefficient set. Only then does it
-switch to its configured integration, at an epoch aligned to the bit or
-secondary code, and to its tracking set. A slot configured for one period
+switch to its configured integration and to its tracking set. The first long
+integration is cut short where needed, so that from its dump on every symbol
+edge (a data-bit edge, or the end of the secondary code) falls on a dump and
+every later dump holds the configured periods. This needs the configured
+periods to divide the symbol length. A slot configured for one period
 switches gains only.
 
 The first job of a slot after a restart is a restart job whatever generation
@@ -1078,8 +1082,8 @@ index goes to 0 without a step, and ``MEAS_RECORD``, ``NAV_RECORD`` or
 ``ACQ_RECORD`` is not set for it. Clearing ``ENABLE`` stops new bursts, and bursts already issued complete
 and advance the write index. While a ring is enabled, writes of
 ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` are refused with
-``SLVERR``. A write of ``RING_READ_INDEX`` at or above ``RING_SIZE`` is
-refused with ``SLVERR``. A ring whose size is below 2 drops every record and
+``SLVERR``. A write of ``RING_READ_INDEX`` whose [15:0] field is at or above
+``RING_SIZE`` is refused with ``SLVERR``, whatever its reserved bits hold. A ring whose size is below 2 drops every record and
 reads ``FULL`` as 1.
 
 Measurement record
@@ -1107,8 +1111,9 @@ Word   Bits      Field
 \      [63:32]   slip count of the slot
 6      [47:0]    lock time in samples (epoch sample minus lock start sample, 0 when not locked)
 7      [0]       VALID, 0 when the slot is restarted and not yet dumped (below)
-\      [1]       SLIP, a slip was flagged on this slot since the previous epoch or by this epoch's
-                 between-band check, or the slot is a slave restarted and not yet dumped
+\      [1]       SLIP, a slip was flagged on this slot at a dump after the previous epoch and at
+                 or before this one, or by this epoch's between-band check, or the slot is a
+                 slave restarted and not yet dumped
 \      [2]       PHASE_LOCK
 \      [3]       BIT_SYNC
 \      [4]       SEC_SYNC
@@ -1237,7 +1242,8 @@ returned once the queue has taken the job.
 A valid target of ``SLOTS`` or more is forbidden. Such a push is not refused,
 but a passing job with that target leaves the queue waiting for a restart
 notice, which the correlator does not send for a slot it lacks, so no further
-job starts until a restart is written to another slot.
+job, software or reacquisition, starts until a commit with ``START`` writes a
+restart to a slot of the build.
 
 A job passes when the winner power is at least ``JOB_THRESHOLD`` and the
 winner power times 256 is at least ``JOB_RATIO`` times the runner-up power. A
