@@ -268,13 +268,12 @@ themselves are cleared by core reset only.
 
 Note that the ``fe_rst_n`` input of bk_fe is the block's ``fe_rst_n`` after
 the block's two-stage reset synchronizer on ``fe_clk``. It falls with the
-block's but rises two ``fe_clk`` edges later, and rising edges in this
-document are counted at bk_fe. The FIFO's write side leaves reset two
-``fe_clk`` edges after ``fe_rst_n`` rises at bk_fe, so the samples at those
-two edges are ignored and the first entry comes from the third edge. Counted
-from the block's ``fe_rst_n``, as in the interface specification, that is
-edge 5. After a core reset the sample side likewise waits for the core reset
-to pass its synchronizer before it writes.
+block's but rises two ``fe_clk`` edges later, and the FIFO's write side leaves
+reset two edges after that. Counting the ``fe_clk`` edges after the block's
+``fe_rst_n`` rises, as the interface specification does, the samples at edges
+1 to 4 are ignored and the first entry comes from edge 5, which is the third
+edge after bk_fe's own input rises. After a core reset the sample side
+likewise waits for the core reset to pass its synchronizer before it writes.
 
 Resets of one domain
 ~~~~~~~~~~~~~~~~~~~~
@@ -290,14 +289,14 @@ Resets of one domain
      - Keep running.
      - Restart at index 0 in the first cycle out of reset.
    * - FIFO
-     - Emptied. Writes resume at the third edge after ``fe_rst_n`` rises
-       at bk_fe.
+     - Emptied. Writes resume at edge 5 after the block's ``fe_rst_n``
+       rises.
      - Emptied. Nothing is written until the core reset has passed the
        synchronizer.
    * - Primed and frames
      - Unchanged, so the first pop whose cycle starts at the second ``clk``
-       edge after the fall finds the FIFO empty, counts one underflow and
-       primes again. Frames in between are blank.
+       edge after the fall or later finds the FIFO empty, counts one
+       underflow and primes again. Frames in between are blank.
      - Cleared, so frames are blank until the FIFO has 8 entries.
    * - DC accumulators
      - Kept.
@@ -438,7 +437,8 @@ frame, so the cycle in which ``dc_shift`` is read is checked too.
        cycle of the fall, and exactly one underflow is counted, in that frame.
    * - ``fe_reset_first_entry``
      - The first entry after an fe reset is the sample of the third edge
-       after ``fe_rst_n`` rises at bk_fe.
+       after the bench releases bk_fe's ``fe_rst_n``, which is edge 5 of the
+       block's ``fe_rst_n``.
 
 Those tests also check that no control output (``frame_start``, the pulses,
 ``event_valid``, ``primed``) is high while the core reset is held.
