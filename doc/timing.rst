@@ -391,7 +391,7 @@ inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
 The units come out of ``make synth`` as follows, with cells counted without
 the macros:
 
-.. list-table:: Full-size synthesis by unit (``make synth`` at ``d6edd4d``)
+.. list-table:: Full-size synthesis by unit (``make synth`` at ``76e8d7e``)
    :header-rows: 1
    :widths: 22 14 14 14 36
 
@@ -401,14 +401,14 @@ the macros:
      - Area (µm²)
      - Macros
    * - ``bk_host_dma``
-     - 6,607
+     - 6,460
      - 2,716
-     - 1,238
+     - 1,235
      - none
    * - ``bk_host_regs``
-     - 35,426
+     - 35,268
      - 9,442
-     - 6,003
+     - 5,962
      - none
    * - ``bk_meas``
      - 11,794
@@ -416,24 +416,24 @@ the macros:
      - 3,556
      - 20 fakeregfile_32x46
    * - ``bk_lock``
-     - 43,782
-     - 13,780
-     - 15,441
+     - 43,663
+     - 13,781
+     - 15,439
      - 37 fakeregfile_64x64
    * - ``bk_acqq``
-     - 25,905
+     - 25,913
      - 5,687
      - 4,648
      - 4 fakeregfile_64x64
    * - ``bk_fe``
-     - 33,002
-     - 8,908
-     - 5,539
+     - 33,004
+     - 8,915
+     - 5,543
      - none
    * - ``bk_integ``
-     - 45,327
-     - 11,173
-     - 12,072
+     - 46,035
+     - 11,227
+     - 12,148
      - 4 fakeregfile_32x46, 18 fakeregfile_64x64
    * - ``bk_acq``
      - 472,265
@@ -446,9 +446,9 @@ the macros:
      - 12,744
      - 28 fakeram7_256x34
    * - ``bk_corr``
-     - 246,097
-     - 76,467
-     - 51,326
+     - 283,222
+     - 87,443
+     - 57,176
      - 124 fakeregfile_32x46
    * - ``bk_loop``
      - 35,660
@@ -461,14 +461,14 @@ the macros:
      - 23,268
      - 8 fakeram7_256x256
    * - ``bk_top`` glue
-     - 329
+     - 324
      - 143
      - 75
      - none
    * - Total
-     - 981,596
-     - 253,136
-     - 214,079
+     - 1,019,010
+     - 264,174
+     - 219,964
      - 287
 
 Synthesis gives two kinds of slack, and on this design they differ by a
@@ -498,95 +498,47 @@ figures do not list at all. We therefore fix paths from the list of every
 endpoint near the clock rather than from the latest path of one run, and a
 path needs some margin in its unit's figures before the whole can pass.
 
-The slack of ``make synth`` at WC is as follows, before the changes of this
-release's boundary and timing work (``6773a9d``) and at the final RTL
-(``d6edd4d``):
+The slack of ``make synth`` at WC under the port loads and drivers is as
+follows:
 
-.. list-table:: Full-size slack at WC (``make synth``)
+.. list-table:: Full-size slack at WC (``make synth`` at ``76e8d7e``)
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 45 55
 
    * - Figure
-     - At ``6773a9d``
-     - At ``d6edd4d``
+     - Value
    * - Slack by the estimate of the layout, ``clk`` (the clock verdict)
-     - -36.0 ps, missed
-     - 15.0 ps, met
+     - -49.0 ps, missed
    * - Latest path of the whole
-     - ``u_lock/limits`` to ``u_lock/u_part.stage[6]``, the threshold
-       words into lock stage 6
-     - ``u_integ/u_tail.state`` to the write data of the live status
-       RAM (``u_status.u_live_ram``)
+     - ``bk_host_regs`` ``u_bus.word_addr`` to ``global_read_q``, the
+       register address into the global read mux
    * - Estimate paths listed, below 100 ps, below 50 ps
-     - 160, 125, 113
-     - 156, 117, 101
+     - 156, 115, 101
    * - Worst estimate path of the units' figures
-     - -30.3 ps, ``bk_acq`` ``u_results.result_rsp`` to the
-       ``result_rsp`` port
-     - -29.7 ps, ``bk_corr`` ``u_events.event_valid`` to the
-       ``event_valid`` port
+     - -60.9 ps, ``bk_host_regs`` ``u_bus.op_write`` to the
+       ``s_axil_rvalid`` port
    * - Worst slack before repair
-     - -1,621.2 ps, ``bk_integ`` ``u_head.loop_job_dump`` into
+     - -2,033.2 ps, ``bk_integ`` ``u_head.loop_job_dump`` into
        ``bk_loop`` ``ctx_spare``
-     - -2,033.0 ps, the same path
-   * - Total negative slack before repair
-     - -1,668,057 ps
-     - -2,734,493 ps
    * - Endpoints before repair below 100 ps, below 50 ps, negative
-     - 10,655, 8,034, 6,080
-     - 10,660, 8,681, 6,577
+     - 9,966, 7,230, 5,642
 
-The estimate paths and the endpoints before repair below 100 ps spread over
-slack as follows:
+The estimate paths below 100 ps spread over slack as follows:
 
-.. list-table:: Estimate paths below 100 ps (``make synth``)
+.. list-table:: Estimate paths below 100 ps (``make synth`` at ``76e8d7e``)
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 50 50
 
    * - Slack (ps)
-     - At ``6773a9d``
-     - At ``d6edd4d``
-   * - -50 to 0
-     - 48
-     - 43
-   * - 0 to 50
-     - 65
-     - 58
-   * - 50 to 100
-     - 12
-     - 16
-
-.. list-table:: Endpoints before repair below 100 ps (``make synth``)
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Slack (ps)
-     - At ``6773a9d``
-     - At ``d6edd4d``
-   * - below -250
-     - 1,487
-     - 2,287
-   * - -250 to -200
-     - 52
-     - 12
-   * - -200 to -150
-     - 182
-     - 83
-   * - -150 to -100
-     - 352
-     - 289
+     - Paths
    * - -100 to -50
-     - 1,987
-     - 2,288
+     - 2
    * - -50 to 0
-     - 2,020
-     - 1,618
+     - 56
    * - 0 to 50
-     - 1,954
-     - 2,104
+     - 43
    * - 50 to 100
-     - 2,619
-     - 1,979
+     - 14
 
 The worst endpoints before repair sit behind a few nets with large fan-out,
 such as a bit of the integrity head's job register
@@ -596,14 +548,12 @@ them. Because of such nets the counts before repair move by several
 hundred from one run to the next.
 
 The clock verdict is a timing of the whole design, and its latest path is
-often one that the units' figures put well above zero. Each of the last
-rows of the table below took out a path that had become the latest of a
-run: the lock's magnitude differences and deviation mean, the handoff sums
-of ``bk_acqq``, the epoch step of ``bk_meas``, and the carrier high word and
-the accumulators of a correlator lane. At the final RTL the verdict is met
-by 15.0 ps, on the tail's status write of ``bk_integ``. That is less than the
-tens of picoseconds by which the estimate moves between runs of nearly the
-same RTL, so a later run can still miss.
+often one that the units' figures put well above zero. Under the port loads
+the estimate misses the clock by 49.0 ps, on the address decode of
+``bk_host_regs``, and the host register block's AXI4-Lite valid outputs are
+the worst paths of the units' figures. Each unit's layout closes these
+paths with margin (``bk_host_regs`` at 54.8 ps of WC setup, see Results),
+so the miss is one of the estimate, which is not the sign-off figure.
 
 The units' figures time a crossing path in two parts, one in each unit,
 and the estimate gives each part a share of the period before the units
@@ -618,37 +568,35 @@ record outputs of ``bk_meas`` and ``bk_lock`` no longer appear in the
 figures. The part inside ``bk_host_dma`` reads 9.9 ps, because the record of
 ``bk_acqq`` comes from logic on its flops and takes most of the period.
 
-The groups that ``make synth`` listed below 50 ps in the last runs are
-these (the 101 paths of the final run fall in the same groups):
+The 101 paths that ``make synth`` lists below 50 ps fall in these groups:
 
 * A flop and its port buffer, with logic behind the port in the receiving
-  unit: the restart, commit and event readies and valids and the setback
-  of ``bk_corr``, the result outputs of ``bk_acq``, the loop ready and
-  result of ``bk_lock``, the loop result of ``bk_loop`` (``out``), the lock
-  ready and status response of ``bk_integ``, the histogram count of
-  ``bk_fe``, the code response of ``bk_code``, the capture and job outputs
-  of ``bk_acqq``, the event outputs and status request of ``bk_meas``, the
-  ring write indices of ``bk_host_dma``, the replay outputs of ``bk_snap``
-  and the register outputs of ``bk_host_regs``, from -39.2 ps to 35.5 ps.
-  The commit notice of ``bk_corr`` into ``bk_integ`` reads -7.9 ps on the
-  wire between them.
-* Inputs that ``bk_corr`` passes to ``bk_code`` (``tap_table``) and the
-  lane address into ``bk_code``, -9.9 ps and -7.4 ps.
+  unit: the AXI4-Lite valid outputs and the ``sec_table`` output of
+  ``bk_host_regs``, the result outputs of ``bk_acq``, the event, restart
+  and commit readies and valids and the setback of ``bk_corr``, ``wlast``
+  and the write address of ``bk_host_dma``, the lock ready and status
+  response of ``bk_integ``, the loop result of ``bk_loop`` (``out``), the
+  loop ready and result of ``bk_lock``, the histogram count of ``bk_fe``,
+  the capture outputs of ``bk_acqq``, the code response of ``bk_code``, the
+  event outputs and status request of ``bk_meas`` and the replay outputs
+  of ``bk_snap``, from -60.9 ps to 35.5 ps. The commit notice of
+  ``bk_corr`` into ``bk_integ`` reads -7.9 ps on the wire between them.
+* Inputs that ``bk_corr`` passes to ``bk_code`` (the acquisition copy and
+  restart, and the code request), -7.6 ps to -6.3 ps.
 * The AXI4-Lite and AXI4 handshakes between the ports of ``bk_top`` and
-  the host units, 4.7 ps to 10.9 ps.
+  the host units, 5.0 ps to 11.0 ps.
 * Paths inside units: the host register block's address decode
-  (``u_bus.word_addr`` to ``u_bus.remote_q`` and ``tables_read_q``), the
-  slave snapshot's high word in a correlator lane (``r7`` to
-  ``r8_snap_high``), the lock's issue select (``slave_issue`` to
-  ``u_part.stage[1]``), the between-band checks of ``bk_integ`` (the live
-  RAM read into ``u_band.first_ok`` and ``u_band.second_ok``,
-  ``u_band.ratio_byte`` to ``u_band.partial``), the tail's status write,
-  the queue's job build (``u_build.coherent_length`` to
-  ``u_build.total_length``, ``u_build.job`` to ``part``), the loop's
-  state read into ``ctx_rel``, from 4.6 ps to 48.5 ps. The DMA's record
-  registers, the record build of ``bk_meas``, the queue's commit into its
-  configuration macros and the result request of ``bk_acq`` start at a
-  port, from 9.9 ps to 48.5 ps.
+  (``u_bus.word_addr`` to ``global_read_q`` and ``u_global.scratch``), a
+  correlator lane's code step (``r4`` to ``u_code.s5_lfsr1``), the lock's
+  stages (``u_part.stage[5]`` to ``u_part.stage[6]``, ``slave_issue`` to
+  ``u_part.stage[1]``), the tail's status writes of ``bk_integ``, the
+  between-band check (``u_band.ratio_byte`` to ``u_band.partial``), the
+  queue's job build (``u_build.job`` to ``part`` and ``search_job``) and
+  the loop's state read into ``ctx_rel``, from -48.7 ps to 48.5 ps. The
+  DMA's record registers, the record build of ``bk_meas``, the queue's
+  commit into its configuration macros, the result request of ``bk_acq``
+  and the capture frequency into the job of ``bk_acqq`` start at a port,
+  from -7.2 ps to 48.5 ps.
 
 Paths fixed in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1086,9 +1034,8 @@ and M7 vertical), because some units have several thousand port bits.
      - 30%
      - 8
      - test size (``CFG bk_pkg::BK_CFG_TEST``), and a setup margin of 30 ps
-       for repair, without which the state error outputs
-       (``state_error_slot``, from ``u_config.visit_valid``) were left short
-       of their share at WC under the port loads
+       for repair, without which repair left WC setup negative under the
+       port loads
    * - ``bk_top``
      - 40%
      - 2
@@ -1120,175 +1067,173 @@ unit's paths.
      - Equivalence
      - Commit
    * - ``bk_fe``
-     - 38,097
-     - 5,879
+     - 37,886
+     - 5,898
      - 0
-     - 118.3
-     - 25.7
-     - 242.2
-     - 17.2
+     - 88.5
+     - 29.8
+     - 222.7
+     - 25.5
      - 0
      - pass
      - equal
-     - ``d6edd4d``
+     - ``76e8d7e``
    * - ``bk_host_dma``
-     - 9,563
-     - 1,451
+     - 9,631
+     - 1,465
      - 0
-     - 131.0
-     - 7.3
-     - 247.5
-     - 13.2
-     - 0
-     - pass
-     - equal
-     - ``d6edd4d``
-   * - ``bk_host_regs``
-     - 52,139
-     - 7,118
-     - 0
-     - 93.9
-     - 21.5
-     - 226.8
-     - 19.6
-     - 0
-     - pass
-     - equal
-     - ``d6edd4d``
-   * - ``bk_snap``
-     - 13,788
-     - 1,503
-     - 8
-     - 191.4
-     - 22.5
-     - 261.7
-     - 17.6
-     - 0
-     - pass
-     - equal
-     - ``d6edd4d``
-   * - ``bk_meas``
-     - 18,596
-     - 2,324
-     - 20
-     - 123.6
-     - 8.6
-     - 241.3
-     - 15.2
-     - 0
-     - pass
-     - equal
-     - ``4199f39``
-   * - ``bk_acqq``
-     - 31,880
-     - 4,073
-     - 4
-     - 85.1
-     - 21.9
-     - 218.3
-     - 20.0
-     - 0
-     - pass
-     - equal
-     - ``d6edd4d``
-   * - ``bk_loop``
-     - 50,202
-     - 6,057
-     - 42
-     - 83.0
-     - 28.9
-     - 223.4
-     - 20.3
-     - 0
-     - pass
-     - equal
-     - ``d6edd4d``
-   * - ``bk_lock``
-     - 64,526
-     - 8,068
-     - 37
-     - 148.1
-     - 14.9
-     - 248.1
-     - 15.9
-     - 0
-     - pass
-     - equal
-     - ``d6edd4d``
-   * - ``bk_integ``
-     - 65,934
-     - 8,803
-     - 22
-     - 83.0
-     - 13.8
-     - 234.9
-     - 16.6
-     - 0
-     - pass
-     - equal
-     - ``d6edd4d``
-   * - ``bk_code``
-     - 31,661
-     - 3,139
-     - 28
-     - 42.4
-     - 28.9
-     - 111.9
-     - 27.5
-     - 0
-     - pass
-     - equal
-     - ``d6edd4d``
-   * - ``bk_corr_lane`` (one lane)
-     - 76,368
-     - 10,905
-     - 31
-     - 76.5
-     - 27.2
-     - 223.2
-     - 5.9
-     - 0
-     - pass
-     - equal
-     - ``d6edd4d``
-   * - ``bk_acq`` (64 PEs)
-     - 71,528
-     - 9,968
-     - 2
-     - 84.8
+     - 111.1
+     - 15.8
+     - 238.2
      - 16.8
-     - 225.3
-     - 20.3
      - 0
      - pass
      - equal
-     - ``d6edd4d``
-   * - ``bk_corr`` (4 slots per lane)
-     - 297,046
-     - 44,401
+     - ``76e8d7e``
+   * - ``bk_host_regs``
+     - 52,637
+     - 7,412
+     - 0
+     - 54.8
+     - 38.4
+     - 210.9
+     - 28.9
+     - 0
+     - pass
+     - equal
+     - ``76e8d7e``
+   * - ``bk_snap``
+     - 14,676
+     - 1,542
+     - 8
+     - 141.4
+     - 27.3
+     - 238.4
+     - 21.3
+     - 0
+     - pass
+     - equal
+     - ``76e8d7e``
+   * - ``bk_meas``
+     - 19,053
+     - 2,352
+     - 20
+     - 88.0
+     - 10.5
+     - 224.9
+     - 15.8
+     - 0
+     - pass
+     - equal
+     - ``76e8d7e``
+   * - ``bk_acqq``
+     - 32,535
+     - 4,142
+     - 4
+     - 33.8
+     - 29.4
+     - 198.4
+     - 27.4
+     - 0
+     - pass
+     - equal
+     - ``76e8d7e``
+   * - ``bk_loop``
+     - 50,284
+     - 6,079
+     - 42
+     - 55.2
+     - 36.8
+     - 209.1
+     - 23.0
+     - 0
+     - pass
+     - equal
+     - ``76e8d7e``
+   * - ``bk_lock``
+     - 64,395
+     - 8,104
+     - 37
+     - 111.1
+     - 18.5
+     - 235.3
+     - 16.5
+     - 0
+     - pass
+     - equal
+     - ``76e8d7e``
+   * - ``bk_integ``
+     - 65,520
+     - 8,829
+     - 22
+     - 25.9
+     - 11.2
+     - 205.1
+     - 16.5
+     - 0
+     - pass
+     - equal
+     - ``76e8d7e``
+   * - ``bk_code``
+     - 30,686
+     - 3,159
      - 28
-     - 10.1
-     - 19.9
-     - 178.7
-     - 13.6
+     - 18.2
+     - 41.6
+     - 133.4
+     - 31.5
      - 0
      - pass
      - equal
-     - ``d6edd4d``
+     - ``76e8d7e``
+   * - ``bk_corr_lane`` (one lane)
+     - 89,118
+     - 12,645
+     - 31
+     - 61.0
+     - 24.3
+     - 210.8
+     - 14.1
+     - 0
+     - pass
+     - equal
+     - ``76e8d7e``
+   * - ``bk_acq`` (64 PEs)
+     - 71,077
+     - 9,959
+     - 2
+     - 77.6
+     - 20.0
+     - 213.1
+     - 12.3
+     - 0
+     - pass
+     - equal
+     - ``76e8d7e``
+   * - ``bk_corr`` (4 slots per lane)
+     - 305,601
+     - 46,062
+     - 28
+     - 22.6
+     - 25.2
+     - 186.6
+     - 14.0
+     - 0
+     - pass
+     - equal
+     - ``76e8d7e``
 
-Every row was laid out at the final RTL (``d6edd4d``), with the core ports
-counted from a register's clock pin at each corner (see Clocks of the port
-delays). ``bk_meas`` was laid out again at ``4199f39``, whose RTL is the
-same, after its run at ``d6edd4d`` missed hold at WC by 1.0 ps on the
-snapshot input into ``write_snapshot``. That commit gives its layout a hold
-margin of 10 ps (``syn/config.mk``). These runs predate the port loads and
-drivers (see Port loads and drivers), so their outputs drove no load and
-their inputs switched in no time. The units are to be laid out again under
-the present constraints.
+Every row was laid out at ``76e8d7e`` under the port loads and drivers,
+with the core ports counted from a register's clock pin at each corner (see
+Clocks of the port delays). ``syn/config.mk`` gives ``bk_meas`` a hold
+margin of 10 ps, without which it missed hold at WC on the snapshot input
+into ``write_snapshot``, and the whole ``bk_corr`` a setup margin of 30 ps
+(see Floorplan settings).
 
 All thirteen runs close at both corners with every net routed and no router
-or antenna violation. The closest figures are the whole ``bk_corr`` at WC
-setup (10.1 ps, test size) and the ``bk_corr`` lane at BC hold (5.9 ps).
+or antenna violation. The closest figures are ``bk_code`` at WC setup
+(18.2 ps), the whole ``bk_corr`` at WC setup (22.6 ps, test size) and
+``bk_meas`` at WC hold (10.5 ps).
 
 Equivalence
 -----------
@@ -1352,19 +1297,19 @@ concurrent assertion that fails in the RTL replay fails ``make gate``.
 
 ``make gate`` gave these results:
 
-.. list-table:: Gate-level runs (``make gate THREADS=2``, netlist of commit ``d6edd4d``)
+.. list-table:: Gate-level runs (``make gate THREADS=2``, netlist of commit ``76e8d7e``)
    :header-rows: 1
    :widths: 45 55
 
    * - Run
      - Result
    * - Synthesis at the test size
-     - 537,192 cells, 158,972 registers, 122,027 µm²
+     - 545,819 cells, 161,998 registers, 123,564 µm²
    * - Reset from unknown state: both resets held for 64 core cycles from
        time zero, then 2,000 core cycles watched with idle ports
      - pass, no control output unknown in any watched cycle
    * - ``top_pair::top_pair_dumps`` on the RTL, recording the stimulus:
-       3,500 samples from sample 651, 66,977 core cycles
+       3,500 samples from sample 652, 66,977 core cycles
      - pass
    * - Replay on the RTL, four-state
      - pass: 77 handshakes in step, 5 pair dumps, all 5 equal to the model,

@@ -88,8 +88,7 @@ export MACRO_PLACE_HALO = 6 6
 endif
 
 # The whole correlator with its four lanes, the code unit and the blocks shared between the lanes,
-# at the test size. Under the port loads, repair without a setup margin left the state error outputs
-# (state_error_slot from u_config.visit_valid) and one commit_written bit up to 26 ps short at WC.
+# at the test size. Under the port loads, repair without a setup margin leaves WC setup negative.
 ifeq ($(UNIT),bk_corr)
 export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 8 8
