@@ -67,9 +67,9 @@ named here unless the row says "earlier RTL".
 | Each acquisition pass within 1,024 cycles beyond its replayed samples; 2,046 hypotheses, 21 bins, 4 ms under 1.5 million cycles (512 PEs) | 590 cycles after a 510-hypothesis pass, 592 after a 512-hypothesis pass; the search 1,461,270 cycles, every bin equal to the exhaustive model | `742c207`; the search `433b39f`, earlier RTL | `make test BENCH=acq_product TESTCASE=acq_product_pass`, `make test-long BENCH=acq_product TESTCASE=acq_target_search` |
 | Acquisition, handoff and recovery without software | handoff master in TRACK 12,799 samples after the restart, slave 17,279; a master shaded to LOST back in TRACK 12,799 samples after its reacquisition's restart; the same winner at IF 0, +2.5, -2.5 and +4.5 MHz | `d98ba82`, earlier RTL | `make test BENCH=top_acq TESTCASE=acq_handoff_memory` (and `recovery_master_lost`), `make test-long BENCH=top_acq TESTCASE=acq_capture_if` |
 | Parity error on a pending restart entry, and on a state word's generation, of a tracking master | LOST with reason 7, reacquired and back in TRACK (restart entry: master at sample 47,226, slave 51,706; state word: master 50,071, slave 54,746), every dump, update, record and event equal to the model | `ecb7c91`, `77819a3`, earlier RTL | `make test BENCH=top_acq TESTCASE=restart_parity_recovery` (and `state_generation_recovery`) |
-| Clock 572.88 MHz at the slow corner, full size | met by 15.0 ps on the synthesis estimate; 101 estimate paths within 50 ps of the clock; 981,596 cells, 253,136 registers, 287 macros | `d6edd4d` | `make synth` |
-| Layout of each unit alone under the port budgets, WC and BC, with unloaded ports | all thirteen tops close at WC and BC with every net routed and no router violation, the closest being the whole `bk_corr` at WC setup (10.1 ps) and the `bk_corr` lane at BC hold (5.9 ps); every routed netlist proved equal to its RTL; `bk_acq` at 64 PEs and the whole `bk_corr` at 4 slots per lane, `bk_top` not laid out (`doc/timing.rst`, Layout) | `d6edd4d` (`bk_meas` `4199f39`) | `make pnr`, `make equiv` |
-| Gate level, test-size netlist | reset from unknown state passes (2,000 cycles, no unknown control output); the pair test replayed on the netlist passes (5 pair dumps equal to the model, 77 handshakes in step; 537,192 cells) | `d6edd4d` | `make gate` |
+| Clock 572.88 MHz at the slow corner, full size, under the port loads and drivers | missed by 49.0 ps on the synthesis estimate, on the address decode of `bk_host_regs` (listed below); 101 estimate paths within 50 ps of the clock; 1,019,010 cells, 264,174 registers, 287 macros | `76e8d7e` | `make synth` |
+| Layout of each unit alone under the port budgets, loads and drivers, WC and BC | all thirteen tops close at WC and BC with every net routed and no router or antenna violation, the closest being `bk_code` at WC setup (18.2 ps), the whole `bk_corr` at WC setup (22.6 ps) and `bk_meas` at WC hold (10.5 ps); every routed netlist proved equal to its RTL; `bk_acq` at 64 PEs and the whole `bk_corr` at 4 slots per lane, `bk_top` not laid out (`doc/timing.rst`, Layout) | `76e8d7e` | `make pnr`, `make equiv` |
+| Gate level, test-size netlist | reset from unknown state passes (2,000 cycles, no unknown control output); the pair test replayed on the netlist passes (5 pair dumps equal to the model, 77 handshakes in step; 545,819 cells) | `76e8d7e` | `make gate` |
 | Line and branch coverage, 90% each, and every cover point, over the CI tests | lines 6,679 of 6,749 (99.0%), branches 2,624 of 2,697 (97.3%), 87 of 87 cover points reached | `e9553f0` | `make coverage` |
 | CI within half an hour on 8 cores and under 9,000 s of processor time | 1,184 s and 7,778 s of processor time on 8 cores with an empty HOME: lint 22 s (22 s of processor time), elaboration 2 s (3 s), tests 745 s (5,888 s; 220 passed and the 3 listed expected failures), proofs and their four-state checkers 260 s (490 s) beside the planted faults 403 s (1,364 s; 28 killed, 2 equivalent), coverage report 6 s (5 s) | `e9553f0` | `.ci/run` |
 
@@ -78,8 +78,7 @@ named here unless the row says "earlier RTL".
 Failing tests stay in the suite and are listed in `dv/known_issues.txt`, where `make test` reports
 them as expected failures.
 
-- The synthesis estimate still lists 101 paths within 50 ps of the clock, most of them a unit's output flop and its port buffer, which the estimate charges against the receiver's logic (`doc/timing.rst`, Full-size synthesis).
-- The layout and synthesis results above predate the port loads and drivers and the output hold of -30 ps at `bk_top`, and are to be measured again under them (`doc/timing.rst`, Port loads and drivers).
+- Under the port loads and drivers the full-size synthesis estimate misses the clock by 49.0 ps, on the address decode of `bk_host_regs` (`u_bus.word_addr` to `global_read_q`), and lists 101 paths within 50 ps of the clock, most of them a unit's output flop and its port buffer. Every unit's layout closes at both corners, `bk_host_regs` with 54.8 ps of WC setup (`doc/timing.rst`, Full-size synthesis).
 - Layout counts the core ports from the clock at one register of the unit, the first by name, so that register's skew to the rest moves every port's share by tens of picoseconds (`doc/timing.rst`, Clocks of the port delays).
 - `integ_blockage` misses one slave of 56 (slot 47) at its first blocked dump, and `top_track blockage_short` goes invalid one dump late (`doc/integrity.rst`, Limits).
 - The power tests wait `2**DEV_SHIFT` dumps after a restart or a change of integration (32 long dumps after a switch to 20 periods) and pass noise once a slot's means have learnt it. In that time a slot is judged by its phase-lock average alone, and a master or single that leaves TRACK on it comes back only if that average climbs over `PLI_LOCK` before `LOSS_DUMPS` bad dumps in a row, which takes four clean dumps from the bottom with `PLI_SHIFT` 1 and 36 with the default 4 (`doc/integrity.rst`, Limits).
