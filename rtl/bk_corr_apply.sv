@@ -139,7 +139,7 @@ module bk_corr_apply
 
     // Own commit at once: OFF, idle, or ahead of a restart
     // A due restart takes the commit first whatever the role, running slave included, so a start
-    // committed to a slave's slot makes it a single at the restart sample instead of being consumed.
+    // committed to a slave's own slot makes it a single at the restart sample.
     idle_now = slot.role == ROLE_OFF || (is_code_role(slot.role) && !slot.run) ||
         (slot.role == ROLE_SLAVE && !master_running);
     own_now = checked.flags.pending && (idle_now || restart_applies);
@@ -210,8 +210,8 @@ module bk_corr_apply
           events.late_samples = checked.late_samples;
           st.carr_freq = checked.update.carr_freq;
           st.code_rate = checked.update.code_rate;
-          // The adjust moves only the count that decides the dump. The integrated count stays, so
-          // the dump still reports the periods it holds.
+          // The adjust moves periods_done, which decides the dump, and leaves periods_integrated,
+          // which the dump reports
           periods_target = checked.update.full_periods ? {1'b0, slot.cfg.periods} : (PERIODS_W + 1)'(1);
           periods_sum = {1'b0, st.periods_done} + {1'b0, checked.update.epoch_adjust};
           if (periods_sum >= periods_target) begin

@@ -74,8 +74,8 @@ module bk_corr_check
     checked.config_bad = r1_valid && active1 && ^config_rdata;
     checked.update_bad = r1_valid && r1_flags.update_pending && ^update_rdata;
     checked.restart_bad = r1_valid && r1_flags.restart_pending && ^restart_rdata;
-    // The parity of both shadow words is formed before the pick, to keep the wide fan-out of the
-    // offset bit out of the parity tree
+    // The parity of both own shadow words is formed before the pick, to keep the wide fan-out of
+    // the offset bit out of the parity tree
     checked.own_shadow_bad = r1_offset[0] ? ^shadow_odd_rdata : ^shadow_even_rdata;
     checked.pair_shadow_bad = ^shadow_pair_rdata;
     checked.update_current = update_read.generation == r1_flags.generation;

@@ -147,7 +147,7 @@ module bk_corr_tables
   );
 
 `ifndef SYNTHESIS
-  // A commit writes the own copy of exactly one slot, and a pair's second config goes beside its
+  // A commit writes the own copy of one slot only, and a pair's second config goes beside its
   // master's first
   property p_one_own_copy;
     @(posedge clk) disable iff (!rst_n) !(entry_write.shadow_even_we && entry_write.shadow_odd_we);

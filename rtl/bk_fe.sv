@@ -4,8 +4,7 @@
 // a free frame timer and, once the FIFO has primed, takes one entry per frame, blanks the streams hit
 // by a pulse, removes the DC per component and holds the result in the frame register for the whole
 // frame. Beside it the window unit counts histograms and watches for stuck bits. Either reset clears
-// both FIFO pointers. The core side takes an fe reset on a clk edge, so its registers never see the
-// FIFO's read side half cleared.
+// both FIFO pointers.
 module bk_fe
   import bk_pkg::*;
 #(
@@ -123,8 +122,8 @@ module bk_fe
   // Resets seen across domains
   // The overflow toggle and its synchronizer are cleared by either reset, so a reset of one domain
   // never shows up as an overflow. A core reset reaches the fe side at once. An fe reset reaches the
-  // core side through a plain synchronizer, so it asserts on a clk edge, like the FIFO's read side,
-  // which combines the two resets itself.
+  // core side through a plain synchronizer and asserts on a clk edge, as the FIFO's read side does,
+  // so no core register sees the read side half cleared.
   bk_reset_sync u_core_to_fe_reset (
       .clk      (fe_clk),
       .rst_n_in (unit_rst_n),

@@ -189,7 +189,7 @@ module bk_integ_tail
     s.dwell = master_old.dwell;
     s.reason = REASON_NONE;
     // power_ok passes noise while the power test waits or its means have learnt noise, so the
-    // phase lock must hold too. Its average is frozen here, at its value on leaving TRACK.
+    // phase lock must hold too
     good = !ctx.degraded && job.master.power_ok && job.master.phase_lock;
     dwell_next = {1'b0, master_old.dwell} + 17'd1;
     if (ctx.master_restart) begin
@@ -288,6 +288,8 @@ module bk_integ_tail
     s.seed_due = slave_old.seed_due;
     s.seed_skip = slave_old.seed_skip;
     s.reason = REASON_NONE;
+    // A slave comes back through SEED and its relative-phase lock test, and its PLI average is
+    // frozen in DEGRADED and LOST, so a good dump here needs only power_ok
     good = !ctx.degraded && job.slave.power_ok;
     if (ctx.slave_restart) begin
       s.state = SL_WAIT_MASTER;
@@ -557,7 +559,7 @@ module bk_integ_tail
         end
         // A job starts the interval flags afresh when its dump lies in a later epoch interval
         // than the entry's stamp. The dump can lie before the latest epoch when that epoch was
-        // taken while the job was in the chain, and is then first of the interval before it.
+        // taken while the job was in the chain, and then belongs to the interval ending there.
         TAIL_SLAVE: begin
           slave_done <= slave_step;
           master_fresh <= master_copy ||
