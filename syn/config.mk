@@ -14,8 +14,8 @@ export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell sed -e 's#//.*##' $(REPO
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
 
 # Units are laid out at the product size but for bk_acq, whose chain is laid out as a segment of
-# 64 of its 512 PEs with the head and result file of the full unit, and the whole bk_corr. bk_top is
-# laid out at the test size (4 slots per lane, 16 PEs).
+# 64 of its 512 PEs with the head and result file of the full unit, and the whole bk_corr. A run of
+# bk_top takes the test size (4 slots per lane, 16 PEs).
 ifeq ($(UNIT),bk_top)
 export VERILOG_TOP_PARAMS = SLOTS_PER_LANE 4
 endif
@@ -80,8 +80,7 @@ export CORE_UTILIZATION = 25
 export MACRO_PLACE_HALO = 6 6
 endif
 
-# 10 um halos left the router far more violations at the macro pin faces than 6 um, so the halos
-# stay at 6 um
+# 6 um halos, because 10 um halos left the router far more violations at the macro pin faces
 ifeq ($(UNIT),bk_integ)
 export CORE_UTILIZATION = 25
 export MACRO_PLACE_HALO = 6 6
@@ -96,9 +95,7 @@ export MACRO_PLACE_HALO = 8 8
 export SETUP_SLACK_MARGIN = 30
 endif
 
-# The router left violations at the pin faces of the 128x64 register files that these units had,
-# where vias dropped onto the M4 pins crowd the macros' own rails. M5 is kept off each pin column, so
-# the pins are reached from the side. The 64x64 register files that replaced them keep the strip.
+# M5 is kept off each register-file pin column, so the router reaches the pins from the side
 ifneq ($(filter $(UNIT),bk_acqq bk_loop bk_lock),)
 export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_pin_keepout.tcl
 endif

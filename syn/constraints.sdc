@@ -13,15 +13,15 @@ if {[llength $sample_clock] > 0} {
 # Clocks of the port delays
 # At bk_top the ports are timed against the clocks themselves. A unit laid out alone stands for a
 # block whose ports face registers of its neighbours, which sit behind a clock tree like its own, so
-# its port delays count from the clock at its own registers. Against the ideal edge a port launched
-# some 400 ps before its sinks' clock, and hold repair then had to fill that gap with buffers.
+# its port delays count from the clock at its own registers. Against the ideal edge a port would
+# launch some 400 ps before its sinks' clock, and hold repair would fill that gap with buffers.
 # In layout (PORT_CLOCK_REFERENCE in config.mk) the core port delays count from clk at the clock pin
 # of one register (-reference_pin), the first flop of clk by name, so each corner sees its own
 # tree. A virtual clock that follows the tree has one latency for all corners, soonest arrival at BC
-# and latest at WC, and that charged every output some 140 ps at WC setup and again at BC hold.
+# and latest at WC, which would charge every output some 140 ps at WC setup and again at BC hold.
 # Synthesis has no tree and times the same delays against a virtual clock (clk_ports).
 # The port budgets below count from these clocks, that is from the clock at the registers on
-# either side of a crossing, so they stay.
+# either side of a crossing.
 proc port_reference_pin {} {
   set names {}
   foreach pin [all_registers -edge_triggered -clock clk -clock_pins] {
@@ -88,7 +88,7 @@ set core_outputs [all_outputs]
 # one period, because each unit is laid out alone against its own share. The sender gets 350 ps
 # from the clock at its registers to the output pin, which holds a flop, its output buffer and a
 # few gates. The wire gets 150 ps, above the worst crossing wire of the full-size synthesis
-# estimate (doc/timing.rst, Constraints). The receiver gets the remaining 1,245.6 ps, which holds
+# estimate (Timing, Port budgets). The receiver gets the remaining 1,245.6 ps, which holds
 # its input logic up to the register's setup.
 set core_period 1745.6
 set sender_share 350
@@ -107,11 +107,11 @@ set_output_delay {*}$core_port_timing -max [expr {$core_period - $sender_share}]
 set_output_delay {*}$core_port_timing -min $output_hold $core_outputs
 
 # Port loads and drivers
-# Outputs carry the receiving port buffers and the longest crossing wire that the wire allowance
-# holds without a repeater, found from the Elmore delay of the kit's signal wire (kohm and fF per
-# um) into those buffers. Inputs are driven by the buffer that layout leaves on most loaded
-# output pins. The ports of bk_top face an integrator and get the same (Timing, Port loads and
-# drivers).
+# Outputs carry five receiving port buffers, the most unit inputs that one crossing net reaches,
+# and the longest crossing wire that the wire allowance holds without a repeater, found from the
+# Elmore delay of the PDK's signal wire (kohm and fF per um) into those buffers. Every input but the
+# clocks is driven by the buffer that layout leaves on most loaded output pins. The ports of bk_top
+# face an integrator and get the same (Timing, Port loads and drivers).
 set port_driver BUFx4_ASAP7_75t_R
 set receiver_pins [expr {5 * 0.51}]
 set wire_resistance 0.0323
@@ -125,7 +125,7 @@ set_load $port_load $core_outputs
 set_driving_cell -lib_cell $port_driver -pin Y [concat $core_inputs $sample_inputs]
 
 # Port budget exceptions
-# Each row is a port path of the audit (doc/timing.rst, Port audit) that keeps its logic, with its
+# Each row is a port path of the audit (Timing, Port audit) that keeps its logic, with its
 # figure in ps and the ports of the neighbour that must give up the same time:
 #   sender      unit ports S          the unit's outputs get a sender's share of S, and the
 #                                     neighbour's inputs start S + wire after the edge
