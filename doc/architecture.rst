@@ -162,7 +162,9 @@ to one slot or to a pair in one register write. The correlator writes the
 shadow config and then sets a pending flag, which the lane folds into the
 active config at the slot's next dump, or at once if the slot is OFF. For a
 pair the flag is kept with the master, and the lane decides in the master's
-cycle for both, so a master never runs beside a slave of an older config.
+cycle for both, so a master never runs beside a slave of an older config. A
+pair's second config has a shadow of its own, apart from the odd slot's, so a
+pair commit and a commit of the odd slot alone can both wait.
 
 Dump chain
 ----------
@@ -305,6 +307,8 @@ is back in TRACK.
 A LOST master or single asks for reacquisition and writes no updates until its
 first job that carries the handoff's generation. If reacquisition fails and
 the slot is still LOST, the request is set again after a programmable delay.
+A slot whose code is too fast for the capture is left to software
+(acquisition specification, Reacquisition jobs).
 
 Every channel-state word and code RAM word carries parity, checked on each
 read. On a channel-state error the slot's active config is first reloaded

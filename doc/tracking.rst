@@ -823,10 +823,12 @@ An error in the state, active config, update or restart table of slot s:
 
 An error in the shadow when a commit applies turns the slot OFF, in the same
 way, with table 2 and detail bit 0 set. The integrity manager then takes the
-slot through its recovery path. The error is reported in S4 for checks made in
-S3 and in S6 for a commit applied at a dump. When two visits of one lane report
-in the same cycle, the error port shows the S4 one and the other appears only
-as its event.
+slot through its recovery path. In a pair commit a failed even shadow turns
+the master OFF and drops the slave's half with it, so the odd slot keeps its
+config, and a failed pair shadow turns only the odd slot OFF. The error is
+reported in S4 for checks made in S3 and in S6 for a commit applied at a dump.
+When two visits of one lane report in the same cycle, the error port shows the
+S4 one and the other appears only as its event.
 
 Bad state words
 ~~~~~~~~~~~~~~~
@@ -1101,9 +1103,10 @@ Status read port
 ``status_slot`` selects a slot. In the next cycle ``status_role`` shows its
 active role, ``status_generation`` its current generation (bumped by every
 restart written, so it can be ahead of the generation in its dumps, and set
-back when a lane drops a bad restart entry, see Parity), and the
-two pending flags. The generation shown in cycle T + 1 is the one the slot
-had in cycle T, so it counts every restart written up to cycle T - 1.
+back when a lane drops a bad restart entry, see Parity), and the two pending
+flags. A pair commit's pending flag is its master's, so the odd slot's flag
+shows only a commit of its own. The generation shown in cycle T + 1 is the one
+the slot had in cycle T, so it counts every restart written up to cycle T - 1.
 
 Test access
 -----------
