@@ -319,7 +319,13 @@ Field              Use
 A job uses the copy as it stands when the job is taken at the head. A commit
 that changes these fields of a running slot therefore reaches the chain up to
 one dump before the lane applies it, and which of the two configs the jobs of
-that dump use is free. A ``periods`` of 0 is taken as 1.
+that dump use is free. The copy of an odd slot holds whichever of its own
+commit and a pair's second config was written last, while the lane can end
+with the other when both are pending (tracking specification, Commits). For
+example, an OFF odd slot whose own commit was written after the pair's takes
+it at once and the pair's SLAVE config at its master's dump, and then runs as
+a slave on the fields of its own commit until a later commit writes its copy.
+A ``periods`` of 0 is taken as 1.
 
 Lock detector
 -------------
