@@ -63,6 +63,15 @@ Unit benches
        An own commit written ahead of a pair commit, both at the pair's dump, leaves the odd slot
        on its own config. Dumps and status readback against the lane model.
      - ``corr``
+   * - ``corr_odd_own_commit``
+     - Own commits of odd slots under their own conditions beside pair commits: one taken in the
+       master's read cycle and one written ahead of the pair commit (the odd slot ends on its own
+       config and both slots dump as singles), a running slave's own start in mid-integration (it
+       runs as a single from its apply sample), an own OFF commit that waits for the next pair
+       dump, an OFF slot that takes its own config at once and the pair's at the end of the visit
+       (a pair dump follows), and a pair start and an own start due in the same frame. Roles of
+       the dumps and the status readback against the lane model.
+     - ``corr``
    * - ``corr_state_generation_parity``
      - Two running singles and two running masters of pairs, one single and one master with a
        restart parked about 700 samples ahead. One bit of each state word's generation field is
@@ -156,10 +165,53 @@ Unit benches
      - A 4-period single with data bits of 4 periods finds bit sync one period after an edge. The
        bench plays the lane, with one-period dumps until an update sets ``full_periods`` and then
        the configured periods less the update's epoch adjust, each dump reporting the periods it
-       holds. The switching update carries adjust 1, every later one 0, every integration after it
-       ends on a bit edge, and every stored symbol has the sign of its bit. Jobs, updates and
-       packets against the chain model.
+       holds. The switching update carries the adjust of the bit phase (1 at seed 1), every later
+       one 0, every integration after it ends on a bit edge, and every stored symbol has the sign
+       of its bit. Jobs, updates and packets against the lock and integrity model
+       (``bk_model.integ``). The bench plays the lane, so the test holds bk_lock to dumps that
+       report the periods they integrated and does not exercise bk_corr's count of them.
      - ``integ``
+   * - ``integ_epoch_interval``
+     - An L5 and an L1 pair of one satellite on 1,024-sample dumps, with epochs one sample after
+       each L1 dump and the L5 dumps 100 samples earlier, so every job reaches the tail after the
+       epoch of its interval. Over 20 epochs the L5 slave has its seed slip, an innovation slip,
+       an interval with no dump and its re-seed. Each slave's ``SLIP`` in its measurement status
+       equals whether the model gave it a slip of its own among the jobs of that interval, so the
+       flag clears in the next interval and reads 0 for an interval with no job. The between-band
+       verdict is 0 in every epoch but the last, where a one-cycle jump of the L1 phase, after
+       both slaves have been clean again for two intervals, flags both. Jobs, events and counters
+       against the lock and integrity model.
+     - ``integ``
+   * - ``integ_degraded_noise``
+     - A DEGRADED master or single needs phase lock to count a dump as good. The threshold words
+       have ``PLI_SHIFT`` 1, ``DEV_SHIFT`` 3 and ``LOSS_DUMPS`` and ``RECOVER_DUMPS`` of 2. Seven
+       dumps of noise go to a pair whose master has just reached TRACK, while its power test still
+       waits, and to a single that passed its lock test on noise near zero phase and learnt its
+       means there. Both must leave TRACK, go LOST after ``LOSS_DUMPS`` bad
+       dumps, show no valid status from leaving TRACK on, ask for reacquisition and reach TRACK
+       again after a restart. Jobs, updates, requests and events against the lock and integrity
+       model.
+     - ``integ``
+   * - ``integ_degraded_fade``
+     - A tracking master gets two faded dumps and then clean ones under the words above with
+       ``LOSS_DUMPS`` 6. It leaves TRACK at the first faded dump on its PLI drop (reason 3), stays
+       DEGRADED and invalid while its PLI average, which keeps running in DEGRADED, climbs back
+       over ``PLI_LOCK`` at the third clean dump, and returns to TRACK (reason 9) at the fourth,
+       with no LOST, no reacquisition request and ``lost_map`` clear. Its slave then seeds and
+       returns to TRACK. Status reads, events, jobs and updates against the lock and integrity
+       model.
+     - ``integ``
+   * - ``fe_reset_every_cycle``
+     - ``fe_rst_n`` alone falls in the middle of each of the 16 core cycles of a frame in turn, each
+       time with the FIFO primed, and is held for two to four ``fe_clk`` periods. For every fall
+       the first blank frame is the one the interface gives for that cycle, exactly one underflow
+       is counted, in that frame, and the core frames never restart. Every frame is replayed
+       against the written samples and the DC model. A zero-delay simulation cannot show an
+       asynchronous clear of the read side under core registers that the fe reset does not reset,
+       because such a clear and the synchronized one differ there only in the cycle from which
+       the FIFO reads empty, so the test checks that cycle and the count and cannot catch the
+       hazard itself (see Known gaps).
+     - ``fe``
 
 Top level: acquisition, handoff and recovery
 --------------------------------------------
@@ -313,7 +365,7 @@ and compared with the model's, in order.
        updates, records, acquisition records, restarts and events against the models.
      - ``top_acq``
    * - ``recovery_master_fade``
-     - Antenna 0 fades for six periods from the second dump after the master's TRACK dump, while
+     - Antenna 0 fades for six periods, starting two periods after the master's TRACK dump, while
        antenna 1 keeps the signal and the power test still waits. The words are those of
        ``recovery_master_blocked_at_track`` with ``LOSS_DUMPS`` 14, and the TRACK dump again comes
        from a model run of the clear stream. The master must leave TRACK on its PLI drop (reason 3)
@@ -325,8 +377,9 @@ and compared with the model's, in order.
      - A pair on a 128-chip memory code at 1/8 chip per sample (1,024-sample periods), with epochs
        every 1,024 samples from one sample after a dump, so every epoch interval holds one dump at
        its last sample but one and its job reaches the tail after that epoch. The slave's re-seed
-       slip shows SLIP in the record of the next epoch and in none after it, with the slip count
-       unchanged. Dumps, updates, records and events against the chain model.
+       slip shows SLIP in the record of the next epoch and in none after it up to the slave's next
+       slip, and its slip count does not move meanwhile. Dumps, updates, records and events
+       against the chain model.
      - ``top_acq``
 
 Both 20-period recovery tests load a ``DEV_SHIFT`` of 1. The power statistics start again when a
@@ -623,9 +676,10 @@ Test                           Checks                                           
 ``nav_long_integration``       a single set for 4 periods on data bits of 4 periods. A run of the   ``top_track``
                                chain model alone on the signal places the bit edges so that the
                                switching update carries epoch adjust 1 (an adjust of 0 fails the
-                               test). The first long dump holds 4 - a periods and every later one
-                               4, each ends on a bit edge of the generator's geometry, every later
-                               adjust is 0, and the symbols are the generator's bits in a row.
+                               test). The first long dump holds 4 periods less the adjust and
+                               every later one 4, each ends on a bit edge of the generator's
+                               geometry, every later adjust is 0, and the symbols are the
+                               generator's bits in a row.
                                Dumps, updates, records, events and packets against the model
 ``relative_phase_long``        relative phase within 0.02 cycle RMS of truth over 1,000 dumps or    ``top_track``
                                more after the slave reaches TRACK, short code (long test)
@@ -964,10 +1018,10 @@ carrier phase must equal its master's plus its own relative phase.
    * - ``range_checked_writes``
      - Every register that range-checks its written field (``RING_READ_INDEX`` of each ring with a
        size of 100, ``SLOT_STATUS_INDEX``, ``EPOCH_PERIOD`` and ``COMMIT``) is written with reserved
-       bits set around a legal field and with illegal fields, with and without reserved bits. A
-       legal field gets ``OKAY`` and reads back alone, an illegal one gets ``SLVERR`` and leaves the
-       register as it was, and a refused commit reports its lowest reason in ``COMMIT_STATUS``, all
-       from the model's write rules. ``COMMIT_COUNT`` and ``COMMIT_REJECT_COUNT`` must match.
+       bits set around a legal field and with illegal fields, with and without reserved bits
+       (``EPOCH_PERIOD`` has none). A legal field gets ``OKAY`` and reads back alone (``COMMIT``
+       reads 0), an illegal one gets ``SLVERR`` and leaves the register as it was, and a refused
+       commit reports its lowest reason in ``COMMIT_STATUS``, all from the model's write rules. ``COMMIT_COUNT`` and ``COMMIT_REJECT_COUNT`` must match.
      - ``top_chain``
 
 Measured on seed 1, each with ``make test BENCH=top_events TESTCASE=<test>``:
@@ -1182,8 +1236,8 @@ the chain model, so blanking is checked in every dump as well as in the counts.
      - ``top_ingress``
    * - ``ingress_fe_reset_every_cycle``
      - ``fe_rst_n`` alone falls once in each of the 16 core cycles of a frame, under a pair and
-       three singles, for three ``fe_clk`` periods each. The first blank frame is the one the
-       interface gives for that cycle (``bk_model.ingress.first_blank_after_fe_reset``),
+       three singles, each held until the third falling edge of ``fe_clk``. The first blank frame is
+       the one the interface gives for that cycle (``bk_model.ingress.first_blank_after_fe_reset``),
        ``UNDERFLOW_COUNT`` grows by exactly one and the ``FE_UNDERFLOW`` event carries that frame,
        the frames before it and from the refill on are the stream's in order, and a write offered
        in the first core cycle after the release is taken. Dumps, updates and records against the
@@ -1445,7 +1499,8 @@ measures it at the smallest size that shows it.
      - ``reset_core_alone``, ``reset_fe_alone``, ``core_reset_alone``, ``axil_after_reset``,
        ``ingress_reset_core_mid_window``, ``ingress_reset_fe_mid_window``,
        ``ingress_fe_reset_every_cycle``, ``dma_reset_mid_burst``
-     - ``corr_reset``, ``loop_reset``, ``integ_reset``, ``acqq_reset``, ``fe_reset_mid_traffic``
+     - ``corr_reset``, ``loop_reset``, ``integ_reset``, ``acqq_reset``, ``fe_reset_mid_traffic``,
+       ``fe_reset_every_cycle``
    * - A master losing lock while its slave has signal
      - ``recovery_master_lost``
      - ``integ_master_lost``
@@ -1471,7 +1526,7 @@ therefore checked only where a test runs past that point, and no CI test does. A
 starts the sample index just below 2^24 would close this.
 
 A zero-delay simulation cannot show an fe reset that clears the FIFO's read side part-way through
-a ``clk`` period, which is why the core side now takes that reset on a ``clk`` edge. The fe bench's
+a ``clk`` period, which is why the core side takes that reset on a ``clk`` edge. The fe bench's
 ``fe_reset_every_cycle`` checks the first blank frame and the single underflow for a fall in every
 cycle of a frame, but it sees the reset only at the edges, as the hardware would with no delays.
 
