@@ -1026,6 +1026,12 @@ and M7 vertical), because some units have several thousand port bits.
      - 40%
      - 2
      - M5 kept off each macro pin column, as ``bk_loop``
+   * - ``bk_meas``
+     - 40%
+     - 2
+     - a hold margin of 10 ps for repair, because the snapshot inputs reach
+       registers on late leaves of the clock tree (``write_snapshot``) and
+       were left short of hold at WC without it
    * - ``bk_acq``
      - 40%
      - 2
@@ -1225,10 +1231,7 @@ unit's paths.
 
 Every row was laid out at ``76e8d7e`` under the port loads and drivers,
 with the core ports counted from a register's clock pin at each corner (see
-Clocks of the port delays). ``syn/config.mk`` gives ``bk_meas`` a hold
-margin of 10 ps, without which it missed hold at WC on the snapshot input
-into ``write_snapshot``, and the whole ``bk_corr`` a setup margin of 30 ps
-(see Floorplan settings).
+Clocks of the port delays), and with the settings of Floorplan settings.
 
 All thirteen runs close at both corners with every net routed and no router
 or antenna violation. The closest figures are ``bk_code`` at WC setup
