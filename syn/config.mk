@@ -86,8 +86,7 @@ export CORE_UTILIZATION = 25
 export MACRO_PLACE_HALO = 6 6
 endif
 
-# The whole correlator with its four lanes, the code unit and the blocks shared between the lanes,
-# at the test size. Under the port loads, repair without a setup margin leaves WC setup negative.
+# Under the port loads, repair of the whole correlator without a setup margin leaves WC setup negative
 ifeq ($(UNIT),bk_corr)
 export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 8 8
