@@ -192,46 +192,36 @@ module bk_integ
     end
   end
 
-  // Chain copy of the slot configs
+  // Chain copies of the slot configs. A single or master runs on the first config of a commit to
+  // its own slot, and a slave on the second config of its pair's commit, so the two are kept apart
+  // as the lanes keep them, and of a slave's config the chain needs only the band.
+  localparam int unsigned PAIRS = SLOTS / 2;
+  localparam int unsigned PAIR_INDEX_W = PAIRS > 1 ? $clog2(PAIRS) : 1;
+
   bk_chain_cfg_t [SLOTS-1:0] chain_cfg;
-  logic [SLOTS-1:0] slot_band;
-
+  logic [PAIRS-1:0] slave_band;
   bk_chain_cfg_t first_fields;
-  logic [SLOT_W-1:0] commit_next;
-
-  assign commit_next = commit.slot + SLOT_W'(1);
-  bk_chain_cfg_t second_fields;
+  logic [PAIR_INDEX_W-1:0] commit_pair_index;
 
   assign first_fields = '{
-          band: commit.first.band,
           periods: commit.first.periods,
           sec_enable: commit.first.sec_enable,
           sec_index: commit.first.sec_index,
           pull_in_set: commit.first.pull_in_set,
           track_set: commit.first.track_set
       };
-  assign second_fields = '{
-          band: commit.second.band,
-          periods: commit.second.periods,
-          sec_enable: commit.second.sec_enable,
-          sec_index: commit.second.sec_index,
-          pull_in_set: commit.second.pull_in_set,
-          track_set: commit.second.track_set
-      };
+  assign commit_pair_index = commit.slot[SLOT_INDEX_W-1:1];
 
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
-      chain_cfg <= '0;
+      chain_cfg  <= '0;
+      slave_band <= '0;
     end else if (commit_taken && 32'(commit.slot) < SLOTS) begin
       chain_cfg[commit.slot[SLOT_INDEX_W-1:0]] <= first_fields;
       if (commit.pair && 32'(commit.slot) + 1 < SLOTS) begin
-        chain_cfg[commit_next[SLOT_INDEX_W-1:0]] <= second_fields;
+        slave_band[commit_pair_index] <= commit.second.band;
       end
     end
-  end
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_band
-    assign slot_band[s] = chain_cfg[s].band;
   end
 
   // Pending flags, set by reports and taken by the head; a set in the taking cycle wins
@@ -501,7 +491,7 @@ module bk_integ
       .rsp_reader    (rsp_reader),
       .rsp_epoch     (rsp_epoch),
       .rsp_epoch_ok  (rsp_epoch_ok),
-      .slot_band     (slot_band),
+      .slave_band    (slave_band),
       .band_ratio    (band_ratio_q),
       .band_tol      (limits.band_tol),
       .partner_enable(partner_enable_q),
@@ -809,7 +799,6 @@ module bk_integ
     commit.first,
     commit.second,
     host_entry_next,
-    commit_next,
     band_flag_first,
     band_flag_second
   };

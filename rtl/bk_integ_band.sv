@@ -37,7 +37,7 @@ module bk_integ_band
     input  bk_status_entry_t              rsp_epoch,
     input  logic                          rsp_epoch_ok,
 
-    input logic [SLOTS-1:0] slot_band,
+    input logic [PAIRS-1:0] slave_band,
     input logic [31:0] band_ratio,
     input logic [31:0] band_tol,
     input logic [NUM_PARTNERS-1:0] partner_enable,
@@ -171,11 +171,11 @@ module bk_integ_band
       second_history = ok_previous[partner_index] && seen[0][partner_index] &&
           seen[1][partner_index];
     end
-    if (32'(first_slot) < SLOTS) begin
-      first_band = slot_band[first_slot];
+    if (32'(entry_index) < PAIRS) begin
+      first_band = slave_band[entry_index];
     end
-    if (32'(second_slot) < SLOTS) begin
-      second_band = slot_band[second_slot];
+    if (32'(partner_index) < PAIRS) begin
+      second_band = slave_band[partner_index];
     end
   end
 

@@ -270,7 +270,7 @@ module bk_integ_head
 
   // Fields of the chain copy used elsewhere
   logic unused_cfg;
-  assign unused_cfg = ^{prep_cfg.band, rsp_live, master_entry.seed_due, master_entry.seed_skip};
+  assign unused_cfg = ^{rsp_live, master_entry.seed_due, master_entry.seed_skip};
 
 `ifndef SYNTHESIS
   property p_job_held;

@@ -65,9 +65,8 @@ package bk_integ_pkg;
     return l;
   endfunction
 
-  // Chain copy of the loop and sync fields of a slot config
+  // Chain copy of the loop and sync fields of a single's or master's config
   typedef struct packed {
-    logic band;
     logic [PERIODS_W-1:0] periods;
     logic sec_enable;
     logic [SEC_INDEX_W-1:0] sec_index;
