@@ -268,9 +268,9 @@ module bk_integ_head
     end
   end
 
-  // Fields of the chain copy used elsewhere
-  logic unused_cfg;
-  assign unused_cfg = ^{rsp_live, master_entry.seed_due, master_entry.seed_skip};
+  // Status fields the head does not use
+  logic unused_fields;
+  assign unused_fields = ^{rsp_live, master_entry.seed_due, master_entry.seed_skip};
 
 `ifndef SYNTHESIS
   property p_job_held;
