@@ -298,34 +298,45 @@ Chain copy of the slot config
 -----------------------------
 
 bk_corr keeps the active configs, but the chain needs a few fields of them
-for every job. bk_integ therefore keeps its own copy of these fields per slot,
-written in the cycle bk_corr writes a commit (``commit_taken``, one cycle
-after the commit left bk_corr's port buffer): from
-``first`` into ``commit.slot`` and, when ``pair`` is 1, from ``second`` into
-``commit.slot + 1``. The copy is cleared by reset.
+for every job. bk_integ therefore keeps its own copy of these fields, written
+in the cycle bk_corr writes a commit (``commit_taken``, one cycle after the
+commit left bk_corr's port buffer). As in the lanes' shadows, a pair's second
+config is kept apart from the odd slot's own commits (see the tracking
+specification, Commits). A commit with ``pair`` 0 is SINGLE or OFF and the
+second config of a pair is always SLAVE, so the role a slot runs in tells
+which commit its config came from:
 
-=================  =========================================================
-Field              Use
-=================  =========================================================
-``band``           which slave of a partner entry is band 0
-``periods``        ``P``, the configured integration, for the long-integration
-                   switch and the epoch adjust
-``sec_enable``     secondary-code sync instead of bit sync
-``sec_index``      the secondary code to correlate
-``pull_in_set``    passed to bk_loop
-``track_set``      passed to bk_loop
-=================  =========================================================
+* a single or master uses the copy of its own slot, which every commit writes
+  from ``first`` into ``commit.slot``;
+* a slave uses the band of its pair, which only a pair commit writes, from
+  ``second`` into pair ``commit.slot >> 1``.
+
+A pair job takes every other field from the master's copy, because a slave
+runs on its master's code, integration and loop. Both copies are cleared by
+reset.
+
+=================  ==============================  ================================================
+Field              Written from                    Use
+=================  ==============================  ================================================
+``periods``        ``first``, per slot             ``P``, the configured integration, for the
+                                                   long-integration switch and the epoch adjust
+``sec_enable``     ``first``, per slot             secondary-code sync instead of bit sync
+``sec_index``      ``first``, per slot             the secondary code to correlate
+``pull_in_set``    ``first``, per slot             passed to bk_loop
+``track_set``      ``first``, per slot             passed to bk_loop
+``band``           ``second`` of a pair, per pair  which slave of a partner entry is band 0
+=================  ==============================  ================================================
+
+For example, slot 11 runs as master 10's slave while a SINGLE commit of its
+own waits for its apply index. The pair's jobs use slot 10's copy and pair 5's
+band, whichever of the two commits was written last. From its restart on,
+slot 11 runs as a single and its jobs use its own copy, written by that
+commit.
 
 A job uses the copy as it stands when the job is taken at the head. A commit
 that changes these fields of a running slot therefore reaches the chain up to
 one dump before the lane applies it, and which of the two configs the jobs of
-that dump use is free. The copy of an odd slot holds whichever of its own
-commit and a pair's second config was written last, while the lane can end
-with the other when both are pending (tracking specification, Commits). For
-example, an OFF odd slot whose own commit was written after the pair's takes
-it at once and the pair's SLAVE config at its master's dump, and then runs as
-a slave on the fields of its own commit until a later commit writes its copy.
-A ``periods`` of 0 is taken as 1.
+that dump use is free. A ``periods`` of 0 is taken as 1.
 
 Lock detector
 -------------
@@ -1062,7 +1073,7 @@ the two slaves when all of these hold:
 * both pairs were seen in this epoch and in the previous one;
 * the status of a and of b as of this epoch has ``valid`` set and ``dirty``
   clear, and so had their status as of the previous epoch;
-* their config copies have different bands;
+* the slave bands of the two pairs differ;
 * ``BAND_RATIO`` is not 0.
 
 Otherwise it flags nothing. Like ``slip``, ``dirty`` as of the epoch covers
