@@ -171,7 +171,6 @@ DEFAULT_THRESHOLDS = Thresholds(
 
 @dataclass
 class ConfigCopy:
-    band: int = 0
     periods: int = 0
     sec_enable: int = 0
     sec_index: int = 0
@@ -180,7 +179,7 @@ class ConfigCopy:
 
     @classmethod
     def from_cfg(cls, cfg):
-        return cls(band=cfg["band"], periods=cfg["periods"],
+        return cls(periods=cfg["periods"],
                    sec_enable=cfg["sec_enable"], sec_index=cfg["sec_index"],
                    pull_in_set=cfg["pull_in_set"], track_set=cfg["track_set"])
 
@@ -330,6 +329,7 @@ class IntegModel:
         self.copy_bad = [False] * n
         self.row_bad = [False] * n
         self.config = [ConfigCopy() for _ in range(n)]
+        self.slave_band = [0] * self.pairs
         self.parity_pending = [False] * n
         self.slip_pending = [False] * n
         self.packet_number = [0] * n
@@ -373,10 +373,15 @@ class IntegModel:
         self.sec_table[index] = (length, chips)
 
     def commit(self, commit):
-        """A commit taken by bk_corr: the chain copies its fields."""
+        """A commit taken by bk_corr: the chain copies its fields.
+
+        The slot's copy takes only the first config, which is what singles and masters run on, and
+        a pair's second config gives its slave's band alone. A commit of the odd slot alone and a
+        pair commit thus keep apart here as they do in the lane.
+        """
         self.config[commit["slot"]] = ConfigCopy.from_cfg(commit["first"])
         if commit["pair"] and commit["slot"] + 1 < self.slots:
-            self.config[commit["slot"] + 1] = ConfigCopy.from_cfg(commit["second"])
+            self.slave_band[commit["slot"] >> 1] = commit["second"]["band"]
 
     def state_error(self, slot):
         self.parity_pending[slot] = True
@@ -926,8 +931,8 @@ class IntegModel:
             self.cur_seen[pair] = True
 
     def band_end(self):
-        # Every enabled entry with p < q < PAIRS reads both statuses, seen or not, and there is
-        # no role test on the config copies.
+        # Every enabled entry with p < q < PAIRS reads both statuses, seen or not, and takes the
+        # slave bands whatever roles the slots have.
         verdict = 0
         kept = [False] * self.slots
         for p in range(self.pairs):
@@ -942,11 +947,11 @@ class IntegModel:
             ok_b = bool(status_b.valid and not status_b.dirty)
             compare = (self.cur_seen[p] and self.prev_seen[p] and self.cur_seen[q]
                        and self.prev_seen[q] and ok_a and ok_b and self.kept[a] and self.kept[b]
-                       and self.config[a].band != self.config[b].band and self.band_ratio != 0)
+                       and self.slave_band[p] != self.slave_band[q] and self.band_ratio != 0)
             if compare:
                 d_a = sext(self.cur_phase[p] - self.prev_phase[p], 48)
                 d_b = sext(self.cur_phase[q] - self.prev_phase[q], 48)
-                d0, d1 = (d_a, d_b) if self.config[a].band == 0 else (d_b, d_a)
+                d0, d1 = (d_a, d_b) if self.slave_band[p] == 0 else (d_b, d_a)
                 if self.flags_slip(d0, d1):
                     verdict |= 1 << a | 1 << b
                     self.slip_pending[a] = self.slip_pending[b] = True

@@ -1895,3 +1895,66 @@ async def integ_epoch_adjust_edge(dut):
            f"{bench.nav_count} packets seen, {len(packets)} expected")
     bench.check_counters()
     bench.check("integ_epoch_adjust_edge")
+
+
+@cocotb.test()
+async def integ_odd_slot_commits(dut):
+    """A pair commit and a commit of its odd slot alone, in both orders. The odd slot runs as a
+    single on the sets, integration and sync fields of its own commit, and as a slave on the band
+    of the pair's second config."""
+    bench = await setup(dut)
+
+    # Own SINGLE commit to slot 13, then a pair commit 12/13 whose slave config differs in every
+    # chain field
+    own = slot_config(im.ROLE_SINGLE, 0, 1, 3, 4)
+    bench.commit(commit_fields(13, own))
+    slave = slot_config(im.ROLE_SLAVE, 1, 4, 2, 7, sec_enable=1, sec_index=2)
+    bench.commit(commit_fields(12, slot_config(im.ROLE_MASTER, 1, 1, 5, 6), slave))
+    bench.set_corr(13, role=im.ROLE_SINGLE)
+    await bench.drain()
+
+    single = Channel(bench, 13, pair=False, index=3000)
+    single.generation = bench.corr_generation[13]
+    job = await to_track(single, phase=0.005)
+    jobs = [job]
+    for _ in range(2):
+        jobs.append(await single.dump(phase=0.005))
+    sets = [job.dut_mode[2:] for job in jobs]
+    expect(bench, all(found == (3, 4) for found in sets), f"single 13 ran on sets {sets}")
+    expect(bench, jobs[-1].dut_mode[0] == lm.LOOP_TRACK and jobs[-1].outcome.master.valid,
+           f"single 13 is not tracking on one period: mode {jobs[-1].dut_mode[0]}")
+
+    # Pair commit 12/13 with the slave on band 1, then OFF on band 0 to slot 13 alone. Slot 13
+    # ends as the slave, so the check must see band 1 against pair 1's band 0.
+    bench.set_band_ratio(slips.band_ratio_word(slips.L5_HZ, slips.L1_HZ))
+    bench.set_partner(1, 6)
+    low = Channel(bench, 2, band=0)
+    low.start()
+    bench.commit(commit_fields(12, slot_config(im.ROLE_MASTER, 1, 1, 5, 6),
+                               slot_config(im.ROLE_SLAVE, 1, 1, 2, 7)))
+    bench.commit(commit_fields(13, slot_config(im.ROLE_OFF, 0, 2, 1, 1), start=0))
+    bench.set_corr(13, role=im.ROLE_SLAVE)
+    await bench.drain()
+
+    pair = Channel(bench, 12, band=1, index=1100)
+    pair.generation = bench.corr_generation[12]
+    await to_track(low, phase=0.01)
+    job = await to_track(pair, phase=0.01)
+    expect(bench, job.dut_mode[2:] == (5, 6), f"pair 12 ran on sets {job.dut_mode[2:]}")
+
+    cycle = 1 << 32
+    phases = [0, 0]
+    verdicts = []
+    for jump in (0, 0, 0, cycle):
+        await low.dump(phase=0.01)
+        await pair.dump(phase=0.01)
+        phases = [phases[0] + cycle * 2, phases[1] + int(cycle * 2 * 1575.42 / 1176.45) + jump]
+        bench.epoch(max(low.index, pair.index) + 100)
+        bench.band([(3, phases[0]), (13, phases[1])])
+        await bench.drain()
+        verdicts.append(bench.verdicts[-1])
+    want = [0, 0, 0, (1 << 3) | (1 << 13)]
+    expect(bench, verdicts == want, f"verdicts {[hex(v) for v in verdicts]}, expected "
+           f"{[hex(v) for v in want]}")
+    bench.check_counters()
+    bench.check("integ_odd_slot_commits")
