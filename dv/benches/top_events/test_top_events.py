@@ -439,6 +439,93 @@ async def pair_commit_meets_own_start(dut):
     assert not errors, report(errors + lines)
 
 
+QUARTER_CHIP = 1 << 30
+
+
+@cocotb.test()
+async def pair_commit_meets_own_loop_sets(dut):
+    """Single 3 on coefficient set 5 writes a start of its own, and a pair start whose slave config names set 0
+    makes it master 2's slave until that start applies; from its restart on it runs as a single on set 5."""
+    samples = 8000
+    tb = await start_bench(dut, samples + 4000, "pair_commit_meets_own_loop_sets")
+    lag, live = await tb.start_noise_run(samples, cocotb.RANDOM_SEED)
+    firmware = tb.firmware
+    errors = []
+    reads = []
+
+    # Set 0 wide and set 5 narrow, both with the code loop closed
+    period = GOLD_LENGTH * 4
+    wide = LoopPlan(integration=period / 20.46e6, pll=200.0, fll=50.0, dll=10.0, rel=50.0, spacing=1.0,
+                    chip_rate=20.46e6 / 4, carrier=1575.42e6)
+    narrow = replace(wide, pll=30.0, fll=10.0, dll=2.0)
+    await firmware.load_coefficients(0, coefficient_words(wide))
+    await firmware.load_coefficients(5, coefficient_words(narrow))
+    await start_records(tb)
+
+    single = gold_config(antenna=1, code_rate=QUARTER_CHIP, pull_in_set=5, track_set=5)
+    start = int(dut.frame_index.value) + 600
+    await firmware.commit(PAIR_SLAVE, single, None, True, start)
+    await tb.wait_until(start + 2 * period + 20)
+
+    # Own start 150 samples ahead, then the pair start with an apply index already passed
+    written = int(dut.frame_index.value)
+    own_due = written + 150
+    own = replace(single, carr_freq=5000)
+    await firmware.commit(PAIR_SLAVE, own, None, True, own_due)
+    master = gold_config(role=lane.ROLE_MASTER, code_rate=QUARTER_CHIP, carr_freq=1000)
+    slave = lane.SlotConfig(role=lane.ROLE_SLAVE, antenna=1, rel_freq=500, pull_in_set=0, track_set=0)
+    await firmware.commit(PAIR_MASTER, master, slave, True, int(dut.frame_index.value) - 20)
+    await tb.wait_samples(8)
+    reads.append(("slot 3 as a slave, own start pending", PAIR_SLAVE, *await read_slot_status(tb, PAIR_SLAVE)))
+    before_due = int(dut.frame_index.value)
+    await tb.wait_until(own_due + 100)
+    reads.append(("slot 3 after its apply sample", PAIR_SLAVE, *await read_slot_status(tb, PAIR_SLAVE)))
+    await tb.wait_until(own_due + 8 * period + 400)
+    reads.append(("slot 3 eight periods later", PAIR_SLAVE, *await read_slot_status(tb, PAIR_SLAVE)))
+    reads.append(("master 2 eight periods later", PAIR_MASTER, *await read_slot_status(tb, PAIR_MASTER)))
+    found = await ring_contents(tb, records.RING_MEAS, MEAS_BASE)
+
+    log = await tb.read_log()
+    next_dump = start + 3 * period - 1
+    if next_dump - written < 300 or before_due >= own_due:
+        errors.append(f"own start written at sample {written} before the dump at {next_dump}, and the first "
+                      f"status read ended at {before_due} with the start due at {own_due}")
+    frames, first, last = tb.frames(log, lag, live)
+    mismatch = check_frames(log, frames)
+    assert mismatch is None, f"u_corr took frames that are not the stream file's: {mismatch}"
+    model = build_parity_model(tb, log, firmware)
+    lines, wanted = status_checks(tb, log, frames, model, reads, errors)
+    errors += model_errors(log, model, last)
+    errors += compare_records(found, model.records, last)
+    if model.corr.unspecified:
+        errors.append(f"the run reached cases the specification leaves open: {model.corr.unspecified[:4]}")
+    roles = [read[2]["role"] for read in reads[:2]]
+    if roles != [lane.ROLE_SLAVE, lane.ROLE_SINGLE] or wanted[0] is None \
+            or (wanted[0]["config_pending"], wanted[0]["restart_pending"]) != (1, 1):
+        errors.append(f"slot 3 reads roles {roles} before and after its apply sample, SLAVE then SINGLE expected, "
+                      f"and the model gives {wanted[0]} for the first read")
+
+    # Carrier and code words of the single's records from its restart on, on set 5 as the model runs it
+    decoded = {(record.index, record.slot): record for record in
+               (records.MeasRecord.from_words(words) for words in found)}
+    due = [record for record in model.records
+           if record.slot == PAIR_SLAVE and own_due <= record.index and record.index + 256 + 64 <= last]
+    for record in due:
+        seen = decoded.get((record.index, record.slot))
+        words = None if seen is None else (seen.role, seen.carr_freq, seen.code_rate)
+        if words != (record.role, record.carr_freq, record.code_rate):
+            errors.append(f"slot 3 at epoch {record.index}: (role, carrier, code rate) seen {words}, model "
+                          f"{(record.role, record.carr_freq, record.code_rate)}")
+    lines += [f"slot 3 epoch {record.index}: role {record.role}, carrier 0x{record.carr_freq & 0xFFFF_FFFF:08x}, "
+              f"code rate 0x{record.code_rate:08x}" for record in due]
+    if len(due) < 4 or due[-1].role != lane.ROLE_SINGLE or due[-1].carr_freq == own.carr_freq \
+            or due[-1].code_rate == own.code_rate:
+        errors.append(f"{len(due)} model records of slot 3 after {own_due}, and the last does not show a "
+                      f"single whose loops have moved its words: {due[-1:]}")
+    tb.write_result("pair_commit_meets_own_loop_sets.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors + lines)
+
+
 # Interrupts
 
 def stage_job(firmware):
