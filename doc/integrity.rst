@@ -331,7 +331,9 @@ For example, slot 11 runs as master 10's slave while a SINGLE commit of its
 own waits for its apply index. The pair's jobs use slot 10's copy and pair 5's
 band, whichever of the two commits was written last. From its restart on,
 slot 11 runs as a single and its jobs use its own copy, written by that
-commit.
+commit. A pair commit that a later commit to the master replaces before it
+applies still leaves its band. Any slave of that pair then has no master and
+does not dump.
 
 A job uses the copy as it stands when the job is taken at the head. A commit
 that changes these fields of a running slot therefore reaches the chain up to
