@@ -182,6 +182,15 @@ Unit benches
        both slaves have been clean again for two intervals, flags both. Jobs, events and counters
        against the lock and integrity model.
      - ``integ``
+   * - ``integ_odd_slot_commits``
+     - Pair 12/13. A SINGLE commit to slot 13 (sets 3 and 4, one period, no secondary code) is
+       followed by a pair commit 12/13 whose slave config has band 1, 4 periods, sets 2 and 7 and a
+       secondary code. Every job of single 13 uses sets 3 and 4, and it reaches TRACK on one period.
+       Then a pair commit 12/13 with its slave on band 1 is followed by an OFF commit to slot 13 on
+       band 0, with pair 1 on band 0 as its partner. Over four epochs of L5 and L1 phases that agree
+       and then a one-cycle jump on the L1 side, the verdicts are 0, 0, 0 and slaves 3 and 13, as the
+       pair's band gives. Jobs, events and verdicts against the lock and integrity model.
+     - ``integ``
    * - ``integ_degraded_noise``
      - A DEGRADED master or single needs phase lock to count a dump as good. The threshold words
        have ``PLI_SHIFT`` 1, ``DEV_SHIFT`` 3 and ``LOSS_DUMPS`` and ``RECOVER_DUMPS`` of 2. Seven
@@ -955,6 +964,15 @@ carrier phase must equal its master's plus its own relative phase.
        later on its own carrier word while master 2 dumps alone. Status reads, dumps, updates and
        records against the model.
      - ``top_events``
+   * - ``pair_commit_meets_own_loop_sets``
+     - Coefficient set 0 has wide loops (PLL 200 Hz, FLL 50 Hz, DLL 10 Hz) and set 5 narrow ones (30,
+       10 and 2 Hz). Single 3 on set 5 gets a second start of its own (carrier 5000, due 150 samples
+       ahead, written at least 300 samples before its next dump), and then a pair start 2/3 whose
+       apply index has passed and whose slave config names set 0. Slot 3 is master 2's slave until
+       its own start applies and then runs as a single on set 5. Its carrier frequency and code rate
+       words at four epochs after the restart, every dump, update and record, and the status reads
+       against the model.
+     - ``top_events``
    * - ``irq_host_and_acquisition``
      - ``COMMIT_ERROR``, ``PUSH_ERROR``, ``ACQ_DONE``, ``ACQ_RECORD``, ``EVENT`` and
        ``ACQ_RING_ERR`` each raised, held off ``irq`` while masked, driving ``irq`` once enabled and
@@ -1471,7 +1489,8 @@ measures it at the smallest size that shows it.
      - ``integ_slip_rate``
    * - Between-band check
      - ``band_check_slip``
-     - ``integ_between_band_in_flight``, ``integ_between_band_coast``, ``integ_epoch_interval``
+     - ``integ_between_band_in_flight``, ``integ_between_band_coast``, ``integ_epoch_interval``,
+       ``integ_odd_slot_commits``
    * - Blockage and re-lock within 30 dumps
      - ``recovery_slave_blockage``, ``blockage_short``
      - ``integ_blockage``
