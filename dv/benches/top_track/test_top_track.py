@@ -6,6 +6,7 @@ import cocotb
 import numpy as np
 
 from bk_model import chain, integ, lane, records
+from bk_model import scenario as scenario_module
 from bk_model import loop as lm
 from bk_model.signal import SPEED_OF_LIGHT
 from chain_env import (LoopPlan, coefficient_words, compare_records, hz_word, memory_code_words, pair_setup,
@@ -483,6 +484,117 @@ async def band_check_step(dut):
         if left:
             errors.append(f"a slave left TRACK: {left}")
     tb.write_result("band_check_step.txt", "\n".join(lines) + "\n")
+    assert not errors, report(errors + lines)
+
+
+def phase_change(previous, current):
+    """Change of a record's relative phase (48 bits, 2^-32 cycle) in cycles, signed."""
+    change = (current - previous) % 2 ** 48
+    return (change - 2 ** 48 if change >= 2 ** 47 else change) / 2 ** 32
+
+
+# The first epoch waits for both slaves, whose masters start up to seven code periods apart. The
+# wider relative loop follows more of the step within one epoch, so the moves stand well clear of
+# BAND_TOL when the bands are read swapped.
+JOIN_EPOCH_LEAD = 12 * PERIOD
+JOIN_REL_BANDWIDTH = 200.0
+POWER_DROP_OFF = 0x7FFF
+
+
+async def join_pair_after_own(tb, run, pair):
+    """Makes a running single a master: a pair commit, then an OFF commit of the odd slot on the other band.
+
+    Both are written just after a dump of the single, so the odd slot takes its own commit at once
+    while still OFF and the pair's SLAVE config at the next dump, and ends as a slave on the pair's band.
+    """
+    now = int(tb.dut.frame_index.value)
+    dump = pair.setup.apply_index + (max(0, now - pair.setup.apply_index) // PERIOD + 1) * PERIOD
+    await tb.wait_until(dump + 60)
+    master = replace(pair.setup.master, role=lane.ROLE_MASTER)
+    await tb.firmware.commit(pair.master, master, slave_config(pair), False, 0)
+    await tb.firmware.commit(pair.slave, lane.SlotConfig(role=lane.ROLE_OFF, band=1 - pair.band), None, False, 0)
+    written = int(tb.dut.frame_index.value)
+    assert written < dump + PERIOD - 100, f"the commits of pair {pair.master} ended at {written}, too near its dump"
+    return dump + PERIOD
+
+
+@cocotb.test()
+async def band_check_own_after_pair(dut):
+    """Odd slots with an OFF commit on the other band after their pair commit are checked on the pair's band."""
+    step_at = 72_000
+    samples = step_at + 2 * BAND_EPOCH_PERIOD + 6000
+    tb = await start_bench(dut, samples + 30_000, "band_check_own_after_pair")
+
+    # One relative phase step of BAND_STEP L1 cycles, the same path length on L5
+    ratio = scenario_module.BAND_CARRIERS[1] / scenario_module.BAND_CARRIERS[0]
+    steps = {0: BAND_STEP, 1: BAND_STEP * ratio}
+    scenario = make_scenario("band_check_own_after_pair", STRONG_CN0, samples + 4000,
+                             slips=[(step_at, 0, steps[band], band) for band in (0, 1)])
+    await band_pairs(tb, scenario)
+
+    # The slaves' own tests are off. The step lands inside a dump, whose magnitude then drops far
+    # below the mean, and it must not take a slave out of the check.
+    thresholds = short_code_thresholds(dump_snr(STRONG_CN0))
+    thresholds.band_tol = BAND_TOL_TIGHT
+    thresholds.innov = INNOV_OFF
+    thresholds.pli_drop = PLI_DROP_OFF
+    thresholds.power_drop = POWER_DROP_OFF
+    run = await start_pairs(tb, scenario, [0, 1], STRONG_CN0, thresholds, epoch_period=BAND_EPOCH_PERIOD,
+                            rel_bandwidth=JOIN_REL_BANDWIDTH, epoch_lead=JOIN_EPOCH_LEAD,
+                            master_changes={"role": lane.ROLE_SINGLE})
+
+    # Both pairs formed at a dump, each odd slot's own commit written last
+    joined = {}
+    for pair in sorted(run.pairs, key=lambda item: item.setup.apply_index):
+        joined[pair.slave] = await join_pair_after_own(tb, run, pair)
+    assert max(joined.values()) < run.first_epoch, f"the slaves joined at {joined}, after the first epoch"
+    errors, events, decoded, model, log, last = await finish_run(tb, run, run.lag + samples)
+
+    moment = step_at + run.lag
+    changes = {slave: state_changes(events, slave) for slave in (1, 3)}
+    settled = max((first_track(changes[slave]) or moment) for slave in (1, 3))
+    lines = [f"pair dumps that take the SLAVE configs: {joined}",
+             f"relative phase step at sample {moment}: {steps[0]} cycles on L1, {steps[1]:.4f} on L5",
+             f"L1 slave state changes: {changes[1]}", f"L5 slave state changes: {changes[3]}"]
+    if any(first_track(changes[slave]) is None for slave in (1, 3)) or settled >= moment:
+        errors.append("both slaves must be in TRACK before the step")
+    else:
+        slave_records = {slave: [record for record in decoded if record.slot == slave and record.index > settled]
+                         for slave in (1, 3)}
+        compared = [record.index for record in slave_records[3] if record.index < moment]
+        roles = sorted({(record.slot, record.role) for slave in (1, 3) for record in slave_records[slave]})
+        flagged = [(record.slot, record.index) for slave in (1, 3) for record in slave_records[slave][1:]
+                   if record.slip or not record.valid]
+        band_slips = [(item["slot"], item["index"]) for item in events if item["kind"] == integ.EV_SLIP
+                      and (item["detail"] & 0xF) == integ.CAUSE_BETWEEN_BAND]
+        left = [(slave, change) for slave in (1, 3) for change in changes[slave] if change[0] > settled]
+        lines.append(f"epochs of TRACK before the step: {len(compared)}; roles in the records {roles}")
+        lines.append(f"flagged or invalid slave epochs after TRACK: {flagged}; between-band SLIP events {band_slips}")
+        if len(compared) < 2:
+            errors.append(f"only {len(compared)} epochs of TRACK before the step, so the check was not armed")
+        if roles != [(1, lane.ROLE_SLAVE), (3, lane.ROLE_SLAVE)]:
+            errors.append(f"the odd slots did not end as slaves: {roles}")
+        if flagged or band_slips:
+            errors.append("a slave was flagged or invalid, or saw a between-band slip, for a step that keeps "
+                          "the band ratio")
+        if left:
+            errors.append(f"a slave left TRACK: {left}")
+
+        # The moves keep the band ratio, and read with the bands swapped they would not
+        phases = {slave: {record.index: record.rel_phase for record in slave_records[slave] if record.valid}
+                  for slave in (1, 3)}
+        indices = sorted(set(phases[1]) & set(phases[3]))
+        kept, swapped = [], []
+        for previous, current in zip(indices, indices[1:]):
+            move = {slave: phase_change(phases[slave][previous], phases[slave][current]) for slave in (1, 3)}
+            kept.append(abs(move[3] - ratio * move[1]) * 2 ** 16)
+            swapped.append(abs(move[1] - ratio * move[3]) * 2 ** 16)
+        lines.append(f"largest misfit over {len(kept)} epoch pairs, 2^-16 cycle: {max(kept, default=0):.0f} on the "
+                     f"bands of the pair commits, {max(swapped, default=0):.0f} with the bands swapped "
+                     f"(BAND_TOL {BAND_TOL_TIGHT})")
+        if max(swapped, default=0) <= BAND_TOL_TIGHT:
+            errors.append("the step is too small for swapped bands to flag it, so the test shows nothing")
+    tb.write_result("band_check_own_after_pair.txt", "\n".join(lines) + "\n")
     assert not errors, report(errors + lines)
 
 

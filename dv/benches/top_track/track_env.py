@@ -147,6 +147,7 @@ async def start_pairs(tb, scenario, bands, cn0, thresholds, masters=None, rel_ba
 
     The pair of band b uses coefficient sets 2b (pull-in) and 2b + 1 (tracking), because the code
     aiding word depends on the band.
+    A master changed to SINGLE is committed alone and its slave slot is left OFF.
     """
     firmware = tb.firmware
     masters = masters or [2 * number for number in range(len(bands))]
@@ -180,7 +181,8 @@ async def start_pairs(tb, scenario, bands, cn0, thresholds, masters=None, rel_ba
     for pair in pairs:
         assert pair.setup.apply_index > now + 256, \
             f"the start at {pair.setup.apply_index} is too close to sample {now}"
-        await firmware.commit(pair.master, pair.setup.master, pair.setup.slave, True, pair.setup.apply_index)
+        slave = pair.setup.slave if pair.setup.master.role == lane.ROLE_MASTER else None
+        await firmware.commit(pair.master, pair.setup.master, slave, True, pair.setup.apply_index)
     start = min(pair.setup.apply_index for pair in pairs)
     first_epoch = start + epoch_lead
     await firmware.start_epochs(first_epoch, epoch_period)
