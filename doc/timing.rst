@@ -391,7 +391,7 @@ inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
 The units come out of ``make synth`` as follows, with cells counted without
 the macros:
 
-.. list-table:: Full-size synthesis by unit (``make synth`` at ``76e8d7e``)
+.. list-table:: Full-size synthesis by unit (``make synth`` at ``9aa9f4a``)
    :header-rows: 1
    :widths: 22 14 14 14 36
 
@@ -421,9 +421,9 @@ the macros:
      - 15,439
      - 37 fakeregfile_64x64
    * - ``bk_acqq``
-     - 25,913
+     - 25,980
      - 5,687
-     - 4,648
+     - 4,651
      - 4 fakeregfile_64x64
    * - ``bk_fe``
      - 33,004
@@ -431,9 +431,9 @@ the macros:
      - 5,543
      - none
    * - ``bk_integ``
-     - 46,035
+     - 45,795
      - 11,227
-     - 12,148
+     - 12,138
      - 4 fakeregfile_32x46, 18 fakeregfile_64x64
    * - ``bk_acq``
      - 472,265
@@ -446,9 +446,9 @@ the macros:
      - 12,744
      - 28 fakeram7_256x34
    * - ``bk_corr``
-     - 283,222
+     - 282,831
      - 87,443
-     - 57,176
+     - 57,148
      - 124 fakeregfile_32x46
    * - ``bk_loop``
      - 35,660
@@ -466,9 +466,9 @@ the macros:
      - 75
      - none
    * - Total
-     - 1,019,010
+     - 1,018,446
      - 264,174
-     - 219,964
+     - 219,928
      - 287
 
 Synthesis gives two kinds of slack, and on this design they differ by a
@@ -501,7 +501,7 @@ path needs some margin in its unit's figures before the whole can pass.
 The slack of ``make synth`` at WC under the port loads and drivers is as
 follows:
 
-.. list-table:: Full-size slack at WC (``make synth`` at ``76e8d7e``)
+.. list-table:: Full-size slack at WC (``make synth`` at ``9aa9f4a``)
    :header-rows: 1
    :widths: 45 55
 
@@ -515,45 +515,45 @@ follows:
    * - Estimate paths listed, below 100 ps, below 50 ps
      - 156, 115, 101
    * - Worst estimate path of the units' figures
-     - -60.9 ps, ``bk_host_regs`` ``u_bus.op_write`` to the
-       ``s_axil_rvalid`` port
+     - -92.8 ps, ``bk_corr`` ``u_config.commit_q`` to the
+       ``commit_written`` port
    * - Worst slack before repair
-     - -2,033.2 ps, ``bk_integ`` ``u_head.loop_job_dump`` into
-       ``bk_loop`` ``ctx_spare``
+     - -1,624.3 ps, ``bk_corr`` lane ``r9`` into ``u_events.drop_step``
    * - Endpoints before repair below 100 ps, below 50 ps, negative
-     - 9,966, 7,230, 5,642
+     - 10,447, 8,242, 6,718
 
 The estimate paths below 100 ps spread over slack as follows:
 
-.. list-table:: Estimate paths below 100 ps (``make synth`` at ``76e8d7e``)
+.. list-table:: Estimate paths below 100 ps (``make synth`` at ``9aa9f4a``)
    :header-rows: 1
    :widths: 50 50
 
    * - Slack (ps)
      - Paths
    * - -100 to -50
-     - 2
+     - 3
    * - -50 to 0
-     - 56
+     - 50
    * - 0 to 50
-     - 43
+     - 48
    * - 50 to 100
      - 14
 
 The worst endpoints before repair sit behind a few nets with large fan-out,
-such as a bit of the integrity head's job register
-(``u_head.loop_job_dump``), which drives the address pins of the loop's
-state macros. Layout buffers such nets, and the estimate does not list
+such as a correlator lane's ``r9`` offset or a bit of the integrity head's
+job register (``u_head.loop_job_dump``), which drives the address pins of
+the loop's state macros. Layout buffers such nets, and the estimate does not list
 them. Because of such nets the counts before repair move by several
 hundred from one run to the next.
 
 The clock verdict is a timing of the whole design, and its latest path is
 often one that the units' figures put well above zero. Under the port loads
 the estimate misses the clock by 49.0 ps, on the address decode of
-``bk_host_regs``, and the host register block's AXI4-Lite valid outputs are
-the worst paths of the units' figures. Each unit's layout closes these
-paths with margin (``bk_host_regs`` at 54.8 ps of WC setup, see Results),
-so the miss is one of the estimate, which is not the sign-off figure.
+``bk_host_regs``, and the commit output of ``bk_corr`` and the host register
+block's AXI4-Lite valid outputs are the worst paths of the units' figures.
+Each unit's layout closes these paths with margin (``bk_host_regs`` at
+54.8 ps and the whole ``bk_corr`` at 22.6 ps of WC setup, see Results), so
+the miss is one of the estimate, which is not the sign-off figure.
 
 The units' figures time a crossing path in two parts, one in each unit,
 and the estimate gives each part a share of the period before the units
@@ -571,32 +571,34 @@ figures. The part inside ``bk_host_dma`` reads 9.9 ps, because the record of
 The 101 paths that ``make synth`` lists below 50 ps fall in these groups:
 
 * A flop and its port buffer, with logic behind the port in the receiving
-  unit: the AXI4-Lite valid outputs and the ``sec_table`` output of
-  ``bk_host_regs``, the result outputs of ``bk_acq``, the event, restart
-  and commit readies and valids and the setback of ``bk_corr``, ``wlast``
-  and the write address of ``bk_host_dma``, the lock ready and status
-  response of ``bk_integ``, the loop result of ``bk_loop`` (``out``), the
-  loop ready and result of ``bk_lock``, the histogram count of ``bk_fe``,
-  the capture outputs of ``bk_acqq``, the code response of ``bk_code``, the
-  event outputs and status request of ``bk_meas`` and the replay outputs
-  of ``bk_snap``, from -60.9 ps to 35.5 ps. The commit notice of
-  ``bk_corr`` into ``bk_integ`` reads -7.9 ps on the wire between them.
+  unit: the written commit, the event output and the restart and commit
+  readies of ``bk_corr``, the AXI4-Lite valid outputs and the ``sec_table``
+  output of ``bk_host_regs``, the result outputs of ``bk_acq``, ``wlast``
+  and the write address of ``bk_host_dma``, the status response of
+  ``bk_integ``, the loop result of ``bk_loop`` (``out``), the loop ready
+  and result of ``bk_lock``, the histogram count of ``bk_fe``, the capture
+  outputs of ``bk_acqq``, the code response of ``bk_code``, the event
+  outputs and status request of ``bk_meas`` and the replay outputs of
+  ``bk_snap``, from -92.8 ps to 35.5 ps. The commit notice of ``bk_corr``
+  into ``bk_integ`` reads -7.9 ps on the wire between them.
 * Inputs that ``bk_corr`` passes to ``bk_code`` (the acquisition copy and
-  restart, and the code request), -7.6 ps to -6.3 ps.
+  restart, and the tap table), -7.0 ps.
 * The AXI4-Lite and AXI4 handshakes between the ports of ``bk_top`` and
   the host units, 5.0 ps to 11.0 ps.
 * Paths inside units: the host register block's address decode
   (``u_bus.word_addr`` to ``global_read_q`` and ``u_global.scratch``), a
-  correlator lane's code step (``r4`` to ``u_code.s5_lfsr1``), the lock's
+  correlator lane's code address and slave snapshot (``u_code.s5_code_index``
+  to the code unit's ``lane_addr``, ``r7`` to ``r8_snap_high``), the lock's
   stages (``u_part.stage[5]`` to ``u_part.stage[6]``, ``slave_issue`` to
-  ``u_part.stage[1]``), the tail's status writes of ``bk_integ``, the
-  between-band check (``u_band.ratio_byte`` to ``u_band.partial``), the
-  queue's job build (``u_build.job`` to ``part`` and ``search_job``) and
-  the loop's state read into ``ctx_rel``, from -48.7 ps to 48.5 ps. The
-  DMA's record registers, the record build of ``bk_meas``, the queue's
-  commit into its configuration macros, the result request of ``bk_acq``
-  and the capture frequency into the job of ``bk_acqq`` start at a port,
-  from -7.2 ps to 48.5 ps.
+  ``u_part.stage[1]``), the tail's status writes and stamp test of
+  ``bk_integ``, the between-band check (``u_band.addend`` to
+  ``u_band.product``, the live status read to ``u_band.second_ok``), the
+  queue's job build (``u_build.job`` and ``winner`` to ``part``,
+  ``u_build.job`` to ``search_job``) and the loop's state read into
+  ``ctx_rel``, from -48.7 ps to 48.5 ps. The DMA's record registers, the
+  record build of ``bk_meas``, the queue's commit into its configuration
+  macros, the result request of ``bk_acq`` and the capture frequency into
+  the job of ``bk_acqq`` start at a port, from -7.3 ps to 48.5 ps.
 
 Paths fixed in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1169,17 +1171,17 @@ unit's paths.
      - equal
      - ``76e8d7e``
    * - ``bk_integ``
-     - 65,520
-     - 8,829
+     - 65,673
+     - 8,893
      - 22
-     - 25.9
-     - 11.2
-     - 205.1
-     - 16.5
+     - 34.2
+     - 16.2
+     - 197.0
+     - 12.8
      - 0
      - pass
      - equal
-     - ``76e8d7e``
+     - ``9aa9f4a``
    * - ``bk_code``
      - 30,686
      - 3,159
@@ -1229,9 +1231,11 @@ unit's paths.
      - equal
      - ``76e8d7e``
 
-Every row was laid out at ``76e8d7e`` under the port loads and drivers,
-with the core ports counted from a register's clock pin at each corner (see
-Clocks of the port delays), and with the settings of Floorplan settings.
+Every row was laid out at the commit it names, whose RTL of that unit,
+constraints and settings differ from the current ones at most in comments.
+Each ran under the port loads and drivers, with the core ports counted from
+a register's clock pin at each corner (see Clocks of the port delays), and
+with the settings of Floorplan settings.
 
 All thirteen runs close at both corners with every net routed and no router
 or antenna violation. The closest figures are ``bk_code`` at WC setup
@@ -1300,14 +1304,14 @@ concurrent assertion that fails in the RTL replay fails ``make gate``.
 
 ``make gate`` gave these results:
 
-.. list-table:: Gate-level runs (``make gate THREADS=2``, netlist of commit ``76e8d7e``)
+.. list-table:: Gate-level runs (``make gate THREADS=4``, netlist of commit ``9aa9f4a``)
    :header-rows: 1
    :widths: 45 55
 
    * - Run
      - Result
    * - Synthesis at the test size
-     - 545,819 cells, 161,998 registers, 123,564 µm²
+     - 545,516 cells, 161,998 registers, 123,542 µm²
    * - Reset from unknown state: both resets held for 64 core cycles from
        time zero, then 2,000 core cycles watched with idle ports
      - pass, no control output unknown in any watched cycle

@@ -67,9 +67,9 @@ named here unless the row says "earlier RTL".
 | Each acquisition pass within 1,024 cycles beyond its replayed samples; 2,046 hypotheses, 21 bins, 4 ms under 1.5 million cycles (512 PEs) | 590 cycles after a 510-hypothesis pass, 592 after a 512-hypothesis pass; the search 1,461,270 cycles, every bin equal to the exhaustive model | `742c207`; the search `433b39f`, earlier RTL | `make test BENCH=acq_product TESTCASE=acq_product_pass`, `make test-long BENCH=acq_product TESTCASE=acq_target_search` |
 | Acquisition, handoff and recovery without software | handoff master in TRACK 12,799 samples after the restart, slave 17,279; a master shaded to LOST back in TRACK 12,799 samples after its reacquisition's restart; the same winner at IF 0, +2.5, -2.5 and +4.5 MHz | `d98ba82`, earlier RTL | `make test BENCH=top_acq TESTCASE=acq_handoff_memory` (and `recovery_master_lost`), `make test-long BENCH=top_acq TESTCASE=acq_capture_if` |
 | Parity error on a pending restart entry, and on a state word's generation, of a tracking master | LOST with reason 7, reacquired and back in TRACK (restart entry: master at sample 47,226, slave 51,706; state word: master 50,071, slave 54,746), every dump, update, record and event equal to the model | `ecb7c91`, `77819a3`, earlier RTL | `make test BENCH=top_acq TESTCASE=restart_parity_recovery` (and `state_generation_recovery`) |
-| Clock 572.88 MHz at the slow corner, full size, under the port loads and drivers | missed by 49.0 ps on the synthesis estimate, on the address decode of `bk_host_regs` (listed below); 101 estimate paths within 50 ps of the clock; 1,019,010 cells, 264,174 registers, 287 macros | `76e8d7e` | `make synth` |
-| Layout of each unit alone under the port budgets, loads and drivers, WC and BC | all thirteen tops close at WC and BC with every net routed and no router or antenna violation, the closest being `bk_code` at WC setup (18.2 ps), the whole `bk_corr` at WC setup (22.6 ps) and `bk_meas` at WC hold (10.5 ps); every routed netlist proved equal to its RTL; `bk_acq` at 64 PEs and the whole `bk_corr` at 4 slots per lane, `bk_top` not laid out (`doc/timing.rst`, Layout) | `76e8d7e` | `make pnr`, `make equiv` |
-| Gate level, test-size netlist | reset from unknown state passes (2,000 cycles, no unknown control output); the pair test replayed on the netlist passes (5 pair dumps equal to the model, 77 handshakes in step; 545,819 cells) | `76e8d7e` | `make gate` |
+| Clock 572.88 MHz at the slow corner, full size, under the port loads and drivers | missed by 49.0 ps on the synthesis estimate, on the address decode of `bk_host_regs` (listed below); 101 estimate paths within 50 ps of the clock; 1,018,446 cells, 264,174 registers, 287 macros | `9aa9f4a` | `make synth` |
+| Layout of each unit alone under the port budgets, loads and drivers, WC and BC | all thirteen tops close at WC and BC with every net routed and no router or antenna violation, the closest being `bk_code` at WC setup (18.2 ps), the whole `bk_corr` at WC setup (22.6 ps) and `bk_meas` at WC hold (10.5 ps); every routed netlist proved equal to its RTL; `bk_acq` at 64 PEs and the whole `bk_corr` at 4 slots per lane, `bk_top` not laid out (`doc/timing.rst`, Layout) | `bk_integ` at `9aa9f4a`, the other units at `76e8d7e`, where their RTL was the same but for comments | `make pnr`, `make equiv` |
+| Gate level, test-size netlist | reset from unknown state passes (2,000 cycles, no unknown control output); the pair test replayed on the netlist passes (5 pair dumps equal to the model, 77 handshakes in step; 545,516 cells) | `9aa9f4a` | `make gate` |
 | Line and branch coverage, 90% each, and every cover point, over the CI tests | lines 6,716 of 6,785 (99.0%), branches 2,630 of 2,701 (97.4%), 87 of 87 cover points reached | `1c636bb` | `make coverage` |
 | CI within half an hour on 8 cores and under 9,000 s of processor time | 1,832 s and 11,967 s of processor time on 8 cores with an empty HOME, while other runs shared the machine (listed below): lint 30 s (30 s of processor time), elaboration 2 s (3 s), tests 1,197 s (9,309 s; 235 passed and the 3 listed expected failures), proofs and their four-state checkers 374 s (719 s) beside the planted faults 582 s (1,887 s; 28 killed, 2 equivalent), coverage report 10 s (9 s) | `1c636bb` | `.ci/run` |
 
