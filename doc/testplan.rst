@@ -674,6 +674,13 @@ Test                           Checks                                           
                                tests turned off, so that only the between-band check can see it:
                                the check flags both slaves in the same epoch, within two epochs,
                                with a cause 2 ``SLIP`` event for each and no state change
+``band_check_own_after_pair``  both pairs are joined by a pair commit followed by an OFF commit of  ``top_track``
+                               the slave's slot on the other band, so each odd slot takes its own
+                               config at once and the SLAVE config at its master's dump. Steps of
+                               0.4 cycle on L1 and 0.2987 cycle on L5 at one moment keep the band
+                               ratio, and no between-band slip is flagged. The test fails if the
+                               recorded phases would pass with the two bands swapped. Records and
+                               events against the model
 ``nav_bit_sync``               a data-modulated master with bits of 4 periods finds bit sync, and   ``top_track``
                                its packets in the navigation ring equal the model's and carry the
                                generator's bits
@@ -726,6 +733,7 @@ A clean stretch carries no flag                             ``slip_sizes``, ``sl
 A slip on one band is flagged in that band's record         ``band_check_slip`` (own test),
                                                             ``band_check_step`` (between-band check)
 A coasting band does not flag the healthy one               ``band_check_coast``
+A slave is checked on the band of its pair commit           ``band_check_own_after_pair``
 A re-seeded band does not flag the healthy one              ``band_check_slip``, ``band_check_coast``
 Symbol packets equal the generator's bits and the model's   ``nav_bit_sync``, ``nav_secondary_10``,
 packets, with bit sync and with secondary codes of 10 and   ``nav_secondary_128_short``,
