@@ -70,8 +70,8 @@ named here unless the row says "earlier RTL".
 | Clock 572.88 MHz at the slow corner, full size, under the port loads and drivers | missed by 49.0 ps on the synthesis estimate, on the address decode of `bk_host_regs` (listed below); 101 estimate paths within 50 ps of the clock; 1,018,446 cells, 264,174 registers, 287 macros | `9aa9f4a` | `make synth` |
 | Layout of each unit alone under the port budgets, loads and drivers, WC and BC | all thirteen tops close at WC and BC with every net routed and no router or antenna violation, the closest being `bk_code` at WC setup (18.2 ps), the whole `bk_corr` at WC setup (22.6 ps) and `bk_meas` at WC hold (10.5 ps); every routed netlist proved equal to its RTL; `bk_acq` at 64 PEs and the whole `bk_corr` at 4 slots per lane, `bk_top` not laid out (`doc/timing.rst`, Layout) | `bk_integ` at `9aa9f4a`, the other units at `76e8d7e`, where their RTL was the same but for comments | `make pnr`, `make equiv` |
 | Gate level, test-size netlist | reset from unknown state passes (2,000 cycles, no unknown control output); the pair test replayed on the netlist passes (5 pair dumps equal to the model, 77 handshakes in step; 545,516 cells) | `9aa9f4a` | `make gate` |
-| Line and branch coverage, 90% each, and every cover point, over the CI tests | lines 6,716 of 6,785 (99.0%), branches 2,630 of 2,701 (97.4%), 87 of 87 cover points reached | `1c636bb` | `make coverage` |
-| CI within half an hour on 8 cores and under 9,000 s of processor time | 1,832 s and 11,967 s of processor time on 8 cores with an empty HOME, while other runs shared the machine (listed below): lint 30 s (30 s of processor time), elaboration 2 s (3 s), tests 1,197 s (9,309 s; 235 passed and the 3 listed expected failures), proofs and their four-state checkers 374 s (719 s) beside the planted faults 582 s (1,887 s; 28 killed, 2 equivalent), coverage report 10 s (9 s) | `1c636bb` | `.ci/run` |
+| Line and branch coverage, 90% each, and every cover point, over the CI tests | lines 6,717 of 6,786 (99.0%), branches 2,630 of 2,701 (97.4%), 87 of 87 cover points reached | `14941b9` | `make coverage` |
+| CI within half an hour on 8 cores and under 9,000 s of processor time | 844 s and 5,662 s of processor time on 8 cores with an empty HOME and nothing else running: lint 14 s (15 s of processor time), elaboration 2 s (2 s), tests 545 s (4,314 s; 238 passed and the 3 listed expected failures), proofs and their four-state checkers 192 s (363 s) beside the planted faults 274 s (960 s; 28 killed, 2 equivalent), coverage report 4 s (4 s) | `14941b9` | `.ci/run` |
 
 ## Known issues
 
@@ -79,7 +79,6 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt`, where `
 them as expected failures.
 
 - Under the port loads and drivers the full-size synthesis estimate misses the clock by 49.0 ps, on the address decode of `bk_host_regs` (`u_bus.word_addr` to `global_read_q`), and lists 101 paths within 50 ps of the clock, most of them a unit's output flop and its port buffer. Every unit's layout closes at both corners, `bk_host_regs` with 54.8 ps of WC setup (`doc/timing.rst`, Full-size synthesis).
-- CI took 11,967 s of processor time at `1c636bb`, over the 9,000 s that a two-core machine can spend within the CI limit. That run shared the machine with other work, and the same tests read 10% to 50% more processor time than in the run before them, so the figure is high by an unknown part. The tests alone took 9,309 s, and the longest of them (`integ_slip_rate`, `recovery_long_integration_short`, `corr_epoch_adjust_periods`) take over 200 s each (`dv/test_times.tsv`).
 - Layout counts the core ports from the clock at one register of the unit, the first by name, so that register's skew to the rest moves every port's share by tens of picoseconds (`doc/timing.rst`, Clocks of the port delays).
 - `integ_blockage` misses one slave of 56 (slot 47) at its first blocked dump, and `top_track blockage_short` goes invalid one dump late (`doc/integrity.rst`, Limits).
 - The power tests wait `2**DEV_SHIFT` dumps after a restart or a change of integration (32 long dumps after a switch to 20 periods) and pass noise once a slot's means have learnt it. In that time a slot is judged by its phase-lock average alone, and a master or single that leaves TRACK on it comes back only if that average climbs over `PLI_LOCK` before `LOSS_DUMPS` bad dumps in a row, which takes four clean dumps from the bottom with `PLI_SHIFT` 1 and 36 with the default 4 (`doc/integrity.rst`, Limits).
