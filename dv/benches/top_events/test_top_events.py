@@ -276,6 +276,21 @@ def frame_of(log, cycle, frame_cycles):
     return base_index + (cycle - base_cycle) // frame_cycles
 
 
+def model_checks(tb, log, lag, live, reads, found, errors):
+    """Runs the model over the logged frames and holds the status reads, the logged traffic and the records
+    to it; returns the model, the report lines, the model's statuses in read order and the last sample."""
+    frames, _, last = tb.frames(log, lag, live)
+    mismatch = check_frames(log, frames)
+    assert mismatch is None, f"u_corr took frames that are not the stream file's: {mismatch}"
+    model = build_parity_model(tb, log, tb.firmware)
+    lines, wanted = status_checks(tb, log, frames, model, reads, errors)
+    errors += model_errors(log, model, last)
+    errors += compare_records(found, model.records, last)
+    if model.corr.unspecified:
+        errors.append(f"the run reached cases the specification leaves open: {model.corr.unspecified[:4]}")
+    return model, lines, wanted, last
+
+
 def status_checks(tb, log, frames, model, reads, errors):
     """Runs the model over the frames and compares each status read with the model's status in its frame;
     returns the report lines and the model's statuses in read order."""
@@ -352,15 +367,7 @@ async def pair_commit_meets_own_off_slot(dut):
     if not taken or not slave_read - 1 <= taken[-1] <= master_read - 2:
         errors.append(f"slot 3's own commit taken in cycle {taken[-1:]}, outside cycles {slave_read - 1} to "
                       f"{master_read - 2} between slot 3's visit at {dump_k - 1} and the master's at {dump_k}")
-    frames, first, last = tb.frames(log, lag, live)
-    mismatch = check_frames(log, frames)
-    assert mismatch is None, f"u_corr took frames that are not the stream file's: {mismatch}"
-    model = build_parity_model(tb, log, firmware)
-    lines, wanted = status_checks(tb, log, frames, model, reads, errors)
-    errors += model_errors(log, model, last)
-    errors += compare_records(found, model.records, last)
-    if model.corr.unspecified:
-        errors.append(f"the run reached cases the specification leaves open: {model.corr.unspecified[:4]}")
+    model, lines, wanted, last = model_checks(tb, log, lag, live, reads, found, errors)
     if wanted[0] is None or wanted[0]["role"] != lane.ROLE_OFF or wanted[1] is None \
             or wanted[1]["config_pending"] != 1:
         errors.append(f"slot 3 is not OFF with the pair commit pending before frame k: the model gives {wanted[:2]}")
@@ -413,15 +420,7 @@ async def pair_commit_meets_own_start(dut):
     log = await tb.read_log()
     if before_due >= own_due:
         errors.append(f"the first status read ended at sample {before_due}, after the own apply sample {own_due}")
-    frames, first, last = tb.frames(log, lag, live)
-    mismatch = check_frames(log, frames)
-    assert mismatch is None, f"u_corr took frames that are not the stream file's: {mismatch}"
-    model = build_parity_model(tb, log, firmware)
-    lines, wanted = status_checks(tb, log, frames, model, reads, errors)
-    errors += model_errors(log, model, last)
-    errors += compare_records(found, model.records, last)
-    if model.corr.unspecified:
-        errors.append(f"the run reached cases the specification leaves open: {model.corr.unspecified[:4]}")
+    model, lines, wanted, last = model_checks(tb, log, lag, live, reads, found, errors)
     if wanted[0] is None or (wanted[0]["role"], wanted[0]["config_pending"], wanted[0]["restart_pending"]) \
             != (lane.ROLE_SLAVE, 1, 1):
         errors.append(f"the first read does not fall while slot 3 is a slave with its own start pending: the model "
@@ -490,15 +489,7 @@ async def pair_commit_meets_own_loop_sets(dut):
     if next_dump - written < 300 or before_due >= own_due:
         errors.append(f"own start written at sample {written} before the dump at {next_dump}, and the first "
                       f"status read ended at {before_due} with the start due at {own_due}")
-    frames, first, last = tb.frames(log, lag, live)
-    mismatch = check_frames(log, frames)
-    assert mismatch is None, f"u_corr took frames that are not the stream file's: {mismatch}"
-    model = build_parity_model(tb, log, firmware)
-    lines, wanted = status_checks(tb, log, frames, model, reads, errors)
-    errors += model_errors(log, model, last)
-    errors += compare_records(found, model.records, last)
-    if model.corr.unspecified:
-        errors.append(f"the run reached cases the specification leaves open: {model.corr.unspecified[:4]}")
+    model, lines, wanted, last = model_checks(tb, log, lag, live, reads, found, errors)
     roles = [read[2]["role"] for read in reads[:2]]
     if roles != [lane.ROLE_SLAVE, lane.ROLE_SINGLE] or wanted[0] is None \
             or (wanted[0]["config_pending"], wanted[0]["restart_pending"]) != (1, 1):

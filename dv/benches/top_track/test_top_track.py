@@ -10,7 +10,7 @@ from bk_model import scenario as scenario_module
 from bk_model import loop as lm
 from bk_model.signal import SPEED_OF_LIGHT
 from chain_env import (LoopPlan, coefficient_words, compare_records, hz_word, memory_code_words, pair_setup,
-                       record_invariants, reg, report, word_streams)
+                       record_invariants, reg, report, word_streams, wrap_signed)
 from track_env import (CN0_BLOCKAGE_RUN, EPOCH_PERIOD, FRAME_CYCLES, MEAS_BASE, NAV_BASE, PERIOD,
                        SAMPLE_RATE, SLOTS_PER_LANE, Pair, TrackRun, compare_events, default_thresholds, decode, health,
                        make_scenario, model_check, nav_symbols, nav_words, ring_records, seed_of,
@@ -487,12 +487,6 @@ async def band_check_step(dut):
     assert not errors, report(errors + lines)
 
 
-def phase_change(previous, current):
-    """Change of a record's relative phase (48 bits, 2^-32 cycle) in cycles, signed."""
-    change = (current - previous) % 2 ** 48
-    return (change - 2 ** 48 if change >= 2 ** 47 else change) / 2 ** 32
-
-
 # The first epoch waits for both slaves, whose masters start up to seven code periods apart. The
 # wider relative loop follows more of the step within one epoch, so the moves stand well clear of
 # BAND_TOL when the bands are read swapped.
@@ -586,7 +580,8 @@ async def band_check_own_after_pair(dut):
         indices = sorted(set(phases[1]) & set(phases[3]))
         kept, swapped = [], []
         for previous, current in zip(indices, indices[1:]):
-            move = {slave: phase_change(phases[slave][previous], phases[slave][current]) for slave in (1, 3)}
+            move = {slave: wrap_signed(phases[slave][current] - phases[slave][previous], 48) / 2 ** 32
+                    for slave in (1, 3)}
             kept.append(abs(move[3] - ratio * move[1]) * 2 ** 16)
             swapped.append(abs(move[1] - ratio * move[3]) * 2 ** 16)
         lines.append(f"largest misfit over {len(kept)} epoch pairs, 2^-16 cycle: {max(kept, default=0):.0f} on the "
