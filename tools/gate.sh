@@ -9,7 +9,7 @@ work=$(mkdir -p "$1" && cd "$1" && pwd)
 repo=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD-flow-scripts flow folder}"
 poppy=${POPPY:-poppy}
-command -v "$poppy" >/dev/null || { echo "$poppy is not on PATH" >&2; exit 1; }
+command -v "$poppy" >/dev/null || { echo "FAIL: $poppy is not on PATH" >&2; exit 1; }
 
 orfs_var() {
   make -s --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" \

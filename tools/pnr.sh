@@ -4,13 +4,14 @@
 #
 # Usage: tools/pnr.sh WORK_DIR UNIT...
 # Each unit is laid out alone as its own top, at the size that config.mk gives, in WORK_DIR/UNIT.
+# A unit that fails is reported and the run goes on to the next one.
 set -uo pipefail
 
 work=$(mkdir -p "$1" && cd "$1" && pwd)
 shift
 repo=$(cd "$(dirname "$0")/.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD-flow-scripts flow folder}"
-laypnr=$(command -v laypnr) || { echo "laypnr is not on PATH" >&2; exit 1; }
+laypnr=$(command -v laypnr) || { echo "FAIL: laypnr is not on PATH" >&2; exit 1; }
 
 failed=()
 for unit in "$@"; do
@@ -24,6 +25,9 @@ for unit in "$@"; do
       PRE_FLOORPLAN_TCL="$repo/tools/port_clocks.tcl" "$@"
   }
 
+  params=$(orfs -s print-VERILOG_TOP_PARAMS | sed -n 's/^VERILOG_TOP_PARAMS: //p')
+  echo "$unit: layout parameters ${params:-none, the product size}"
+
   # Netlist of the unit alone; the layout runs even if the synthesis estimate misses the clock
   "$repo/tools/synth.sh" "$unit_work/synth" "$unit" layout > "$unit_work/synth_run.log" 2>&1
   tail -3 "$unit_work/synth_run.log"
@@ -36,9 +40,16 @@ for unit in "$@"; do
   # Layout from a clean start, as each call of the flow redoes every stage
   rm -rf "$unit_work/results" "$unit_work/logs" "$unit_work/reports" "$unit_work/objects"
   orfs SYNTH_NETLIST_FILES="$unit_work/synth/$unit.v" finish > "$unit_work/flow.log" 2>&1
-  echo "$unit: flow exit $? ($unit_work/flow.log)"
+  flow_status=$?
+  echo "$unit: flow exit $flow_status ($unit_work/flow.log)"
 
-  if ! "$repo/tools/pnr_check.py" "$unit_work" "$unit"; then
+  # The checks run after a failed flow too, to show what it left
+  check_status=0
+  "$repo/tools/pnr_check.py" "$unit_work" "$unit" || check_status=$?
+  if [ $flow_status -ne 0 ]; then
+    echo "FAIL: $unit: the flow stopped with exit $flow_status ($unit_work/flow.log)" >&2
+  fi
+  if [ $flow_status -ne 0 ] || [ $check_status -ne 0 ]; then
     failed+=("$unit")
   fi
 done

@@ -5,10 +5,11 @@ POPPY ?= poppy
 THREADS ?= $(shell nproc)
 export POPPY THREADS
 
-.PHONY: tool-check elab synth pnr equiv gate test-4state port-audit
+.PHONY: tool-check elab synth pnr layout equiv gate test-4state port-audit
 
 # Units laid out alone, smallest first. bk_corr is laid out as one of its four lanes and, last, whole
-# at the test size; bk_acq at the segment size that syn/config.mk gives.
+# at the test size; bk_acq at the segment size that syn/config.mk gives. make pnr fails unless the
+# list holds every unit of bk_top.
 PNR_UNITS ?= bk_fe bk_host_dma bk_host_regs bk_snap bk_meas bk_acqq bk_loop bk_lock bk_integ bk_code \
   bk_corr_lane bk_acq bk_corr
 
@@ -34,15 +35,20 @@ elab: check-sources tool-check
 synth: check-sources
 	tools/synth.sh $(BUILD)/synth bk_top product
 
-# Synthesis, then place and route of each unit (PNR_UNITS) at the product size
+# Release check: every unit of bk_top among PNR_UNITS, the layout and layout checks of each, each
+# routed netlist against its RTL, then the gate-level runs. It fails if any part fails, after all ran.
 pnr: check-sources
+	tools/release.sh $(BUILD) $(PNR_UNITS)
+
+# Synthesis, then place and route and the layout checks of each unit of PNR_UNITS, for partial runs
+layout: check-sources
 	tools/pnr.sh $(BUILD)/pnr $(PNR_UNITS)
 
 # Each unit of PNR_UNITS synthesized alone, with its port paths that miss the port budgets
 port-audit: check-sources
 	tools/port_audit.sh $(BUILD)/audit $(PNR_UNITS)
 
-# Each routed netlist of make pnr proved equal to its RTL
+# Each routed netlist of make pnr or make layout proved equal to its RTL
 equiv:
 	tools/equiv.sh $(BUILD)/pnr $(PNR_UNITS)
 

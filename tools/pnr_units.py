@@ -1,0 +1,48 @@
+#!/usr/bin/env python3
+"""Fails unless the units named include every unit of bk_top.
+
+Usage: pnr_units.py UNIT...
+"""
+
+import re
+import sys
+from pathlib import Path
+
+# bk_top's own glue (the reset synchronizers and the parity count registers) is laid out in no run,
+# which the known issues list
+GLUE = {"bk_reset_copies", "bk_reset_sync"}
+
+
+def main():
+    repo = Path(__file__).resolve().parent.parent
+    laid_out = set(sys.argv[1:])
+    failures = []
+
+    # Modules that bk_top instantiates
+    top_text = (repo / "rtl" / "bk_top.sv").read_text()
+    instances = set(re.findall(r"^\s*(bk_\w+)\s*(?:#\s*\(|\w+\s*\()", top_text, re.MULTILINE))
+    if not instances:
+        failures.append("found no instance in rtl/bk_top.sv")
+
+    # Units that synthesis keeps with their own ports, which adds bk_code inside bk_corr
+    synth_text = (repo / "tools" / "synth.sh").read_text()
+    found = re.search(r'if \[ "\$top" = bk_top \]; then\s+units="([^"]+)"', synth_text)
+    if not found:
+        failures.append("found no unit list for bk_top in tools/synth.sh")
+    kept = set(found.group(1).split()) if found else set()
+
+    units = (instances - GLUE) | kept
+    for unit in sorted(units):
+        print(f"{unit:14} {'in this run' if unit in laid_out else 'MISSING'}")
+        if unit not in laid_out:
+            failures.append(f"{unit} is not laid out in this run")
+    print(f"{'bk_top glue':14} in no run ({', '.join(sorted(instances & GLUE))} and its own registers)")
+
+    for failure in failures:
+        print(f"FAIL: {failure}")
+    print("every unit of bk_top is laid out" if not failures else "units of bk_top are missing from the run")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
