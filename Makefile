@@ -46,7 +46,10 @@ help:
 	@echo "make formal         the SymbiYosys proofs of formal/"
 	@echo "make mutants-draw   UNIT=bk_fe COUNT=2 BENCH=bench TEST=test adds faults to the table"
 	@echo "make synth          full-size synthesis timed at the slow corner"
-	@echo "make pnr            synthesis, place and route at the layout size"
+	@echo "make pnr            release layout check: every unit laid out and checked, then make equiv and make gate"
+	@echo "make layout         synthesis, place and route and the layout checks alone; PNR_UNITS=bk_fe narrows it"
+	@echo "make equiv          each routed netlist of make layout proved equal to its RTL"
+	@echo "make gate           the test-size netlist from unknown state, and the pair test replayed on it"
 	@echo "tools/README.rst names the tool behind each step"
 
 # Source lists

@@ -11,12 +11,13 @@ at the slow corner (WC) for setup, and at both the slow and the fast corner
 The design is timed in pieces. ``make synth`` synthesizes the whole of
 ``bk_top`` at the product size and estimates its timing. ``make pnr`` lays
 out each unit alone as its own top, because the whole design is far past
-the size of a single layout run. ``make equiv`` proves each routed netlist
-equal to its RTL, and ``make gate`` runs the test-size netlist of ``bk_top``
-in the four-state simulator. The top-level
-glue is wiring but for the last stages of the core reset synchronizer and
-the registers that take and sum the parity counts of ``bk_corr``,
-``bk_lock`` and ``bk_integ`` for the counter registers.
+the size of a single layout run, then proves each routed netlist equal to
+its RTL (``make equiv`` alone) and runs the test-size netlist of ``bk_top``
+in the four-state simulator (``make gate`` alone). The top-level glue is
+wiring but for the last stages of the core reset synchronizer and the
+registers that take and sum the parity counts of ``bk_corr``, ``bk_lock``
+and ``bk_integ`` for the counter registers. No layout run holds the glue
+(see Layout).
 
 Constraints
 -----------
@@ -935,30 +936,100 @@ and the table says so. Otherwise no cycle that a port shows changes.
 Layout
 ------
 
+The whole design is about a million cells (``make synth``), far past the
+40,000 cells above which the requirements allow a design to be laid out
+unit by unit or at reduced sizes, so we lay it out unit by unit.
 ``make pnr`` lays out each unit of ``PNR_UNITS`` alone (by default the
 twelve units and ``bk_corr_lane``). Each unit is synthesized alone and run
 through the stock flow as its own top, from one ``syn/config.mk`` (``UNIT``
-names the top) and the one SDC above. ``bk_top`` itself is not laid out, and
-``syn/config.mk`` keeps the test size for a run of it.
+names the top) and the one SDC above. Every unit is laid out whole at the
+product size but for the two largest. ``bk_acq`` is laid out at a reduced
+size, and ``bk_corr`` in parts, one of them at a reduced size.
 
-Most units are laid out at the product size. ``bk_acq`` is laid out with a
-chain of 64 PEs, an eighth of the product chain, together with the full
-head, token stages and result file. Each PE talks only to its neighbours,
-so a longer chain adds copies of the same paths. ``bk_corr_lane`` is lane 0
-of ``bk_corr`` with 28 slots, which holds the lane's state, update,
-configuration and dump FIFO macros, the shadow tables and the code window.
-The whole ``bk_corr`` (four lanes, ``bk_code`` and the blocks that the lanes
-share, which are the configuration staging, the dump arbiter and the event
-merge) is laid out at the test size of 4 slots per lane, where most
-per-slot tables are flops and only the 28 code macros of ``bk_code``
-remain. It is the only run that contains the shared blocks. The product-size
-``bk_corr`` is therefore covered by ``bk_corr_lane``, ``bk_code`` and this
-run together.
+.. list-table:: How each unit of ``bk_top`` is laid out (``PNR_UNITS``)
+   :header-rows: 1
+   :widths: 22 39 39
 
-A unit passes when every net is routed, the router leaves no DRC or antenna
-violation, and neither WC nor BC has negative setup or hold slack. The check
-reads the flow's metrics, a per-corner slack report and an open-net count
-on the final layout, and a missing file or section fails the unit.
+   * - Unit
+     - Layout runs
+     - Size
+   * - ``bk_fe``, ``bk_host_dma``, ``bk_host_regs``, ``bk_snap``,
+       ``bk_meas``, ``bk_acqq``, ``bk_loop``, ``bk_lock``, ``bk_integ``
+     - the unit alone
+     - product size
+   * - ``bk_code``
+     - the unit alone, and inside the whole ``bk_corr``
+     - product size alone, test size inside ``bk_corr``
+   * - ``bk_corr``
+     - ``bk_corr_lane`` (lane 0), and the whole ``bk_corr``
+     - the lane at the product size (28 slots), the whole at the test size
+       (4 slots per lane, ``CFG bk_pkg::BK_CFG_TEST``)
+   * - ``bk_acq``
+     - the unit alone
+     - 64 of its 512 PEs (``NUM_PE 64``)
+   * - ``bk_top`` glue
+     - none
+     - not laid out
+
+``bk_acq`` is laid out with a chain of 64 PEs, an eighth of the product
+chain, together with the full head, token stages and result file. Each PE
+talks only to its neighbours, so a longer chain adds copies of the same
+paths. ``bk_corr_lane`` is lane 0 of ``bk_corr`` with 28 slots, which holds
+the lane's state, update, configuration and dump FIFO macros, the shadow
+tables and the code window. The whole ``bk_corr`` (four lanes, ``bk_code``
+and the blocks that the lanes share, which are the configuration staging,
+the dump arbiter and the event merge) is laid out at the test size, where
+most per-slot tables are flops and only the 28 code macros of ``bk_code``
+remain. It is the only run that contains the shared blocks. The
+product-size ``bk_corr`` is therefore covered by ``bk_corr_lane``,
+``bk_code`` and this run together.
+
+The glue of ``bk_top`` (the reset copies, the sample-side reset
+synchronizer and the parity count registers, 324 cells and 143 registers in
+``make synth``) is in no layout run, and ``bk_top`` itself is not laid out.
+Its paths are timed only by the full-size synthesis estimate. The README
+lists this among the known issues. ``syn/config.mk`` keeps the test size for
+a run of ``bk_top``.
+
+Release check
+~~~~~~~~~~~~~
+
+``make pnr`` runs four parts in turn and fails if any of them failed. Each
+part runs whatever the parts before it gave, so one run shows every
+failure, and a summary at the end names each failing part and unit.
+
+1. Every unit of ``bk_top`` must be in ``PNR_UNITS``. These are the units
+   that ``bk_top`` instantiates and ``bk_code``. The reset glue is left out.
+2. Each unit is laid out and checked as below. A unit that fails is
+   reported, and the run goes on to the next unit.
+3. Each routed netlist is proved equal to its RTL (see Equivalence).
+4. The gate-level runs (see Gate level).
+
+``make layout`` runs the second part alone, ``make equiv`` the third and
+``make gate`` the fourth, for partial runs such as
+``make layout PNR_UNITS=bk_fe``. Note that ``make pnr`` with a shorter
+``PNR_UNITS`` fails its first part.
+
+A unit passes its layout check when every net is routed, the router leaves
+no DRC or antenna violation, and neither WC nor BC has negative setup or
+hold slack, at the specified clocks and with minimum and maximum delays on
+every port. The check therefore also reads the constraints that the final
+timing ran with. It fails the unit when a clock period differs from those of
+Clocks (the virtual clocks of the port delays included) or an unknown clock
+is present, when a port other than a clock lacks a minimum or a maximum
+input or output delay, and when an endpoint is left untimed. It reads the
+flow's metrics, the reports that the flow's last step writes
+(``syn/corner_slack.tcl``) and an open-net count on the final layout, and a
+missing report, a report cut short or a line that does not parse fails the
+unit. ``tools/README.rst`` lists the reports.
+
+One endpoint is waived, by name and with its reason, in the layout check of
+``bk_fe``. The false path from ``fe_rst_n`` (see Resets and the reset stage)
+leaves the first stage of the FIFO's read-side reset synchronizer with no
+timed path, which is as intended, because that stage may go metastable.
+Note that the check does not report an endpoint whose only paths cross
+between the two asynchronous clock groups, such as the first stages of the
+FIFO's gray-pointer synchronizers. Those rest on the synchronizer wrappers.
 
 Register files
 ~~~~~~~~~~~~~~
@@ -1052,13 +1123,15 @@ and M7 vertical), because some units have several thousand port bits.
 Results
 ~~~~~~~
 
-Each row is one run of ``make pnr PNR_UNITS=<top>`` and one of
+Each row is one run of the layout and layout checks of its top, which
+``make layout PNR_UNITS=<top>`` runs now and which ran as
+``make pnr PNR_UNITS=<top>`` at the commits named, and one run of
 ``make equiv PNR_UNITS=<top>`` on the netlist that it routed. Cells are the
 standard cells of the final layout with tap cells and without fill, area is
 theirs (the macros are counted apart), and slack is the worst over the
 unit's paths.
 
-.. list-table:: Routed units under the port budgets (``make pnr PNR_UNITS=<top>``, ``make equiv PNR_UNITS=<top>``)
+.. list-table:: Routed units under the port budgets (``make layout PNR_UNITS=<top>``, ``make equiv PNR_UNITS=<top>``)
    :header-rows: 1
    :widths: 16 8 8 6 7 7 7 7 8 7 9 10
 
@@ -1241,6 +1314,13 @@ All thirteen runs close at both corners with every net routed and no router
 or antenna violation. The closest figures are ``bk_code`` at WC setup
 (18.2 ps), the whole ``bk_corr`` at WC setup (22.6 ps, test size) and
 ``bk_meas`` at WC hold (10.5 ps).
+
+These runs were made before the layout check read the clocks, port delays
+and untimed endpoints of the final timing. Only ``bk_host_dma`` and
+``bk_fe`` have been laid out again since, with that check, by
+``make layout PNR_UNITS="bk_host_dma bk_fe"`` at ``296e12b``. Both passed
+with the slacks of their rows. The other eleven layouts have not been run
+with the new check, and no full ``make pnr`` has been run yet.
 
 Equivalence
 -----------

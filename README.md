@@ -68,7 +68,7 @@ named here unless the row says "earlier RTL".
 | Acquisition, handoff and recovery without software | handoff master in TRACK 12,799 samples after the restart, slave 17,279; a master shaded to LOST back in TRACK 12,799 samples after its reacquisition's restart; the same winner at IF 0, +2.5, -2.5 and +4.5 MHz | `d98ba82`, earlier RTL | `make test BENCH=top_acq TESTCASE=acq_handoff_memory` (and `recovery_master_lost`), `make test-long BENCH=top_acq TESTCASE=acq_capture_if` |
 | Parity error on a pending restart entry, and on a state word's generation, of a tracking master | LOST with reason 7, reacquired and back in TRACK (restart entry: master at sample 47,226, slave 51,706; state word: master 50,071, slave 54,746), every dump, update, record and event equal to the model | `ecb7c91`, `77819a3`, earlier RTL | `make test BENCH=top_acq TESTCASE=restart_parity_recovery` (and `state_generation_recovery`) |
 | Clock 572.88 MHz at the slow corner, full size, under the port loads and drivers | missed by 49.0 ps on the synthesis estimate, on the address decode of `bk_host_regs` (listed below); 101 estimate paths within 50 ps of the clock; 1,018,446 cells, 264,174 registers, 287 macros | `9aa9f4a` | `make synth` |
-| Layout of each unit alone under the port budgets, loads and drivers, WC and BC | all thirteen tops close at WC and BC with every net routed and no router or antenna violation, the closest being `bk_code` at WC setup (18.2 ps), the whole `bk_corr` at WC setup (22.6 ps) and `bk_meas` at WC hold (10.5 ps); every routed netlist proved equal to its RTL; `bk_acq` at 64 PEs and the whole `bk_corr` at 4 slots per lane, `bk_top` not laid out (`doc/timing.rst`, Layout) | `bk_integ` at `9aa9f4a`, the other units at `76e8d7e`, where their RTL was the same but for comments | `make pnr`, `make equiv` |
+| Layout of each unit alone under the port budgets, loads and drivers, WC and BC | all thirteen tops close at WC and BC with every net routed and no router or antenna violation, the closest being `bk_code` at WC setup (18.2 ps), the whole `bk_corr` at WC setup (22.6 ps) and `bk_meas` at WC hold (10.5 ps); every routed netlist proved equal to its RTL; `bk_acq` at 64 PEs and the whole `bk_corr` at 4 slots per lane, `bk_top` not laid out (`doc/timing.rst`, Layout). Of these layouts only `bk_host_dma` and `bk_fe` have been run again with the check of clocks, port delays and untimed endpoints (at `296e12b`, passed with the same slacks) | `bk_integ` at `9aa9f4a`, the other units at `76e8d7e`, where their RTL was the same but for comments | `make layout` (then named `make pnr`), `make equiv` |
 | Gate level, test-size netlist | reset from unknown state passes (2,000 cycles, no unknown control output); the pair test replayed on the netlist passes (5 pair dumps equal to the model, 77 handshakes in step; 545,516 cells) | `9aa9f4a` | `make gate` |
 | Line and branch coverage, 90% each, and every cover point, over the CI tests | lines 6,717 of 6,786 (99.0%), branches 2,630 of 2,701 (97.4%), 87 of 87 cover points reached | `14941b9` | `make coverage` |
 | CI within half an hour on 8 cores and under 9,000 s of processor time | 844 s and 5,662 s of processor time on 8 cores with an empty HOME and nothing else running: lint 14 s (15 s of processor time), elaboration 2 s (2 s), tests 545 s (4,314 s; 238 passed and the 3 listed expected failures), proofs and their four-state checkers 192 s (363 s) beside the planted faults 274 s (960 s; 28 killed, 2 equivalent), coverage report 4 s (4 s) | `14941b9` | `.ci/run` |
@@ -79,6 +79,7 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt`, where `
 them as expected failures.
 
 - Under the port loads and drivers the full-size synthesis estimate misses the clock by 49.0 ps, on the address decode of `bk_host_regs` (`u_bus.word_addr` to `global_read_q`), and lists 101 paths within 50 ps of the clock, most of them a unit's output flop and its port buffer. Every unit's layout closes at both corners, `bk_host_regs` with 54.8 ps of WC setup (`doc/timing.rst`, Full-size synthesis).
+- The glue of `bk_top` (reset copies, the sample-side reset synchronizer and the parity count registers, 324 cells in `make synth`) is in no layout run, and `bk_top` is not laid out whole, so those paths are timed only by the full-size synthesis estimate (`doc/timing.rst`, Layout).
 - Layout counts the core ports from the clock at one register of the unit, the first by name, so that register's skew to the rest moves every port's share by tens of picoseconds (`doc/timing.rst`, Clocks of the port delays).
 - `integ_blockage` misses one slave of 56 (slot 47) at its first blocked dump, and `top_track blockage_short` goes invalid one dump late (`doc/integrity.rst`, Limits).
 - The power tests wait `2**DEV_SHIFT` dumps after a restart or a change of integration (32 long dumps after a switch to 20 periods) and pass noise once a slot's means have learnt it. In that time a slot is judged by its phase-lock average alone, and a master or single that leaves TRACK on it comes back only if that average climbs over `PLI_LOCK` before `LOSS_DUMPS` bad dumps in a row, which takes four clean dumps from the bottom with `PLI_SHIFT` 1 and 36 with the default 4 (`doc/integrity.rst`, Limits).
@@ -108,11 +109,16 @@ make mutants      # the planted faults of dv/mutants/table.tsv, each on a copy o
 make coverage     # line, branch and cover-point coverage of every bench
 ```
 
-A release also runs `make synth` (full-size synthesis timed at the slow corner), `make pnr` (layout
-of each unit alone at both corners), `make equiv` (each routed netlist against its RTL) and
-`make gate` (the test-size netlist from unknown state, and the pair test replayed on it). CI runs
-`.ci/run`, which installs its packages and calls `make lint`, `make elab`, `make test COVERAGE=1`,
-the proofs and the planted faults side by side, and `make coverage-report`.
+A release also runs `make synth` (full-size synthesis timed at the slow corner) and `make pnr`. The
+whole design is about a million cells, so `make pnr` lays it out unit by unit, each unit alone as its
+own top, checked at both corners against the specified clocks and port delays. Every unit is laid
+out whole at the product size but for `bk_corr`, which is laid out as one product-size lane
+(`bk_corr_lane`) and whole at 4 slots per lane, and `bk_acq`, laid out with 64 of its 512 PEs.
+`bk_code` is also laid out alone. `make pnr` then proves each routed netlist equal to its RTL and
+runs the test-size netlist from unknown state and the pair test replayed on it, and fails if any of
+these fails. `make layout`, `make equiv` and `make gate` run those parts alone (`doc/timing.rst`,
+Layout). CI runs `.ci/run`, which installs its packages and calls `make lint`, `make elab`,
+`make test COVERAGE=1`, the proofs and the planted faults side by side, and `make coverage-report`.
 
 Scenarios come from the model package, for example:
 
