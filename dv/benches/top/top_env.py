@@ -12,6 +12,7 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiRamWrite, AxiResp, AxiWr
 
 from bk_model import ingress, regs
 from bk_model.scenario import write_stream_file
+from tbutil import start_from_random_state
 
 CORE_PS = 2000
 FRAME_CYCLES = 16
@@ -194,16 +195,8 @@ class Top:
     async def start(self, fe_period=FE_PS, fe_phase=None, axil=True, reset_cycles=20,
                     hold_fe_reset=False, during_reset=None, settle_frames=24):
         self.fe_period = fe_period
+        await start_from_random_state(self.dut, ["clk", "fe_clk"], ["rst_n", "fe_rst_n"])
         self.drive_idle_inputs()
-
-        # The simulator applies an asynchronous reset only on its falling edge, so power-up
-        # gives both resets one before any clock runs, as a level reset would act in silicon
-        self.dut.rst_n.value = 1
-        self.dut.fe_rst_n.value = 1
-        await Timer(1, unit="ps")
-        self.dut.rst_n.value = 0
-        self.dut.fe_rst_n.value = 0
-        await Timer(1, unit="ps")
         Clock(self.dut.clk, CORE_PS, unit="ps").start(start_high=False)
         if fe_phase is None:
             fe_phase = random.randrange(CORE_PS, fe_period // 2, 2)
