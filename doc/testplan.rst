@@ -1273,6 +1273,108 @@ the chain model, so blanking is checked in every dump as well as in the counts.
        reset does not reset.
      - ``top_ingress``
 
+Top level: host port
+--------------------
+
+These tests run in the ``top`` bench, and their checks look only at the pins of the AXI4-Lite slave
+and the AXI4 master, so they stay valid whatever the register block and the DMA engine do inside. The AXI4-Lite
+channels are driven cycle by cycle, and on every access the slave's side of the protocol is checked
+as well: a response comes only in a cycle after its request was taken (AW and W both, for a write),
+it keeps its value while ``bready`` or ``rready`` is low, and every request gets exactly one.
+Responses and read data are expected from the register map of the model package and the write
+rules of the interface specification. The fe side is held in reset, so every frame is blank and
+the registers that the tests read change only through the tests' own writes.
+
+A read may return any value its register held between the cycle the read was offered and its
+response, because a write acts somewhere between the cycle its address and data are both up and its
+own response. Where a write had address and data both up in or before the cycle the read was
+offered, and every earlier write had been answered, the read must return the written value. That is
+the interface's rule for a write and a read that wait together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 57 15
+
+   * - Test
+     - What it checks
+     - Bench
+   * - ``axil_write_read_same_cycle``
+     - Every writable global register (``CONTROL``, ``SCRATCH``, ``INGRESS_CTRL``, ``BLANK_CTRL``,
+       ``INGRESS_WINDOW``, ``BLANK_HOLD``, ``IRQ_ENABLE`` and the four epoch registers) and 14 more
+       from the DMA, staging, acquisition, slot status, table and code RAM windows, each written
+       while a read of the same register is offered in the cycle that address and data are both up.
+       The address or the data also go up 1 to 4 cycles ahead, the read also 1 and 3 cycles behind,
+       and once ``bready`` is held low for 40 cycles. The read returns the written value under the
+       register's mask, or the old value with ``SLVERR`` for a refused write (``EPOCH_PERIOD`` below
+       1,024, ``SLOT_STATUS_INDEX`` of 16 or more, strobes other than ``4'b1111``).
+     - ``top``
+   * - ``axil_random_traffic``
+     - 24 batches of 20 to 40 writes and 20 to 40 reads over four writable and two fixed addresses
+       each (``ID``, ``BUILD_CONFIG``, reserved and unmapped words), with random address bits [1:0],
+       random gaps, AW and W in either order, and random ``bready`` and ``rready`` with holds of 20
+       to 90 cycles. Every fourth batch runs back to back with both ready signals high. Read data
+       under the rule above, every response (``SLVERR`` for refused, partial-strobe and unmapped
+       writes) and a final read of every address.
+     - ``top``
+   * - ``axil_address_decode``
+     - Every word from 0x00000 to 0x023FC, the first and last two words of each code RAM, a sample
+       of each code RAM's unmapped tail and a sample of the gaps up to 0xFFFFC, read back to back.
+       Registers read their reset values with ``OKAY``, reserved words 0 with ``OKAY`` and all other
+       words 0 with ``SLVERR``. Every reserved and unmapped word of the sweep is then written with
+       all ones (``OKAY`` and ``SLVERR``), and a second sweep must read exactly as the first.
+     - ``top``
+   * - ``dma_records_backpressure``
+     - 16 singles on Gold codes with random carrier and code rate words run on blank frames for five
+       epochs of 16 records into ring 0, while the memory pauses ``AWREADY``, ``WREADY`` and
+       ``BVALID`` at random and holds each low for 20 to 90 cycles now and then. Each burst's
+       address, ID, length, size, type and ``DMA_CTRL`` attributes, eight beats with all strobes
+       and ``wlast`` on the eighth alone, AW and W held while they wait, no beat before its address
+       is offered and a beat in every cycle in which an offered address still has beats left, at
+       most four bursts outstanding, ``RING_WRITE_INDEX`` read during traffic between the responses
+       taken before and after the read, and every record in memory against the chain model. The
+       ring is then disabled, which keeps both indices, and enabled again, which clears them. The
+       test also fails if four bursts were never outstanding or fewer than eight beats went out
+       while their address waited.
+     - ``top``
+   * - ``ring_registers_enabled``
+     - Each ring in turn, with no records. Base, size and read index are written while it is
+       disabled, and ``FULL`` follows the registers for read indices 0, 1, 2 and size - 1. Enabling
+       clears the read index. While enabled, writes of ``RING_BASE_LO``, ``RING_BASE_HI`` and
+       ``RING_SIZE`` get ``SLVERR`` and change nothing, even when they carry the value held, the
+       read index still takes values below the size and refuses the rest, and the next ring's base
+       stays writable. Disabling keeps the read index, and sizes 1 and 0 read ``FULL``.
+     - ``top``
+
+Measured on seed 1, each with ``make test BENCH=top TESTCASE=<test>``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Behaviour
+     - Figure
+     - Test
+   * - Write and read pairs offered together
+     - 229 pairs, 225 over 25 registers and 4 partial-strobe writes of ``SCRATCH``
+     - ``axil_write_read_same_cycle``
+   * - Accesses in random traffic
+     - 719 writes and 712 reads, 434 of the reads overlapping a write of their address
+     - ``axil_random_traffic``
+   * - Addresses swept
+     - 2,678 addresses read twice, 1,846 of them written as reserved or unmapped
+     - ``axil_address_decode``
+   * - Bursts under pauses
+     - 80 bursts, 4 outstanding at most, 87 beats taken while their address waited, 776
+       ``RING_WRITE_INDEX`` reads during traffic
+     - ``dma_records_backpressure``
+
+The order of a read and a write that waits behind an earlier write's held response is not checked,
+because the interface says nothing of it. Only ring 0 carries records in ``dma_records_backpressure``,
+so the round robin between rings is not checked at the pins, and the ``AWID`` of rings 1 and 2 is
+checked only in the DMA bench. No error response is given under pauses here. ``dma_error`` in
+``top_chain`` gives one without pauses, and the DMA bench's ``random_traffic`` gives them with
+pauses.
+
 Cover points
 ------------
 
@@ -1520,7 +1622,8 @@ measures it at the smallest size that shows it.
      - ``epochs_and_records``
    * - Registers, shadowed configuration, DMA rings
      - ``reg_access_types``, ``range_checked_writes``, ``commit_at_dump_pair``, ``dma_backpressure``,
-       ``dma_full_ring``
+       ``dma_full_ring``, ``axil_write_read_same_cycle``, ``axil_random_traffic``,
+       ``axil_address_decode``, ``dma_records_backpressure``, ``ring_registers_enabled``
      - ``dma`` bench
    * - Each reset alone in mid-traffic, and an access in the first cycle after it
      - ``reset_core_alone``, ``reset_fe_alone``, ``core_reset_alone``, ``axil_after_reset``,

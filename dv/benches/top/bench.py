@@ -7,4 +7,5 @@ BENCH = {
     "parameters": {},
     "test_module": "test_top",
     "defines": {},
+    "python_paths": ["../top_chain"],
 }

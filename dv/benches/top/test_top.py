@@ -7,7 +7,9 @@ import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
-from bk_model import ingress, regs
+import host_port
+from bk_model import chain, ingress, lane, records, regs
+from chain_env import compare_records, config_words, wrap_signed
 from top_env import (CORE_PS, FE_PS, FRAME_CYCLES, OKAY, SLVERR, SYNC_MARGIN, ManualAxil, Top, as_int,
                      check_frame_timing, data_frames, latency_samples, register_map, report, runs)
 
@@ -1070,4 +1072,433 @@ async def slot_status_pending(dut):
         if later:
             errors.append(f"{len(later)} dumps after the slot was committed OFF")
     dumps.stop()
+    finish(tb, errors)
+
+
+# Host port at the pins
+
+SLOTS = 16
+
+
+def host_rules():
+    return host_port.RegisterRules(SLOTS)
+
+
+def global_registers():
+    return [HEADER.value(f"BK_{name}") for name in
+            ("CONTROL", "SCRATCH", "INGRESS_CTRL", "BLANK_CTRL", "INGRESS_WINDOW", "BLANK_HOLD", "IRQ_ENABLE",
+             "EPOCH_NEXT_LO", "EPOCH_NEXT_HI", "EPOCH_PERIOD", "EPOCH_CTRL")]
+
+
+def other_writable():
+    return [HEADER.value("BK_DMA_CTRL"), HEADER.value("BK_RING_BASE_LO", 1), HEADER.value("BK_RING_SIZE", 2),
+            HEADER.value("BK_CFG_FIRST", 0), HEADER.value("BK_CFG_SECOND", 5), HEADER.value("BK_APPLY_INDEX_HI"),
+            HEADER.value("BK_JOB_HYP"), HEADER.value("BK_REACQ_BINS"), HEADER.value("BK_SLOT_STATUS_INDEX"),
+            HEADER.value("BK_TAP_LENGTH", 9), HEADER.value("BK_SEC_LENGTH", 3), HEADER.value("BK_COEF", 7, 15),
+            HEADER.value("BK_PARTNER", 55), HEADER.value("BK_CODE_WORD", 2, 1791)]
+
+
+def value_for(rng, address):
+    """Random data, with refused values of EPOCH_PERIOD and SLOT_STATUS_INDEX about half the time."""
+    if address == HEADER.value("BK_EPOCH_PERIOD"):
+        return rng.randrange(0, 2048) if rng.random() < 0.5 else rng.getrandbits(32)
+    if address == HEADER.value("BK_SLOT_STATUS_INDEX"):
+        return rng.getrandbits(25) << 7 | rng.randrange(0, 2 * SLOTS)
+    return rng.getrandbits(32)
+
+
+@cocotb.test()
+async def axil_write_read_same_cycle(dut):
+    """A write and a read of one register waiting in the same cycle: the read returns the written value."""
+    tb = Top(dut, "axil_write_read_same_cycle", 60_000)
+    await tb.start(axil=False, hold_fe_reset=True)
+    port = host_port.HostPort(dut)
+    port.idle()
+    rules = host_rules()
+    rng = random.Random(random.getrandbits(32))
+    stored = {}
+    errors = []
+    code_word = HEADER.value("BK_CODE_WORD", 2, 1791)
+    await port.write(code_word, 0)
+    stored[code_word] = 0
+
+    # AW, W and AR offsets from the cycle in which all three are first up, and the bready pattern
+    variants = [((0, 0, 0), None), ((-1, 0, 0), None), ((-4, 0, 0), None), ((0, -1, 0), None),
+                ((0, -4, 0), None), ((-3, -1, 0), None), ((0, 0, 1), None), ((0, 0, 3), None),
+                ((0, 0, 0), 40)]
+    checked = 0
+    for address in global_registers() + other_writable():
+        for (aw_offset, w_offset, ar_offset), hold in variants:
+            base = port.cycle + 8
+            write = host_port.Write(address, value_for(rng, address), aw_at=base + aw_offset, w_at=base + w_offset)
+            read = host_port.Read(address, ar_at=base + ar_offset)
+            bready = host_port.always if hold is None else (lambda cycle, until=base + hold: cycle > until)
+            log = await port.run([write], [read], bready=bready)
+            errors += log.errors
+            host_port.check_order_rules([write], [read], rules, stored, errors, strict=True)
+            checked += 1
+
+    # A write refused for its strobes, with a read in its cycle
+    scratch = HEADER.value("BK_SCRATCH")
+    for strobe in (0x0, 0x1, 0x7, 0xE):
+        base = port.cycle + 8
+        write = host_port.Write(scratch, rng.getrandbits(32), strobe, base, base)
+        read = host_port.Read(scratch, base)
+        errors += (await port.run([write], [read])).errors
+        host_port.check_order_rules([write], [read], rules, stored, errors, strict=True)
+        checked += 1
+
+    dut._log.info(f"{checked} same-cycle write and read pairs")
+    finish(tb, errors)
+
+
+@cocotb.test()
+async def axil_random_traffic(dut):
+    """Overlapping reads and writes with random gaps on every channel and long-held responses."""
+    tb = Top(dut, "axil_random_traffic", 400_000)
+    await tb.start(axil=False, hold_fe_reset=True)
+    port = host_port.HostPort(dut)
+    port.idle()
+    rules = host_rules()
+    rng = random.Random(random.getrandbits(32))
+    stored = {}
+    errors = []
+
+    # Read-only, reserved and unmapped words beside the writable ones
+    writable = global_registers() + other_writable()
+    fixed = [HEADER.value("BK_ID"), HEADER.value("BK_BUILD_CONFIG"), HEADER.value("BK_CFG_FIRST", 7),
+             HEADER.value("BK_PARTNER", 60), 0x00018, 0x00468, 0x02400, 0x11C00]
+    for address in writable:
+        if rules.rule(address).kind == "code":
+            await port.write(address, 0x5A5A0F0F)
+            stored[address] = 0x5A5A0F0F
+
+    reads_done = writes_done = overlaps = 0
+    for batch in range(24):
+        chosen = rng.sample(writable, 4) + rng.sample(fixed, 2)
+        back_to_back = batch % 4 == 3
+        writes, reads = [], []
+        time = port.cycle + 4
+        for _ in range(rng.randint(20, 40)):
+            time += 0 if back_to_back or rng.random() < 0.3 else rng.randint(1, 12)
+            address = rng.choice(chosen) | rng.randrange(4)
+            strobe = rng.choice((0x1, 0x3, 0xC, 0x0)) if rng.random() < 0.08 else 0xF
+            spread = 0 if back_to_back else 4
+            writes.append(host_port.Write(address, value_for(rng, address & ~3), strobe,
+                                          time + rng.randint(0, spread), time + rng.randint(0, spread)))
+        time = port.cycle + 4
+        for _ in range(rng.randint(20, 40)):
+            time += 0 if back_to_back or rng.random() < 0.3 else rng.randint(1, 12)
+            reads.append(host_port.Read(rng.choice(chosen) | rng.randrange(4), time))
+        if back_to_back:
+            bready = rready = host_port.always
+        else:
+            bready = host_port.ReadyPattern(rng)
+            rready = host_port.ReadyPattern(rng)
+        log = await port.run(writes, reads, bready=bready, rready=rready, limit=20_000)
+        errors += [f"batch {batch}: {text}" for text in log.errors]
+        before = len(errors)
+        host_port.check_order_rules(writes, reads, rules, stored, errors, strict=True)
+        errors[before:] = [f"batch {batch}: {text}" for text in errors[before:]]
+        reads_done += len(reads)
+        writes_done += len(writes)
+        if log.errors:
+            break
+        overlaps += sum(1 for read in reads for write in writes
+                        if write.address & ~3 == read.address & ~3 and write.present <= read.r_first
+                        and write.b_first >= read.ar_offer)
+
+    # Final values, one read at a time
+    for address in writable + fixed:
+        value, resp = await port.read(address)
+        want = stored.get(address, rules.initial(address))
+        if value != want or resp != rules.read_response(address):
+            errors.append(f"final read 0x{address:05x}: 0x{value:08x} resp {resp}, expected 0x{want:08x} resp "
+                          f"{rules.read_response(address)}")
+    dut._log.info(f"{writes_done} writes and {reads_done} reads, {overlaps} reads overlapping a write of their "
+                  f"address")
+    if overlaps < 50:
+        errors.append(f"only {overlaps} reads overlapped a write of their address, too few to test the order")
+    finish(tb, errors)
+
+
+def decode_addresses():
+    """Every word of the register windows, the edges of each code RAM, and a sample of the gaps."""
+    register_words = list(range(0x00000, 0x02400, 4))
+    gaps = sorted(set(range(0x02400, 0x10000, 0x100)) | {0x02404, 0x0FFFC} | set(range(0x18000, 0x100000, 0x4000))
+                  | {0x18004, 0xFFFFC})
+    code = []
+    for lane_number in range(4):
+        words = HEADER.value("BK_CODE_WORDS_PER_LANE")
+        code += [HEADER.value("BK_CODE_WORD", lane_number, word) for word in (0, 1, words - 2, words - 1)]
+        spare = sorted({words, words + 1, 2046, 2047} | set(range(words, 2048, 16)))
+        code += [HEADER.value("BK_CODE_WORD", lane_number, word) for word in spare]
+    return register_words, code, gaps
+
+
+@cocotb.test()
+async def axil_address_decode(dut):
+    """Every word of the register windows answers as the map says, and writes outside it change nothing."""
+    tb = Top(dut, "axil_address_decode", 200_000)
+    await tb.start(axil=False, hold_fe_reset=True)
+    port = host_port.HostPort(dut)
+    port.idle()
+    rules = host_rules()
+    errors = []
+    register_words, code, gaps = decode_addresses()
+    moving = {HEADER.value("BK_SAMPLE_LO")}
+    stored = {}
+
+    async def sweep(addresses, label):
+        reads = [host_port.Read(address, 0) for address in addresses if address not in moving]
+        log = await port.run([], reads)
+        errors.extend(f"{label}: {text}" for text in log.errors)
+        before = len(errors)
+        host_port.check_order_rules([], reads, rules, stored, errors)
+        errors[before:] = [f"{label}: {text}" for text in errors[before:]]
+
+    async def write_all(addresses, label):
+        writes = [host_port.Write(address, data, aw_at=0, w_at=0) for address, data in addresses]
+        log = await port.run(writes, [])
+        errors.extend(f"{label}: {text}" for text in log.errors)
+        before = len(errors)
+        host_port.check_order_rules(writes, [], rules, stored, errors)
+        errors[before:] = [f"{label}: {text}" for text in errors[before:]]
+
+    # Code RAM words at each end of each lane get known contents first
+    edges = [address for address in code if rules.rule(address).kind == "code"]
+    await write_all([(address, 0x0F1E2D3C ^ address) for address in edges], "code RAM edges")
+
+    await sweep(register_words + code + gaps, "first sweep")
+    outside = [address for address in register_words + code + gaps
+               if rules.rule(address).kind in ("unmapped", "reserved")]
+    await write_all([(address, 0xFFFFFFFF) for address in outside], "writes outside the map")
+    await sweep(register_words + code + gaps, "sweep after the writes")
+    dut._log.info(f"{len(register_words) + len(code) + len(gaps)} addresses read twice, {len(outside)} written "
+                  f"outside the map")
+    finish(tb, errors)
+
+
+# DMA master at the pins
+
+RING_BASE = 0x4_0000
+RING_SIZE = 128
+EPOCH_PERIOD = 1024
+
+
+def single_config(rng, slot):
+    return lane.SlotConfig(role=lane.ROLE_SINGLE, code_src=lane.CODE_SRC_GOLD, code_index=0,
+                           code_length=rng.randrange(100, 1024), lfsr1_init=rng.randrange(1, 1024),
+                           lfsr2_init=rng.randrange(1, 1024), periods=rng.randrange(1, 4), spacing=8,
+                           carr_freq=wrap_signed(rng.getrandbits(32) >> 4, 32),
+                           code_rate=rng.randrange(0x1000_0000, 0x8000_0000))
+
+
+@cocotb.test()
+async def dma_records_backpressure(dut):
+    """Measurement records of 16 running singles through random and long pauses on AW, W and B."""
+    tb = Top(dut, "dma_records_backpressure", 200_000)
+    await tb.start(hold_fe_reset=True)
+    rng = random.Random(random.getrandbits(32))
+    errors = []
+    monitor = host_port.DmaMonitor(dut, CORE_PS)
+
+    def cycle_now():
+        return int(get_sim_time("ps")) // CORE_PS
+
+    def frame_cycle(index):
+        # Frame 0 starts at the third clk edge after rst_n rises
+        return (tb.release_time + CORE_PS // 2 + (2 + FRAME_CYCLES * index) * CORE_PS) // CORE_PS
+
+    # Tables, DMA attributes and ring 0
+    model = chain.ChainModel(4, FRAME_CYCLES)
+    await tb.write_ok(HEADER.value("BK_TAP_LENGTH", 0), 10)
+    await tb.write_ok(HEADER.value("BK_TAP_TAPS1", 0), 0x204)
+    await tb.write_ok(HEADER.value("BK_TAP_TAPS2", 0), 0x3A6)
+    model.set_tap(0, 10, 0x204, 0x3A6)
+    cache, prot = 0xA, 0x5
+    await tb.write_ok(HEADER.value("BK_DMA_CTRL"), cache | prot << 4)
+    await tb.write_ok(HEADER.value("BK_RING_BASE_LO", 0), RING_BASE & 0xFFFF_FFC0)
+    await tb.write_ok(HEADER.value("BK_RING_BASE_HI", 0), RING_BASE >> 32)
+    await tb.write_ok(HEADER.value("BK_RING_SIZE", 0), RING_SIZE)
+    await tb.write_ok(HEADER.value("BK_RING_CTRL", 0), HEADER.value("BK_RING_CTRL_ENABLE"))
+
+    # Sixteen singles started well ahead, so the cycle each commit is taken does not matter to the model
+    now = await tb.read_ok(HEADER.value("BK_SAMPLE_LO"))
+    apply_index = now + 1200
+    for slot in range(SLOTS):
+        config = single_config(rng, slot)
+        for word, value in enumerate(config_words(config)):
+            await tb.write_ok(HEADER.value("BK_CFG_FIRST", word), value)
+        await tb.write_ok(HEADER.value("BK_APPLY_INDEX_LO"), apply_index + slot)
+        await tb.write_ok(HEADER.value("BK_APPLY_INDEX_HI"), 0)
+        await tb.write_ok(HEADER.value("BK_COMMIT"), slot | HEADER.value("BK_COMMIT_START"))
+        model.commit(cycle_now(), slot, 0, 1, apply_index + slot, config)
+
+    epochs = 5
+    first_epoch = apply_index + 700
+    await tb.write_ok(HEADER.value("BK_EPOCH_NEXT_LO"), first_epoch)
+    await tb.write_ok(HEADER.value("BK_EPOCH_NEXT_HI"), 0)
+    await tb.write_ok(HEADER.value("BK_EPOCH_PERIOD"), EPOCH_PERIOD)
+    await tb.write_ok(HEADER.value("BK_EPOCH_CTRL"), HEADER.value("BK_EPOCH_CTRL_ENABLE"))
+    last_epoch = first_epoch + (epochs - 1) * EPOCH_PERIOD
+    model.plan_epochs(first_epoch, EPOCH_PERIOD, last_epoch)
+
+    # Pauses on every channel, with long holds of AWREADY so beats must go out while their address waits
+    tb.ram.aw_channel.set_pause_generator(host_port.pause_pattern(rng, 0.5, 0.02, (20, 60)))
+    tb.ram.w_channel.set_pause_generator(host_port.pause_pattern(rng, 0.5, 0.01, (20, 60)))
+    tb.ram.b_channel.set_pause_generator(host_port.pause_pattern(rng, 0.5, 0.02, (20, 90)))
+
+    # The write index seen during traffic lies between the responses before and after the read
+    index_reads = 0
+    while True:
+        now = await tb.read_ok(HEADER.value("BK_SAMPLE_LO"))
+        if now > last_epoch + 400 and len(monitor.responses) >= len(monitor.bursts):
+            break
+        await ClockCycles(dut.clk, rng.randrange(20, 200))
+        start = cycle_now()
+        index = await tb.read_ok(HEADER.value("BK_RING_WRITE_INDEX", 0))
+        outstanding = await tb.read_ok(HEADER.value("BK_DMA_STATUS"))
+        low = sum(1 for cycle in monitor.responses if cycle < start - 2)
+        high = len(monitor.responses)
+        if not low <= index <= high:
+            errors.append(f"RING_WRITE_INDEX {index} read over cycles {start} to {cycle_now()}, with {low} to "
+                          f"{high} write responses taken")
+        if outstanding > host_port.DmaMonitor.LIMIT:
+            errors.append(f"DMA_STATUS {outstanding}")
+        index_reads += 1
+    monitor.stop()
+
+    # Model over the same frames, all blank because the fe side is held in reset
+    for index in range(now + 1):
+        model.frame(index, frame_cycle(index), ((0, 0),) * 4, True)
+    expected = [record for record in model.records if record.index <= last_epoch]
+
+    errors += monitor.errors
+    found = [records.bytes_to_words(tb.ram.read(RING_BASE + 64 * n, 64)) for n in range(len(monitor.bursts))]
+    errors += compare_records(found, expected, now)
+    if len(monitor.bursts) != len(expected):
+        errors.append(f"{len(monitor.bursts)} bursts for {len(expected)} records")
+    for number, burst in enumerate(monitor.bursts):
+        want = {"awid": 0, "awaddr": RING_BASE + 64 * (number % RING_SIZE), "awlen": 7, "awsize": 3,
+                "awburst": 1, "awlock": 0, "awcache": cache, "awprot": prot}
+        if burst.fields != want:
+            errors.append(f"burst {number}: {burst.fields}, expected {want}")
+    for name, want in (("RING_WRITE_INDEX", len(expected) % RING_SIZE), ("RING_DROP_COUNT", 0),
+                       ("RING_STATUS", 0)):
+        value = await tb.read_ok(HEADER.value(f"BK_{name}", 0))
+        if value != want:
+            errors.append(f"{name} reads {value}, expected {want}")
+    for name in ("DMA_STATUS", "EPOCH_SKIP_COUNT"):
+        value = await tb.read_ok(HEADER.value(f"BK_{name}"))
+        if value:
+            errors.append(f"{name} reads {value}, expected 0")
+
+    # Disabling keeps the write index, and enabling again clears both indices
+    await tb.write_ok(HEADER.value("BK_RING_READ_INDEX", 0), len(expected) // 2)
+    await tb.write_ok(HEADER.value("BK_RING_CTRL", 0), 0)
+    for name, want in (("RING_WRITE_INDEX", len(expected) % RING_SIZE), ("RING_READ_INDEX", len(expected) // 2)):
+        value = await tb.read_ok(HEADER.value(f"BK_{name}", 0))
+        if value != want:
+            errors.append(f"{name} reads {value} after the disable, expected {want}")
+    await tb.write_ok(HEADER.value("BK_RING_CTRL", 0), HEADER.value("BK_RING_CTRL_ENABLE"))
+    for name in ("RING_WRITE_INDEX", "RING_READ_INDEX"):
+        value = await tb.read_ok(HEADER.value(f"BK_{name}", 0))
+        if value:
+            errors.append(f"{name} reads {value} after the ring was enabled again, expected 0")
+
+    # The pauses must have reached the cases the rules are about
+    dut._log.info(f"{len(monitor.bursts)} bursts, at most {monitor.most_outstanding} outstanding, "
+                  f"{monitor.aw_waits} cycles of AW waiting, {monitor.beats_while_aw_waits} beats taken while "
+                  f"their address waited, {index_reads} write index reads")
+    if monitor.most_outstanding < host_port.DmaMonitor.LIMIT:
+        errors.append(f"at most {monitor.most_outstanding} bursts were outstanding, the limit was not reached")
+    if monitor.beats_while_aw_waits < 8:
+        errors.append("too few beats went out while their address waited")
+    tb.dma_writes = 0
+    finish(tb, errors)
+
+
+@cocotb.test()
+async def ring_registers_enabled(dut):
+    """An enabled ring refuses base and size writes, enabling clears both indices, and FULL follows them."""
+    tb = Top(dut, "ring_registers_enabled", 60_000)
+    await tb.start(hold_fe_reset=True)
+    rng = random.Random(random.getrandbits(32))
+    errors = []
+    full = HEADER.value("BK_RING_STATUS_FULL")
+    enable = HEADER.value("BK_RING_CTRL_ENABLE")
+
+    def ring_reg(name, ring):
+        return HEADER.value(f"BK_RING_{name}", ring)
+
+    async def expect(address, value, label):
+        seen, resp = await tb.read(address)
+        if (seen, resp) != (value, OKAY):
+            errors.append(f"{label}: 0x{seen:08x} resp {resp}, expected 0x{value:08x}")
+
+    async def expect_write(address, value, response, label):
+        resp = await tb.write(address, value)
+        if resp != response:
+            errors.append(f"{label}: write 0x{value:08x} answered {resp}, expected {response}")
+
+    async def expect_full(ring, size, read_index, label):
+        # FULL comes from the registers alone, and no burst is in flight here
+        want = size < 2 or (0 + 1) % size == read_index
+        status, _ = await tb.read(ring_reg("STATUS", ring))
+        if bool(status & full) != want:
+            errors.append(f"ring {ring} {label}: RING_STATUS 0x{status:08x} with size {size}, read index "
+                          f"{read_index}")
+
+    for ring in range(3):
+        other = (ring + 1) % 3
+        base_lo = rng.getrandbits(32) & HEADER.value("BK_RING_BASE_LO_MASK")
+        base_hi = rng.getrandbits(8)
+        size = rng.randrange(20, 1000)
+
+        # Set up while disabled
+        await expect_write(ring_reg("BASE_LO", ring), base_lo | 0x3F, OKAY, f"ring {ring} BASE_LO")
+        await expect(ring_reg("BASE_LO", ring), base_lo, f"ring {ring} BASE_LO")
+        await expect_write(ring_reg("BASE_HI", ring), 0xFFFF_FF00 | base_hi, OKAY, f"ring {ring} BASE_HI")
+        await expect(ring_reg("BASE_HI", ring), base_hi, f"ring {ring} BASE_HI")
+        await expect_write(ring_reg("SIZE", ring), size, OKAY, f"ring {ring} SIZE")
+        for read_index in (0, 1, 2, size - 1):
+            await expect_write(ring_reg("READ_INDEX", ring), read_index, OKAY, f"ring {ring} READ_INDEX")
+            await expect_full(ring, size, read_index, "disabled")
+
+        # Enabling clears the read index, and the write index stays 0 with no records
+        await expect_write(ring_reg("CTRL", ring), enable, OKAY, f"ring {ring} CTRL")
+        await expect(ring_reg("READ_INDEX", ring), 0, f"ring {ring} READ_INDEX after the enable")
+        await expect(ring_reg("WRITE_INDEX", ring), 0, f"ring {ring} WRITE_INDEX after the enable")
+        await expect_full(ring, size, 0, "enabled")
+
+        # Base and size refused while enabled, even with the values they hold
+        for name, value, held in (("BASE_LO", base_lo ^ 0x40, base_lo), ("BASE_LO", base_lo, base_lo),
+                                  ("BASE_HI", base_hi ^ 1, base_hi), ("SIZE", size + 1, size),
+                                  ("SIZE", size, size), ("SIZE", 1, size)):
+            await expect_write(ring_reg(name, ring), value, SLVERR, f"ring {ring} {name} while enabled")
+            await expect(ring_reg(name, ring), held, f"ring {ring} {name} after a refused write")
+
+        # The read index and the other rings stay writable
+        for value in (size - 1, size, 0xFFFF_0000 | 1, size + 7):
+            outcome = regs.ring_read_index_write(value, size)
+            await expect_write(ring_reg("READ_INDEX", ring), value, OKAY if outcome.accepted else SLVERR,
+                               f"ring {ring} READ_INDEX while enabled")
+            if outcome.accepted:
+                held_index = outcome.stored
+            await expect(ring_reg("READ_INDEX", ring), held_index, f"ring {ring} READ_INDEX")
+            await expect_full(ring, size, held_index, "enabled")
+        other_base = rng.getrandbits(32) & HEADER.value("BK_RING_BASE_LO_MASK")
+        await expect_write(ring_reg("BASE_LO", other), other_base, OKAY, f"ring {other} BASE_LO beside ring {ring}")
+        await expect(ring_reg("BASE_LO", other), other_base, f"ring {other} BASE_LO")
+
+        # Disabling keeps the indices and lets base and size be written again
+        await expect_write(ring_reg("CTRL", ring), 0, OKAY, f"ring {ring} CTRL")
+        await expect(ring_reg("READ_INDEX", ring), held_index, f"ring {ring} READ_INDEX after the disable")
+        await expect_write(ring_reg("SIZE", ring), 1, OKAY, f"ring {ring} SIZE after the disable")
+        await expect_full(ring, 1, held_index, "size 1")
+        await expect_write(ring_reg("SIZE", ring), 0, OKAY, f"ring {ring} SIZE after the disable")
+        await expect_full(ring, 0, held_index, "size 0")
+        await expect_write(ring_reg("BASE_LO", ring), 0, OKAY, f"ring {ring} BASE_LO after the disable")
+        await expect(ring_reg("BASE_LO", ring), 0, f"ring {ring} BASE_LO after the disable")
     finish(tb, errors)

@@ -173,6 +173,7 @@ class Top:
         self.ram = None
         self.dma_writes = 0
         self.player_start_time = None
+        self.release_time = None
         self.reset_fe_low = False
 
     # Clocks and resets
@@ -214,6 +215,7 @@ class Top:
             await ClockCycles(self.dut.clk, reset_cycles)
         await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
+        self.release_time = get_sim_time("ps")
         self.monitor = FrameMonitor(self)
         if not hold_fe_reset:
             await FallingEdge(self.dut.fe_clk)
