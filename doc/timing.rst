@@ -886,6 +886,21 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - push handshakes into the four host counters
      - The handshakes are registered, so a count changes two cycles after
        its handshake.
+   * - ``bk_host_regs``
+     - address decode of the register groups (``u_bus.word_addr`` to
+       ``global_read_q``, ``u_global.scratch`` and ``tables_read_q``)
+     - The window, the global word and the fields of a table word are
+       decoded into one-hot selects while the bus engine loads the address
+       from its held channel address. The read muxes of the decode cycle and
+       the write enables of the execute cycle then start at flops, and no
+       cycle changes.
+   * - ``bk_host_regs``
+     - AXI4-Lite valids and readies (``u_bus.op_write`` and ``u_bus.state``
+       to ``s_axil_bvalid`` and ``s_axil_rvalid``, ``u_bus.bus_ready`` to the
+       three readies)
+     - Each is a flop of its own. A valid is set as the engine enters its
+       respond state and cleared when the response is taken, and a ready
+       follows its channel's holding register a cycle ahead.
    * - ``bk_host_dma``
      - drop count of a ring
      - The count plus one and plus two are formed from the count alone, and

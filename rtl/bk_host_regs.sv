@@ -166,6 +166,8 @@ module bk_host_regs
   // Held access
   logic op_write;
   logic [WORD_ADDR_W-1:0] word_addr;
+  logic word_load;
+  logic [WORD_ADDR_W-1:0] next_word_addr;
   logic [AXIL_DATA_W-1:0] write_data;
   logic strobe_full;
   logic decode_cycle;
@@ -219,13 +221,46 @@ module bk_host_regs
   logic [SLOT_W-1:0] status_index;
   acq_job_t staged_job;
 
-  assign in_global = word_addr[WORD_ADDR_W-1:8] == '0;
-  assign in_dma = word_addr[WORD_ADDR_W-1:6] == 12'h004;
-  assign in_acq = word_addr[WORD_ADDR_W-1:6] == 12'h005;
-  assign in_slot = word_addr[WORD_ADDR_W-1:9] == 9'h001;
-  assign in_tables = word_addr[WORD_ADDR_W-1:10] == 8'h01;
-  assign in_results = word_addr[WORD_ADDR_W-1:8] == 10'h008;
-  assign in_code = word_addr[WORD_ADDR_W-1:13] == 5'b00010;
+  // Windows, decoded from the address as the bus engine loads it
+  typedef struct packed {
+    logic global_regs;
+    logic dma;
+    logic acq;
+    logic slot;
+    logic tables;
+    logic results;
+    logic code;
+  } window_t;
+
+  function automatic window_t window_of(input logic [WORD_ADDR_W-1:6] addr);
+    window_t hit;
+    hit.global_regs = addr[WORD_ADDR_W-1:8] == '0;
+    hit.dma = addr[WORD_ADDR_W-1:6] == 12'h004;
+    hit.acq = addr[WORD_ADDR_W-1:6] == 12'h005;
+    hit.slot = addr[WORD_ADDR_W-1:9] == 9'h001;
+    hit.tables = addr[WORD_ADDR_W-1:10] == 8'h01;
+    hit.results = addr[WORD_ADDR_W-1:8] == 10'h008;
+    hit.code = addr[WORD_ADDR_W-1:13] == 5'b00010;
+    return hit;
+  endfunction
+
+  window_t window;
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      window <= window_of('0);
+    end else if (word_load) begin
+      window <= window_of(next_word_addr[WORD_ADDR_W-1:6]);
+    end
+  end
+
+  assign in_global = window.global_regs;
+  assign in_dma = window.dma;
+  assign in_acq = window.acq;
+  assign in_slot = window.slot;
+  assign in_tables = window.tables;
+  assign in_results = window.results;
+  assign in_code = window.code;
   assign global_word = word_addr[7:0];
   assign dma_word = word_addr[5:0];
   assign acq_word = word_addr[5:0];
@@ -266,6 +301,8 @@ module bk_host_regs
       .s_axil_rready    (s_axil_rready),
       .op_write         (op_write),
       .word_addr        (word_addr),
+      .word_load        (word_load),
+      .next_word_addr   (next_word_addr),
       .write_data       (write_data),
       .strobe_full      (strobe_full),
       .decode_cycle     (decode_cycle),
@@ -314,6 +351,8 @@ module bk_host_regs
       .clk            (clk),
       .rst_n          (unit_rst_n),
       .global_word    (global_word),
+      .next_word      (next_word_addr[7:0]),
+      .word_load      (word_load),
       .op_write       (op_write),
       .write_data     (write_data),
       .decode_read    (decode_cycle && !op_write && in_global),
@@ -448,9 +487,10 @@ module bk_host_regs
       .clk           (clk),
       .rst_n         (unit_rst_n),
       .write_en      (write_exec && in_tables),
-      .write_word    (word_addr[9:0]),
+      .word          (word_addr[9:0]),
+      .next_word     (next_word_addr[9:0]),
+      .word_load     (word_load),
       .write_data    (write_data),
-      .read_word     (word_addr[9:0]),
       .read_data     (tables_read),
       .read_hit      (tables_hit),
       .tap_table     (tap_table),
@@ -573,6 +613,11 @@ module bk_host_regs
   a_one_window :
   assert property (@(posedge clk) disable iff (!unit_rst_n) $onehot0(
       {in_global, in_dma, in_acq, in_slot, in_tables, in_results, in_code}
+  ));
+
+  a_window_of_word :
+  assert property (@(posedge clk) disable iff (!unit_rst_n) window == window_of(
+      word_addr[WORD_ADDR_W-1:6]
   ));
 
   a_refusal_counted_once :

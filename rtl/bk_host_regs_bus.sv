@@ -4,7 +4,8 @@
 // first. Each access runs through decode, execute and, for resources owned by other units (commit,
 // job push, code RAM, slot status, acquisition results), a wait for that unit before the response.
 // The decode itself sits with the registers, which return mapped, read value, refusal and remote
-// kind for the address held here. A value that another unit registers from the held address (the
+// kind for the address held here. They decode the address as it is loaded here, so their selects
+// are flops by the decode cycle. A value that another unit registers from the held address (the
 // histogram bins of bk_fe) is taken in the execute cycle instead of the decode cycle.
 module bk_host_regs_bus
   import bk_pkg::*;
@@ -43,6 +44,8 @@ module bk_host_regs_bus
 
     output logic                      op_write,
     output logic    [WORD_ADDR_W-1:0] word_addr,
+    output logic                      word_load,
+    output logic    [WORD_ADDR_W-1:0] next_word_addr,
     output logic    [AXIL_DATA_W-1:0] write_data,
     output logic                      strobe_full,
     output logic                      decode_cycle,
@@ -111,6 +114,7 @@ module bk_host_regs_bus
   logic aw_take;
   logic w_take;
   logic ar_take;
+  logic write_start;
   logic b_done;
   logic r_done;
 
@@ -122,6 +126,9 @@ module bk_host_regs_bus
   logic mapped_q;
   logic refuse_q;
   remote_e remote_q;
+  logic execute_error;
+  logic remote_done;
+  logic respond_start;
 
   // Fields of the held address that the waits and requests use
   logic [8:0] slot_word;
@@ -146,19 +153,14 @@ module bk_host_regs_bus
   assign unused_prot = ^{s_axil_awprot, s_axil_arprot};
 
   // AXI4-Lite channels
-  assign s_axil_awready = bus_ready && !aw_held;
-  assign s_axil_wready = bus_ready && !w_held;
-  assign s_axil_arready = bus_ready && !ar_held;
-  assign aw_take = s_axil_awvalid && s_axil_awready;
-  assign w_take = s_axil_wvalid && s_axil_wready;
-  assign ar_take = s_axil_arvalid && s_axil_arready;
-  assign s_axil_bvalid = state == ACCESS_RESPOND && op_write;
-  assign s_axil_rvalid = state == ACCESS_RESPOND && !op_write;
+  assign aw_take = s_axil_awvalid && bus_ready && !aw_held;
+  assign w_take = s_axil_wvalid && bus_ready && !w_held;
+  assign ar_take = s_axil_arvalid && bus_ready && !ar_held;
   assign s_axil_bresp = resp;
   assign s_axil_rresp = resp;
   assign s_axil_rdata = read_word;
-  assign b_done = s_axil_bvalid && s_axil_bready;
-  assign r_done = s_axil_rvalid && s_axil_rready;
+  assign b_done = state == ACCESS_RESPOND && op_write && s_axil_bready;
+  assign r_done = state == ACCESS_RESPOND && !op_write && s_axil_rready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,8 +196,59 @@ module bk_host_regs_bus
     end
   end
 
+  // Channel readies
+  // Each ready is a flop that follows its holding register a cycle ahead, so the port sees no gate.
+  // The takes above use the same terms from bus_ready and the holding registers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_axil_awready <= 1'b0;
+      s_axil_wready  <= 1'b0;
+      s_axil_arready <= 1'b0;
+    end else begin
+      s_axil_awready <= !aw_take && (!aw_held || b_done);
+      s_axil_wready  <= !w_take && (!w_held || b_done);
+      s_axil_arready <= !ar_take && (!ar_held || r_done);
+    end
+  end
+
   // Access sequencing
+  assign write_start = aw_held && w_held;
+  assign word_load = state == ACCESS_IDLE && (write_start || ar_held);
+  assign next_word_addr = write_start ? aw_addr : ar_addr;
   assign write_exec = state == ACCESS_EXECUTE && op_write && mapped_q && strobe_full && !refuse_q;
+  assign execute_error = !mapped_q || !strobe_full || (op_write && refuse_q);
+
+  // The correlator takes a commit into its port entry and may hold it there, so the response
+  // waits for the write that follows, the only one while this commit is out.
+  always_comb begin
+    case (remote)
+      REMOTE_COMMIT: remote_done = !commit_valid && commit_written;
+      REMOTE_PUSH: remote_done = job_ready;
+      REMOTE_CODE: remote_done = code_rsp_valid;
+      REMOTE_STATUS: remote_done = status_rsp_valid;
+      REMOTE_RESULT: remote_done = result_rsp_valid;
+      default: remote_done = 1'b1;
+    endcase
+  end
+
+  assign respond_start = (state == ACCESS_EXECUTE && (execute_error || remote_q == REMOTE_NONE)) ||
+      (state == ACCESS_WAIT && remote_done);
+
+  // Response valids
+  // Each valid is its own flop, set with the move to the respond state, because the port
+  // leaves no time for a state decode behind the register.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_axil_bvalid <= 1'b0;
+      s_axil_rvalid <= 1'b0;
+    end else if (respond_start) begin
+      s_axil_bvalid <= op_write;
+      s_axil_rvalid <= !op_write;
+    end else if (b_done || r_done) begin
+      s_axil_bvalid <= 1'b0;
+      s_axil_rvalid <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,16 +267,16 @@ module bk_host_regs_bus
     end else begin
       case (state)
         ACCESS_IDLE: begin
-          if (aw_held && w_held) begin
+          if (write_start) begin
             state       <= ACCESS_DECODE;
             op_write    <= 1'b1;
-            word_addr   <= aw_addr;
+            word_addr   <= next_word_addr;
             write_data  <= w_data;
             strobe_full <= &w_strb;
           end else if (ar_held) begin
             state       <= ACCESS_DECODE;
             op_write    <= 1'b0;
-            word_addr   <= ar_addr;
+            word_addr   <= next_word_addr;
             strobe_full <= 1'b1;
           end
         end
@@ -238,7 +291,7 @@ module bk_host_regs_bus
 
         ACCESS_EXECUTE: begin
           read_word <= '0;
-          if (!mapped_q || !strobe_full || (op_write && refuse_q)) begin
+          if (execute_error) begin
             resp  <= RESP_SLVERR;
             state <= ACCESS_RESPOND;
           end else if (remote_q != REMOTE_NONE) begin
@@ -253,29 +306,18 @@ module bk_host_regs_bus
         end
 
         ACCESS_WAIT: begin
+          if (remote_done) begin
+            state <= ACCESS_RESPOND;
+          end
           case (remote)
-            // The correlator takes a commit into its port entry and may hold it there, so the
-            // response waits for the write that follows, the only one while this commit is out
-            REMOTE_COMMIT: begin
-              if (!commit_valid && commit_written) begin
-                state <= ACCESS_RESPOND;
-              end
-            end
-            REMOTE_PUSH: begin
-              if (job_ready) begin
-                state <= ACCESS_RESPOND;
-              end
-            end
             REMOTE_CODE: begin
               if (code_rsp_valid) begin
-                state     <= ACCESS_RESPOND;
                 read_word <= op_write ? '0 : code_rsp.rdata;
                 resp      <= !op_write && code_rsp.parity_error ? RESP_SLVERR : RESP_OKAY;
               end
             end
             REMOTE_STATUS: begin
               if (status_rsp_valid) begin
-                state     <= ACCESS_RESPOND;
                 read_word <= '0;
                 case (slot_word)
                   W_STATUS_STATE: begin
@@ -298,7 +340,6 @@ module bk_host_regs_bus
             end
             REMOTE_RESULT: begin
               if (result_rsp_valid) begin
-                state     <= ACCESS_RESPOND;
                 read_word <= '0;
                 case (result_field)
                   2'd0: begin
@@ -311,8 +352,7 @@ module bk_host_regs_bus
                 endcase
               end
             end
-            REMOTE_NONE: state <= ACCESS_RESPOND;
-            default: state <= ACCESS_RESPOND;
+            default: ;
           endcase
         end
 
@@ -439,8 +479,22 @@ module bk_host_regs_bus
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> aw_held && w_held);
   a_rvalid_after_read :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> ar_held);
+  a_readies_follow_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awready == (bus_ready && !aw_held) && s_axil_wready == (bus_ready && !w_held) &&
+      s_axil_arready == (bus_ready && !ar_held));
   a_not_both_responses :
   assert property (@(posedge clk) disable iff (!rst_n) !(s_axil_bvalid && s_axil_rvalid));
+  a_bvalid_in_respond :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid == (state == ACCESS_RESPOND && op_write));
+  a_rvalid_in_respond :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid == (state == ACCESS_RESPOND && !op_write));
+  a_word_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) word_load |=> word_addr == $past(
+      next_word_addr
+  ));
 
   // Requests to other units
   a_commit_held :

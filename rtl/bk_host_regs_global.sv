@@ -1,8 +1,9 @@
 // Global control and status, ingress, interrupt, event, counter and epoch registers
 //
-// These sit in the window 0x00000 to 0x003FF. The read value, mapping and refusal of the held word
-// are combinational for the bus engine's decode cycle, and writes land in its execute cycle. The
-// block also keeps the sticky interrupt bits and drives the level interrupt.
+// These sit in the window 0x00000 to 0x003FF. The word is decoded into one-hot selects as the bus
+// engine loads it, so the read value, mapping and refusal of the decode cycle and the writes of the
+// execute cycle all start from flops. The block also keeps the sticky interrupt bits and drives the
+// level interrupt.
 module bk_host_regs_global
   import bk_pkg::*;
 #(
@@ -19,6 +20,8 @@ module bk_host_regs_global
     input logic rst_n,
 
     input  logic [            7:0] global_word,
+    input  logic [            7:0] next_word,
+    input  logic                   word_load,
     input  logic                   op_write,
     input  logic [AXIL_DATA_W-1:0] write_data,
     input  logic                   decode_read,
@@ -89,44 +92,44 @@ module bk_host_regs_global
   localparam logic [31:0] EPOCH_PERIOD_RESET = 32'd20460;
 
   // Global window words
-  localparam logic [7:0] W_ID = 8'h00;
-  localparam logic [7:0] W_VERSION = 8'h01;
-  localparam logic [7:0] W_BUILD = 8'h02;
-  localparam logic [7:0] W_CONTROL = 8'h03;
-  localparam logic [7:0] W_STATUS = 8'h04;
-  localparam logic [7:0] W_SCRATCH = 8'h05;
-  localparam logic [7:0] W_SAMPLE_LO = 8'h08;
-  localparam logic [7:0] W_SAMPLE_HI = 8'h09;
-  localparam logic [7:0] W_INGRESS_CTRL = 8'h10;
-  localparam logic [7:0] W_BLANK_CTRL = 8'h11;
-  localparam logic [7:0] W_INGRESS_WINDOW = 8'h12;
-  localparam logic [7:0] W_STUCK_STATUS = 8'h13;
-  localparam logic [7:0] W_UNDERFLOW = 8'h14;
-  localparam logic [7:0] W_OVERFLOW = 8'h15;
-  localparam logic [7:0] W_GAP = 8'h16;
-  localparam logic [7:0] W_BLANK_HOLD = 8'h17;
-  localparam logic [7:0] W_WINDOW_STATUS = 8'h18;
-  localparam logic [7:0] W_WINDOW_END_LO = 8'h19;
-  localparam logic [7:0] W_WINDOW_END_HI = 8'h1A;
-  localparam logic [7:0] W_STUCK_LEVEL = 8'h1B;
-  localparam logic [7:0] W_BLANK_COUNT = 8'h1C;
-  localparam logic [7:0] W_IRQ_STATUS = 8'h20;
-  localparam logic [7:0] W_IRQ_ENABLE = 8'h21;
-  localparam logic [7:0] W_IRQ_PENDING = 8'h22;
-  localparam logic [7:0] W_GAP_RUN = 8'h24;
-  localparam logic [7:0] W_BLANK_RUN = 8'h25;
-  localparam logic [7:0] W_EVENT0 = 8'h28;
-  localparam logic [7:0] W_EVENT1 = 8'h29;
-  localparam logic [7:0] W_EVENT2 = 8'h2A;
-  localparam logic [7:0] W_EVENT3 = 8'h2B;
-  localparam logic [7:0] W_EVENT_POP = 8'h2C;
-  localparam logic [7:0] W_COUNTER = 8'h30;
-  localparam logic [7:0] W_EPOCH_NEXT_LO = 8'h40;
-  localparam logic [7:0] W_EPOCH_NEXT_HI = 8'h41;
-  localparam logic [7:0] W_EPOCH_PERIOD = 8'h42;
-  localparam logic [7:0] W_EPOCH_CTRL = 8'h43;
-  localparam logic [7:0] W_EPOCH_LAST_LO = 8'h44;
-  localparam logic [7:0] W_EPOCH_LAST_HI = 8'h45;
+  localparam logic [6:0] W_ID = 7'h00;
+  localparam logic [6:0] W_VERSION = 7'h01;
+  localparam logic [6:0] W_BUILD = 7'h02;
+  localparam logic [6:0] W_CONTROL = 7'h03;
+  localparam logic [6:0] W_STATUS = 7'h04;
+  localparam logic [6:0] W_SCRATCH = 7'h05;
+  localparam logic [6:0] W_SAMPLE_LO = 7'h08;
+  localparam logic [6:0] W_SAMPLE_HI = 7'h09;
+  localparam logic [6:0] W_INGRESS_CTRL = 7'h10;
+  localparam logic [6:0] W_BLANK_CTRL = 7'h11;
+  localparam logic [6:0] W_INGRESS_WINDOW = 7'h12;
+  localparam logic [6:0] W_STUCK_STATUS = 7'h13;
+  localparam logic [6:0] W_UNDERFLOW = 7'h14;
+  localparam logic [6:0] W_OVERFLOW = 7'h15;
+  localparam logic [6:0] W_GAP = 7'h16;
+  localparam logic [6:0] W_BLANK_HOLD = 7'h17;
+  localparam logic [6:0] W_WINDOW_STATUS = 7'h18;
+  localparam logic [6:0] W_WINDOW_END_LO = 7'h19;
+  localparam logic [6:0] W_WINDOW_END_HI = 7'h1A;
+  localparam logic [6:0] W_STUCK_LEVEL = 7'h1B;
+  localparam logic [6:0] W_BLANK_COUNT = 7'h1C;
+  localparam logic [6:0] W_IRQ_STATUS = 7'h20;
+  localparam logic [6:0] W_IRQ_ENABLE = 7'h21;
+  localparam logic [6:0] W_IRQ_PENDING = 7'h22;
+  localparam logic [6:0] W_GAP_RUN = 7'h24;
+  localparam logic [6:0] W_BLANK_RUN = 7'h25;
+  localparam logic [6:0] W_EVENT0 = 7'h28;
+  localparam logic [6:0] W_EVENT1 = 7'h29;
+  localparam logic [6:0] W_EVENT2 = 7'h2A;
+  localparam logic [6:0] W_EVENT3 = 7'h2B;
+  localparam logic [6:0] W_EVENT_POP = 7'h2C;
+  localparam logic [6:0] W_COUNTER = 7'h30;
+  localparam logic [6:0] W_EPOCH_NEXT_LO = 7'h40;
+  localparam logic [6:0] W_EPOCH_NEXT_HI = 7'h41;
+  localparam logic [6:0] W_EPOCH_PERIOD = 7'h42;
+  localparam logic [6:0] W_EPOCH_CTRL = 7'h43;
+  localparam logic [6:0] W_EPOCH_LAST_LO = 7'h44;
+  localparam logic [6:0] W_EPOCH_LAST_HI = 7'h45;
 
   // Interrupt bits
   localparam int unsigned IRQ_EVENT = 0;
@@ -156,76 +159,146 @@ module bk_host_regs_global
   logic [3:0][31:0] host_counters;
   logic [NUM_COUNTERS-1:0][31:0] counter_words;
 
-  assign hist_read_bin = global_word[HIST_ADDR_W-1:0];
-  assign hist_word = global_word[7];
+  // Word selects
+  // Words 0x00 to 0x45 get one select each, the counters and blank counts included, and the
+  // histogram half of the window one more.
+  localparam int unsigned DECODED_WORDS = 70;
+
+  function automatic logic [DECODED_WORDS-1:0] mapped_words();
+    logic [DECODED_WORDS-1:0] mask;
+    mask = '0;
+    mask[W_ID] = 1'b1;
+    mask[W_VERSION] = 1'b1;
+    mask[W_BUILD] = 1'b1;
+    mask[W_CONTROL] = 1'b1;
+    mask[W_STATUS] = 1'b1;
+    mask[W_SCRATCH] = 1'b1;
+    mask[W_SAMPLE_LO] = 1'b1;
+    mask[W_SAMPLE_HI] = 1'b1;
+    mask[W_INGRESS_CTRL] = 1'b1;
+    mask[W_BLANK_CTRL] = 1'b1;
+    mask[W_INGRESS_WINDOW] = 1'b1;
+    mask[W_STUCK_STATUS] = 1'b1;
+    mask[W_UNDERFLOW] = 1'b1;
+    mask[W_OVERFLOW] = 1'b1;
+    mask[W_GAP] = 1'b1;
+    mask[W_BLANK_HOLD] = 1'b1;
+    mask[W_WINDOW_STATUS] = 1'b1;
+    mask[W_WINDOW_END_LO] = 1'b1;
+    mask[W_WINDOW_END_HI] = 1'b1;
+    mask[W_STUCK_LEVEL] = 1'b1;
+    mask[W_BLANK_COUNT+:NUM_STREAMS] = '1;
+    mask[W_IRQ_STATUS] = 1'b1;
+    mask[W_IRQ_ENABLE] = 1'b1;
+    mask[W_IRQ_PENDING] = 1'b1;
+    mask[W_GAP_RUN] = 1'b1;
+    mask[W_BLANK_RUN] = 1'b1;
+    mask[W_EVENT0] = 1'b1;
+    mask[W_EVENT1] = 1'b1;
+    mask[W_EVENT2] = 1'b1;
+    mask[W_EVENT3] = 1'b1;
+    mask[W_EVENT_POP] = 1'b1;
+    mask[W_COUNTER+:NUM_COUNTERS] = '1;
+    mask[W_EPOCH_NEXT_LO] = 1'b1;
+    mask[W_EPOCH_NEXT_HI] = 1'b1;
+    mask[W_EPOCH_PERIOD] = 1'b1;
+    mask[W_EPOCH_CTRL] = 1'b1;
+    mask[W_EPOCH_LAST_LO] = 1'b1;
+    mask[W_EPOCH_LAST_HI] = 1'b1;
+    return mask;
+  endfunction
+
+  localparam logic [DECODED_WORDS-1:0] MAPPED_WORDS = mapped_words();
+
+  function automatic logic [DECODED_WORDS-1:0] word_select(input logic [7:0] word);
+    logic [DECODED_WORDS-1:0] decoded;
+    for (int unsigned w = 0; w < DECODED_WORDS; w++) begin
+      decoded[w] = word == 8'(w);
+    end
+    return decoded;
+  endfunction
+
+  logic [DECODED_WORDS-1:0] word_hit;
+  logic [DECODED_WORDS-1:0][31:0] word_value;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_hit  <= word_select('0);
+      hist_word <= 1'b0;
+    end else if (word_load) begin
+      word_hit  <= word_select(next_word);
+      hist_word <= next_word[7];
+    end
+  end
+
+  // The bin follows only the histogram words, so it stays a flop of its own rather than a copy of
+  // the held address, which fans out across the register groups.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_read_bin <= '0;
+    end else if (word_load && next_word[7]) begin
+      hist_read_bin <= next_word[HIST_ADDR_W-1:0];
+    end
+  end
 
   // Read value of the held word
   always_comb begin
-    mapped = 1'b1;
-    read_data = '0;
-    refuse = 1'b0;
-    case (global_word)
-      W_ID: read_data = ID_VALUE;
-      W_VERSION: read_data = VERSION_VALUE;
-      W_BUILD: read_data = BUILD_VALUE;
-      W_CONTROL: read_data[0] = core_enable;
-      W_STATUS: read_data[3:0] = {job_queue_full, acq_busy, event_valid, primed};
-      W_SCRATCH: read_data = scratch;
-      W_SAMPLE_LO: read_data = sample_index[31:0];
-      W_SAMPLE_HI: read_data[15:0] = sample_hi;
-      W_INGRESS_CTRL: begin
-        read_data[3:0] = dc_shift;
-        read_data[8]   = gap_event_off;
-        read_data[9]   = blank_event_off;
-      end
-      W_BLANK_CTRL: read_data = blank_threshold;
-      W_INGRESS_WINDOW: read_data[WINDOW_W-1:0] = window_length;
-      W_STUCK_STATUS: read_data = stuck_status;
-      W_UNDERFLOW: read_data = underflow_count;
-      W_OVERFLOW: read_data = overflow_count;
-      W_GAP: read_data = gap_count;
-      W_BLANK_HOLD: read_data = blank_hold;
-      W_WINDOW_STATUS: read_data[16:0] = {window_valid, window_sequence};
-      W_WINDOW_END_LO: read_data = window_end[31:0];
-      W_WINDOW_END_HI: read_data[15:0] = window_end_hi;
-      W_STUCK_LEVEL: read_data = stuck_level;
-      W_IRQ_STATUS: read_data = irq_status;
-      W_IRQ_ENABLE: read_data = irq_enable;
-      W_IRQ_PENDING: read_data = irq_status & irq_enable;
-      W_GAP_RUN: read_data = gap_run_count;
-      W_BLANK_RUN: read_data = blank_run_count;
-      W_EVENT0: begin
-        read_data[31]   = event_valid;
-        read_data[14:8] = event_valid ? event_head.slot : '0;
-        read_data[3:0]  = event_valid ? event_head.kind : '0;
-      end
-      W_EVENT1: read_data[EVENT_DETAIL_W-1:0] = event_valid ? event_head.detail : '0;
-      W_EVENT2: read_data = event_valid ? event_head.index[31:0] : '0;
-      W_EVENT3: read_data[15:0] = event_valid ? event_head.index[47:32] : '0;
-      W_EVENT_POP: read_data = '0;
-      W_EPOCH_NEXT_LO: read_data = epoch_next[31:0];
-      W_EPOCH_NEXT_HI: read_data[15:0] = epoch_next[47:32];
-      W_EPOCH_PERIOD: begin
-        read_data = epoch_period;
-        refuse = op_write && write_data < MIN_EPOCH_SAMPLES;
-      end
-      W_EPOCH_CTRL: read_data[0] = epoch_enable;
-      W_EPOCH_LAST_LO: read_data = epoch_last[31:0];
-      W_EPOCH_LAST_HI: read_data[15:0] = epoch_last_hi;
-      default: begin
-        if (global_word[7:4] == W_COUNTER[7:4]) begin
-          read_data = counter_words[global_word[3:0]];
-        end else if (global_word[7:2] == W_BLANK_COUNT[7:2]) begin
-          read_data = blank_count[global_word[1:0]];
-        end else if (global_word[7]) begin
-          // The bin's count arrives registered a cycle later, and the bus engine takes it then
-          read_data = '0;
-        end else begin
-          mapped = 1'b0;
-        end
-      end
-    endcase
+    word_value = '0;
+    word_value[W_ID] = ID_VALUE;
+    word_value[W_VERSION] = VERSION_VALUE;
+    word_value[W_BUILD] = BUILD_VALUE;
+    word_value[W_CONTROL][0] = core_enable;
+    word_value[W_STATUS][3:0] = {job_queue_full, acq_busy, event_valid, primed};
+    word_value[W_SCRATCH] = scratch;
+    word_value[W_SAMPLE_LO] = sample_index[31:0];
+    word_value[W_SAMPLE_HI][15:0] = sample_hi;
+    word_value[W_INGRESS_CTRL][3:0] = dc_shift;
+    word_value[W_INGRESS_CTRL][8] = gap_event_off;
+    word_value[W_INGRESS_CTRL][9] = blank_event_off;
+    word_value[W_BLANK_CTRL] = blank_threshold;
+    word_value[W_INGRESS_WINDOW][WINDOW_W-1:0] = window_length;
+    word_value[W_STUCK_STATUS] = stuck_status;
+    word_value[W_UNDERFLOW] = underflow_count;
+    word_value[W_OVERFLOW] = overflow_count;
+    word_value[W_GAP] = gap_count;
+    word_value[W_BLANK_HOLD] = blank_hold;
+    word_value[W_WINDOW_STATUS][16:0] = {window_valid, window_sequence};
+    word_value[W_WINDOW_END_LO] = window_end[31:0];
+    word_value[W_WINDOW_END_HI][15:0] = window_end_hi;
+    word_value[W_STUCK_LEVEL] = stuck_level;
+    word_value[W_BLANK_COUNT+:NUM_STREAMS] = blank_count;
+    word_value[W_IRQ_STATUS] = irq_status;
+    word_value[W_IRQ_ENABLE] = irq_enable;
+    word_value[W_IRQ_PENDING] = irq_status & irq_enable;
+    word_value[W_GAP_RUN] = gap_run_count;
+    word_value[W_BLANK_RUN] = blank_run_count;
+    word_value[W_EVENT0][31] = event_valid;
+    word_value[W_EVENT0][14:8] = event_valid ? event_head.slot : '0;
+    word_value[W_EVENT0][3:0] = event_valid ? event_head.kind : '0;
+    word_value[W_EVENT1][EVENT_DETAIL_W-1:0] = event_valid ? event_head.detail : '0;
+    word_value[W_EVENT2] = event_valid ? event_head.index[31:0] : '0;
+    word_value[W_EVENT3][15:0] = event_valid ? event_head.index[47:32] : '0;
+    word_value[W_COUNTER+:NUM_COUNTERS] = counter_words;
+    word_value[W_EPOCH_NEXT_LO] = epoch_next[31:0];
+    word_value[W_EPOCH_NEXT_HI][15:0] = epoch_next[47:32];
+    word_value[W_EPOCH_PERIOD] = epoch_period;
+    word_value[W_EPOCH_CTRL][0] = epoch_enable;
+    word_value[W_EPOCH_LAST_LO] = epoch_last[31:0];
+    word_value[W_EPOCH_LAST_HI][15:0] = epoch_last_hi;
   end
+
+  // The selects are one-hot, so the read is an AND-OR rather than a priority chain. A histogram
+  // bin reads 0 here, as its count arrives registered a cycle later and the bus engine takes it
+  // then.
+  always_comb begin
+    read_data = '0;
+    for (int unsigned w = 0; w < DECODED_WORDS; w++) begin
+      read_data = read_data | (word_hit[w] ? word_value[w] : '0);
+    end
+  end
+
+  assign mapped = hist_word || (word_hit & MAPPED_WORDS) != '0;
+  assign refuse = op_write && word_hit[W_EPOCH_PERIOD] && write_data < MIN_EPOCH_SAMPLES;
 
   // Global registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -246,36 +319,49 @@ module bk_host_regs_global
       epoch_last_hi   <= '0;
       window_end_hi   <= '0;
     end else begin
-      if (decode_read) begin
-        if (global_word == W_SAMPLE_LO) begin
-          sample_hi <= sample_index[47:32];
-        end
-        if (global_word == W_EPOCH_LAST_LO) begin
-          epoch_last_hi <= epoch_last[47:32];
-        end
-        if (global_word == W_WINDOW_END_LO) begin
-          window_end_hi <= window_end[47:32];
-        end
+      if (decode_read && word_hit[W_SAMPLE_LO]) begin
+        sample_hi <= sample_index[47:32];
       end
-      if (write_en) begin
-        case (global_word)
-          W_CONTROL:        core_enable <= write_data[0];
-          W_SCRATCH:        scratch <= write_data;
-          W_INGRESS_CTRL: begin
-            dc_shift        <= write_data[3:0];
-            gap_event_off   <= write_data[8];
-            blank_event_off <= write_data[9];
-          end
-          W_BLANK_CTRL:     blank_threshold <= write_data;
-          W_BLANK_HOLD:     blank_hold <= write_data;
-          W_INGRESS_WINDOW: window_length <= write_data[WINDOW_W-1:0];
-          W_IRQ_ENABLE:     irq_enable <= write_data & IRQ_MASK;
-          W_EPOCH_NEXT_LO:  epoch_next[31:0] <= write_data;
-          W_EPOCH_NEXT_HI:  epoch_next[47:32] <= write_data[15:0];
-          W_EPOCH_PERIOD:   epoch_period <= write_data;
-          W_EPOCH_CTRL:     epoch_enable <= write_data[0];
-          default:          ;
-        endcase
+      if (decode_read && word_hit[W_EPOCH_LAST_LO]) begin
+        epoch_last_hi <= epoch_last[47:32];
+      end
+      if (decode_read && word_hit[W_WINDOW_END_LO]) begin
+        window_end_hi <= window_end[47:32];
+      end
+      if (write_en && word_hit[W_CONTROL]) begin
+        core_enable <= write_data[0];
+      end
+      if (write_en && word_hit[W_SCRATCH]) begin
+        scratch <= write_data;
+      end
+      if (write_en && word_hit[W_INGRESS_CTRL]) begin
+        dc_shift        <= write_data[3:0];
+        gap_event_off   <= write_data[8];
+        blank_event_off <= write_data[9];
+      end
+      if (write_en && word_hit[W_BLANK_CTRL]) begin
+        blank_threshold <= write_data;
+      end
+      if (write_en && word_hit[W_BLANK_HOLD]) begin
+        blank_hold <= write_data;
+      end
+      if (write_en && word_hit[W_INGRESS_WINDOW]) begin
+        window_length <= write_data[WINDOW_W-1:0];
+      end
+      if (write_en && word_hit[W_IRQ_ENABLE]) begin
+        irq_enable <= write_data & IRQ_MASK;
+      end
+      if (write_en && word_hit[W_EPOCH_NEXT_LO]) begin
+        epoch_next[31:0] <= write_data;
+      end
+      if (write_en && word_hit[W_EPOCH_NEXT_HI]) begin
+        epoch_next[47:32] <= write_data[15:0];
+      end
+      if (write_en && word_hit[W_EPOCH_PERIOD]) begin
+        epoch_period <= write_data;
+      end
+      if (write_en && word_hit[W_EPOCH_CTRL]) begin
+        epoch_enable <= write_data[0];
       end
     end
   end
@@ -286,8 +372,8 @@ module bk_host_regs_global
       event_pop      <= 1'b0;
       window_restart <= 1'b0;
     end else begin
-      event_pop      <= write_en && global_word == W_EVENT_POP && event_valid;
-      window_restart <= write_en && global_word == W_INGRESS_WINDOW;
+      event_pop      <= write_en && word_hit[W_EVENT_POP] && event_valid;
+      window_restart <= write_en && word_hit[W_INGRESS_WINDOW];
     end
   end
 
@@ -316,7 +402,7 @@ module bk_host_regs_global
       irq_window <= 1'b0;
       irq        <= 1'b0;
     end else begin
-      if (write_en && global_word == W_IRQ_STATUS) begin
+      if (write_en && word_hit[W_IRQ_STATUS]) begin
         irq_sticky <= (irq_sticky & ~write_data[IRQ_STICKY_W-1:0]) | irq_set;
         irq_window <= (irq_window && !write_data[IRQ_FE_WINDOW]) || fe_irq[FE_IRQ_SOURCES-1];
       end else begin
@@ -352,6 +438,14 @@ module bk_host_regs_global
   end
 
 `ifndef SYNTHESIS
+  a_selects_of_word :
+  assert property (@(posedge clk) disable iff (!rst_n) word_hit == word_select(global_word));
+  a_hist_of_word :
+  assert property (@(posedge clk) disable iff (!rst_n) hist_word == global_word[7]);
+  a_bin_of_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !hist_word || hist_read_bin == global_word[HIST_ADDR_W-1:0]);
+
   a_pop_only_valid :
   assert property (@(posedge clk) disable iff (!rst_n) event_pop |-> event_valid);
 
