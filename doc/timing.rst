@@ -902,6 +902,16 @@ and the table says so. Otherwise no cycle that a port shows changes.
        respond state and cleared when the response is taken, and a ready
        follows its channel's holding register a cycle ahead.
    * - ``bk_host_dma``
+     - ``beat`` to ``m_axi_wlast``
+     - ``WLAST`` is a flop, set when the seventh beat is accepted.
+   * - ``bk_host_dma``
+     - ``grant_q`` to a ring's write index and drop count, through the take
+       decision that loads the burst
+     - The record and address of a burst are picked by a second grant
+       register that holds only grants to write, and each ring's issue
+       comes from its own grant bit, enable and error. The take decisions
+       no longer wait for the buffers of the 512-bit select.
+   * - ``bk_host_dma``
      - drop count of a ring
      - The count plus one and plus two are formed from the count alone, and
        the drop flags only select.

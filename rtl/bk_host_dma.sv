@@ -93,6 +93,7 @@ module bk_host_dma
   logic [NUM_RINGS-1:0] candidate;
   logic [NUM_RINGS-1:0] grant;
   logic [NUM_RINGS-1:0] grant_q;
+  logic [NUM_RINGS-1:0] grant_write_q;
   logic grant_drop_q;
   logic [NUM_RINGS-1:0] last_grant;
   logic [RING_W-1:0] grant_ring;
@@ -142,7 +143,8 @@ module bk_host_dma
         .dropped       (ring_dropped[r])
     );
 
-    assign ring_issue[r] = take_issue && grant_q[r];
+    // grant_q is one-hot, so a ring's issue needs only its own enable and error
+    assign ring_issue[r] = grant_q[r] && !grant_drop_q && ring_enable[r] && !ring_error[r];
     assign ring_take_drop[r] = take_drop && grant_q[r];
     assign ring_response[r] = response_q && response_id_q == AXI_ID_W'(r) &&
         ring_outstanding[r] != '0;
@@ -174,14 +176,18 @@ module bk_host_dma
     end
   end
 
+  // The record and address are picked by grant_write_q, which holds only grants to write, so the
+  // wide select has flops of its own and stays off the take and drop decisions.
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
-      grant_q      <= '0;
-      grant_drop_q <= 1'b0;
-      last_grant   <= NUM_RINGS'(1) << (NUM_RINGS - 1);
+      grant_q       <= '0;
+      grant_write_q <= '0;
+      grant_drop_q  <= 1'b0;
+      last_grant    <= NUM_RINGS'(1) << (NUM_RINGS - 1);
     end else begin
-      grant_q      <= grant;
-      grant_drop_q <= |(grant & ring_must_drop);
+      grant_q       <= grant;
+      grant_write_q <= grant & ~ring_must_drop;
+      grant_drop_q  <= |(grant & ring_must_drop);
       if (grant != '0) begin
         last_grant <= grant;
       end
@@ -209,7 +215,7 @@ module bk_host_dma
     taken_addr   = '0;
     grant_ring   = '0;
     for (int unsigned r = 0; r < NUM_RINGS; r++) begin
-      if (grant_q[r]) begin
+      if (grant_write_q[r]) begin
         taken_record = taken_record | record_held[r];
         taken_addr   = taken_addr | ring_burst_addr[r];
         grant_ring   = grant_ring | RING_W'(r);
@@ -224,7 +230,6 @@ module bk_host_dma
   assign m_axi_awlock  = 1'b0;
   assign m_axi_wstrb   = '1;
   assign m_axi_wdata   = beat_data[AXI_DATA_W-1:0];
-  assign m_axi_wlast   = beat == BEAT_W'(BEATS - 1);
 
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
@@ -234,6 +239,7 @@ module bk_host_dma
       m_axi_awcache <= '0;
       m_axi_awprot  <= '0;
       m_axi_wvalid  <= 1'b0;
+      m_axi_wlast   <= 1'b0;
       beat          <= '0;
     end else begin
       if (take_issue) begin
@@ -243,14 +249,16 @@ module bk_host_dma
         m_axi_awcache <= dma_awcache;
         m_axi_awprot  <= dma_awprot;
         m_axi_wvalid  <= 1'b1;
+        m_axi_wlast   <= 1'b0;
         beat          <= '0;
       end else begin
         if (m_axi_awready) begin
           m_axi_awvalid <= 1'b0;
         end
         if (m_axi_wvalid && m_axi_wready) begin
-          beat <= beat + 1'b1;
-          if (m_axi_wlast) begin
+          beat        <= beat + 1'b1;
+          m_axi_wlast <= beat == BEAT_W'(BEATS - 2);
+          if (beat == BEAT_W'(BEATS - 1)) begin
             m_axi_wvalid <= 1'b0;
           end
         end
@@ -373,6 +381,12 @@ module bk_host_dma
   a_aw_held :
   assert property (p_aw_held);
 
+  property p_wlast_on_last_beat;
+    @(posedge clk) disable iff (!unit_rst_n) m_axi_wlast == (beat == BEAT_W'(BEATS - 1));
+  endproperty
+  a_wlast_on_last_beat :
+  assert property (p_wlast_on_last_beat);
+
   property p_w_held;
     @(posedge clk) disable iff (!unit_rst_n) m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
         {m_axi_wdata, m_axi_wlast}
@@ -459,6 +473,19 @@ module bk_host_dma
     a_taken_record_registered :
     assert property (p_taken_record_registered);
   end
+
+  property p_take_by_ring;
+    @(posedge clk) disable iff (!unit_rst_n)
+        ring_issue == (take_issue ? grant_q : '0) && ring_take_drop == (take_drop ? grant_q : '0);
+  endproperty
+  a_take_by_ring :
+  assert property (p_take_by_ring);
+
+  property p_write_grant;
+    @(posedge clk) disable iff (!unit_rst_n) take_issue |-> grant_write_q == grant_q;
+  endproperty
+  a_write_grant :
+  assert property (p_write_grant);
 
   property p_one_grant;
     @(posedge clk) disable iff (!unit_rst_n) $onehot0(
