@@ -931,6 +931,63 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - Each correlation term is a few bits wide, so only the low 16 bits of
        an accumulator are added, and the low carry and the term's sign pick
        the high half, its increment or its decrement.
+   * - ``bk_acqq``
+     - request bits and the request macro's write enable, from the restart
+       notice of ``bk_corr`` (``restart_written_generation`` to
+       ``u_requests.requested`` and ``u_requests.cancelled``)
+     - Each slot compares the request's generation with its own present
+       generation, this cycle's notices included, so the notice passes no
+       slot mux. The write enable is the OR of the slots' matches.
+   * - ``bk_acqq``
+     - request search and take (``u_requests.waiting`` to
+       ``u_requests.pending_slot``, ``u_requests.pending_slot`` to
+       ``job_number``)
+     - Each group of eight slots also keeps whether one of them waits, and
+       whether one waits after the last slot served, so the search picks a
+       group and then a slot in it. The pick is kept one-hot beside its
+       number, and the take reads the request and lost bits through it. A
+       request is still seen from the third cycle after it is taken.
+   * - ``bk_acqq``
+     - ratio test (``u_build.job`` and ``winner`` to ``part``)
+     - The first step forms eight 8 x 8 products from two copies of the
+       ratio, the second joins them into the four 16 x 8 parts, and the
+       compare and the decision share the last step. The test still ends
+       six cycles after the last bin.
+   * - ``bk_acqq``
+     - five periods of the handoff (``u_handoff.fine_period`` to
+       ``u_handoff.samples_per_period``)
+     - The product by five is summed as two 16-bit halves, the high one
+       for either carry, and the state after the one that forms the fine
+       period selects. No cycle of the handoff moves.
+   * - ``bk_acqq``
+     - capture span of the job build (``u_build.total_length`` to
+       ``u_build.span``)
+     - The capture holds 2^16 samples, so only the low 16 bits of the span
+       are summed, beside a flag for any higher bit.
+   * - ``bk_acqq``
+     - state decodes and ``handed_off`` to the valid, busy and hold
+       outputs, ``event_out`` and ``record``
+     - These outputs are registers that change with the state. The event
+       kind and the pass flag are loaded as the queue enters the event
+       states, and the record's apply index as the restart is taken. No
+       cycle changes.
+   * - ``bk_acqq``
+     - ``capture_freq`` to ``search_job``, and the FIFO level to
+       ``job_ready`` and ``job_queue_full``
+     - The capture word has no reset, which makes its flop faster. It is
+       read only after a capture has loaded it. The FIFO is full exactly
+       when the top bit of its level is set.
+   * - ``bk_snap``
+     - ``u_replay.replay_first`` to ``replay_first``
+     - The flag has no reset, because ``bk_acq`` reads it only with
+       ``replay_valid``.
+   * - ``bk_snap``
+     - replay wipe phase (``u_replay.wipe_freq`` to
+       ``u_replay.wipe_phase``)
+     - The phase is kept as two 16-bit halves and the carry that the high
+       half has yet to take, so a step is two adds side by side. The
+       octant adds that carry into the top three bits, so every sample is
+       wiped with the octant of the whole 32-bit phase.
 
 Layout
 ------

@@ -282,11 +282,18 @@ module bk_acqq
   assign reuse = built_job.reuse && !built_job.reacq && capture_valid && !capture_reacq &&
       capture_stream == built_job.stream && capture_length >= built_capture_length;
 
-  assign capture_req_valid = state == QUEUE_CAPTURE;
   assign capture_req_stream = built_job.stream;
   assign capture_req_shift = built_job.shift;
   assign capture_req_length = built_capture_length;
   assign capture_req_freq = built_job.capture_freq;
+
+  // The capture word is read only after a capture has loaded it, so its flops take no reset and
+  // reach the search port sooner.
+  always_ff @(posedge clk) begin
+    if (state == QUEUE_CAPTURED && capture_done) begin
+      capture_freq <= built_job.capture_freq;
+    end
+  end
 
   // The search runs on the last capture, its own or the one it reuses, so its replay words are
   // taken against that capture's word.
@@ -295,7 +302,6 @@ module bk_acqq
     search_job.capture_freq = capture_freq;
   end
 
-  assign search_valid = state == QUEUE_SEARCH;
   assign search_coherent = built_coherent;
   assign search_total = built_total;
   assign search_cyclic = built_cyclic;
@@ -335,18 +341,19 @@ module bk_acqq
     end
   end
 
-  // Threshold and ratio tests: W >= threshold and W x 256 >= ratio x R, the product built from
-  // four 16 x 8 parts and added in 24-bit halves
+  // Threshold and ratio tests: W >= threshold and W x 256 >= ratio x R
+  // The product is built from eight 8 x 8 parts, joined into four 16 x 8 parts and added in 24-bit
+  // halves, and the last step compares and decides. Byte products leave time in the first step for
+  // the wide fan-out of the ratio and of the runner-up's power.
   logic [TEST_STEPS-1:0] test_step;
+  logic [1:0][15:0] test_ratio;
+  logic [3:0][1:0][15:0] byte_part;
   logic [3:0][HALF_W-1:0] part;
   logic [31:0] product_low;
   logic [31:0] product_high;
   logic [HALF_W:0] sum_low;
   logic [PRODUCT_W-1:0] product;
   logic [PRODUCT_W-1:0] scaled_winner;
-  logic high_greater;
-  logic high_equal;
-  logic low_at_least;
   logic threshold_met;
   logic passed;
 
@@ -360,9 +367,18 @@ module bk_acqq
     end
   end
 
+  // Each copy of the ratio feeds two multipliers. Synthesis joins registers that are equal from
+  // reset on, so the second copy loads only during the bins.
   always_ff @(posedge clk) begin
+    test_ratio[0] <= built_job.ratio;
+    if (state == QUEUE_BINS) begin
+      test_ratio[1] <= built_job.ratio;
+    end
     for (int p = 0; p < 4; p++) begin
-      part[p] <= HALF_W'(built_job.ratio) * HALF_W'(winner.second_power[8*p+:8]);
+      for (int h = 0; h < 2; h++) begin
+        byte_part[p][h] <= 16'(test_ratio[p/2][8*h+:8]) * 16'(winner.second_power[8*p+:8]);
+      end
+      part[p] <= HALF_W'(byte_part[p][0]) + (HALF_W'(byte_part[p][1]) << 8);
     end
     product_low <= 32'(part[0]) + (32'(part[1]) << 8);
     product_high <= 32'(part[2]) + (32'(part[3]) << 8);
@@ -371,12 +387,11 @@ module bk_acqq
       HALF_W'(product_low[31:HALF_W]) + product_high[31:8] + HALF_W'(sum_low[HALF_W]),
       sum_low[HALF_W-1:0]
     };
-    high_greater <= scaled_winner[PRODUCT_W-1:HALF_W] > product[PRODUCT_W-1:HALF_W];
-    high_equal <= scaled_winner[PRODUCT_W-1:HALF_W] == product[PRODUCT_W-1:HALF_W];
-    low_at_least <= scaled_winner[HALF_W-1:0] >= product[HALF_W-1:0];
     threshold_met <= winner.best_power >= built_job.threshold;
     if (test_step[TEST_STEPS-1]) begin
-      passed <= threshold_met && (high_greater || high_equal && low_at_least);
+      passed <= threshold_met && (scaled_winner[PRODUCT_W-1:HALF_W] > product[PRODUCT_W-1:HALF_W] ||
+          scaled_winner[PRODUCT_W-1:HALF_W] == product[PRODUCT_W-1:HALF_W] &&
+          scaled_winner[HALF_W-1:0] >= product[HALF_W-1:0]);
     end
   end
 
@@ -406,8 +421,6 @@ module bk_acqq
       .lane_rate    (lane_rate)
   );
 
-  assign restart_valid = state == QUEUE_RESTART;
-  assign restart_hold  = state == QUEUE_DECIDE || state == QUEUE_RESTART;
 
   always_comb begin
     restart             = '0;
@@ -432,27 +445,21 @@ module bk_acqq
       (restart_written_pair && restart_written_slot + 1'b1 == target_slot))));
 
   // Events: the handoff or its cancel, then done
-  logic cancel_event;
+  bk_event_type_e event_kind;
+  logic event_passed;
 
   always_comb begin
-    event_out        = '0;
-    event_out.slot   = built_job.target_valid ? built_job.target_slot : '0;
-    event_out.detail = EVENT_DETAIL_W'(job_number);
-    event_out.index  = finish;
-    if (state == QUEUE_DONE) begin
-      event_out.kind       = EV_ACQ_DONE;
-      event_out.detail[16] = passed;
-    end else if (cancel_event) begin
-      event_out.kind = EV_HANDOFF_CANCEL;
-    end else begin
-      event_out.kind = EV_HANDOFF;
-    end
+    event_out            = '0;
+    event_out.kind       = event_kind;
+    event_out.slot       = built_job.target_valid ? built_job.target_slot : '0;
+    event_out.detail     = EVENT_DETAIL_W'(job_number);
+    event_out.detail[16] = event_passed;
+    event_out.index      = finish;
   end
 
-  assign event_valid  = state == QUEUE_EVENT || state == QUEUE_DONE;
-  assign cancel_event = !handed_off;
-
   // Record
+  logic [SAMPLE_INDEX_W-1:0] recorded_index;
+
   always_comb begin
     record              = '0;
     record.word0[47:0]  = first_sample;
@@ -474,37 +481,54 @@ module bk_acqq
     record.word3[63:32] = winner.second_power;
     record.word4[31:0]  = winner_freq;
     record.word4[63:32] = built_job.code_rate;
-    record.word5[47:0]  = handed_off ? apply_index : '0;
+    record.word5[47:0]  = recorded_index;
     record.word6[15:0]  = job_number;
   end
 
-  assign record_valid = state == QUEUE_RECORD;
-  assign acq_busy = state != QUEUE_IDLE;
+
+  // Apply index of a handoff that was written, zero for every other job
+  always_ff @(posedge clk) begin
+    if (state == QUEUE_IDLE) begin
+      recorded_index <= '0;
+    end else if (state == QUEUE_RESTART && restart_ready) begin
+      recorded_index <= apply_index;
+    end
+  end
 
   // Job sequence
+  // The valid, busy and hold ports and the event kind are registers that change with the state,
+  // so no state decode lies between their flops and the ports.
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
-      state          <= QUEUE_IDLE;
-      last_was_reacq <= 1'b0;
-      job_reacq      <= 1'b0;
-      job_slot       <= '0;
-      job_number     <= '0;
-      started        <= 1'b0;
-      cancel         <= 1'b0;
-      reuse_used     <= 1'b0;
-      recaptured     <= 1'b0;
-      handed_off     <= 1'b0;
-      capture_valid  <= 1'b0;
-      capture_reacq  <= 1'b0;
-      capture_stream <= '0;
-      capture_length <= '0;
-      capture_first  <= '0;
-      capture_freq   <= '0;
-      first_sample   <= '0;
-      acq_done       <= 1'b0;
-      job_count      <= '0;
-      handoff_count  <= '0;
-      cancel_count   <= '0;
+      state             <= QUEUE_IDLE;
+      last_was_reacq    <= 1'b0;
+      job_reacq         <= 1'b0;
+      job_slot          <= '0;
+      job_number        <= '0;
+      started           <= 1'b0;
+      cancel            <= 1'b0;
+      reuse_used        <= 1'b0;
+      recaptured        <= 1'b0;
+      handed_off        <= 1'b0;
+      acq_busy          <= 1'b0;
+      capture_req_valid <= 1'b0;
+      search_valid      <= 1'b0;
+      restart_hold      <= 1'b0;
+      restart_valid     <= 1'b0;
+      event_valid       <= 1'b0;
+      record_valid      <= 1'b0;
+      event_kind        <= EV_ACQ_DONE;
+      event_passed      <= 1'b0;
+      capture_valid     <= 1'b0;
+      capture_reacq     <= 1'b0;
+      capture_stream    <= '0;
+      capture_length    <= '0;
+      capture_first     <= '0;
+      first_sample      <= '0;
+      acq_done          <= 1'b0;
+      job_count         <= '0;
+      handoff_count     <= '0;
+      cancel_count      <= '0;
     end else begin
       acq_done <= 1'b0;
 
@@ -522,9 +546,11 @@ module bk_acqq
             if (started) begin
               job_number <= job_number + 1'b1;
             end
-            started    <= 1'b1;
-            cancel     <= fifo_pop && fifo_cancel;
-            handed_off <= 1'b0;
+            started      <= 1'b1;
+            cancel       <= fifo_pop && fifo_cancel;
+            handed_off   <= 1'b0;
+            acq_busy     <= 1'b1;
+            event_passed <= 1'b0;
           end
         end
 
@@ -542,16 +568,19 @@ module bk_acqq
             if (reuse) begin
               first_sample <= capture_first;
               state        <= QUEUE_SEARCH;
+              search_valid <= 1'b1;
             end else begin
-              capture_valid <= 1'b0;
-              state         <= QUEUE_CAPTURE;
+              capture_valid     <= 1'b0;
+              state             <= QUEUE_CAPTURE;
+              capture_req_valid <= 1'b1;
             end
           end
         end
 
         QUEUE_CAPTURE: begin
           if (capture_req_ready) begin
-            state <= QUEUE_CAPTURED;
+            state             <= QUEUE_CAPTURED;
+            capture_req_valid <= 1'b0;
           end
         end
 
@@ -562,15 +591,16 @@ module bk_acqq
             capture_stream <= built_job.stream;
             capture_length <= built_capture_length;
             capture_first  <= capture_index;
-            capture_freq   <= built_job.capture_freq;
             first_sample   <= capture_index;
             state          <= QUEUE_SEARCH;
+            search_valid   <= 1'b1;
           end
         end
 
         QUEUE_SEARCH: begin
           if (search_ready) begin
-            state <= QUEUE_BINS;
+            state        <= QUEUE_BINS;
+            search_valid <= 1'b0;
           end
         end
 
@@ -589,21 +619,37 @@ module bk_acqq
         QUEUE_HANDOFF: begin
           if (handing_off) begin
             state <= QUEUE_COMPUTE;
+          end else if (passed && built_job.target_valid) begin
+            state       <= QUEUE_EVENT;
+            event_valid <= 1'b1;
+            event_kind  <= EV_HANDOFF_CANCEL;
           end else begin
-            state <= passed && built_job.target_valid ? QUEUE_EVENT : QUEUE_DONE;
+            state        <= QUEUE_DONE;
+            event_valid  <= 1'b1;
+            event_kind   <= EV_ACQ_DONE;
+            event_passed <= passed;
           end
         end
 
         QUEUE_COMPUTE: begin
           if (handoff_done) begin
-            state <= QUEUE_DECIDE;
+            state        <= QUEUE_DECIDE;
+            restart_hold <= 1'b1;
           end
         end
 
         // The correlator takes no commit from here until the restart is taken, so a notice that
         // misses this decision belongs to a commit written after the restart.
         QUEUE_DECIDE: begin
-          state <= cancel || touch ? QUEUE_EVENT : QUEUE_RESTART;
+          if (cancel || touch) begin
+            state        <= QUEUE_EVENT;
+            restart_hold <= 1'b0;
+            event_valid  <= 1'b1;
+            event_kind   <= EV_HANDOFF_CANCEL;
+          end else begin
+            state         <= QUEUE_RESTART;
+            restart_valid <= 1'b1;
+          end
         end
 
         QUEUE_RESTART: begin
@@ -611,12 +657,18 @@ module bk_acqq
             handed_off    <= 1'b1;
             handoff_count <= handoff_count + 1'b1;
             state         <= QUEUE_EVENT;
+            restart_hold  <= 1'b0;
+            restart_valid <= 1'b0;
+            event_valid   <= 1'b1;
+            event_kind    <= EV_HANDOFF;
           end
         end
 
         QUEUE_EVENT: begin
           if (event_ready) begin
-            state <= QUEUE_DONE;
+            state        <= QUEUE_DONE;
+            event_kind   <= EV_ACQ_DONE;
+            event_passed <= passed;
             if (!handed_off) begin
               cancel_count <= cancel_count + 1'b1;
             end
@@ -625,19 +677,32 @@ module bk_acqq
 
         QUEUE_DONE: begin
           if (event_ready) begin
-            state     <= QUEUE_RECORD;
-            acq_done  <= 1'b1;
-            job_count <= job_count + 1'b1;
+            state        <= QUEUE_RECORD;
+            event_valid  <= 1'b0;
+            record_valid <= 1'b1;
+            acq_done     <= 1'b1;
+            job_count    <= job_count + 1'b1;
           end
         end
 
         QUEUE_RECORD: begin
           if (record_ready) begin
-            state <= QUEUE_IDLE;
+            state        <= QUEUE_IDLE;
+            acq_busy     <= 1'b0;
+            record_valid <= 1'b0;
           end
         end
 
-        default: state <= QUEUE_IDLE;
+        default: begin
+          state             <= QUEUE_IDLE;
+          acq_busy          <= 1'b0;
+          capture_req_valid <= 1'b0;
+          search_valid      <= 1'b0;
+          restart_hold      <= 1'b0;
+          restart_valid     <= 1'b0;
+          event_valid       <= 1'b0;
+          record_valid      <= 1'b0;
+        end
       endcase
     end
   end
@@ -744,6 +809,33 @@ module bk_acqq
   endproperty
   a_alternate :
   assert property (p_alternate);
+
+  // The registered port flags follow the state as their decodes would
+  property p_flags_follow_state;
+    @(posedge clk) disable iff (!unit_rst_n) acq_busy == (state != QUEUE_IDLE) &&
+        capture_req_valid == (state == QUEUE_CAPTURE) && search_valid == (state == QUEUE_SEARCH) &&
+        restart_hold == (state == QUEUE_DECIDE || state == QUEUE_RESTART) &&
+        restart_valid == (state == QUEUE_RESTART) &&
+        event_valid == (state == QUEUE_EVENT || state == QUEUE_DONE) &&
+        record_valid == (state == QUEUE_RECORD);
+  endproperty
+  a_flags_follow_state :
+  assert property (p_flags_follow_state);
+
+  property p_event_kind;
+    @(posedge clk) disable iff (!unit_rst_n) event_valid |-> event_out.kind == (
+        state == QUEUE_DONE ? EV_ACQ_DONE : handed_off ? EV_HANDOFF : EV_HANDOFF_CANCEL) &&
+        event_out.detail[16] == (state == QUEUE_DONE && passed);
+  endproperty
+  a_event_kind :
+  assert property (p_event_kind);
+
+  property p_recorded_index;
+    @(posedge clk) disable iff (!unit_rst_n) record_valid |->
+        record.word5[47:0] == (handed_off ? apply_index : '0);
+  endproperty
+  a_recorded_index :
+  assert property (p_recorded_index);
 `endif
 
 endmodule

@@ -42,7 +42,6 @@ module bk_acqq_build
   localparam logic [PERIOD_W-1:0] PERIOD_MAX = '1;
   localparam logic [BIN_W-1:0] BINS_MAX = BIN_W'(MAX_BINS);
   localparam logic [16:0] CAPTURE_MAX = 17'(CAPTURE_SAMPLES);
-  localparam int unsigned SPAN_W = LENGTH_W + 1;
   localparam int unsigned SUM_W = 32;
   localparam int unsigned SUM_LOW_W = SUM_W / 2;
   localparam int unsigned TRIAL_LOW_W = 17;
@@ -62,6 +61,10 @@ module bk_acqq_build
     BUILD_DONE     = 4'd10
   } build_e;
 
+  if (CAPTURE_SAMPLES != 2 ** 16) begin : g_bad_capture
+    $error("The span test takes a capture of 2^16 samples, got %0d", CAPTURE_SAMPLES);
+  end
+
   build_e state;
   logic [7:0] count;
   logic [REMAINDER_W-1:0] remainder;
@@ -71,7 +74,8 @@ module bk_acqq_build
   logic divide_select;
   logic [CODE_RATE_W-1:0] divisor;
   logic [16:0] hyp_end;
-  logic [SPAN_W-1:0] span;
+  logic [16:0] span_low;
+  logic span_high;
   logic first_term;
 
   // Zero counts are taken as one, and bins are capped at the result file's size
@@ -323,12 +327,15 @@ module bk_acqq_build
         first_term <= 1'b0;
         hyp_end <= 17'(job.hyp_start) + 17'(job.hyp_count) - 17'd1;
       end
+      // The capture is 2^16 samples, so the span needs only its low 16 bits and whether it reaches
+      // that
       BUILD_SPAN: begin
-        span   <= SPAN_W'({hyp_end, 1'b0}) + SPAN_W'(total_length);
+        span_low <= 17'(total_length[15:0]) + 17'({hyp_end[14:0], 1'b0});
+        span_high <= total_length[LENGTH_W-1:16] != '0 || hyp_end[16:15] != '0;
         cyclic <= {job.hyp_count, 1'b0} >= 17'(job.period_samples);
       end
       BUILD_LENGTH: begin
-        capture_length <= span >= SPAN_W'(CAPTURE_MAX) ? CAPTURE_MAX : span[16:0];
+        capture_length <= span_low[16] || span_high ? CAPTURE_MAX : {1'b0, span_low[15:0]};
       end
       default: ;
     endcase

@@ -55,7 +55,8 @@ module bk_acqq_fifo
     end
   end
 
-  assign full = level == LEVEL_W'(DEPTH);
+  // The level never passes the depth, so its top bit alone says full
+  assign full = level[LEVEL_W-1];
   assign push_ready = alive && !full;
   assign push = push_valid && push_ready;
   assign head_valid = level != '0;

@@ -77,6 +77,9 @@ module bk_acqq_handoff
   logic [LEFT_W-1:0] rate_left;
   logic [WHOLE_W-1:0] step_up;
   logic [HALF_W:0] sum_low;
+  logic [TRIAL_LOW_W:0] five_low;
+  logic [STEP_W-TRIAL_LOW_W-1:0] five_high;
+  logic [STEP_W-TRIAL_LOW_W-1:0] five_high_carried;
 
   // High half of D - 1, whose top bit says that F + 1024 is not ahead of S0 + 10h
   logic [HALF_W-1:0] distance_high;
@@ -145,16 +148,21 @@ module bk_acqq_handoff
         end
       end
 
-      // S0 + 10h and F + 1024, and the period in input samples
+      // S0 + 10h and F + 1024, and the fine period
       HANDOFF_LOW: fine_period <= {period_whole, PERIOD_FRACTION_W'(0)} - FINE_W'(excess);
       HANDOFF_HIGH: begin
-        samples_per_period <= (STEP_W'(fine_period) << 2) + STEP_W'(fine_period);
         base <= {
           base_low[HALF_W] ? base_high_carried : base[SAMPLE_INDEX_W-1:HALF_W], base_low[HALF_W-1:0]
         };
         target <= {
           target_low[HALF_W] ? target_high_carried : target[SAMPLE_INDEX_W-1:HALF_W],
           target_low[HALF_W-1:0]
+        };
+      end
+
+      HANDOFF_DIFF_LOW: begin
+        samples_per_period <= {
+          five_low[TRIAL_LOW_W] ? five_high_carried : five_high, five_low[TRIAL_LOW_W-1:0]
         };
       end
 
@@ -226,6 +234,14 @@ module bk_acqq_handoff
         (HALF_W + 1)'(1);
 
     sum_low <= (HALF_W + 1)'(target[HALF_W-1:0]) + (HALF_W + 1)'(step_up);
+
+    // Five periods, taken in the difference state
+    five_low <= (TRIAL_LOW_W + 1)'({fine_period[TRIAL_LOW_W-3:0], 2'b0}) +
+        (TRIAL_LOW_W + 1)'(fine_period[TRIAL_LOW_W-1:0]);
+    five_high <= (STEP_W - TRIAL_LOW_W)'(fine_period[FINE_W-1:TRIAL_LOW_W-2]) +
+        (STEP_W - TRIAL_LOW_W)'(fine_period[FINE_W-1:TRIAL_LOW_W]);
+    five_high_carried <= (STEP_W - TRIAL_LOW_W)'(fine_period[FINE_W-1:TRIAL_LOW_W-2]) +
+        (STEP_W - TRIAL_LOW_W)'(fine_period[FINE_W-1:TRIAL_LOW_W]) + 1'b1;
   end
 
   // F + 1024 + floor((P - 1 - R) / 2^12), or S0 + 10h itself when F + 1024 is not ahead of it

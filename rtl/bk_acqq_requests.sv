@@ -89,45 +89,36 @@ module bk_acqq_requests
   end
 
   // Generation of every slot as the correlator has it, with the step of this cycle
+  // Each slot compares the request's generation with its own present one, so the restart notice
+  // from the correlator passes no slot mux before the request bits.
   logic [SLOTS-1:0][GEN_W-1:0] generation;
-  logic [GEN_W-1:0] present_generation;
-  logic request_stale;
+  logic [SLOTS-1:0][GEN_W-1:0] present_generation;
+  logic [SLOTS-1:0] request_here;
+  logic [SLOTS-1:0] fresh;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      present_generation[s] = generation[s];
+      for (int l = 0; l < LANES; l++) begin
+        if (setback_seen[l] && 32'(setback_slot[l]) == s) begin
+          present_generation[s] = setback_generation[l];
+        end
+      end
+      if (restart_seen && 32'(restart_slot) == s) begin
+        present_generation[s] = restart_generation;
+      end
+      request_here[s] = reacq_valid && reacq_ready && 32'(reacq.slot) == s;
+      fresh[s] = present_generation[s] == reacq.generation;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       generation <= '0;
     end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        for (int l = 0; l < LANES; l++) begin
-          if (setback_seen[l] && 32'(setback_slot[l]) == s) begin
-            generation[s] <= setback_generation[l];
-          end
-        end
-        if (restart_seen && 32'(restart_slot) == s) begin
-          generation[s] <= restart_generation;
-        end
-      end
+      generation <= present_generation;
     end
   end
-
-  always_comb begin
-    present_generation = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (32'(reacq.slot) == s) begin
-        present_generation = generation[s];
-      end
-    end
-    for (int l = 0; l < LANES; l++) begin
-      if (setback_seen[l] && setback_slot[l] == reacq.slot) begin
-        present_generation = setback_generation[l];
-      end
-    end
-    if (restart_seen && restart_slot == reacq.slot) begin
-      present_generation = restart_generation;
-    end
-  end
-
-  assign request_stale = reacq.generation != present_generation;
 
   // Request and cancel bits
   logic request_accepted;
@@ -136,20 +127,36 @@ module bk_acqq_requests
   logic [SLOTS-1:0] arriving;
   logic [SLOTS-1:0] leaving;
   logic take_ok;
+  logic [SLOTS-1:0] pending_onehot;
   logic [SLOT_INDEX_W-1:0] pending_index;
 
-  assign request_accepted = reacq_valid && reacq_ready && 32'(reacq.slot) < SLOTS && !request_stale;
+  assign arriving = request_here & fresh;
+
+  // The macro's write enable makes the same test for the request's slot alone, so it waits for no
+  // OR over the slots
+  localparam int unsigned SLOTS_PADDED = 2 ** SLOT_INDEX_W;
+
+  logic [SLOTS_PADDED-1:0][GEN_W-1:0] generation_padded;
+  logic request_in_range;
+  logic request_fresh;
+
+  assign generation_padded = (SLOTS_PADDED * GEN_W)'(generation);
+  assign request_in_range  = 32'(reacq.slot) < SLOTS;
 
   always_comb begin
-    arriving = '0;
-    leaving  = '0;
-    if (request_accepted) begin
-      arriving[reacq.slot[SLOT_INDEX_W-1:0]] = 1'b1;
+    request_fresh = generation_padded[reacq.slot[SLOT_INDEX_W-1:0]] == reacq.generation;
+    for (int l = 0; l < LANES; l++) begin
+      if (setback_seen[l] && setback_slot[l] == reacq.slot) begin
+        request_fresh = setback_generation[l] == reacq.generation;
+      end
     end
-    if (take_ok) begin
-      leaving[pending_index] = 1'b1;
+    if (restart_seen && restart_slot == reacq.slot) begin
+      request_fresh = restart_generation == reacq.generation;
     end
   end
+
+  assign request_accepted = reacq_valid && reacq_ready && request_in_range && request_fresh;
+  assign leaving = take_ok ? pending_onehot : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,81 +180,132 @@ module bk_acqq_requests
   end
 
   // Next slot to serve, first pending after the last served
-  // The slots after the last one served are kept as a mask, so the search compares no slot numbers
-  logic [SLOTS-1:0] waiting;
-  logic [SLOTS-1:0] after_last;
-  logic found;
-  logic [SLOT_W-1:0] found_slot;
+  // The slots after the last one served are kept as a mask, and each group of slots also keeps
+  // whether any of them waits, so the search picks a group and then a slot in it. The pick is kept
+  // one-hot beside its number, so the take decodes no slot number.
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUPS = (SLOTS + GROUP - 1) / GROUP;
+  localparam int unsigned PADDED = GROUPS * GROUP;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      waiting    <= '0;
-      after_last <= '0;
-    end else begin
-      waiting <= requested & lost_map & ~leaving;
-      if (take_ok) begin
-        for (int s = 0; s < SLOTS; s++) begin
-          after_last[s] <= 32'(s) > 32'(pending_slot);
-        end
-      end
-    end
-  end
+  logic [PADDED-1:0] waiting;
+  logic [PADDED-1:0] after_last;
+  logic [GROUPS-1:0] group_waiting;
+  logic [GROUPS-1:0] group_after;
+
+  // Next bits and group flags, formed both with and without a take so the take only selects
+  logic [PADDED-1:0] live;
+  logic [PADDED-1:0] live_untaken;
+  logic [PADDED-1:0] after_pending;
+  logic [GROUPS-1:0] group_waiting_kept;
+  logic [GROUPS-1:0] group_waiting_taken;
+  logic [GROUPS-1:0] group_after_kept;
+  logic [GROUPS-1:0] group_after_taken;
 
   always_comb begin
-    logic found_after;
-    logic [SLOT_W-1:0] slot_after;
-    logic found_any;
-    logic [SLOT_W-1:0] slot_any;
-    found_after = 1'b0;
-    slot_after  = '0;
-    found_any   = 1'b0;
-    slot_any    = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (waiting[s]) begin
-        found_any = 1'b1;
-        slot_any  = SLOT_W'(s);
-        if (after_last[s]) begin
-          found_after = 1'b1;
-          slot_after  = SLOT_W'(s);
-        end
-      end
+    live = PADDED'(requested & lost_map);
+    live_untaken = live & ~PADDED'(pending_onehot);
+    after_pending = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      after_pending[s] = 32'(s) > 32'(pending_slot);
     end
-    found = found_any;
-    found_slot = found_after ? slot_after : slot_any;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_waiting_kept[g] = |live[g*GROUP+:GROUP];
+      group_waiting_taken[g] = |live_untaken[g*GROUP+:GROUP];
+      group_after_kept[g] = |(live[g*GROUP+:GROUP] & after_last[g*GROUP+:GROUP]);
+      group_after_taken[g] = |(live_untaken[g*GROUP+:GROUP] & after_pending[g*GROUP+:GROUP]);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_slot <= '0;
+      waiting       <= '0;
+      after_last    <= '0;
+      group_waiting <= '0;
+      group_after   <= '0;
+    end else if (take_ok) begin
+      waiting       <= live_untaken;
+      after_last    <= after_pending;
+      group_waiting <= group_waiting_taken;
+      group_after   <= group_after_taken;
     end else begin
-      pending_slot <= found_slot;
+      waiting       <= live;
+      group_waiting <= group_waiting_kept;
+      group_after   <= group_after_kept;
     end
   end
 
+  // Lowest group, then the lowest slot in it
+  logic found;
+  logic found_after;
+  logic [GROUPS-1:0] group_pick;
+  logic [PADDED-1:0] candidates;
+  logic [GROUP-1:0] picked_bits;
+  logic [GROUP-1:0] bit_pick;
+  logic [PADDED-1:0] found_onehot;
+  logic [SLOT_W-1:0] found_slot;
   logic found_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      found_q <= 1'b0;
-    end else begin
-      found_q <= found && !take_ok;
+  always_comb begin
+    logic [GROUPS-1:0] groups;
+    logic group_seen;
+    logic bit_seen;
+    found = |group_waiting;
+    found_after = |group_after;
+    groups = found_after ? group_after : group_waiting;
+    candidates = found_after ? waiting & after_last : waiting;
+
+    group_pick = '0;
+    group_seen = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_pick[g] = groups[g] && !group_seen;
+      group_seen = group_seen || groups[g];
+    end
+
+    picked_bits = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      picked_bits = picked_bits | (group_pick[g] ? candidates[g*GROUP+:GROUP] : '0);
+    end
+
+    bit_pick = '0;
+    bit_seen = 1'b0;
+    for (int i = 0; i < GROUP; i++) begin
+      bit_pick[i] = picked_bits[i] && !bit_seen;
+      bit_seen = bit_seen || picked_bits[i];
+    end
+
+    found_slot = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int i = 0; i < GROUP; i++) begin
+        found_onehot[g*GROUP+i] = group_pick[g] && bit_pick[i];
+      end
+      if (group_pick[g]) begin
+        found_slot = found_slot | SLOT_W'(g * GROUP);
+      end
+    end
+    for (int i = 0; i < GROUP; i++) begin
+      if (bit_pick[i]) begin
+        found_slot = found_slot | SLOT_W'(i);
+      end
     end
   end
 
-  // Per-slot bits padded to a power of two, so the slot index never reads past the end
-  localparam int unsigned PADDED = 2 ** SLOT_INDEX_W;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_slot   <= '0;
+      pending_onehot <= '0;
+      found_q        <= 1'b0;
+    end else begin
+      pending_slot   <= found_slot;
+      pending_onehot <= found_onehot[SLOTS-1:0];
+      found_q        <= found && !take_ok;
+    end
+  end
 
-  logic [PADDED-1:0] requested_padded;
-  logic [PADDED-1:0] lost_padded;
-  logic [PADDED-1:0] cancel_padded;
-  logic [ SLOTS-1:0] cancel_now;
+  logic [SLOTS-1:0] cancel_now;
 
-  assign requested_padded = PADDED'(requested);
-  assign lost_padded = PADDED'(lost_map);
   assign cancel_now = cancelled | touch_commit | touch_restart;
-  assign cancel_padded = PADDED'(cancel_now);
   assign pending_index = pending_slot[SLOT_INDEX_W-1:0];
-  assign pending = found_q && requested_padded[pending_index] && lost_padded[pending_index];
+  assign pending = found_q && |(pending_onehot & requested & lost_map);
   assign take_ok = take && pending;
 
   // Request words and slot configs
@@ -298,7 +356,7 @@ module bk_acqq_requests
     if (!rst_n) begin
       taken_cancel <= 1'b0;
     end else if (take_ok) begin
-      taken_cancel <= cancel_padded[pending_index];
+      taken_cancel <= |(pending_onehot & cancel_now);
     end
   end
 
@@ -342,6 +400,13 @@ module bk_acqq_requests
     a_setback_slot :
     assert property (p_setback_slot);
   end
+
+  // The write enable and the request bits take the same request
+  property p_accept_matches_bits;
+    @(posedge clk) disable iff (!rst_n) request_accepted == |arriving;
+  endproperty
+  a_accept_matches_bits :
+  assert property (p_accept_matches_bits);
 
   property p_reacq_held;
     @(posedge clk) disable iff (!rst_n) reacq_valid && !reacq_ready |=> reacq_valid && $stable(

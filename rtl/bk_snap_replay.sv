@@ -228,7 +228,6 @@ module bk_snap_replay
   logic segment_opens;
   logic emit;
   logic emit_first;
-  logic [CARR_FREQ_W-1:0] wipe_phase;
   logic [CARR_FREQ_W-1:0] wipe_freq;
 
   assign lane_now = entry_started ? lane : head.low;
@@ -260,20 +259,35 @@ module bk_snap_replay
   end
 
   // Selected sample and the phase it is wiped with
+  // The phase is kept as two halves and the carry that the high half has yet to take, so a step is
+  // two 16-bit adds side by side. The octant adds that carry into the top bits alone.
+  localparam int unsigned PHASE_LOW_W = CARR_FREQ_W / 2;
+  localparam int unsigned PHASE_HIGH_W = CARR_FREQ_W - PHASE_LOW_W;
+
   logic sample_valid;
   logic sample_first;
   iq_t sample;
   logic [2:0] sample_octant;
+  logic [PHASE_LOW_W-1:0] wipe_low;
+  logic [PHASE_HIGH_W-1:0] wipe_high;
+  logic wipe_carry;
+  logic [2:0] wipe_octant;
+
+  assign wipe_octant = wipe_high[PHASE_HIGH_W-1-:3] +
+      3'(wipe_carry && &wipe_high[PHASE_HIGH_W-4:0]);
 
   always_ff @(posedge clk) begin
     if (emit_first) begin
-      wipe_phase <= head.freq;
+      wipe_low   <= head.freq[PHASE_LOW_W-1:0];
+      wipe_high  <= head.freq[CARR_FREQ_W-1:PHASE_LOW_W];
+      wipe_carry <= 1'b0;
       wipe_freq  <= head.freq;
     end else if (emit) begin
-      wipe_phase <= wipe_phase + wipe_freq;
+      {wipe_carry, wipe_low} <= {1'b0, wipe_low} + {1'b0, wipe_freq[PHASE_LOW_W-1:0]};
+      wipe_high <= wipe_high + wipe_freq[CARR_FREQ_W-1:PHASE_LOW_W] + PHASE_HIGH_W'(wipe_carry);
     end
     sample        <= head_data[8*lane_now+:8];
-    sample_octant <= emit_first ? 3'd0 : wipe_phase[CARR_FREQ_W-1-:3];
+    sample_octant <= emit_first ? 3'd0 : wipe_octant;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -334,16 +348,17 @@ module bk_snap_replay
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       replay_valid <= 1'b0;
-      replay_first <= 1'b0;
       replay_start <= 1'b0;
     end else begin
       replay_valid <= sample_valid;
-      replay_first <= sample_first;
       replay_start <= sample_valid && sample_first;
     end
   end
 
+  // The first flag is read only beside replay_valid, so like the sample it takes no reset, which
+  // gives the port a faster flop.
   always_ff @(posedge clk) begin
+    replay_first <= sample_first;
     replay_sample.i <= SAMPLE_W'(rounded_i);
     replay_sample.q <= SAMPLE_W'(rounded_q);
   end
