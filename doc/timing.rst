@@ -937,7 +937,8 @@ and the table says so. Otherwise no cycle that a port shows changes.
        ``u_requests.requested`` and ``u_requests.cancelled``)
      - Each slot compares the request's generation with its own present
        generation, this cycle's notices included, so the notice passes no
-       slot mux. The write enable is the OR of the slots' matches.
+       slot mux. The macro's write enable makes the same test for the
+       request's own slot.
    * - ``bk_acqq``
      - request search and take (``u_requests.waiting`` to
        ``u_requests.pending_slot``, ``u_requests.pending_slot`` to
@@ -945,8 +946,10 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - Each group of eight slots also keeps whether one of them waits, and
        whether one waits after the last slot served, so the search picks a
        group and then a slot in it. The pick is kept one-hot beside its
-       number, and the take reads the request and lost bits through it. A
-       request is still seen from the third cycle after it is taken.
+       number, and the take reads the request and lost bits through it.
+       The next bits and flags are formed with and without a take, which
+       only selects. A request is still seen from the third cycle after it
+       is taken.
    * - ``bk_acqq``
      - ratio test (``u_build.job`` and ``winner`` to ``part``)
      - The first step forms eight 8 x 8 products from two copies of the

@@ -307,38 +307,41 @@ module bk_acqq
   assign search_cyclic = built_cyclic;
 
   // Winner over the bins
+  // The next bin's frequency is kept as two halves and the carry that the high half has yet to
+  // take, so a bin's step is two 16-bit adds side by side. The winner's word is made whole in the
+  // cycle after it is taken.
   logic winner_valid;
   acq_bin_t winner;
-  logic [CARR_FREQ_W-1:0] bin_freq;
+  logic [15:0] freq_low;
+  logic [15:0] freq_high;
+  logic freq_carry;
+  logic [15:0] winner_low;
+  logic [15:0] winner_high;
+  logic winner_carry;
   logic [CARR_FREQ_W-1:0] winner_freq;
   logic [SAMPLE_INDEX_W-1:0] finish;
-
-  // Next bin frequency as a carry select of two 16-bit halves
-  logic [16:0] freq_low;
-  logic [15:0] freq_high;
-  logic [15:0] freq_high_carry;
-  logic [CARR_FREQ_W-1:0] next_freq;
-
-  assign freq_low = {1'b0, bin_freq[15:0]} + {1'b0, built_job.bin_step[15:0]};
-  assign freq_high = bin_freq[31:16] + built_job.bin_step[31:16];
-  assign freq_high_carry = bin_freq[31:16] + built_job.bin_step[31:16] + 16'd1;
-  assign next_freq = {freq_low[16] ? freq_high_carry : freq_high, freq_low[15:0]};
 
   always_ff @(posedge clk) begin
     if (state == QUEUE_SEARCH) begin
       winner_valid <= 1'b0;
-      bin_freq     <= built_job.center_freq;
+      freq_low     <= built_job.center_freq[15:0];
+      freq_high    <= built_job.center_freq[31:16];
+      freq_carry   <= 1'b0;
     end else if (state == QUEUE_BINS && bin_valid) begin
-      bin_freq <= next_freq;
+      {freq_carry, freq_low} <= {1'b0, freq_low} + {1'b0, built_job.bin_step[15:0]};
+      freq_high <= freq_high + built_job.bin_step[31:16] + 16'(freq_carry);
       if (!winner_valid || bin_result.best_power > winner.best_power) begin
         winner_valid <= 1'b1;
         winner       <= bin_result;
-        winner_freq  <= bin_freq;
+        winner_low   <= freq_low;
+        winner_high  <= freq_high;
+        winner_carry <= freq_carry;
       end
       if (bin_last) begin
         finish <= sample_index;
       end
     end
+    winner_freq <= {winner_high + 16'(winner_carry), winner_low};
   end
 
   // Threshold and ratio tests: W >= threshold and W x 256 >= ratio x R
@@ -543,19 +546,21 @@ module bk_acqq
             last_was_reacq <= request_take;
             job_reacq      <= request_take;
             job_slot       <= request_slot;
-            if (started) begin
-              job_number <= job_number + 1'b1;
-            end
-            started      <= 1'b1;
-            cancel       <= fifo_pop && fifo_cancel;
-            handed_off   <= 1'b0;
-            acq_busy     <= 1'b1;
-            event_passed <= 1'b0;
+            cancel         <= fifo_pop && fifo_cancel;
+            handed_off     <= 1'b0;
+            acq_busy       <= 1'b1;
+            event_passed   <= 1'b0;
           end
         end
 
+        // The job number steps in the cycle after the take, off the take's path. Only the event and
+        // the record show it.
         QUEUE_TAKE: begin
-          state <= QUEUE_BUILD;
+          state   <= QUEUE_BUILD;
+          started <= 1'b1;
+          if (started) begin
+            job_number <= job_number + 1'b1;
+          end
           if (job_reacq) begin
             cancel <= request_cancel || touch;
           end
@@ -809,6 +814,44 @@ module bk_acqq
   endproperty
   a_alternate :
   assert property (p_alternate);
+
+  // The split bin frequency steps as the whole word would
+  logic [CARR_FREQ_W-1:0] bin_freq_check;
+  logic [CARR_FREQ_W-1:0] winner_freq_check;
+
+  always_ff @(posedge clk) begin
+    if (state == QUEUE_SEARCH) begin
+      bin_freq_check <= built_job.center_freq;
+    end else if (state == QUEUE_BINS && bin_valid) begin
+      bin_freq_check <= bin_freq_check + built_job.bin_step;
+      if (!winner_valid || bin_result.best_power > winner.best_power) begin
+        winner_freq_check <= bin_freq_check;
+      end
+    end
+  end
+
+  property p_bin_freq;
+    @(posedge clk) disable iff (!unit_rst_n) state == QUEUE_BINS |->
+        {freq_high + 16'(freq_carry), freq_low} == bin_freq_check;
+  endproperty
+  a_bin_freq :
+  assert property (p_bin_freq);
+
+  property p_winner_freq;
+    @(posedge clk) disable iff (!unit_rst_n) state == QUEUE_HANDOFF |-> winner_freq == winner_freq_check;
+  endproperty
+  a_winner_freq :
+  assert property (p_winner_freq);
+
+  // The staged test decides as the whole product would
+  property p_passed_exact;
+    @(posedge clk) disable iff (!unit_rst_n) state == QUEUE_HANDOFF |-> passed == (
+        winner.best_power >= built_job.threshold &&
+        PRODUCT_W'({winner.best_power, 8'b0}) >=
+        PRODUCT_W'(built_job.ratio) * PRODUCT_W'(winner.second_power));
+  endproperty
+  a_passed_exact :
+  assert property (p_passed_exact);
 
   // The registered port flags follow the state as their decodes would
   property p_flags_follow_state;

@@ -354,6 +354,15 @@ module bk_acqq_build
   a_lengths_positive :
   assert property (p_lengths_positive);
 
+  // The capture length is the span capped at the capture
+  property p_capture_length;
+    @(posedge clk) disable iff (!rst_n) state == BUILD_DONE |-> capture_length == (
+        33'({hyp_end, 1'b0}) + 33'(total_length) >= 33'(CAPTURE_MAX) ? CAPTURE_MAX :
+        17'(33'({hyp_end, 1'b0}) + 33'(total_length)));
+  endproperty
+  a_capture_length :
+  assert property (p_capture_length);
+
   // A reacquisition job captures at the slot's carrier, the centre before the bins are spread
   property p_reacq_capture_freq;
     @(posedge clk) disable iff (!rst_n) state == BUILD_LOAD && reacq |->

@@ -76,6 +76,15 @@ module bk_acqq_handoff
   logic [CODE_RATE_W-1:0] rate_quotient;
   logic [LEFT_W-1:0] rate_left;
   logic [WHOLE_W-1:0] step_up;
+  logic step_low_carry;
+  logic [WHOLE_W-1:0] step_high;
+  logic [WHOLE_W-1:0] step_high_carried;
+  logic [PERIOD_FRACTION_W:0] step_low_sum;
+  logic [WHOLE_W-1:0] remainder_high_inverted;
+
+  assign step_low_sum = {1'b0, samples_per_period[PERIOD_FRACTION_W-1:0]} +
+      {1'b0, ~remainder[PERIOD_FRACTION_W-1:0]};
+  assign remainder_high_inverted = ~remainder[STEP_W-1:PERIOD_FRACTION_W];
   logic [HALF_W:0] sum_low;
   logic [TRIAL_LOW_W:0] five_low;
   logic [STEP_W-TRIAL_LOW_W-1:0] five_high;
@@ -205,7 +214,7 @@ module bk_acqq_handoff
       end
 
       // Whole samples of P - 1 - R, taken as P plus the inverted remainder
-      HANDOFF_STEP: step_up <= WHOLE_W'((samples_per_period + ~remainder) >> PERIOD_FRACTION_W);
+      HANDOFF_STEP: step_up <= step_low_carry ? step_high_carried : step_high;
 
       default: ;
     endcase
@@ -234,6 +243,13 @@ module bk_acqq_handoff
         (HALF_W + 1)'(1);
 
     sum_low <= (HALF_W + 1)'(target[HALF_W-1:0]) + (HALF_W + 1)'(step_up);
+
+    // Whole samples of P - 1 - R, taken in the step state. The remainder is final in the last
+    // modulo cycle, in which the loop only sees that it has ended.
+    step_low_carry <= step_low_sum[PERIOD_FRACTION_W];
+    step_high <= samples_per_period[STEP_W-1:PERIOD_FRACTION_W] + remainder_high_inverted;
+    step_high_carried <= samples_per_period[STEP_W-1:PERIOD_FRACTION_W] + remainder_high_inverted +
+        1'b1;
 
     // Five periods, taken in the difference state
     five_low <= (TRIAL_LOW_W + 1)'({fine_period[TRIAL_LOW_W-3:0], 2'b0}) +
@@ -268,6 +284,21 @@ module bk_acqq_handoff
   endproperty
   a_period_positive :
   assert property (p_period_positive);
+
+  // The split sums give the whole ones
+  property p_five_periods;
+    @(posedge clk) disable iff (!rst_n) state == HANDOFF_DIFF_HIGH |->
+        samples_per_period == (STEP_W'(fine_period) << 2) + STEP_W'(fine_period);
+  endproperty
+  a_five_periods :
+  assert property (p_five_periods);
+
+  property p_step_up;
+    @(posedge clk) disable iff (!rst_n) state == HANDOFF_APPLY_LOW |->
+        step_up == WHOLE_W'((samples_per_period + ~remainder) >> PERIOD_FRACTION_W);
+  endproperty
+  a_step_up :
+  assert property (p_step_up);
 
   property p_remainder_below_period;
     @(posedge clk) disable iff (!rst_n) state == HANDOFF_STEP |-> remainder < samples_per_period;

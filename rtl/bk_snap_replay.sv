@@ -412,6 +412,23 @@ module bk_snap_replay
   a_reserved_bound :
   assert property (p_reserved_bound);
 
+  // The split phase gives the octant of the whole 32-bit phase
+  logic [CARR_FREQ_W-1:0] wipe_phase_check;
+
+  always_ff @(posedge clk) begin
+    if (emit_first) begin
+      wipe_phase_check <= head.freq;
+    end else if (emit) begin
+      wipe_phase_check <= wipe_phase_check + wipe_freq;
+    end
+  end
+
+  property p_wipe_octant;
+    @(posedge clk) disable iff (!rst_n) in_segment |-> wipe_octant == wipe_phase_check[CARR_FREQ_W-1-:3];
+  endproperty
+  a_wipe_octant :
+  assert property (p_wipe_octant);
+
   property p_segment_length;
     @(posedge clk) disable iff (!rst_n) segment_valid |-> segment_length != '0;
   endproperty
