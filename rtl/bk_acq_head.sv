@@ -126,6 +126,27 @@ module bk_acq_head
   assign acq_lfsr2_init = job.lfsr2_init;
   assign acq_copy_start = state == HEAD_COPY_START;
 
+  // 32-bit sums with the carries from a parallel prefix (Kogge-Stone), the carry out on top.
+  // Synthesis builds the frequency and code phase sums as ripple adders, and those missed the clock.
+  localparam int unsigned WORD_W = 32;
+
+  function automatic logic [WORD_W:0] prefix_add(input logic [WORD_W-1:0] a,
+                                                 input logic [WORD_W-1:0] b, input logic carry_in);
+    logic [WORD_W-1:0] generate_bits;
+    logic [WORD_W-1:0] propagate_bits;
+    generate_bits = a & b;
+    propagate_bits = a ^ b;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    // Downward within a level, so each node reads its partner from the level before
+    for (int unsigned distance = 1; distance < WORD_W; distance = distance * 2) begin
+      for (int unsigned k = WORD_W - 1; k >= distance; k--) begin
+        generate_bits[k]  = generate_bits[k] | (propagate_bits[k] & generate_bits[k-distance]);
+        propagate_bits[k] = propagate_bits[k] & propagate_bits[k-distance];
+      end
+    end
+    return {generate_bits[WORD_W-1], a ^ b ^ {generate_bits[WORD_W-2:0], carry_in}};
+  endfunction
+
   // Pass plan
   logic [BIN_W-1:0] plan_bin;
   logic [HYP_W-1:0] plan_left;
@@ -198,7 +219,7 @@ module bk_acq_head
         LENGTH_W'({plan_left - 1'b1, 1'b0});
     next_left <= plan_left - PASS_HYPS;
     next_address <= plan_address + PASS_STRIDE;
-    next_freq <= plan_freq + job.bin_step;
+    next_freq <= WORD_W'(prefix_add(plan_freq, job.bin_step, 1'b0));
   end
 
   always_ff @(posedge clk) begin
@@ -206,14 +227,14 @@ module bk_acq_head
       plan_bin       <= '0;
       plan_left      <= search_job.hyp_count;
       plan_address   <= CAPTURE_ADDR_W'({search_job.hyp_start, 1'b0});
-      plan_freq      <= search_job.center_freq - search_job.capture_freq;
+      plan_freq      <= WORD_W'(prefix_add(search_job.center_freq, ~search_job.capture_freq, 1'b1));
       plan_bin_first <= 1'b1;
     end else if (state == HEAD_PLAN) begin
       plan_active   <= plan_left > PASS_HYPS ? PASS_HYPS : plan_left;
       plan_bin_last <= plan_left <= PASS_HYPS;
       plan_job_last <= plan_left <= PASS_HYPS && plan_bin == BIN_W'(job.bin_count - 1'b1);
       segment_start <= plan_address;
-      segment_freq  <= (plan_freq << 2) + plan_freq;
+      segment_freq  <= WORD_W'(prefix_add(plan_freq << 2, plan_freq, 1'b0));
     end else if (state == HEAD_LENGTH) begin
       segment_length <= total_length + plan_extension;
     end else if (queue_push) begin
@@ -278,7 +299,7 @@ module bk_acq_head
 
   assign stream_start = replay_valid && replay_first;
   assign acq_code_advance = code_valid && code_carry;
-  assign code_phase_sum = {1'b0, code_phase} + {1'b0, job.code_rate};
+  assign code_phase_sum = prefix_add(code_phase, job.code_rate, 1'b0);
 
   always_ff @(posedge clk) begin
     sample_q <= replay_valid ? replay_sample : '0;

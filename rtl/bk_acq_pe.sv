@@ -62,10 +62,42 @@ module bk_acq_pe
     term_q <= code_in.chip ? -TERM_W'(sample_in.q) : TERM_W'(sample_in.q);
   end
 
+  // The term is added to the low bits only, and the upper bits step by one up, one down or not at
+  // all. Written as a plain add of the sign-extended term, the sum became a 20-bit ripple with
+  // fresh in front of it and missed the clock.
+  localparam int unsigned UPPER_W = COHERENT_W - TERM_W;
+
+  function automatic logic [COHERENT_W-1:0] accumulate(input logic [COHERENT_W-1:0] sum,
+                                                       input logic [TERM_W-1:0] term);
+    logic [TERM_W:0] low;
+    logic [UPPER_W-1:0] upper;
+    logic [UPPER_W-1:0] upper_up;
+    logic [UPPER_W-1:0] upper_down;
+    logic ones_below;
+    logic zeros_below;
+    low = {1'b0, sum[TERM_W-1:0]} + {1'b0, term};
+    upper = sum[COHERENT_W-1:TERM_W];
+    ones_below = 1'b1;
+    zeros_below = 1'b1;
+    for (int unsigned k = 0; k < UPPER_W; k++) begin
+      upper_up[k] = upper[k] ^ ones_below;
+      upper_down[k] = upper[k] ^ zeros_below;
+      ones_below = ones_below & upper[k];
+      zeros_below = zeros_below & !upper[k];
+    end
+    // A carry out of the low bits steps up and a negative term steps down, and both cancel
+    if (low[TERM_W] && !term[TERM_W-1]) begin
+      return {upper_up, low[TERM_W-1:0]};
+    end else if (!low[TERM_W] && term[TERM_W-1]) begin
+      return {upper_down, low[TERM_W-1:0]};
+    end
+    return {upper, low[TERM_W-1:0]};
+  endfunction
+
   always_ff @(posedge clk) begin
     if (code_q[0].valid) begin
-      sum_i <= fresh ? COHERENT_W'(term_i) : sum_i + COHERENT_W'(term_i);
-      sum_q <= fresh ? COHERENT_W'(term_q) : sum_q + COHERENT_W'(term_q);
+      sum_i <= fresh ? COHERENT_W'(term_i) : accumulate(sum_i, term_i);
+      sum_q <= fresh ? COHERENT_W'(term_q) : accumulate(sum_q, term_q);
     end
   end
 
@@ -193,6 +225,16 @@ module bk_acq_pe
 
 `ifndef SYNTHESIS
   // A new interval must not end while the previous squares are still being added
+  property p_accumulate_exact;
+    @(posedge clk) disable iff (!rst_n) code_q[0].valid && !fresh |-> accumulate(
+        sum_i, term_i
+    ) == sum_i + COHERENT_W'(term_i) && accumulate(
+        sum_q, term_q
+    ) == sum_q + COHERENT_W'(term_q);
+  endproperty
+  a_accumulate_exact :
+  assert property (p_accumulate_exact);
+
   property p_latch_idle;
     @(posedge clk) disable iff (!rst_n) latch |-> !squaring;
   endproperty

@@ -129,9 +129,19 @@ module bk_acq_results
   end
 
   // Runner-up, one candidate per cycle
+  // The candidate's power is picked a cycle ahead, so the pick's fan-out is not in front of the
+  // compare
   logic runner_valid;
   logic [POWER_W-1:0] runner_power;
   logic [HYP_W-1:0] runner_hyp;
+  logic [CANDIDATE_W-1:0] pick_next;
+  logic [POWER_W-1:0] pick_power;
+
+  assign pick_next = state == CLOSE_FAR ? '0 : pick + 1'b1;
+
+  always_ff @(posedge clk) begin
+    pick_power <= candidate_power[pick_next];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -169,9 +179,9 @@ module bk_acq_results
       runner_power <= '0;
       runner_hyp   <= NO_HYP;
     end else if (state == CLOSE_PICK && far[pick] &&
-                 (!runner_valid || candidate_power[pick] > runner_power)) begin
+                 (!runner_valid || pick_power > runner_power)) begin
       runner_valid <= 1'b1;
-      runner_power <= candidate_power[pick];
+      runner_power <= pick_power;
       runner_hyp   <= candidate_job_hyp[pick];
     end
   end
@@ -242,6 +252,12 @@ module bk_acq_results
   endproperty
   a_bin_in_range :
   assert property (p_bin_in_range);
+
+  property p_pick_power;
+    @(posedge clk) disable iff (!rst_n) state == CLOSE_PICK |-> pick_power == candidate_power[pick];
+  endproperty
+  a_pick_power :
+  assert property (p_pick_power);
 
   property p_runner_far_from_best;
     @(posedge clk) disable iff (!rst_n)

@@ -23,7 +23,9 @@ module bk_cordic
     output logic signed [     15:0] out_angle,
     output logic        [MAG_W-1:0] out_mag,
     output logic                    out_x_zero,
-    output logic        [TAG_W-1:0] out_tag
+    output logic        [TAG_W-1:0] out_tag,
+    output logic                    next_valid,
+    output logic        [TAG_W-1:0] next_tag
 );
 
   localparam int unsigned Z_W = 20;
@@ -64,18 +66,24 @@ module bk_cordic
   logic        [  Z_W-1:0] stage_z     [STAGES];
   logic                    stage_down  [STAGES];
 
-  // Sum with a carry in, as two halves with the upper one chosen by the lower carry
-  localparam int unsigned HALF_W = XY_W / 2;
-
-  function automatic logic [XY_W-1:0] select_add(input logic [XY_W-1:0] a, input logic [XY_W-1:0] b,
+  // Sum with a carry in, with the carries from a parallel prefix (Kogge-Stone). Synthesis builds
+  // the x and y updates as ripple adders behind the select of the direction, with or without a
+  // carry-select split, and those missed the clock.
+  function automatic logic [XY_W-1:0] prefix_add(input logic [XY_W-1:0] a, input logic [XY_W-1:0] b,
                                                  input logic carry_in);
-    logic [  HALF_W:0] low;
-    logic [HALF_W-1:0] high_plain;
-    logic [HALF_W-1:0] high_carried;
-    low = (HALF_W + 1)'(a[HALF_W-1:0]) + (HALF_W + 1)'(b[HALF_W-1:0]) + (HALF_W + 1)'(carry_in);
-    high_plain = a[XY_W-1:HALF_W] + b[XY_W-1:HALF_W];
-    high_carried = a[XY_W-1:HALF_W] + b[XY_W-1:HALF_W] + HALF_W'(1);
-    return {low[HALF_W] ? high_carried : high_plain, low[HALF_W-1:0]};
+    logic [XY_W-1:0] generate_bits;
+    logic [XY_W-1:0] propagate_bits;
+    generate_bits = a & b;
+    propagate_bits = a ^ b;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    // Downward within a level, so each node reads its partner from the level before
+    for (int unsigned distance = 1; distance < XY_W; distance = distance * 2) begin
+      for (int unsigned k = XY_W - 1; k >= distance; k--) begin
+        generate_bits[k]  = generate_bits[k] | (propagate_bits[k] & generate_bits[k-distance]);
+        propagate_bits[k] = propagate_bits[k] & propagate_bits[k-distance];
+      end
+    end
+    return a ^ b ^ {generate_bits[XY_W-2:0], carry_in};
   endfunction
 
   // Pre-rotation
@@ -141,28 +149,14 @@ module bk_cordic
       assign round_y = stage_y[i][i-1];
     end
 
-    // The rounding bit goes in as the carry, so that each update is a single add
-    if (i == 0) begin : g_operand_select
-      assign next_x = stage_linear[i] ? stage_x[i] : select_add(
-          stage_x[i], y_negative ? ~shifted_y : shifted_y, y_negative
-      );
-      assign next_y = select_add(stage_y[i], y_negative ? shifted_x : ~shifted_x, !y_negative);
-    end else begin : g_direction_select
-      // Both directions are summed and the sign of y picks one afterwards, because its fan-out of
-      // 40 in front of the adders missed the clock. The first iteration keeps the select in front,
-      // where x + y and y + x are one sum and synthesis made a single ripple add of the pair.
-      logic signed [XY_W-1:0] x_plus;
-      logic signed [XY_W-1:0] x_minus;
-      logic signed [XY_W-1:0] y_plus;
-      logic signed [XY_W-1:0] y_minus;
-
-      assign x_plus  = select_add(stage_x[i], shifted_y, round_y);
-      assign x_minus = select_add(stage_x[i], ~shifted_y, !round_y);
-      assign y_plus  = select_add(stage_y[i], shifted_x, round_x);
-      assign y_minus = select_add(stage_y[i], ~shifted_x, !round_x);
-      assign next_x  = stage_linear[i] ? stage_x[i] : y_negative ? x_minus : x_plus;
-      assign next_y  = y_negative ? y_plus : y_minus;
-    end
+    // The rounding bit goes in as the carry, so that each update is a single add, and the sign of y
+    // picks the operand in front of it
+    assign next_x = stage_linear[i] ? stage_x[i] : prefix_add(
+        stage_x[i], y_negative ? ~shifted_y : shifted_y, y_negative ? !round_y : round_y
+    );
+    assign next_y = prefix_add(
+        stage_y[i], y_negative ? shifted_x : ~shifted_x, y_negative ? round_x : !round_x
+    );
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -231,6 +225,10 @@ module bk_cordic
       out_valid <= stage_valid[STAGES-1];
     end
   end
+
+  // The result of the next cycle, for users that decode its tag ahead
+  assign next_valid = stage_valid[STAGES-1];
+  assign next_tag   = stage_tag[STAGES-1];
 
   always_ff @(posedge clk) begin
     out_linear <= stage_linear[STAGES-1];

@@ -51,6 +51,8 @@ module bk_loop
 
   // Schedule steps, counted from the cycle after acceptance
   localparam int unsigned STEP_STATE = 0;
+  localparam int unsigned STEP_CHECK = 1;
+  localparam int unsigned STEP_RELOAD = 2;
   localparam int unsigned STEP_PROMPT_IN = 1;
   localparam int unsigned STEP_SLAVE_IN = 2;
   localparam int unsigned STEP_EARLY_IN = 3;
@@ -122,21 +124,23 @@ module bk_loop
   logic               pop;
   logic [NUM_CTX-1:0] ctx_done;
 
-  assign job_ready = running && phase == '0 && ctx_count < (CTX_W + 1)'(NUM_CTX);
-  assign accept    = job_valid && job_ready;
-  assign out_valid = ctx_done[ctx_head];
-  assign pop       = out_valid && out_ready;
+  assign accept = job_valid && job_ready;
+  assign pop    = out_valid && out_ready;
 
+  // job_ready is registered, set in the last phase of the grid. No job is taken in that phase, so
+  // only a result taken then changes the count.
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
       running   <= 1'b0;
       phase     <= '0;
+      job_ready <= 1'b0;
       ctx_head  <= '0;
       ctx_tail  <= '0;
       ctx_count <= '0;
     end else begin
-      running <= 1'b1;
-      phase   <= phase + 1'b1;
+      running   <= 1'b1;
+      phase     <= phase + 1'b1;
+      job_ready <= phase == '1 && (ctx_count < (CTX_W + 1)'(NUM_CTX) || pop);
       if (accept) begin
         ctx_tail <= ctx_tail + 1'b1;
       end
@@ -193,14 +197,19 @@ module bk_loop
       if (fresh_valid) begin
         slot_fresh[fresh_slot] <= fresh_value;
       end
-      if (wb_valid && wb_accept) begin
-        slot_committed[verdict_slot] <= !slot_committed[verdict_slot];
-        slot_known[verdict_slot]     <= 1'b1;
-        slot_chained[verdict_slot]   <= 1'b1;
-      end else if (wb_valid) begin
-        slot_chained[verdict_slot] <= 1'b0;
-        if (slot_fresh[verdict_slot]) begin
-          slot_known[verdict_slot] <= 1'b0;
+      // Each slot decodes the verdict itself, so no slot's flag is selected in front of the write
+      for (int unsigned s = 0; s < SLOT_FLAGS; s++) begin
+        if (wb_valid && verdict_slot == SLOT_INDEX_W'(s)) begin
+          if (wb_accept) begin
+            slot_committed[s] <= !slot_committed[s];
+            slot_known[s]     <= 1'b1;
+            slot_chained[s]   <= 1'b1;
+          end else begin
+            slot_chained[s] <= 1'b0;
+            if (slot_fresh[s]) begin
+              slot_known[s] <= 1'b0;
+            end
+          end
         end
       end
     end
@@ -273,20 +282,55 @@ module bk_loop
   end
 
   // Stored state check
-  logic [CTX_W-1:0] state_ctx;
-  logic             parity_ok;
-  logic             use_stored;
-  logic             state_error;
+  // The read word goes into the context as it is, and where the check finds it not usable, the
+  // initial state goes over it a step later. The parity is taken in 16-bit groups in the read cycle
+  // and finished in the check step, because the whole tree behind the RAM's row select misses the
+  // clock, and so does the check in front of the select of every context field.
+  localparam int unsigned PARITY_GROUP_W = 16;
+  localparam int unsigned PARITY_GROUPS = (STATE_W + PARITY_GROUP_W - 1) / PARITY_GROUP_W;
+
+  logic [                       CTX_W-1:0] state_ctx;
+  logic [                       CTX_W-1:0] check_ctx;
+  logic [PARITY_GROUPS*PARITY_GROUP_W-1:0] read_word;
+  logic [               PARITY_GROUPS-1:0] read_parity;
+  logic                                    read_generation_ok;
+  logic                                    read_parity_ok;
+  logic                                    use_stored;
+  logic                                    state_error;
 
   assign state_ctx = pipe_ctx[STEP_STATE];
-  assign parity_ok = ^state_rdata == 1'b0;
-  assign use_stored  = front_known && parity_ok && !ctx_restarted[state_ctx]
-                    && state_rdata.generation == ctx_generation[state_ctx];
-  assign state_error = front_known && !parity_ok;
+  assign check_ctx = pipe_ctx[STEP_CHECK];
+  assign read_word = (PARITY_GROUPS * PARITY_GROUP_W)'(state_rdata);
 
-  assign fresh_valid = pipe_valid[STEP_STATE];
-  assign fresh_slot = ctx_slot[state_ctx][SLOT_INDEX_W-1:0];
+  always_ff @(posedge clk) begin
+    if (pipe_valid[STEP_STATE]) begin
+      for (int unsigned g = 0; g < PARITY_GROUPS; g++) begin
+        read_parity[g] <= ^read_word[g*PARITY_GROUP_W+:PARITY_GROUP_W];
+      end
+      read_generation_ok <= state_rdata.generation == ctx_generation[state_ctx];
+    end
+  end
+
+  assign read_parity_ok = ^read_parity == 1'b0;
+  assign use_stored = front_known && read_parity_ok && read_generation_ok
+                   && !ctx_restarted[check_ctx];
+  assign state_error = front_known && !read_parity_ok;
+
+  assign fresh_valid = pipe_valid[STEP_CHECK];
+  assign fresh_slot = ctx_slot[check_ctx][SLOT_INDEX_W-1:0];
   assign fresh_value = !use_stored;
+
+  logic [NUM_CTX-1:0] ctx_reload;
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      ctx_reload <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CTX; c++) begin
+        ctx_reload[c] <= pipe_valid[STEP_CHECK] && !use_stored && check_ctx == CTX_W'(c);
+      end
+    end
+  end
 
   // Discriminators
   logic                               result_prompt;
@@ -316,6 +360,18 @@ module bk_loop
     pipe_ctx[STEP_PROMPT_IN]
   };
 
+  // Previous angle and chain flag of the job whose prompt leaves the CORDIC next, read a step
+  // ahead so that the context select is not in front of the angle difference
+  logic [15:0] prompt_old_angle;
+  logic        prompt_chain_ok;
+
+  always_ff @(posedge clk) begin
+    if (pipe_valid[STEP_PROMPT_OUT-1]) begin
+      prompt_old_angle <= ctx_angle[pipe_ctx[STEP_PROMPT_OUT-1]];
+      prompt_chain_ok  <= ctx_chain_ok[pipe_ctx[STEP_PROMPT_OUT-1]];
+    end
+  end
+
   bk_loop_disc u_disc (
       .clk             (clk),
       .rst_n           (unit_rst_n),
@@ -335,8 +391,8 @@ module bk_loop
       .late_step       (pipe_valid[STEP_LATE_IN]),
       .pair            (ctx_pair[pipe_ctx[STEP_SLAVE_IN]]),
       .vector_ctx      (vector_ctx),
-      .result_old_angle(ctx_angle[result_ctx]),
-      .result_chain_ok (ctx_chain_ok[result_ctx]),
+      .result_old_angle(prompt_old_angle),
+      .result_chain_ok (prompt_chain_ok),
       .result_prompt   (result_prompt),
       .result_slave    (result_slave),
       .result_early    (result_early),
@@ -501,36 +557,80 @@ module bk_loop
       .rel_freq_next(rel_freq_next)
   );
 
-  // Mode decode per step
-  logic [CTX_W-1:0] acc_ctx;
-  logic [CTX_W-1:0] vel_ctx;
-  logic [CTX_W-1:0] carr_ctx;
-  logic [CTX_W-1:0] rel_ctx;
-  logic [CTX_W-1:0] rel_out_ctx;
+  // Context writes of the filter results, decoded a step ahead per context
+  //
+  // Decoded in their own step from the step's context, the enables reached every context field
+  // behind the step's valid and missed the clock. A context keeps its job and modes until its
+  // result is taken, so the step before gives the same decode.
   logic [CTX_W-1:0] final_ctx;
-  logic             rel_closed_state;
-  logic             rel_seed_state;
-  logic             rel_closed_out;
-  logic             rel_seed_out;
 
-  assign acc_ctx = pipe_ctx[STEP_ACC_DONE];
-  assign vel_ctx = pipe_ctx[STEP_VEL_DONE];
-  assign carr_ctx = pipe_ctx[STEP_CARR_DONE];
-  assign rel_ctx = pipe_ctx[STEP_REL_DONE];
-  assign rel_out_ctx = pipe_ctx[STEP_REL_OUT_DONE];
   assign final_ctx = pipe_ctx[STEP_FINAL];
-  assign rel_closed_state = ctx_pair[rel_ctx]
-                         && (ctx_rel_mode[rel_ctx] == LOOP_PULL_IN
-                          || ctx_rel_mode[rel_ctx] == LOOP_TRACK);
-  assign rel_seed_state = ctx_pair[rel_ctx] && ctx_rel_mode[rel_ctx] == LOOP_SEED;
-  assign rel_closed_out   = ctx_pair[rel_out_ctx]
-                         && (ctx_rel_mode[rel_out_ctx] == LOOP_PULL_IN
-                          || ctx_rel_mode[rel_out_ctx] == LOOP_TRACK);
-  assign rel_seed_out = ctx_pair[rel_out_ctx] && ctx_rel_mode[rel_out_ctx] == LOOP_SEED;
+
+  logic [NUM_CTX-1:0] acc_ahead;
+  logic [NUM_CTX-1:0] vel_ahead;
+  logic [NUM_CTX-1:0] carr_ahead;
+  logic [NUM_CTX-1:0] rel_ahead;
+  logic [NUM_CTX-1:0] rel_out_ahead;
+  logic [NUM_CTX-1:0] final_ahead;
+  logic [NUM_CTX-1:0] tracking;
+  logic [NUM_CTX-1:0] rel_closed;
+  logic [NUM_CTX-1:0] rel_seed;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      acc_ahead[c] = pipe_valid[STEP_ACC_DONE-1] && pipe_ctx[STEP_ACC_DONE-1] == CTX_W'(c);
+      vel_ahead[c] = pipe_valid[STEP_VEL_DONE-1] && pipe_ctx[STEP_VEL_DONE-1] == CTX_W'(c);
+      carr_ahead[c] = pipe_valid[STEP_CARR_DONE-1] && pipe_ctx[STEP_CARR_DONE-1] == CTX_W'(c);
+      rel_ahead[c] = pipe_valid[STEP_REL_DONE-1] && pipe_ctx[STEP_REL_DONE-1] == CTX_W'(c);
+      rel_out_ahead[c] = pipe_valid[STEP_REL_OUT_DONE-1]
+                      && pipe_ctx[STEP_REL_OUT_DONE-1] == CTX_W'(c);
+      final_ahead[c] = pipe_valid[STEP_FINAL-1] && pipe_ctx[STEP_FINAL-1] == CTX_W'(c);
+      tracking[c] = ctx_mode[c] != LOOP_COAST;
+      rel_closed[c] = ctx_pair[c]
+                   && (ctx_rel_mode[c] == LOOP_PULL_IN || ctx_rel_mode[c] == LOOP_TRACK);
+      rel_seed[c] = ctx_pair[c] && ctx_rel_mode[c] == LOOP_SEED;
+    end
+  end
+
+  logic [NUM_CTX-1:0] acc_write;
+  logic [NUM_CTX-1:0] vel_write;
+  logic [NUM_CTX-1:0] carr_write;
+  logic [NUM_CTX-1:0] rel_write;
+  logic [NUM_CTX-1:0] rel_seed_write;
+  logic [NUM_CTX-1:0] rel_freq_write;
+  logic [NUM_CTX-1:0] rel_step_write;
+  logic [NUM_CTX-1:0] rate_write;
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      acc_write      <= '0;
+      vel_write      <= '0;
+      carr_write     <= '0;
+      rel_write      <= '0;
+      rel_seed_write <= '0;
+      rel_freq_write <= '0;
+      rel_step_write <= '0;
+      rate_write     <= '0;
+    end else begin
+      acc_write      <= acc_ahead & tracking;
+      vel_write      <= vel_ahead & tracking;
+      carr_write     <= carr_ahead & tracking;
+      rel_write      <= rel_ahead & rel_closed;
+      rel_seed_write <= rel_ahead & rel_seed;
+      rel_freq_write <= rel_out_ahead & rel_closed;
+      for (int unsigned c = 0; c < NUM_CTX; c++) begin
+        rel_step_write[c] <= rel_out_ahead[c] && rel_seed[c];
+      end
+      rate_write <= final_ahead & tracking;
+    end
+  end
 
   // Context writes
+  // The fields of a new job are written into the free context in every cycle with job_ready, job
+  // or not, so job_valid stays off the enables of the context fields. Without a job the context
+  // stays free and is written again before it is used.
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (job_ready) begin
       ctx_slot[ctx_tail]       <= job_dump.slot;
       ctx_role[ctx_tail]       <= job_dump.role;
       ctx_generation[ctx_tail] <= job_dump.generation;
@@ -550,15 +650,25 @@ module bk_loop
       ctx_slave_mag[ctx_tail]  <= '0;
     end
 
-    // Old state, or the initial state from the dump's NCO words
+    // Old state, replaced by the initial state from the dump's NCO words if not usable
     if (pipe_valid[STEP_STATE]) begin
-      ctx_acc[state_ctx] <= use_stored ? state_rdata.acc : '0;
-      ctx_vel[state_ctx] <= use_stored ? state_rdata.vel : {ctx_carr_freq[state_ctx], 32'b0};
-      ctx_code[state_ctx] <= use_stored ? state_rdata.code : {ctx_code_rate[state_ctx], 32'b0};
-      ctx_rel[state_ctx] <= use_stored ? state_rdata.rel : {ctx_rel_freq[state_ctx], 32'b0};
+      ctx_acc[state_ctx]   <= state_rdata.acc;
+      ctx_vel[state_ctx]   <= state_rdata.vel;
+      ctx_code[state_ctx]  <= state_rdata.code;
+      ctx_rel[state_ctx]   <= state_rdata.rel;
       ctx_angle[state_ctx] <= state_rdata.angle;
-      ctx_chain_ok[state_ctx] <= use_stored && front_chained;
-      ctx_state_error[state_ctx] <= state_error;
+    end
+    if (pipe_valid[STEP_CHECK]) begin
+      ctx_chain_ok[check_ctx]    <= use_stored && front_chained;
+      ctx_state_error[check_ctx] <= state_error;
+    end
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      if (ctx_reload[c]) begin
+        ctx_acc[c]  <= '0;
+        ctx_vel[c]  <= {ctx_carr_freq[c], 32'b0};
+        ctx_code[c] <= {ctx_code_rate[c], 32'b0};
+        ctx_rel[c]  <= {ctx_rel_freq[c], 32'b0};
+      end
     end
 
     // Discriminators and magnitudes
@@ -577,28 +687,30 @@ module bk_loop
     end
 
     // Filter results, held in coast
-    if (pipe_valid[STEP_ACC_DONE] && ctx_mode[acc_ctx] != LOOP_COAST) begin
-      ctx_acc[acc_ctx] <= acc_next;
-    end
-    if (pipe_valid[STEP_VEL_DONE] && ctx_mode[vel_ctx] != LOOP_COAST) begin
-      ctx_vel[vel_ctx] <= vel_next;
-    end
-    if (pipe_valid[STEP_CARR_DONE] && ctx_mode[carr_ctx] != LOOP_COAST) begin
-      ctx_carr_freq[carr_ctx] <= carr_next;
-    end
-    if (pipe_valid[STEP_REL_DONE] && rel_closed_state) begin
-      ctx_rel[rel_ctx] <= rel_next;
-    end else if (pipe_valid[STEP_REL_DONE] && rel_seed_state) begin
-      ctx_rel[rel_ctx] <= {ctx_rel_freq[rel_ctx], 32'b0};
-    end
-    if (pipe_valid[STEP_REL_OUT_DONE] && rel_closed_out) begin
-      ctx_rel_freq[rel_out_ctx] <= rel_freq_next;
-    end
-    if (pipe_valid[STEP_REL_OUT_DONE] && rel_seed_out) begin
-      ctx_rel_step[rel_out_ctx] <= {ctx_rel_disc[rel_out_ctx], 16'b0};
-    end
-    if (pipe_valid[STEP_FINAL] && ctx_mode[final_ctx] != LOOP_COAST) begin
-      ctx_code_rate[final_ctx] <= rate_next;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      if (acc_write[c]) begin
+        ctx_acc[c] <= acc_next;
+      end
+      if (vel_write[c]) begin
+        ctx_vel[c] <= vel_next;
+      end
+      if (carr_write[c]) begin
+        ctx_carr_freq[c] <= carr_next;
+      end
+      if (rel_write[c]) begin
+        ctx_rel[c] <= rel_next;
+      end else if (rel_seed_write[c]) begin
+        ctx_rel[c] <= {ctx_rel_freq[c], 32'b0};
+      end
+      if (rel_freq_write[c]) begin
+        ctx_rel_freq[c] <= rel_freq_next;
+      end
+      if (rel_step_write[c]) begin
+        ctx_rel_step[c] <= {ctx_rel_disc[c], 16'b0};
+      end
+      if (rate_write[c]) begin
+        ctx_code_rate[c] <= rate_next;
+      end
     end
   end
 
@@ -615,13 +727,27 @@ module bk_loop
     end
   end
 
+  // out_valid is the done flag of the next head, registered like the result
+  logic [CTX_W-1:0] head_next;
+
+  assign head_next = pop ? ctx_head + 1'b1 : ctx_head;
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= ctx_done[head_next] || (pipe_valid[STEP_FINAL] && final_ctx == head_next);
+    end
+  end
+
   // New state into the spare copy, written a cycle after the result is ready
   state_t new_state;
+  logic   final_coast;
 
   always_comb begin
     new_state.acc        = ctx_acc[final_ctx];
     new_state.vel        = ctx_vel[final_ctx];
-    new_state.code       = ctx_mode[final_ctx] == LOOP_COAST ? ctx_code[final_ctx] : code_next;
+    new_state.code       = final_coast ? ctx_code[final_ctx] : code_next;
     new_state.rel        = ctx_rel[final_ctx];
     new_state.angle      = ctx_angle[final_ctx];
     new_state.generation = ctx_generation[final_ctx];
@@ -637,58 +763,75 @@ module bk_loop
   end
 
   // The parity of the fields that come straight from a context is taken for every context and
-  // then selected, so the context select does not sit in front of the parity tree
+  // selected a step ahead, when those fields are final, so that only the code's parity is left for
+  // the last step
   logic [NUM_CTX-1:0] ctx_state_parity;
+  logic [NUM_CTX-1:0] ctx_code_parity;
+  logic               final_parity;
+  logic               final_code_parity;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       ctx_state_parity[c] = ^{ctx_acc[c], ctx_vel[c], ctx_rel[c], ctx_angle[c], ctx_generation[c]};
+      ctx_code_parity[c]  = ^ctx_code[c];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pipe_valid[STEP_FINAL]) begin
-      state_waddr        <= {ctx_slot[final_ctx][SLOT_INDEX_W-1:0], ctx_spare[final_ctx]};
-      state_wdata        <= new_state;
-      state_wdata.parity <= ctx_state_parity[final_ctx] ^ (^new_state.code);
+    if (pipe_valid[STEP_FINAL-1]) begin
+      final_parity <= ctx_state_parity[pipe_ctx[STEP_FINAL-1]];
+      final_coast <= ctx_mode[pipe_ctx[STEP_FINAL-1]] == LOOP_COAST;
+      final_code_parity <= ctx_code_parity[pipe_ctx[STEP_FINAL-1]];
     end
+  end
+
+  // Address and data load every cycle and count only with state_we, so the step's valid does not
+  // reach their enables
+  always_ff @(posedge clk) begin
+    state_waddr        <= {ctx_slot[final_ctx][SLOT_INDEX_W-1:0], ctx_spare[final_ctx]};
+    state_wdata        <= new_state;
+    state_wdata.parity <= final_parity ^ (final_coast ? final_code_parity : ^code_next);
   end
 
   // Result, a registered copy of the head entry
   //
   // The copy is loaded every cycle from the context that is at the head in the next cycle, so the
   // port is driven from flops. The code rate that the final step writes reaches the context a cycle
-  // after the context is marked done, so the copy takes it from the filter directly.
-  logic      [CTX_W-1:0] head_next;
-  loop_out_t             head_entry;
+  // after the context is marked done, so the copy takes it from the filter directly. Both the head
+  // and the entry behind it are read, and out_ready only picks between them.
+  function automatic loop_out_t context_entry(input logic [CTX_W-1:0] c);
+    loop_out_t entry;
+    entry                = '0;
+    entry.slot           = ctx_slot[c];
+    entry.role           = ctx_role[c];
+    entry.generation     = ctx_generation[c];
+    entry.index          = ctx_index[c];
+    entry.carr_disc      = ctx_carr_disc[c];
+    entry.freq_disc      = ctx_freq_disc[c];
+    entry.code_disc      = ctx_code_disc[c];
+    entry.rel_disc       = ctx_rel_disc[c];
+    entry.prompt_mag     = ctx_prompt_mag[c];
+    entry.slave_mag      = ctx_slave_mag[c];
+    entry.carr_freq      = ctx_carr_freq[c];
+    entry.code_rate      = rate_write[c] ? rate_next : ctx_code_rate[c];
+    entry.rel_freq       = ctx_rel_freq[c];
+    entry.rel_phase_step = ctx_rel_step[c];
+    entry.prompt_angle   = ctx_angle[c];
+    entry.state_error    = ctx_state_error[c];
+    return entry;
+  endfunction
 
-  assign head_next = pop ? ctx_head + 1'b1 : ctx_head;
+  loop_out_t head_entry;
+  loop_out_t behind_entry;
 
+  // always_comb, because it follows the context fields that the function reads
   always_comb begin
-    head_entry                = '0;
-    head_entry.slot           = ctx_slot[head_next];
-    head_entry.role           = ctx_role[head_next];
-    head_entry.generation     = ctx_generation[head_next];
-    head_entry.index          = ctx_index[head_next];
-    head_entry.carr_disc      = ctx_carr_disc[head_next];
-    head_entry.freq_disc      = ctx_freq_disc[head_next];
-    head_entry.code_disc      = ctx_code_disc[head_next];
-    head_entry.rel_disc       = ctx_rel_disc[head_next];
-    head_entry.prompt_mag     = ctx_prompt_mag[head_next];
-    head_entry.slave_mag      = ctx_slave_mag[head_next];
-    head_entry.carr_freq      = ctx_carr_freq[head_next];
-    head_entry.code_rate      = ctx_code_rate[head_next];
-    head_entry.rel_freq       = ctx_rel_freq[head_next];
-    head_entry.rel_phase_step = ctx_rel_step[head_next];
-    head_entry.prompt_angle   = ctx_angle[head_next];
-    head_entry.state_error    = ctx_state_error[head_next];
-    if (pipe_valid[STEP_FINAL] && final_ctx == head_next && ctx_mode[final_ctx] != LOOP_COAST) begin
-      head_entry.code_rate = rate_next;
-    end
+    head_entry   = context_entry(ctx_head);
+    behind_entry = context_entry(ctx_head + 1'b1);
   end
 
   always_ff @(posedge clk) begin
-    out <= head_entry;
+    out <= pop ? behind_entry : head_entry;
   end
 
 `ifndef SYNTHESIS
@@ -738,6 +881,70 @@ module bk_loop
   endproperty
   a_verdict_slot_range :
   assert property (p_verdict_slot_range);
+
+  // The enables decoded a step ahead match the decode of their own step
+  function automatic logic [NUM_CTX-1:0] step_write(input logic valid, input logic [CTX_W-1:0] ctx,
+                                                    input logic enable);
+    return valid && enable ? NUM_CTX'(1) << ctx : '0;
+  endfunction
+
+  logic [CTX_W-1:0] rel_ctx;
+  logic [CTX_W-1:0] rel_out_ctx;
+
+  assign rel_ctx     = pipe_ctx[STEP_REL_DONE];
+  assign rel_out_ctx = pipe_ctx[STEP_REL_OUT_DONE];
+
+  property p_writes_on_step;
+    @(posedge clk) disable iff (!unit_rst_n) acc_write == step_write(
+        pipe_valid[STEP_ACC_DONE],
+        pipe_ctx[STEP_ACC_DONE],
+        ctx_mode[pipe_ctx[STEP_ACC_DONE]] != LOOP_COAST
+    ) && vel_write == step_write(
+        pipe_valid[STEP_VEL_DONE],
+        pipe_ctx[STEP_VEL_DONE],
+        ctx_mode[pipe_ctx[STEP_VEL_DONE]] != LOOP_COAST
+    ) && carr_write == step_write(
+        pipe_valid[STEP_CARR_DONE],
+        pipe_ctx[STEP_CARR_DONE],
+        ctx_mode[pipe_ctx[STEP_CARR_DONE]] != LOOP_COAST
+    ) && rel_write == step_write(
+        pipe_valid[STEP_REL_DONE],
+        rel_ctx,
+        ctx_pair[rel_ctx]
+          && (ctx_rel_mode[rel_ctx] == LOOP_PULL_IN || ctx_rel_mode[rel_ctx] == LOOP_TRACK)
+    ) && rel_seed_write == step_write(
+        pipe_valid[STEP_REL_DONE], rel_ctx, ctx_pair[rel_ctx] && ctx_rel_mode[rel_ctx] == LOOP_SEED
+    ) && rel_freq_write == step_write(
+        pipe_valid[STEP_REL_OUT_DONE],
+        rel_out_ctx,
+        ctx_pair[rel_out_ctx]
+          && (ctx_rel_mode[rel_out_ctx] == LOOP_PULL_IN || ctx_rel_mode[rel_out_ctx] == LOOP_TRACK)
+    ) && rel_step_write == step_write(
+        pipe_valid[STEP_REL_OUT_DONE],
+        rel_out_ctx,
+        ctx_pair[rel_out_ctx] && ctx_rel_mode[rel_out_ctx] == LOOP_SEED
+    ) && rate_write == step_write(
+        pipe_valid[STEP_FINAL], final_ctx, ctx_mode[final_ctx] != LOOP_COAST
+    );
+  endproperty
+  a_writes_on_step :
+  assert property (p_writes_on_step);
+
+  property p_reload_step;
+    @(posedge clk) disable iff (!unit_rst_n) ctx_reload != '0 |-> $onehot(
+        ctx_reload
+    ) && pipe_valid[STEP_RELOAD] && ctx_reload[pipe_ctx[STEP_RELOAD]];
+  endproperty
+  a_reload_step :
+  assert property (p_reload_step);
+
+  property p_registered_handshake;
+    @(posedge clk) disable iff (!unit_rst_n)
+      job_ready == (running && phase == '0 && ctx_count < (CTX_W + 1)'(NUM_CTX))
+      && out_valid == ctx_done[ctx_head];
+  endproperty
+  a_registered_handshake :
+  assert property (p_registered_handshake);
 
   property p_ctx_count;
     @(posedge clk) disable iff (!unit_rst_n) ctx_count <= (CTX_W + 1)'(NUM_CTX);

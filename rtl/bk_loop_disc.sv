@@ -92,6 +92,11 @@ module bk_loop_disc
   logic        [     17:0] cordic_out_mag;
   logic                    cordic_out_x_zero;
   cordic_tag_t             cordic_out_tag;
+  logic                    cordic_next_valid;
+  // Only the operation of the next result is decoded ahead
+  /* verilator lint_off UNUSEDSIGNAL */
+  cordic_tag_t             cordic_next_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [     17:0] early_mag;
 
   logic                    issue_valid;
@@ -129,7 +134,7 @@ module bk_loop_disc
 
   // The four vectors of a job leave in consecutive steps, so the step gives the context
   assign issue_ctx   = vector_ctx[issue_vector];
-  assign issue_ratio = cordic_out_valid && cordic_out_tag.op == OP_LATE;
+  assign issue_ratio = result_late;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,18 +179,34 @@ module bk_loop_disc
       .out_angle (cordic_out_angle),
       .out_mag   (cordic_out_mag),
       .out_x_zero(cordic_out_x_zero),
-      .out_tag   (cordic_out_tag)
+      .out_tag   (cordic_out_tag),
+      .next_valid(cordic_next_valid),
+      .next_tag  (cordic_next_tag)
   );
 
   // Results
   logic [15:0] prompt_angle;
   logic [14:0] angle_step;
 
-  assign result_prompt = cordic_out_valid && cordic_out_tag.op == OP_PROMPT;
-  assign result_slave  = cordic_out_valid && cordic_out_tag.op == OP_SLAVE;
-  assign result_early  = cordic_out_valid && cordic_out_tag.op == OP_EARLY;
-  assign result_late   = cordic_out_valid && cordic_out_tag.op == OP_LATE;
-  assign result_ratio  = cordic_out_valid && cordic_out_tag.op == OP_RATIO;
+  // The operation is decoded from the CORDIC's last stage, a cycle ahead. Decoded from the output
+  // tag, it selected the operand of the angle difference, which synthesis shares between the
+  // prompt and the slave, and missed the clock.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_prompt <= 1'b0;
+      result_slave  <= 1'b0;
+      result_early  <= 1'b0;
+      result_late   <= 1'b0;
+      result_ratio  <= 1'b0;
+    end else begin
+      result_prompt <= cordic_next_valid && cordic_next_tag.op == OP_PROMPT;
+      result_slave  <= cordic_next_valid && cordic_next_tag.op == OP_SLAVE;
+      result_early  <= cordic_next_valid && cordic_next_tag.op == OP_EARLY;
+      result_late   <= cordic_next_valid && cordic_next_tag.op == OP_LATE;
+      result_ratio  <= cordic_next_valid && cordic_next_tag.op == OP_RATIO;
+    end
+  end
+
   assign result_ctx    = cordic_out_tag.ctx;
   assign result_angle  = cordic_out_angle;
   assign angle_step = 15'(cordic_out_angle - result_old_angle);
@@ -198,30 +219,35 @@ module bk_loop_disc
 
   // Discriminators
   always_ff @(posedge clk) begin
-    if (cordic_out_valid) begin
-      case (cordic_out_tag.op)
-        OP_PROMPT: begin
-          prompt_angle <= cordic_out_angle;
-          carr_error   <= prompt_carr_disc;
-          freq_error   <= prompt_freq_disc;
-          rel_error    <= '0;
-        end
-        OP_SLAVE: begin
-          rel_error <= slave_rel_disc;
-        end
-        OP_EARLY: begin
-          early_mag <= cordic_out_mag;
-        end
-        OP_RATIO: begin
-          code_error <= ratio_code_disc;
-        end
-        default: begin
-        end
-      endcase
+    if (result_prompt) begin
+      prompt_angle <= cordic_out_angle;
+      carr_error   <= prompt_carr_disc;
+      freq_error   <= prompt_freq_disc;
+      rel_error    <= '0;
+    end
+    if (result_slave) begin
+      rel_error <= slave_rel_disc;
+    end
+    if (result_early) begin
+      early_mag <= cordic_out_mag;
+    end
+    if (result_ratio) begin
+      code_error <= ratio_code_disc;
     end
   end
 
 `ifndef SYNTHESIS
+  property p_results_decoded;
+    @(posedge clk) disable iff (!rst_n)
+      result_prompt == (cordic_out_valid && cordic_out_tag.op == OP_PROMPT)
+      && result_slave == (cordic_out_valid && cordic_out_tag.op == OP_SLAVE)
+      && result_early == (cordic_out_valid && cordic_out_tag.op == OP_EARLY)
+      && result_late == (cordic_out_valid && cordic_out_tag.op == OP_LATE)
+      && result_ratio == (cordic_out_valid && cordic_out_tag.op == OP_RATIO);
+  endproperty
+  a_results_decoded :
+  assert property (p_results_decoded);
+
   property p_ratio_is_linear;
     @(posedge clk) disable iff (!rst_n)
       cordic_out_valid |-> cordic_out_linear == (cordic_out_tag.op == OP_RATIO);

@@ -2,7 +2,8 @@
 module bk_loop_gains
   import bk_pkg::*;
 #(
-    localparam int unsigned TERM_W = 72
+    localparam int unsigned TERM_W = 72,
+    localparam int unsigned DIGITS = 5
 ) (
     input  logic                                                  clk,
     input  logic                                                  rst_n,
@@ -50,10 +51,27 @@ module bk_loop_gains
     endcase
   end
 
-  logic               mac_valid;
-  logic        [22:0] mac_gain;
-  logic signed [31:0] mac_operand;
-  logic        [ 3:0] mac_word;
+  // Radix-4 Booth digits of each operand byte, as negate, double and single selects. The top byte
+  // is signed and the others are not, so each byte gets two more copies of its sign bit or two
+  // zeros on top.
+  function automatic logic [3:0][DIGITS-1:0][2:0] booth_digits(input logic signed [31:0] value);
+    logic [3:0][DIGITS-1:0][2:0] digits;
+    logic [10:0] bits;
+    for (int unsigned k = 0; k < 4; k++) begin
+      bits = {k == 3 ? {2{value[31]}} : 2'b00, value[8*k+:8], 1'b0};
+      for (int unsigned j = 0; j < DIGITS; j++) begin
+        digits[k][j][2] = bits[2*j+2];
+        digits[k][j][1] = bits[2*j+2] ? !bits[2*j+1] && !bits[2*j] : bits[2*j+1] && bits[2*j];
+        digits[k][j][0] = bits[2*j+1] ^ bits[2*j];
+      end
+    end
+    return digits;
+  endfunction
+
+  logic                         mac_valid;
+  logic [22:0]                  mac_gain;
+  logic [ 3:0][DIGITS-1:0][2:0] mac_digits;
+  logic [ 3:0]                  mac_word;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,24 +82,24 @@ module bk_loop_gains
   end
 
   always_ff @(posedge clk) begin
-    mac_gain    <= coef_sets[set][issue_word][22:0];
-    mac_operand <= operand;
-    mac_word    <= issue_word;
+    mac_gain   <= coef_sets[set][issue_word][22:0];
+    mac_digits <= booth_digits(operand);
+    mac_word   <= issue_word;
   end
 
   bk_loop_mac #(
       .TAG_W(4)
   ) u_mac (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (mac_valid),
-      .in_gain   (mac_gain),
-      .in_operand(mac_operand),
-      .in_tag    (mac_word),
-      .out_valid (term_valid),
-      .out_term  (term_value),
-      .out_round (term_round),
-      .out_tag   (term_word)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (mac_valid),
+      .in_gain  (mac_gain),
+      .in_digits(mac_digits),
+      .in_tag   (mac_word),
+      .out_valid(term_valid),
+      .out_term (term_value),
+      .out_round(term_round),
+      .out_tag  (term_word)
   );
 
 `ifndef SYNTHESIS

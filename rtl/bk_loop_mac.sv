@@ -1,27 +1,29 @@
 // Shared gain multiplier of the loop filters
 //
 // A gain holds a 16-bit signed mantissa m and a signed 7-bit exponent S from -8 to 63. We multiply
-// the mantissa by a 32-bit signed input and return the term round(m * x * 2^(16 - S)) in 2^-32
-// output LSBs, five cycles later. The 16 x 32 product is built from eight 8 x 8 byte products and a
-// carry-save tree, placed 24 bits up in a 72-bit word and shifted right by S + 8 in a byte step and a
-// bit step. The rounding bit comes out beside the shifted term and the adder that takes the term adds
-// it as a carry, which saves a 72-bit increment here.
+// the mantissa by a 32-bit signed input x, which arrives as the Booth digits of its bytes, and
+// return the term round(m * x * 2^(16 - S)) in 2^-32 output LSBs, five cycles later. The 16 x 32
+// product is built from eight 8 x 8 byte products and a carry-save tree, placed 24 bits up in a
+// 72-bit word and shifted right by S + 8 in a byte step and a bit step. The rounding bit comes out
+// beside the shifted term and the adder that takes the term adds it as a carry, which saves a 72-bit
+// increment here.
 module bk_loop_mac
   import bk_pkg::*;
 #(
     parameter  int unsigned TAG_W  = 4,
-    localparam int unsigned TERM_W = 72
+    localparam int unsigned TERM_W = 72,
+    localparam int unsigned DIGITS = 5
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     in_valid,
-    input  logic        [      22:0] in_gain,
-    input  logic signed [      31:0] in_operand,
-    input  logic        [ TAG_W-1:0] in_tag,
-    output logic                     out_valid,
-    output logic signed [TERM_W-1:0] out_term,
-    output logic                     out_round,
-    output logic        [ TAG_W-1:0] out_tag
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      in_valid,
+    input  logic        [      22:0]                  in_gain,
+    input  logic        [       3:0][DIGITS-1:0][2:0] in_digits,
+    input  logic        [ TAG_W-1:0]                  in_tag,
+    output logic                                      out_valid,
+    output logic signed [TERM_W-1:0]                  out_term,
+    output logic                                      out_round,
+    output logic        [ TAG_W-1:0]                  out_tag
 );
 
   localparam int unsigned STAGES = 4;
@@ -43,19 +45,43 @@ module bk_loop_mac
   assign shift = reserved_exponent ? '0 : {in_gain[22:19] + 4'd1, in_gain[18:16]};
 
   // Byte products
+  // Each operand byte comes as five radix-4 Booth digits, recoded and registered before this
+  // stage, each digit as its negate, double and single selects. Left to synthesis, the mantissa
+  // was recoded here instead, and with the fan-out of its bits to all four bytes the products
+  // missed the clock.
+  localparam int unsigned BYTE_PRODUCT_W = 18;
+
+  function automatic logic signed [BYTE_PRODUCT_W-1:0] booth_product(
+      input logic [DIGITS-1:0][2:0] digits, input logic signed [8:0] factor);
+    logic signed [BYTE_PRODUCT_W-1:0] row;
+    logic signed [BYTE_PRODUCT_W-1:0] sum;
+    sum = '0;
+    for (int unsigned j = 0; j < DIGITS; j++) begin
+      row = digits[j][0] ? BYTE_PRODUCT_W'(factor)
+          : digits[j][1] ? BYTE_PRODUCT_W'(factor) <<< 1 : '0;
+      if (digits[j][2]) begin
+        row = ~row;
+      end
+      sum = sum + (row <<< (2 * j)) + (BYTE_PRODUCT_W'(digits[j][2]) << (2 * j));
+    end
+    return sum;
+  endfunction
+
   logic        [15:0] low_byte_product [4];
   logic signed [16:0] high_byte_product[4];
   logic        [ 6:0] shift1;
+  logic        [ 8:0] low_factor;
+  logic signed [ 8:0] high_factor;
+
+  assign low_factor  = {1'b0, mantissa[7:0]};
+  assign high_factor = {mantissa[15], mantissa[15:8]};
 
   always_ff @(posedge clk) begin
-    for (int unsigned k = 0; k < 3; k++) begin
-      low_byte_product[k]  <= mantissa[7:0] * in_operand[8*k+:8];
-      high_byte_product[k] <= $signed(mantissa[15:8]) * $signed({1'b0, in_operand[8*k+:8]});
+    for (int unsigned k = 0; k < 4; k++) begin
+      low_byte_product[k]  <= 16'(booth_product(in_digits[k], low_factor));
+      high_byte_product[k] <= 17'(booth_product(in_digits[k], high_factor));
     end
-    // The top byte is signed, so its low product is signed too and still fits 16 bits
-    low_byte_product[3]  <= $signed({1'b0, mantissa[7:0]}) * $signed(in_operand[31:24]);
-    high_byte_product[3] <= $signed(mantissa[15:8]) * $signed(in_operand[31:24]);
-    shift1               <= shift;
+    shift1 <= shift;
   end
 
   // Carry-save tree of the eight byte products, then the low half of the carry propagation
@@ -184,7 +210,7 @@ module bk_loop_mac
 `ifndef SYNTHESIS
   property p_input_known;
     @(posedge clk) disable iff (!rst_n) in_valid |-> !$isunknown(
-        {in_gain, in_operand}
+        {in_gain, in_digits}
     );
   endproperty
   a_input_known :

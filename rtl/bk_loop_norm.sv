@@ -1,9 +1,9 @@
 // Normalizer in front of the loop processor's CORDIC
 //
-// A job's accumulators are held from its acceptance until its last vector has entered the CORDIC.
-// Each vector is scaled by a power of two so that its larger component lands in [2^14, 2^15), with
-// early and late sharing one shift, and the vectors go out one per cycle in the order prompt, slave,
-// early, late.
+// A job's accumulators are held from its acceptance until its prompt enters the CORDIC, and the
+// other three vectors then wait normalized. Each vector is scaled by a power of two so that its
+// larger component lands in [2^14, 2^15), with early and late sharing one shift, and the vectors go
+// out one per cycle in the order prompt, slave, early, late.
 module bk_loop_norm
   import bk_pkg::*;
 (
@@ -106,41 +106,61 @@ module bk_loop_norm
     end
   end
 
-  // One vector per cycle
-  logic signed [ACC_W-1:0] chosen_i;
-  logic signed [ACC_W-1:0] chosen_q;
+  // Every vector is normalized in the prompt's step, and the other three wait in flops for their
+  // own steps. Normalized in their steps, they shared two shifters behind the step select, which
+  // missed the clock.
+  logic signed [15:0] norm_prompt_i;
+  logic signed [15:0] norm_prompt_q;
+  logic signed [15:0] queued_slave_i;
+  logic signed [15:0] queued_slave_q;
+  logic signed [15:0] queued_early_i;
+  logic signed [15:0] queued_early_q;
+  logic signed [15:0] queued_late_i;
+  logic signed [15:0] queued_late_q;
 
+  assign norm_prompt_i = normalize(held_prompt_i, shift_prompt);
+  assign norm_prompt_q = normalize(held_prompt_q, shift_prompt);
+
+  always_ff @(posedge clk) begin
+    if (prompt_step) begin
+      queued_slave_i <= normalize(held_slave_i, shift_slave);
+      queued_slave_q <= normalize(held_slave_q, shift_slave);
+      queued_early_i <= normalize(held_early_i, shift_pair);
+      queued_early_q <= normalize(held_early_q, shift_pair);
+      queued_late_i  <= normalize(held_late_i, shift_pair);
+      queued_late_q  <= normalize(held_late_q, shift_pair);
+    end
+  end
+
+  // One vector per cycle
   always_comb begin
     issue_valid  = 1'b0;
     issue_vector = VECTOR_PROMPT;
-    chosen_i     = held_prompt_i;
-    chosen_q     = held_prompt_q;
+    issue_i      = norm_prompt_i;
+    issue_q      = norm_prompt_q;
     issue_shift  = shift_prompt;
     if (prompt_step) begin
       issue_valid = 1'b1;
     end else if (slave_step) begin
       issue_valid  = pair;
       issue_vector = VECTOR_SLAVE;
-      chosen_i     = held_slave_i;
-      chosen_q     = held_slave_q;
+      issue_i      = queued_slave_i;
+      issue_q      = queued_slave_q;
       issue_shift  = shift_slave;
     end else if (early_step) begin
       issue_valid  = 1'b1;
       issue_vector = VECTOR_EARLY;
-      chosen_i     = held_early_i;
-      chosen_q     = held_early_q;
+      issue_i      = queued_early_i;
+      issue_q      = queued_early_q;
       issue_shift  = shift_pair;
     end else if (late_step) begin
       issue_valid  = 1'b1;
       issue_vector = VECTOR_LATE;
-      chosen_i     = held_late_i;
-      chosen_q     = held_late_q;
+      issue_i      = queued_late_i;
+      issue_q      = queued_late_q;
       issue_shift  = shift_pair;
     end
   end
-
-  assign issue_i = normalize(chosen_i, issue_shift);
-  assign issue_q = normalize(chosen_q, issue_shift);
 
 `ifndef SYNTHESIS
   property p_one_step;
@@ -152,9 +172,14 @@ module bk_loop_norm
   assert property (p_one_step);
 
   // A prompt that is not zero leaves with its larger component at 2^14 or above
+  logic issued_not_zero;
+
+  assign issued_not_zero = issue_vector == VECTOR_PROMPT ? held_prompt_i != '0 || held_prompt_q != '0
+                         : held_slave_i != '0 || held_slave_q != '0;
+
   property p_normalized;
     @(posedge clk) disable iff (!rst_n)
-      issue_valid && issue_vector <= VECTOR_SLAVE && (chosen_i != '0 || chosen_q != '0) |->
+      issue_valid && issue_vector <= VECTOR_SLAVE && issued_not_zero |->
         (issue_i >= 16'sd16384 || issue_i <= -16'sd16384
          || issue_q >= 16'sd16384 || issue_q <= -16'sd16384);
   endproperty

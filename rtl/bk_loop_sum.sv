@@ -1,8 +1,8 @@
 // Four-input wide sum with a shift and a clamp, over three stages
 //
 // The operands are 68 or 72 bits wide, so we reduce them to two with carry-save adders and add those
-// in four chunks of 17 or 18 bits, the upper three for either incoming carry, and pick the chunks in
-// the next stage. The two carry-in bits ride in the free low bits of the carry vectors, which is where the
+// in six chunks of 12 bits, the upper five for either incoming carry, and pick the chunks in the next
+// stage. The two carry-in bits ride in the free low bits of the carry vectors, which is where the
 // multiplier's rounding bits go. The last stage drops SHIFT low bits and clamps to the range.
 // Each stage loads only with its valid, so the result holds until the next sum arrives.
 module bk_loop_sum
@@ -13,8 +13,8 @@ module bk_loop_sum
     parameter  int unsigned             SHIFT      = 0,
     parameter  logic signed [SUM_W-1:0] MIN_VALUE  = '0,
     parameter  logic signed [SUM_W-1:0] MAX_VALUE  = '0,
-    localparam int unsigned             NUM_CHUNKS = 4,
-    localparam int unsigned             CHUNK_W    = SUM_W / NUM_CHUNKS
+    localparam int unsigned             NUM_CHUNKS = 6,
+    localparam int unsigned             CHUNK_W    = (SUM_W + NUM_CHUNKS - 1) / NUM_CHUNKS
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -39,9 +39,18 @@ module bk_loop_sum
   assign save2 = save1 ^ carry1 ^ in_d;
   assign carry2 = {((save1 & carry1) | (save1 & in_d) | (carry1 & in_d)) << 1} | SUM_W'(in_carry[1]);
 
-  if (SUM_W % NUM_CHUNKS != 0) begin : g_width_check
-    $error("bk_loop_sum: SUM_W must be a multiple of %0d", NUM_CHUNKS);
+  // The top chunk may be narrower, so both vectors are padded to whole chunks
+  localparam int unsigned PADDED_W = NUM_CHUNKS * CHUNK_W;
+
+  if ((NUM_CHUNKS - 1) * CHUNK_W >= SUM_W) begin : g_width_check
+    $error("bk_loop_sum: SUM_W %0d leaves the top chunk empty", SUM_W);
   end
+
+  logic [PADDED_W-1:0] save_padded;
+  logic [PADDED_W-1:0] carry_padded;
+
+  assign save_padded  = PADDED_W'(save2);
+  assign carry_padded = PADDED_W'(carry2);
 
   // Chunk sums, the upper ones for either incoming carry
   logic [CHUNK_W:0] low_chunk;
@@ -50,13 +59,14 @@ module bk_loop_sum
   logic [CHUNK_W:0] upper_chunk_held[NUM_CHUNKS-1][2];
   logic             valid1;
 
-  assign low_chunk = (CHUNK_W + 1)'(save2[CHUNK_W-1:0]) + (CHUNK_W + 1)'(carry2[CHUNK_W-1:0]);
+  assign low_chunk = (CHUNK_W + 1)'(save_padded[CHUNK_W-1:0])
+                   + (CHUNK_W + 1)'(carry_padded[CHUNK_W-1:0]);
 
   always_comb begin
     for (int unsigned chunk = 1; chunk < NUM_CHUNKS; chunk++) begin
       for (int unsigned carry_in = 0; carry_in < 2; carry_in++) begin
-        upper_chunk[chunk-1][carry_in] = (CHUNK_W + 1)'(save2[chunk*CHUNK_W+:CHUNK_W])
-                                       + (CHUNK_W + 1)'(carry2[chunk*CHUNK_W+:CHUNK_W])
+        upper_chunk[chunk-1][carry_in] = (CHUNK_W + 1)'(save_padded[chunk*CHUNK_W+:CHUNK_W])
+                                       + (CHUNK_W + 1)'(carry_padded[chunk*CHUNK_W+:CHUNK_W])
                                        + (CHUNK_W + 1)'(carry_in);
       end
     end
@@ -70,9 +80,12 @@ module bk_loop_sum
   end
 
   // Carry selection
-  logic signed [SUM_W-1:0] total;
-  logic        [SUM_W-1:0] selected;
-  logic                    valid2;
+  logic signed [   SUM_W-1:0] total;
+  // The padding above SUM_W is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [PADDED_W-1:0] selected;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       valid2;
 
   // One process walks the chunks, so the simulator sees no loop through a carry vector
   always_comb begin
@@ -87,7 +100,7 @@ module bk_loop_sum
 
   always_ff @(posedge clk) begin
     if (valid1) begin
-      total <= selected;
+      total <= selected[SUM_W-1:0];
     end
   end
 

@@ -307,9 +307,15 @@ module bk_meas_build
   assign tag_head = tags[tag_read];
 
   // Snapshot reads, at the walk in the band pass and at each response in the record pass
-  assign snap_read = phase_read || status_rsp_valid;
-  assign snap_lane = status_rsp_valid ? tag_head.lane : scan_lane;
-  assign snap_offset = status_rsp_valid ? tag_head.offset : scan_offset;
+  // Responses come only in the record pass and its drain, so the pass picks the address and the
+  // response only enables the read. Picked by the response, the address put status_rsp_valid on
+  // every address pin of the banks.
+  logic record_pass;
+
+  assign record_pass = state == BUILD_RECORDS || state == BUILD_DRAIN;
+  assign snap_read   = phase_read || status_rsp_valid;
+  assign snap_lane   = record_pass ? tag_head.lane : scan_lane;
+  assign snap_offset = record_pass ? tag_head.offset : scan_offset;
 
   // Record pipeline
   always_ff @(posedge clk or negedge rst_n) begin
@@ -325,13 +331,13 @@ module bk_meas_build
       second_snap      <= '0;
       lock_low         <= '0;
     end else begin
-      first_valid  <= status_rsp_valid;
-      second_valid <= first_valid;
-      if (status_rsp_valid) begin
-        first_status <= status_rsp;
-        first_slot <= tag_head.slot;
-        first_band_slip <= tag_head.band_slip;
-      end
+      // The first stage loads in every cycle and counts only with first_valid, which keeps
+      // status_rsp_valid off its enables
+      first_valid     <= status_rsp_valid;
+      second_valid    <= first_valid;
+      first_status    <= status_rsp;
+      first_slot      <= tag_head.slot;
+      first_band_slip <= tag_head.band_slip;
       if (first_valid) begin
         second_status    <= first_status;
         second_slot      <= first_slot;
@@ -402,18 +408,21 @@ module bk_meas_build
   end
 
   // Head of the FIFO, registered so that the record port comes from a flop. It follows the entry
-  // that the read pointer will name after this cycle, or the record written there now.
-  logic [PTR_W-1:0] read_next;
+  // that the read pointer will name after this cycle, or the record written there now. Both the
+  // entry at the pointer and the one behind it are formed, and the ready only picks between them.
+  logic [PTR_W-1:0] read_behind;
+  record_t record_stay;
+  record_t record_advance;
 
-  assign read_next = entry_read + PTR_W'(record_taken);
+  assign read_behind = entry_read + 1'b1;
+  assign record_stay = second_valid && entry_write == entry_read ? built : entries[entry_read];
+  assign record_advance = second_valid && entry_write == read_behind ? built : entries[read_behind];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record <= '0;
-    end else if (second_valid && entry_write == read_next) begin
-      record <= built;
     end else begin
-      record <= entries[read_next];
+      record <= record_taken ? record_advance : record_stay;
     end
   end
 
