@@ -643,7 +643,10 @@ and the table says so. Otherwise no cycle that a port shows changes.
        ``sum_q``)
      - The sample times the code is registered beside the stream registers,
        from the upstream PE's registers, and a fresh interval picks the term
-       after the add.
+       after the add. The term is added to the low five bits only, and the
+       carry and the term's sign step the upper bits up, down or not at all.
+       Written as a 20-bit add, the sum became a ripple adder with
+       ``fresh`` in front of it.
    * - ``bk_acqq``
      - request search
      - The slots after the last one served are kept as a registered mask
@@ -720,10 +723,10 @@ and the table says so. Otherwise no cycle that a port shows changes.
    * - ``bk_loop``
      - CORDIC iterations, the sign of y into the operand selects of the
        next stage
-     - Each iteration after the first forms both directions with their
-       rounding carries and the sign picks the results. The first iteration
-       keeps its select in front of the adders, where x + y and y + x are
-       one sum.
+     - Each update of x and y is one parallel-prefix (Kogge-Stone) adder
+       behind the sign's operand select. Synthesis merged the two directions
+       of the earlier form, and the halves of a carry select, back into one
+       ripple adder.
    * - ``bk_loop``
      - ``ctx_head`` to ``out``, the select of the context entries
      - The result port is driven from a registered copy of the head
@@ -859,8 +862,10 @@ and the table says so. Otherwise no cycle that a port shows changes.
        the triple formed a stage ahead.
    * - ``bk_loop``
      - parity of the state word (``pipe_ctx`` to ``state_wdata``)
-     - The parity of the fields that come from a context is taken for all
-       four contexts and then selected.
+     - The parity of the fields that come from a context, and of the code
+       word, is taken for all four contexts and selected a step before the
+       write, when those fields are final. The state word's address and data
+       load in every cycle, and only ``state_we`` follows the step's valid.
    * - ``bk_host_dma``
      - record inputs of the three rings
      - Each record is registered as it arrives, and the burst takes the
@@ -876,8 +881,10 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - The 48-bit step is formed in the test cycle into ``next_stepped``,
        and the step cycle only loads it.
    * - ``bk_meas``
-     - ``u_build.entry_read`` to ``record``
-     - The head of the output FIFO is a register.
+     - ``u_build.entry_read`` and ``record_ready`` to ``record``
+     - The head of the output FIFO is a register. The entry at the read
+       pointer and the one behind it are both formed, and the ready only
+       picks between them.
    * - ``bk_host_regs``
      - register read mux (``u_bus.word_addr`` to ``u_bus.local_read_q``)
      - Each group's read word is registered in the decode cycle, and the
@@ -931,6 +938,84 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - Each correlation term is a few bits wide, so only the low 16 bits of
        an accumulator are added, and the low carry and the term's sign pick
        the high half, its increment or its decrement.
+   * - ``bk_loop``
+     - state RAM read to the context fields (``u_state_ram`` read row to
+       ``ctx_rel``, ``ctx_vel``, ``ctx_acc`` and ``ctx_code``)
+     - The word goes into its context as read. Its parity is taken in
+       16-bit groups in the read cycle and finished in the next, and two
+       steps after the read the initial state replaces the word where the
+       check fails. The filters read these fields 26 steps later.
+   * - ``bk_loop``
+     - ``pipe_valid`` to ``u_disc.cordic_in_x`` and ``cordic_in_y``, the
+       normalizer
+     - All four vectors are normalized in the prompt's step, and slave,
+       early and late wait in registers for their own steps. Normalized in
+       their steps, they shared two shifters behind the step select.
+   * - ``bk_loop``
+     - gain word into the byte products (``u_gains.mac_gain`` to
+       ``u_gains.u_mac.low_byte_product`` and ``high_byte_product``)
+     - The gain issue registers each operand byte as radix-4 Booth digits,
+       and the multiplier selects the mantissa's multiples by them. Left to
+       synthesis, the mantissa was recoded, and its bits drove the encoders
+       of all eight products.
+   * - ``bk_loop``
+     - CORDIC output tag to ``rel_error``, ``freq_error`` and the context
+       discriminators
+     - The operation of each result is decoded from the CORDIC's last stage
+       a cycle ahead, and the previous prompt angle and chain flag are read
+       from their context a step ahead. Synthesis shares one subtractor
+       between the two angle differences behind that decode.
+   * - ``bk_loop``
+     - filter sums (``old_vel`` to ``u_filter.u_vel_sum.upper_chunk_held``)
+     - The sums are added in six chunks of 12 bits, each upper chunk for
+       either carry.
+   * - ``bk_loop``
+     - step valids into the context writes of the filter results (for
+       example ``u_filter.u_rel_sum.out_valid`` to ``ctx_rel``)
+     - Every write enable of a filter result is decoded per context into a
+       register a step ahead, from the step before and the context's modes.
+   * - ``bk_loop``
+     - ``job_valid`` and ``out_ready`` into the contexts and ``out``, and
+       the ``job_ready`` and ``out_valid`` ports
+     - ``job_ready`` and ``out_valid`` are registers loaded with their next
+       values. A job's fields are written into the free context in every
+       cycle with ``job_ready``, job or not, and ``out_ready`` only picks
+       between the head entry and the one behind it. The verdict port's
+       flags are decoded per slot.
+   * - ``bk_acq``
+     - runner-up pick (``u_results.pick`` to ``u_results.runner_power``
+       and ``runner_hyp``)
+     - The candidate's power is picked into a register a cycle ahead, so the
+       compare starts from a register.
+   * - ``bk_acq``
+     - frequency and code phase sums of the head (``u_head.plan_freq`` to
+       ``next_freq`` and ``segment_freq``, ``u_head.job`` to
+       ``code_phase``)
+     - The 32-bit sums are parallel-prefix (Kogge-Stone) adders.
+   * - ``bk_acq``
+     - ``u_head.state`` to ``search_ready``, ``busy`` and
+       ``acq_copy_start``
+     - The three ports are registers loaded from the head's next state.
+   * - ``bk_acq``
+     - token stages, ``token_out_valid`` of a group into the token of the
+       next
+     - The update phase of an active token is a register of its own, so the
+       token's enables start from it and from the arriving valid alone.
+   * - ``bk_meas``
+     - ``status_rsp_valid`` into the snapshot banks' read addresses and the
+       first record stage
+     - Responses come only in the record pass and its drain, so the pass
+       picks the bank address and the response only enables the read. The
+       first stage loads in every cycle and counts only with its valid.
+   * - ``bk_meas``, ``bk_acq`` and ``bk_fe``
+     - ``event_out``, ``result_rsp`` and ``hist_read_data`` to their ports
+     - These registers have no reset, which makes their flops faster.
+       ``event_out`` and ``result_rsp`` are read only under their valids,
+       and ``hist_read_data`` loads in every cycle, in reset too.
+   * - ``bk_fe``
+     - soft enable into ``lane_frame`` (``frame_enable`` to the port)
+     - The lanes' copy of the frame is a register of its own, loaded with
+       the enable applied at the same edge as the frame.
 
 Layout
 ------

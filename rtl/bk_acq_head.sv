@@ -83,7 +83,7 @@ module bk_acq_head
   } head_e;
 
   head_e state;
-  logic alive;
+  head_e state_next;
   // The head reads the code, hypothesis and frequency fields of the job
   /* verilator lint_off UNUSEDSIGNAL */
   acq_job_t job;
@@ -91,17 +91,6 @@ module bk_acq_head
   logic [LENGTH_W-1:0] coherent_length;
   logic [LENGTH_W-1:0] total_length;
   logic coherent_single;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alive <= 1'b0;
-    end else begin
-      alive <= 1'b1;
-    end
-  end
-
-  assign search_ready = alive && state == HEAD_IDLE;
-  assign busy = state != HEAD_IDLE;
 
   always_ff @(posedge clk) begin
     if (search_valid && search_ready) begin
@@ -124,7 +113,6 @@ module bk_acq_head
   assign acq_code_length = job.code_length;
   assign acq_lfsr1_init = job.lfsr1_init;
   assign acq_lfsr2_init = job.lfsr2_init;
-  assign acq_copy_start = state == HEAD_COPY_START;
 
   // 32-bit sums with the carries from a parallel prefix (Kogge-Stone), the carry out on top.
   // Synthesis builds the frequency and code phase sums as ripple adders, and those missed the clock.
@@ -175,37 +163,51 @@ module bk_acq_head
   assign queue_in.job_last = plan_job_last;
   assign queue_in.active = plan_active;
 
+  always_comb begin
+    state_next = state;
+    case (state)
+      HEAD_IDLE: begin
+        if (search_valid && search_ready) begin
+          state_next = search_job.code_src == CODE_SRC_MEMORY ? HEAD_COPY_START : HEAD_PLAN;
+        end
+      end
+      HEAD_COPY_START: state_next = HEAD_COPY_SETTLE;
+      HEAD_COPY_SETTLE: state_next = HEAD_COPY_WAIT;
+      HEAD_COPY_WAIT: begin
+        if (!acq_copy_busy) begin
+          state_next = HEAD_PLAN;
+        end
+      end
+      HEAD_PLAN: state_next = HEAD_LENGTH;
+      HEAD_LENGTH: state_next = HEAD_OFFER;
+      HEAD_OFFER: begin
+        if (queue_push) begin
+          state_next = plan_job_last ? HEAD_DRAIN : HEAD_PLAN;
+        end
+      end
+      HEAD_DRAIN: begin
+        if (job_done) begin
+          state_next = HEAD_IDLE;
+        end
+      end
+      default: state_next = HEAD_IDLE;
+    endcase
+  end
+
+  // The ports that follow the state are registers loaded from the next state, so they leave flops
+  // rather than a decode behind the state's fan-out. No job is taken in the first cycle after
+  // reset, as before.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state <= HEAD_IDLE;
+      state          <= HEAD_IDLE;
+      search_ready   <= 1'b0;
+      busy           <= 1'b0;
+      acq_copy_start <= 1'b0;
     end else begin
-      case (state)
-        HEAD_IDLE: begin
-          if (search_valid && search_ready) begin
-            state <= search_job.code_src == CODE_SRC_MEMORY ? HEAD_COPY_START : HEAD_PLAN;
-          end
-        end
-        HEAD_COPY_START: state <= HEAD_COPY_SETTLE;
-        HEAD_COPY_SETTLE: state <= HEAD_COPY_WAIT;
-        HEAD_COPY_WAIT: begin
-          if (!acq_copy_busy) begin
-            state <= HEAD_PLAN;
-          end
-        end
-        HEAD_PLAN: state <= HEAD_LENGTH;
-        HEAD_LENGTH: state <= HEAD_OFFER;
-        HEAD_OFFER: begin
-          if (queue_push) begin
-            state <= plan_job_last ? HEAD_DRAIN : HEAD_PLAN;
-          end
-        end
-        HEAD_DRAIN: begin
-          if (job_done) begin
-            state <= HEAD_IDLE;
-          end
-        end
-        default: state <= HEAD_IDLE;
-      endcase
+      state          <= state_next;
+      search_ready   <= state_next == HEAD_IDLE;
+      busy           <= state_next != HEAD_IDLE;
+      acq_copy_start <= state_next == HEAD_COPY_START;
     end
   end
 
@@ -377,6 +379,24 @@ module bk_acq_head
   end
 
 `ifndef SYNTHESIS
+  logic alive;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive <= 1'b0;
+    end else begin
+      alive <= 1'b1;
+    end
+  end
+
+  property p_state_ports;
+    @(posedge clk) disable iff (!rst_n)
+      search_ready == (alive && state == HEAD_IDLE) && busy == (state != HEAD_IDLE)
+      && acq_copy_start == (state == HEAD_COPY_START);
+  endproperty
+  a_state_ports :
+  assert property (p_state_ports);
+
   property p_segment_held;
     @(posedge clk) disable iff (!rst_n)
         segment_valid && !segment_ready |=> segment_valid && $stable(

@@ -226,17 +226,21 @@ module bk_acq_results
       read_pending     <= 1'b0;
       read_written     <= 1'b0;
       result_rsp_valid <= 1'b0;
-      result_rsp       <= '0;
     end else begin
       read_pending     <= result_req_valid;
       read_written     <= written[result_req_bin];
       result_rsp_valid <= read_pending;
-      if (read_pending) begin
-        result_rsp <= read_written ? acq_bin_t'(read_word) : '0;
-      end
       if (bin_valid) begin
         written[bin_result.bin[RESULT_BIN_W-1:0]] <= 1'b1;
       end
+    end
+  end
+
+  // The response register has no reset, which makes its flop faster. It is read only while
+  // result_rsp_valid is high.
+  always_ff @(posedge clk) begin
+    if (read_pending) begin
+      result_rsp <= read_written ? acq_bin_t'(read_word) : '0;
     end
   end
 

@@ -38,16 +38,21 @@ module bk_acq_token
   logic fold;
   logic far_after;
   logic leave;
+  logic update_now;
 
   // Control
+  // update_now is the update phase of an active token, registered so that the token's enables
+  // start from one flop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active          <= 1'b0;
       phase           <= PHASE_READ;
       index           <= '0;
       token_out_valid <= 1'b0;
+      update_now      <= 1'b0;
     end else begin
       token_out_valid <= 1'b0;
+      update_now      <= !token_in_valid && active && phase == PHASE_COMPARE;
       if (token_in_valid) begin
         if (token_in.left == '0) begin
           token_out_valid <= 1'b1;
@@ -100,7 +105,7 @@ module bk_acq_token
   always_ff @(posedge clk) begin
     if (token_in_valid) begin
       token <= token_in;
-    end else if (active && phase == PHASE_UPDATE) begin
+    end else if (update_now) begin
       if (fold && back_larger) begin
         token.back_valid <= 1'b1;
         token.back       <= token.last2;
@@ -134,6 +139,12 @@ module bk_acq_token
   assign token_out = token;
 
 `ifndef SYNTHESIS
+  property p_update_now;
+    @(posedge clk) disable iff (!rst_n) update_now == (active && phase == PHASE_UPDATE);
+  endproperty
+  a_update_now :
+  assert property (p_update_now);
+
   // One token per group, and a new one only after the last has left
   property p_one_token;
     @(posedge clk) disable iff (!rst_n) token_in_valid |-> !active;

@@ -111,11 +111,13 @@ module bk_fe
   logic frame_blank;
   logic frame_blanked;
   bk_iq_t [NUM_STREAMS-1:0] frame_stream;
+  logic lane_blank;
+  logic lane_blanked;
+  bk_iq_t [NUM_STREAMS-1:0] lane_stream;
   logic gap_start;
   logic [NUM_STREAMS-1:0] blanked;
   logic [NUM_STREAMS-1:0] blank_start;
   logic [HIST_COUNT_W-1:0] hist_count;
-  logic frame_enable;
   logic window_event_valid;
   event_t window_event;
 
@@ -241,25 +243,29 @@ module bk_fe
     bk_fe_dc #(
         .SHIFT_W(DC_SHIFT_W)
     ) u_dc_i (
-        .clk      (clk),
-        .rst_n    (unit_rst_n),
-        .load     (entry_load),
-        .blank    (entry_blank || blanked[s]),
-        .sample   (entry_stream[s].i),
-        .shift    (dc_shift),
-        .corrected(frame_stream[s].i)
+        .clk           (clk),
+        .rst_n         (unit_rst_n),
+        .load          (entry_load),
+        .blank         (entry_blank || blanked[s]),
+        .sample        (entry_stream[s].i),
+        .shift         (dc_shift),
+        .lane_enable   (core_enable),
+        .corrected     (frame_stream[s].i),
+        .lane_corrected(lane_stream[s].i)
     );
 
     bk_fe_dc #(
         .SHIFT_W(DC_SHIFT_W)
     ) u_dc_q (
-        .clk      (clk),
-        .rst_n    (unit_rst_n),
-        .load     (entry_load),
-        .blank    (entry_blank || blanked[s]),
-        .sample   (entry_stream[s].q),
-        .shift    (dc_shift),
-        .corrected(frame_stream[s].q)
+        .clk           (clk),
+        .rst_n         (unit_rst_n),
+        .load          (entry_load),
+        .blank         (entry_blank || blanked[s]),
+        .sample        (entry_stream[s].q),
+        .shift         (dc_shift),
+        .lane_enable   (core_enable),
+        .corrected     (frame_stream[s].q),
+        .lane_corrected(lane_stream[s].q)
     );
   end
 
@@ -272,17 +278,6 @@ module bk_fe
     end
   end
 
-  // Soft enable of the lanes, taken at frame boundaries so that a frame never changes in the middle.
-  // While it is off the lanes and the capture see blank frames, and the ingress statistics above
-  // still see the samples.
-  always_ff @(posedge clk or negedge unit_rst_n) begin
-    if (!unit_rst_n) begin
-      frame_enable <= 1'b0;
-    end else if (frame_last) begin
-      frame_enable <= core_enable;
-    end
-  end
-
   always_comb begin
     frame         = '0;
     frame.index   = index;
@@ -291,13 +286,25 @@ module bk_fe
     frame.stream  = frame_stream;
   end
 
-  always_comb begin
-    lane_frame = frame;
-    if (!frame_enable) begin
-      lane_frame.blank   = 1'b1;
-      lane_frame.blanked = 1'b0;
-      lane_frame.stream  = '0;
+  // Soft enable of the lanes, taken at frame boundaries so that a frame never changes in the middle.
+  // While it is off the lanes and the capture see blank frames, and the ingress statistics above
+  // still see the samples. The lanes' copy of the frame takes the enable as it loads, so that its
+  // port leaves flops rather than a mask behind the enable's fan-out.
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      lane_blank   <= 1'b1;
+      lane_blanked <= 1'b0;
+    end else if (frame_last) begin
+      lane_blank   <= entry_blank || !core_enable;
+      lane_blanked <= core_enable && &blanked;
     end
+  end
+
+  always_comb begin
+    lane_frame         = frame;
+    lane_frame.blank   = lane_blank;
+    lane_frame.blanked = lane_blanked;
+    lane_frame.stream  = lane_stream;
   end
 
   // Histograms and stuck bits
@@ -327,13 +334,11 @@ module bk_fe
   );
 
   // Histogram read port
-  // The selected bin is registered so that the host's read does not cross this unit in one cycle
-  always_ff @(posedge clk or negedge unit_rst_n) begin
-    if (!unit_rst_n) begin
-      hist_read_data <= '0;
-    end else begin
-      hist_read_data <= hist_count;
-    end
+  // The selected bin is registered so that the host's read does not cross this unit in one cycle.
+  // The register has no reset, which makes its flop faster. It loads in every cycle, also in
+  // reset, where the published counts read as zero.
+  always_ff @(posedge clk) begin
+    hist_read_data <= hist_count;
   end
 
   // Events towards the queue
@@ -355,6 +360,26 @@ module bk_fe
   );
 
 `ifndef SYNTHESIS
+  // The lanes' copy equals the frame masked by the enable of the frame
+  logic frame_enable;
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      frame_enable <= 1'b0;
+    end else if (frame_last) begin
+      frame_enable <= core_enable;
+    end
+  end
+
+  property p_lane_frame;
+    @(posedge clk) disable iff (!unit_rst_n)
+      frame_enable ? lane_frame == frame
+      : lane_frame.blank && !lane_frame.blanked && lane_frame.stream == '0
+        && lane_frame.index == frame.index;
+  endproperty
+  a_lane_frame :
+  assert property (p_lane_frame);
+
   property p_frame_stable;
     @(posedge clk) disable iff (!unit_rst_n) !frame_start |-> $stable(
         frame_blank

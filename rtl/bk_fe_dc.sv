@@ -15,7 +15,9 @@ module bk_fe_dc
     input  logic                     blank,
     input  bk_sample_t               sample,
     input  logic       [SHIFT_W-1:0] shift,
-    output bk_sample_t               corrected
+    input  logic                     lane_enable,
+    output bk_sample_t               corrected,
+    output bk_sample_t               lane_corrected
 );
 
   localparam int unsigned DC_ACC_W = 24;
@@ -37,21 +39,30 @@ module bk_fe_dc
   assign mean  = MEAN_W'(acc >>> FRAC_W) + MEAN_W'({1'b0, acc[FRAC_W-1]});
   assign error = MEAN_W'(sample) - mean;
 
+  bk_sample_t corrected_next;
+
+  always_comb begin
+    if (blank) begin
+      corrected_next = '0;
+    end else if (shift == '0) begin
+      corrected_next = sample;
+    end else if (error > SAMPLE_MAX) begin
+      corrected_next = SAMPLE_W'(SAMPLE_MAX);
+    end else if (error < SAMPLE_MIN) begin
+      corrected_next = SAMPLE_W'(SAMPLE_MIN);
+    end else begin
+      corrected_next = SAMPLE_W'(error);
+    end
+  end
+
+  // The lanes' copy is zero while they are disabled, applied as it loads so that it leaves a flop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      corrected <= '0;
+      corrected      <= '0;
+      lane_corrected <= '0;
     end else if (load) begin
-      if (blank) begin
-        corrected <= '0;
-      end else if (shift == '0) begin
-        corrected <= sample;
-      end else if (error > SAMPLE_MAX) begin
-        corrected <= SAMPLE_W'(SAMPLE_MAX);
-      end else if (error < SAMPLE_MIN) begin
-        corrected <= SAMPLE_W'(SAMPLE_MIN);
-      end else begin
-        corrected <= SAMPLE_W'(error);
-      end
+      corrected      <= corrected_next;
+      lane_corrected <= lane_enable ? corrected_next : '0;
     end
   end
 
@@ -107,6 +118,14 @@ module bk_fe_dc
   endproperty
   a_blank_gives_zero :
   assert property (p_blank_gives_zero);
+
+  property p_lane_copy;
+    @(posedge clk) disable iff (!rst_n) load |=> lane_corrected == ($past(
+        lane_enable
+    ) ? corrected : '0);
+  endproperty
+  a_lane_copy :
+  assert property (p_lane_copy);
 
   property p_bypass;
     @(posedge clk) disable iff (!rst_n) load && !blank && shift == '0 |=> corrected == $past(

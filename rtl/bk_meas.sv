@@ -249,14 +249,20 @@ module bk_meas
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
       event_valid <= 1'b0;
-      event_out   <= '0;
     end else if (event_valid) begin
       if (event_ready) begin
         event_valid <= 1'b0;
       end
     end else if (epoch_skipped) begin
       event_valid <= 1'b1;
-      event_out   <= skip_event;
+    end
+  end
+
+  // The event register has no reset, which makes its flop faster. It is read only while
+  // event_valid is high.
+  always_ff @(posedge clk) begin
+    if (!event_valid && epoch_skipped) begin
+      event_out <= skip_event;
     end
   end
 
