@@ -840,7 +840,10 @@ and the table says so. Otherwise no cycle that a port shows changes.
        entry picks one after the negation.
    * - ``bk_acqq``
      - next bin frequency (``u_build.job`` to ``bin_freq``)
-     - The sum is a carry select of two 16-bit halves.
+     - The frequency is kept as two 16-bit halves and the carry that the
+       high half has yet to take, so a bin's step is two adds side by side.
+       The winner's word is made whole in the cycle after it is taken, long
+       before the restart or the record reads it.
    * - ``bk_lock``
      - threshold shifts of the means (``limits`` to ``u_part.stage[4]`` and
        ``u_part.stage[6]``)
@@ -995,6 +998,17 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - The product by five is summed as two 16-bit halves, the high one
        for either carry, and the state after the one that forms the fine
        period selects. No cycle of the handoff moves.
+   * - ``bk_acqq``
+     - whole step of the handoff (``u_handoff.remainder`` to
+       ``u_handoff.step_up``)
+     - The step's halves are summed in every cycle, and the step state
+       selects. The remainder is final in the last cycle of the modulo
+       state.
+   * - ``bk_acqq``
+     - take to ``job_number``, through the pending check of the request
+       search
+     - The job number steps in the cycle after the take. Only the event
+       and the record show it, at the end of the job.
    * - ``bk_acqq``
      - capture span of the job build (``u_build.total_length`` to
        ``u_build.span``)
