@@ -337,7 +337,7 @@ Budgets
 =====================================  ========================================================
 Item                                   Figure
 =====================================  ========================================================
-Core clock period                      1,745.6 ps
+Core clock period                      1,745.566 ps
 Logic per stage, slow corner           one 32-bit add (1.1 ns), or half of a 16 x 16 multiply
 Chain initiation interval              16 cycles or fewer
 NCO update landing                     within 256 samples of the dump, all 112 slots at once

@@ -184,14 +184,14 @@ runs of the first boundary row are the release steps of ``doc/timing.rst``.
        at the absolute carrier. bk_acqq bench, ``acqq_capture_wipe``, checks
        wiped captures, a reuse and a reacquisition capture sample by sample.
    * - Every unit is laid out alone with 500 ps input and output delays, so a
-       unit may spend 1,245.6 ps from its register to an output and the unit
-       it feeds another 1,245.6 ps from its input. A crossing path of up to
-       2,491 ps passes both layouts in a 1,745.6 ps clock, and the full-size
+       unit may spend 1,245.566 ps from its register to an output and the unit
+       it feeds another 1,245.566 ps from its input. A crossing path of up to
+       2,491 ps passes both layouts in a 1,745.566 ps clock, and the full-size
        estimate, which times crossing paths whole, missed by 85 ps.
      - high
      - Unit outputs come from registers, each unit takes the synchronized
        reset through a registered stage of its own, and every core port is
-       split into 350 ps for the sender, 150 ps of wire and 1,245.6 ps for the
+       split into 350 ps for the sender, 150 ps of wire and 1,245.566 ps for the
        receiver, with hold budgeted apart. The paths that cannot meet the
        split are named in ``doc/timing.rst`` with their own budgets.
      - ``make pnr`` and ``make equiv`` of every unit under the budgets, and

@@ -1,8 +1,9 @@
 Timing
 ======
 
-The core runs on one clock, ``clk``, at 572.88 MHz (1,745.6 ps), and the
-sample port on ``fe_clk`` at 20.46 MHz (48,876 ps). Every path that matters
+The core runs on one clock, ``clk``, at 572.88 MHz (1,745.566 ps), and the
+sample port on ``fe_clk`` at 20.46 MHz (48,875.855 ps). Both periods are
+rounded down to the femtosecond, so neither clock runs slower than specified. Every path that matters
 for speed is inside the ``clk`` domain. We time the design with the ASAP7 kit
 at the slow corner (WC) for setup, and at both the slow and the fast corner
 (BC) after layout. Times in this document are in picoseconds, and
@@ -30,8 +31,8 @@ paths.
 Clocks
 ~~~~~~
 
-The constraints create ``clk`` (1,745.6 ps) on its port and, on ``bk_top``
-and ``bk_fe``, ``fe_clk`` (48,876 ps). A unit laid out alone counts its core
+The constraints create ``clk`` (1,745.566 ps) on its port and, on ``bk_top``
+and ``bk_fe``, ``fe_clk`` (48,875.855 ps). A unit laid out alone counts its core
 port delays from ``clk`` at one of its own registers, and its sample port
 delays from the virtual clock ``fe_clk_ports`` (see Clocks of the port
 delays).
@@ -64,9 +65,9 @@ every core port and in both directions.
    * - Wire between the units
      - 150
    * - Receiver, input pin to register setup
-     - 1,245.6
+     - 1,245.566
    * - Period
-     - 1,745.6
+     - 1,745.566
 
 The sender's share holds a flop, the buffer that drives the pin and a few
 gates, which is all that the rule that unit outputs come from registers
@@ -102,7 +103,7 @@ hold repair, so its hold figures at the outputs are only a guide.
      - 30
    * - every core output
      - ``clk`` at the reference register
-     - 1,395.6
+     - 1,395.566
      - -30
    * - ``fe_valid``, ``fe_data`` and ``fe_rst_n``
      - ``fe_clk_ports``
@@ -208,16 +209,16 @@ the RTL). The rest keep their logic and get their own budget, taken from the
 neighbour on the other side of the crossing so that the shares still add up
 to one period. There are three kinds of exception:
 
-* A sender's share of S ps sets the unit's output delay to 1,745.6 - S and
+* A sender's share of S ps sets the unit's output delay to 1,745.566 - S and
   the neighbour's input delay to S + 150, which leaves the neighbour a
-  receiver's share of 1,595.6 - S.
-* A receiver's share of R ps sets the unit's input delay to 1,745.6 - R and
+  receiver's share of 1,595.566 - S.
+* A receiver's share of R ps sets the unit's input delay to 1,745.566 - R and
   the neighbour's output delay to R + 150, which leaves the neighbour a
-  sender's share of 1,595.6 - R.
+  sender's share of 1,595.566 - R.
 * A feedthrough of F ps sets a max delay from the input to the output of
-  500 + F + 1,395.6, because a path delay counts the input and output
+  500 + F + 1,395.566, because a path delay counts the input and output
   delays of its ports. The neighbour that the output feeds gets an input
-  delay of 650 + F, which leaves it a receiver's share of 1,095.6 - F.
+  delay of 650 + F, which leaves it a receiver's share of 1,095.566 - F.
 
 ``syn/constraints.sdc`` carries the exceptions in one list,
 ``port_exceptions``, keyed by unit and port, with the neighbour port that
@@ -235,47 +236,47 @@ and to that neighbour, and ``bk_top`` uses none of them.
      - Path that keeps its logic
    * - ``bk_lock``
      - ``nav_packet``
-     - output delay 1,385.6 (share 360)
+     - output delay 1,385.566 (share 360)
      - ``bk_host_dma`` ``record`` input delay 510, on the whole bus
      - packet select of the symbol buffer (``u_nav.symbols``)
    * - ``bk_code``
      - ``lane_chips``
-     - output delay 1,350.6 (share 395)
+     - output delay 1,350.566 (share 395)
      - ``bk_corr_lane`` ``code_chips`` input delay 545
      - row select behind the code macros
    * - ``bk_code``
      - ``acq_code_restart``
-     - input delay 470.6 (share 1,275)
-     - ``bk_snap`` ``replay_start`` output delay 1,425 (share 320.6)
+     - input delay 470.566 (share 1,275)
+     - ``bk_snap`` ``replay_start`` output delay 1,425 (share 320.566)
      - into the acquisition code register
    * - ``bk_corr``
      - ``acq_code_restart``
-     - input delay 470.6 (share 1,275)
+     - input delay 470.566 (share 1,275)
      - none, ``bk_snap`` is set by the row above
      - the same path, with ``bk_code`` inside ``bk_corr``
    * - ``bk_integ``
      - ``band_ready``
-     - output delay 1,340.6 (share 405)
+     - output delay 1,340.566 (share 405)
      - ``bk_meas`` ``band_ready`` input delay 555
      - from ``u_band.state``
    * - ``bk_integ``
      - ``corr_status_slot``
-     - output delay 1,340.6 (share 405)
+     - output delay 1,340.566 (share 405)
      - ``bk_corr`` ``status_slot`` input delay 555
      - the tail's state through the lookup select
    * - ``bk_integ``
      - ``corr_event``
-     - input delay 485.6 (share 1,260)
-     - ``bk_corr`` ``event_out`` output delay 1,410 (share 335.6)
+     - input delay 485.566 (share 1,260)
+     - ``bk_corr`` ``event_out`` output delay 1,410 (share 335.566)
      - into the event queue's drop count
    * - ``bk_corr``
      - ``state_error_valid``
-     - output delay 1,290.6 (share 455)
+     - output delay 1,290.566 (share 455)
      - ``bk_integ`` ``state_error_valid`` input delay 605
      - lane ``r6`` to the port, at the test size of 4 slots per lane
    * - ``bk_corr_lane``
      - ``fifo_data``
-     - output delay 1,290.6 (share 455)
+     - output delay 1,290.566 (share 455)
      - none, the receiver sits inside ``bk_corr``
      - the retire FIFO's read data, which comes straight from its
        register-file macro (218 ps from the clock at WC). The port faces
@@ -377,7 +378,7 @@ and it ignores a false path that ends at a clock, so the constraints cut
 every path from the ``fe_rst_n`` port of ``bk_fe``. That also leaves the
 release into the sample-side write registers (``bk_fe_write``) untimed in
 the unit alone. ``bk_top`` times that release from the register of its
-synchronizer, within the 48,876 ps of ``fe_clk``. No other reset port of a
+synchronizer, within the 48,875.855 ps of ``fe_clk``. No other reset port of a
 unit feeds only a synchronizer.
 
 Full-size synthesis

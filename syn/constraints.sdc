@@ -3,11 +3,11 @@
 # One file serves bk_top and every unit that is laid out as its own top. Ports are found by name, so
 # each top gets the same clocks and port delays.
 
-# Clocks
-create_clock -name clk -period 1745.6 [get_ports clk]
+# Clocks, 572.88 MHz and 20.46 MHz with the periods rounded down to the femtosecond
+create_clock -name clk -period 1745.566 [get_ports clk]
 set sample_clock [get_ports -quiet fe_clk]
 if {[llength $sample_clock] > 0} {
-  create_clock -name fe_clk -period 48876 $sample_clock
+  create_clock -name fe_clk -period 48875.855 $sample_clock
 }
 
 # Clocks of the port delays
@@ -41,7 +41,7 @@ if {$unit_alone && [info exists ::env(PORT_CLOCK_REFERENCE)] && $::env(PORT_CLOC
   set port_reference [port_reference_pin]
   set core_port_clock clk
 } elseif {$unit_alone} {
-  create_clock -name clk_ports -period 1745.6
+  create_clock -name clk_ports -period 1745.566
   set core_port_clock clk_ports
 } else {
   set core_port_clock clk
@@ -52,7 +52,7 @@ if {$port_reference ne ""} {
 }
 set sample_port_clock fe_clk
 if {[llength $sample_clock] > 0 && $unit_alone} {
-  create_clock -name fe_clk_ports -period 48876
+  create_clock -name fe_clk_ports -period 48875.855
   set sample_port_clock fe_clk_ports
 }
 
@@ -88,9 +88,9 @@ set core_outputs [all_outputs]
 # one period, because each unit is laid out alone against its own share. The sender gets 350 ps
 # from the clock at its registers to the output pin, which holds a flop, its output buffer and a
 # few gates. The wire gets 150 ps, above the worst crossing wire of the full-size synthesis
-# estimate (Timing, Port budgets). The receiver gets the remaining 1,245.6 ps, which holds
+# estimate (Timing, Port budgets). The receiver gets the remaining 1,245.566 ps, which holds
 # its input logic up to the register's setup.
-set core_period 1745.6
+set core_period 1745.566
 set sender_share 350
 set wire_allowance 150
 set receiver_share [expr {$core_period - $sender_share - $wire_allowance}]
