@@ -15,7 +15,7 @@ from pathlib import Path
 
 # Clock periods of the specification in ps: the core at 572.88 MHz and the sample port at 20.46 MHz.
 # The virtual clocks of the port delays must keep the period of their real clock.
-SPECIFIED_PERIODS = {"clk": 1745.6, "fe_clk": 48876.0}
+SPECIFIED_PERIODS = {"clk": 1745.566, "fe_clk": 48875.855}
 VIRTUAL_CLOCKS = {"clk_ports": "clk", "fe_clk_ports": "fe_clk"}
 
 
