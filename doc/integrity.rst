@@ -923,8 +923,10 @@ Status table
 ------------
 
 bk_integ keeps one status entry per slot and an epoch copy of it, each in a
-1R1W RAM with one even parity bit. A flop per slot says whether each has been
-written since reset.
+1R1W RAM with 13 even parity bits. Each covers 19 bits of the 243-bit entry
+(the last group 15), which keeps every check tree short, and the 256 bits fill
+four macro columns exactly. A word fails its check when any of the 13 fails. A
+flop per slot says whether each has been written since reset.
 
 =================  ====  ===========================================================
 Field              Bits  Meaning

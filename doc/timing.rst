@@ -749,15 +749,81 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - A registered result head takes the same writes as the two result
        entries.
    * - ``bk_integ``
-     - between-band product (``u_band.product_index`` to ``u_band.partial``
-       and ``u_band.low_carry``)
-     - The operands are picked a cycle ahead, and the shifted partial
-       product is registered in a state of its own, so each checked entry
-       takes 8 cycles more.
+     - between-band product (``u_band.product_index`` and
+       ``u_band.ratio_byte`` to ``u_band.partial``, ``u_band.addend`` and
+       ``u_band.product`` to ``u_band.product``)
+     - The operands are picked a cycle ahead. Each 16 x 8 partial product is
+       formed as two 16 x 4 products of the ratio byte's nibbles, which are
+       joined and shifted in a state of their own. The 64-bit add takes four
+       steps of 16 bits, in which the product and the addend rotate down by
+       16 bits, so each of the eight partial products takes six cycles.
    * - ``bk_integ``
-     - stamp tests of the status and the tail
+     - between-band changes and comparison (``u_band.first_before`` to
+       ``u_band.first_change``, ``u_band.negative`` to
+       ``u_band.difference``)
+     - The low 24 bits of each phase change are formed while the status
+       flags come in, and the high bits take their borrow in the next
+       state. The comparison adds the expected change or its complement in
+       two halves of 18 bits, and its magnitude has a state of its own, so
+       each checked entry takes two cycles more.
+   * - ``bk_integ``
+     - stamp tests of the status and the tail (``u_tail.job`` to
+       ``u_tail.after_previous``)
      - The sign of a 48-bit difference is taken as a compare of the low 47
-       bits and the XOR of the top bits.
+       bits and the XOR of the top bits, and the compare is made of two
+       halves. The tail registers the halves in the state that reads the
+       stamp and joins them in the next one, before the flags are first
+       read.
+   * - ``bk_integ``
+     - status read into the between-band flags (the live status read to
+       ``u_band.first_ok`` and ``u_band.second_ok``)
+     - The status table registers the halves of the stamp compares and the
+       parity checks of each response, and gives the between-band check its
+       flag as of the epoch one cycle later. Each checked entry waits one
+       cycle more for its second flag.
+   * - ``bk_integ``
+     - between-band reads (``u_band.entry`` to ``u_status.copy_known_q`` and
+       ``u_status.live_known_q``, through the partner table and the read
+       grant)
+     - The walk looks up the partner of the next entry as it moves on and
+       keeps it in a register. The status table registers the granted
+       index and looks the written flags up in the response cycle, beside
+       the RAM read. A write to the read slot in the read cycle is undone
+       with the old flag, which is registered with the read.
+   * - ``bk_integ``
+     - status writes of the tail (``u_tail.state`` to the epoch copy RAM's
+       ``wdata``, to ``u_status.known``, ``u_status.copy_known`` and
+       ``lost_map``), and the status read into the check trees
+     - The write controls are registered in the state before each write.
+       A new entry's parity is formed in the state before its write, and an
+       epoch copy takes the parity that its entry was read with. The
+       entries carry 13 parity bits over groups of 19 bits (integrity
+       specification), so each check tree is short.
+   * - ``bk_integ``
+     - ``u_tail.state`` to ``corr_status_slot``, the tail, writer and host
+       lookup select
+     - The port is a register loaded from the lookups of the next cycle,
+       which the tail and the writer know a cycle ahead. It shows the same
+       slot in every cycle.
+   * - ``bk_integ``
+     - valid outputs decoded from a state (``loop_wb_valid``,
+       ``verdict_valid``, ``update_valid``, ``event_valid``,
+       ``host_status_rsp_valid``)
+     - Each is a register loaded with its value of the next cycle.
+   * - ``bk_integ``
+     - ``dump_valid`` into the head's job registers, and ``dump_ready`` and
+       ``band_ready``
+     - The head loads the offered dump in every idle cycle, so the wide
+       load does not wait for the valid. The idle state of the head and the
+       collect state of the between-band check each have a flop of their
+       own, and each ready is that flop gated with the unit's reset, so the
+       readies still rise in the first cycle after reset.
+   * - ``bk_integ``
+     - host status response (``host_generation`` and
+       ``host_config_pending`` to ``host_status_rsp``)
+     - The response words are read only while ``host_status_rsp_valid`` is
+       high, so their registers have no reset, which makes the flops
+       faster.
    * - ``bk_integ``
      - ``thresholds``, ``band_ratio`` and ``partner_pair`` into the tail,
        and ``host_slot`` to ``host_status_rsp``
@@ -808,28 +874,43 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - The flags are registered, so ``EVENT`` and ``EVENT_DROP`` are set one
        cycle after the push or drop.
    * - ``bk_integ``
-     - late-update events into the per-slot late counts
-     - The event's slot is registered first, so a late count shows the event
-       two cycles after the queue takes it.
-   * - ``bk_integ``
-     - failed check of an epoch copy into its count
-     - The failed check is registered and counted in the next cycle.
+     - late-update events into the per-slot late counts (``late_index`` to
+       ``late_counts``)
+     - The event's slot and its count are registered first, and the count
+       is incremented and written in the next cycle, so a late count shows
+       the event two cycles after the queue takes it. An event for the slot
+       that is being counted takes the new count.
    * - ``bk_integ`` and glue
      - parity counts into the counters of ``bk_host_regs``
      - Both sums are registered, and the glue registers each unit's count
        as it arrives before it sums them, so ``STATE_PARITY_COUNT`` shows a
        failed check up to five cycles after it.
    * - ``bk_integ``
-     - reacquisition test of the tail (``u_tail.job`` to
-       ``u_tail.reacq_due``)
+     - reacquisition test of the tail (``u_tail.job`` and
+       ``u_tail.master_old`` to ``u_tail.reacq_elapsed``)
      - The elapsed samples since the last request are registered in the
-       compare state beside the delay, and the compare is made in the next
-       state. The flag is first read two states later.
+       compare state in 16-bit parts, each upper part also with a borrow
+       taken. The next state picks the parts and registers the halves of
+       the compare with the delay, and the flag is joined where it is first
+       read.
    * - ``bk_integ``
-     - parity count of the tail (``u_tail.state`` to
-       ``u_tail.parity_count``)
-     - The new count is summed in the state before the write from fields
-       that are fixed for the job, and the write state only loads it.
+     - parity counts into ``parity_count`` (``read_parity_count`` to
+       ``parity_count``)
+     - The tail sends the failed checks of each job as a count one cycle
+       after its write, a failed read check is held one cycle more, and the
+       total adds both to itself, so it still shows a failed check up to
+       three cycles after it (integrity specification).
+   * - ``bk_integ``
+     - apply index of the tail's update (``u_tail.job`` to
+       ``u_writer.queue``)
+     - The index is summed in the slave step and registered, and the update
+       offered in the next state takes it from there.
+   * - ``bk_integ``
+     - new status entries of the tail (``u_tail.job`` and
+       ``u_tail.master_done`` to the new entries' parity)
+     - The slave's slip count one and two higher is formed in the slave
+       step, and the new entry picks one. The master step's new state is
+       kept decoded beside it.
    * - ``bk_integ``
      - band magnitude (``u_band.entry`` to ``u_band.magnitude``)
      - Both changes are negated from their registers, and the band of the

@@ -298,14 +298,20 @@ module bk_integ
   bk_status_entry_t rsp_live;
   logic rsp_live_ok;
   logic rsp_live_bad;
+  logic [STATUS_PARITY_W-1:0] rsp_live_parity;
   bk_status_entry_t rsp_epoch;
   logic rsp_epoch_ok;
   logic rsp_epoch_bad;
+  logic epoch_clean_valid;
+  bk_reader_e epoch_clean_reader;
+  logic epoch_clean;
   logic write_valid;
   logic [SLOT_W-1:0] write_slot;
   bk_status_entry_t write_entry;
+  logic [STATUS_PARITY_W-1:0] write_parity;
   logic write_copy;
   bk_status_entry_t write_copy_entry;
+  logic [STATUS_PARITY_W-1:0] write_copy_parity;
   logic write_copy_known;
   logic [SLOTS-1:0] status_known;
 
@@ -322,9 +328,13 @@ module bk_integ
       .rsp_live            (rsp_live),
       .rsp_live_ok         (rsp_live_ok),
       .rsp_live_bad        (rsp_live_bad),
+      .rsp_live_parity     (rsp_live_parity),
       .rsp_epoch           (rsp_epoch),
       .rsp_epoch_ok        (rsp_epoch_ok),
       .rsp_epoch_bad       (rsp_epoch_bad),
+      .epoch_clean_valid   (epoch_clean_valid),
+      .epoch_clean_reader  (epoch_clean_reader),
+      .epoch_clean         (epoch_clean),
       .epoch_valid         (epoch_valid),
       .epoch_sample        (epoch_sample),
       .epoch_previous_valid(epoch_previous_valid),
@@ -332,8 +342,10 @@ module bk_integ
       .write_valid         (write_valid),
       .write_slot          (write_slot),
       .write_entry         (write_entry),
+      .write_parity        (write_parity),
       .write_copy          (write_copy),
       .write_copy_entry    (write_copy_entry),
+      .write_copy_parity   (write_copy_parity),
       .write_copy_known    (write_copy_known),
       .known               (status_known)
   );
@@ -383,8 +395,9 @@ module bk_integ
   logic lost_valid;
   logic [SLOT_W-1:0] lost_slot;
   logic lost_value;
-  logic [31:0] tail_parity_count;
+  logic [1:0] tail_parity_added;
   logic tail_lookup;
+  logic tail_lookup_next;
   logic [SLOT_W-1:0] tail_lookup_slot;
 
   bk_integ_tail #(
@@ -410,13 +423,17 @@ module bk_integ
       .rsp_reader          (rsp_reader),
       .rsp_live            (rsp_live),
       .rsp_live_ok         (rsp_live_ok),
+      .rsp_live_parity     (rsp_live_parity),
       .write_valid         (write_valid),
       .write_slot          (write_slot),
       .write_entry         (write_entry),
+      .write_parity        (write_parity),
       .write_copy          (write_copy),
       .write_copy_entry    (write_copy_entry),
+      .write_copy_parity   (write_copy_parity),
       .write_copy_known    (write_copy_known),
       .generation_lookup   (tail_lookup),
+      .lookup_next         (tail_lookup_next),
       .generation_slot     (tail_lookup_slot),
       .current_generation  (corr_status_generation),
       .loop_wb_valid       (loop_wb_valid),
@@ -435,7 +452,7 @@ module bk_integ
       .lost_slot           (lost_slot),
       .lost_value          (lost_value),
       .slip_count          (slip_count),
-      .parity_count        (tail_parity_count)
+      .parity_added        (tail_parity_added)
   );
 
   always_ff @(posedge clk or negedge unit_rst_n) begin
@@ -448,6 +465,7 @@ module bk_integ
 
   // Update writer, on the correlator's status port after the tail
   logic writer_lookup;
+  logic writer_lookup_next;
   logic [SLOT_W-1:0] writer_slot;
 
   bk_integ_writer #(
@@ -459,6 +477,7 @@ module bk_integ
       .in_update         (tail_update),
       .room              (writer_room),
       .lookup_valid      (writer_lookup),
+      .lookup_next       (writer_lookup_next),
       .lookup_grant      (!tail_lookup),
       .lookup_slot       (writer_slot),
       .current_generation(corr_status_generation),
@@ -487,10 +506,9 @@ module bk_integ
       .read_req      (read_req[READER_BAND]),
       .read_slot     (read_slot[READER_BAND]),
       .read_grant    (read_grant[READER_BAND]),
-      .rsp_valid     (rsp_valid),
-      .rsp_reader    (rsp_reader),
-      .rsp_epoch     (rsp_epoch),
-      .rsp_epoch_ok  (rsp_epoch_ok),
+      .clean_valid   (epoch_clean_valid),
+      .clean_reader  (epoch_clean_reader),
+      .clean         (epoch_clean),
       .slave_band    (slave_band),
       .band_ratio    (band_ratio_q),
       .band_tol      (limits.band_tol),
@@ -499,8 +517,8 @@ module bk_integ
   );
 
   // Status as of the epoch for bk_meas
-  logic [31:0] read_parity_count;
   logic read_parity_bad;
+  logic read_parity_counted;
 
   // A request is taken into a register of its own, and the status table reads it from there. The
   // ready is a register that is high while that one is free.
@@ -532,7 +550,6 @@ module bk_integ
     if (!unit_rst_n) begin
       meas_status_rsp_valid <= 1'b0;
       meas_status_rsp       <= '0;
-      read_parity_count     <= '0;
     end else begin
       meas_status_rsp_valid <= rsp_valid && rsp_reader == READER_MEAS;
       if (rsp_valid && rsp_reader == READER_MEAS) begin
@@ -548,28 +565,21 @@ module bk_integ
         meas_status_rsp.locked     <= rsp_epoch.locked;
         meas_status_rsp.lock_start <= rsp_epoch.lock_start;
       end
-      if (read_parity_bad) begin
-        read_parity_count <= read_parity_count + 32'd1;
-      end
     end
   end
 
-  // A failed check of an epoch copy is counted one cycle after the read, because the parity tree
-  // behind the RAM leaves no time for the count's carry chain
+  // A failed read check is held two cycles, because the parity tree behind the RAM leaves no time
+  // for the carry chain, and the tail sends its checks a cycle after the write. The total then
+  // moves in the same cycle as the sum of a read count and a tail count would.
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
-      read_parity_bad <= 1'b0;
+      read_parity_bad     <= 1'b0;
+      read_parity_counted <= 1'b0;
+      parity_count        <= '0;
     end else begin
-      read_parity_bad <= rsp_valid && rsp_reader == READER_MEAS && rsp_epoch_bad;
-    end
-  end
-
-  // The sum is registered here, so the host's counter path starts at a register
-  always_ff @(posedge clk or negedge unit_rst_n) begin
-    if (!unit_rst_n) begin
-      parity_count <= '0;
-    end else begin
-      parity_count <= tail_parity_count + read_parity_count;
+      read_parity_bad     <= rsp_valid && rsp_reader == READER_MEAS && rsp_epoch_bad;
+      read_parity_counted <= read_parity_bad;
+      parity_count        <= parity_count + 32'(tail_parity_added) + 32'(read_parity_counted);
     end
   end
 
@@ -578,18 +588,34 @@ module bk_integ
   logic [SLOT_W-1:0] late_slot;
   logic [SLOTS-1:0][31:0] late_counts;
 
-  // The count follows its event one cycle later. The event comes from bk_corr's port and picking
-  // the slot's count behind it missed the clock.
+  // The count follows its event one cycle later. The slot's count is picked as the event comes
+  // in, and the increment and the write take the next cycle, so the 112-way select and the adder
+  // are in different cycles. An event for the slot that is being counted takes the new count.
   logic late_counted;
   logic [SLOT_INDEX_W-1:0] late_index;
+  logic [31:0] late_value;
+  logic [SLOT_INDEX_W-1:0] late_slot_index;
+  logic [31:0] late_value_next;
+
+  assign late_slot_index = late_slot[SLOT_INDEX_W-1:0];
+
+  always_comb begin
+    if (late_counted && late_index == late_slot_index) begin
+      late_value_next = late_value + 32'd1;
+    end else begin
+      late_value_next = 32'(late_slot_index) < SLOTS ? late_counts[late_slot_index] : '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
       late_counted <= 1'b0;
       late_index   <= '0;
+      late_value   <= '0;
     end else begin
       late_counted <= late_valid && 32'(late_slot) < SLOTS;
-      late_index   <= late_slot[SLOT_INDEX_W-1:0];
+      late_index   <= late_slot_index;
+      late_value   <= late_value_next;
     end
   end
 
@@ -597,7 +623,7 @@ module bk_integ
     if (!unit_rst_n) begin
       late_counts <= '0;
     end else if (late_counted) begin
-      late_counts[late_index] <= (32'(late_index) < SLOTS ? late_counts[late_index] : '0) + 32'd1;
+      late_counts[late_index] <= late_value + 32'd1;
     end
   end
 
@@ -620,31 +646,40 @@ module bk_integ
   logic host_restart_pending;
   logic [31:0] host_late_count;
 
-  assign read_req[READER_HOST] = host_busy && !host_entry_asked;
+  assign read_req[READER_HOST]  = host_busy && !host_entry_asked;
   assign read_slot[READER_HOST] = host_slot;
-  assign corr_status_slot = tail_lookup ? tail_lookup_slot : writer_lookup ? writer_slot : host_slot;
+
+  // The status port's slot is a register, loaded from the lookups of the next cycle, which the
+  // tail and the writer know a cycle ahead. The tail goes first, then the writer, then the host.
+  logic [SLOT_W-1:0] host_slot_next;
+
+  assign host_slot_next = host_status_req_valid && !host_busy ? host_status_req_slot : host_slot;
 
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
-      host_busy            <= 1'b0;
-      host_slot            <= '0;
-      host_entry_asked     <= 1'b0;
-      host_entry_done      <= 1'b0;
-      host_corr_asked      <= 1'b0;
-      host_corr_done       <= 1'b0;
-      host_corr_sample     <= 1'b0;
-      host_entry           <= '0;
-      host_entry_ok        <= 1'b0;
-      host_role            <= ROLE_OFF;
-      host_generation      <= '0;
-      host_config_pending  <= 1'b0;
-      host_restart_pending <= 1'b0;
-      host_late_count      <= '0;
+      corr_status_slot <= '0;
+    end else if (tail_lookup_next) begin
+      corr_status_slot <= tail_lookup_slot;
+    end else if (writer_lookup_next) begin
+      corr_status_slot <= writer_slot;
+    end else begin
+      corr_status_slot <= host_slot_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      host_busy        <= 1'b0;
+      host_slot        <= '0;
+      host_entry_asked <= 1'b0;
+      host_entry_done  <= 1'b0;
+      host_corr_asked  <= 1'b0;
+      host_corr_done   <= 1'b0;
+      host_corr_sample <= 1'b0;
+      host_entry       <= '0;
+      host_entry_ok    <= 1'b0;
     end else begin
       host_corr_sample <= host_busy && !host_corr_asked && !writer_lookup && !tail_lookup;
-      // The slot's late count is registered ahead of the response, so that the 112-way select
-      // does not reach the port
-      host_late_count  <= 32'(host_index) < SLOTS ? late_counts[host_index] : '0;
       if (host_status_req_valid && !host_busy) begin
         host_busy        <= 1'b1;
         host_slot        <= host_status_req_slot;
@@ -665,11 +700,7 @@ module bk_integ
           host_corr_asked <= 1'b1;
         end
         if (host_corr_sample) begin
-          host_role            <= corr_status_role;
-          host_generation      <= corr_status_generation;
-          host_config_pending  <= corr_status_config_pending;
-          host_restart_pending <= corr_status_restart_pending;
-          host_corr_done       <= 1'b1;
+          host_corr_done <= 1'b1;
         end
         if (host_status_rsp_valid) begin
           host_busy <= 1'b0;
@@ -678,7 +709,29 @@ module bk_integ
     end
   end
 
-  assign host_status_rsp_valid = host_busy && host_entry_done && host_corr_done;
+  // The response's words are read only while its valid is high, so their registers have no reset,
+  // which makes them faster flops. The slot's late count is registered ahead of the response, so
+  // that the 112-way select does not reach the port.
+  always_ff @(posedge clk) begin
+    host_late_count <= 32'(host_index) < SLOTS ? late_counts[host_index] : '0;
+    if (host_busy && host_corr_sample) begin
+      host_role            <= corr_status_role;
+      host_generation      <= corr_status_generation;
+      host_config_pending  <= corr_status_config_pending;
+      host_restart_pending <= corr_status_restart_pending;
+    end
+  end
+
+  // The response's valid is a register, loaded with the cycle in which both halves are in
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      host_status_rsp_valid <= 1'b0;
+    end else begin
+      host_status_rsp_valid <= host_busy && !host_status_rsp_valid &&
+          (host_entry_done || (rsp_valid && rsp_reader == READER_HOST)) &&
+          (host_corr_done || host_corr_sample);
+    end
+  end
 
   // Role and usable gating of the entry
   // The gating is applied to the values that the entry, its check and the role take at the next
@@ -718,12 +771,8 @@ module bk_integ
     host_gated_next.slip_count = usable ? host_entry_next.slip_count : '0;
   end
 
-  always_ff @(posedge clk or negedge unit_rst_n) begin
-    if (!unit_rst_n) begin
-      host_gated <= '0;
-    end else begin
-      host_gated <= host_gated_next;
-    end
+  always_ff @(posedge clk) begin
+    host_gated <= host_gated_next;
   end
 
   always_comb begin
@@ -793,6 +842,8 @@ module bk_integ
   assign unused_inputs = ^{
     thresholds[15:9],
     status_known,
+    rsp_epoch,
+    rsp_epoch_ok,
     read_grant[READER_TAIL],
     commit.start,
     commit.apply_index,
@@ -809,6 +860,13 @@ module bk_integ
   endproperty
   a_host_status_one_request :
   assert property (p_host_status_one_request);
+
+  property p_host_status_done;
+    @(posedge clk) disable iff (!unit_rst_n) host_status_rsp_valid == (host_busy &&
+        host_entry_done && host_corr_done);
+  endproperty
+  a_host_status_done :
+  assert property (p_host_status_done);
 
   property p_meas_ready_when_free;
     @(posedge clk) disable iff (!unit_rst_n) meas_status_req_ready |-> !meas_held;
@@ -836,6 +894,19 @@ module bk_integ
   endproperty
   a_dump_held :
   assert property (p_dump_held);
+
+  property p_status_slot;
+    @(posedge clk) disable iff (!unit_rst_n) corr_status_slot == (tail_lookup ? tail_lookup_slot :
+        writer_lookup ? writer_slot : host_slot);
+  endproperty
+  a_status_slot :
+  assert property (p_status_slot);
+
+  property p_late_value;
+    @(posedge clk) disable iff (!unit_rst_n) late_counted |-> late_value == late_counts[late_index];
+  endproperty
+  a_late_value :
+  assert property (p_late_value);
 
   property p_lost_map_masters;
     @(posedge clk) disable iff (!unit_rst_n) lost_valid && lost_value |-> 32'(lost_slot) < SLOTS;

@@ -29,13 +29,12 @@ module bk_integ_band
     output logic [SLOT_W-1:0] flag_first,
     output logic [SLOT_W-1:0] flag_second,
 
-    output logic                          read_req,
-    output logic             [SLOT_W-1:0] read_slot,
-    input  logic                          read_grant,
-    input  logic                          rsp_valid,
-    input  bk_reader_e                    rsp_reader,
-    input  bk_status_entry_t              rsp_epoch,
-    input  logic                          rsp_epoch_ok,
+    output logic                    read_req,
+    output logic       [SLOT_W-1:0] read_slot,
+    input  logic                    read_grant,
+    input  logic                    clean_valid,
+    input  bk_reader_e              clean_reader,
+    input  logic                    clean,
 
     input logic [PAIRS-1:0] slave_band,
     input logic [31:0] band_ratio,
@@ -49,8 +48,9 @@ module bk_integ_band
   localparam int unsigned RAM_DEPTH = 2 * PAIRS;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned PRODUCTS = 8;
+  localparam int unsigned CHANGE_SPLIT = 24;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     BAND_COLLECT,
     BAND_ENTRY,
     BAND_READ,
@@ -61,9 +61,10 @@ module bk_integ_band
     BAND_SELECT,
     BAND_PRODUCT,
     BAND_SHIFT,
-    BAND_ADD_LOW,
-    BAND_ADD_HIGH,
+    BAND_ADD,
     BAND_COMPARE,
+    BAND_COMPARE_HIGH,
+    BAND_MAGNITUDE,
     BAND_FLAG,
     BAND_NEXT,
     BAND_FINISH
@@ -105,7 +106,28 @@ module bk_integ_band
     return RAM_ADDR_W'(bank_select ? PAIRS : 0) + RAM_ADDR_W'(pair);
   endfunction
 
-  assign band_ready = rst_n && state == BAND_COLLECT;
+  // The collect state has a flop of its own, which drives the ready
+  logic collecting;
+
+  assign band_ready = rst_n && collecting;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      collecting <= 1'b1;
+    end else begin
+      collecting <= (state == BAND_COLLECT && !(band_valid && band_ready && band_end)) ||
+          state == BAND_FINISH;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_valid <= 1'b0;
+    end else begin
+      verdict_valid <= state == BAND_NEXT && 32'(entry) == PAIRS - 1;
+    end
+  end
+
   assign ram_we = band_valid && band_ready && !band_end;
   assign ram_waddr = phase_address(bank, band_slot[PAIR_INDEX_W:1]);
 
@@ -136,9 +158,14 @@ module bk_integ_band
   );
 
   // Entry decode. The partner table is 56 entries at every size, so the walk guards its reads.
+  // The partner is looked up as the walk moves to the entry and kept in a register, because it
+  // addresses the status table.
   logic entry_enabled;
+  logic [PAIR_W-1:0] next_entry;
+  logic [PAIR_W-1:0] next_partner;
 
-  assign partner = 32'(entry) < NUM_PARTNERS ? partner_pair[entry] : '0;
+  assign next_entry = state == BAND_COLLECT ? '0 : entry + 1'b1;
+  assign next_partner = 32'(next_entry) < NUM_PARTNERS ? partner_pair[next_entry] : '0;
   assign entry_enabled = 32'(entry) < NUM_PARTNERS ? partner_enable[entry] : 1'b0;
   assign entry_checked = entry_enabled && 32'(partner) < PAIRS && entry < partner;
 
@@ -183,6 +210,8 @@ module bk_integ_band
   assign read_slot = state == BAND_STATUS_SECOND ? second_slave : first_slave;
 
   // Changes, product and comparison
+  logic [CHANGE_SPLIT:0] first_low;
+  logic [CHANGE_SPLIT:0] second_low;
   logic signed [REL_PHASE_W-1:0] first_change;
   logic signed [REL_PHASE_W-1:0] second_change;
   logic compare;
@@ -190,49 +219,68 @@ module bk_integ_band
   logic [31:0] magnitude;
   logic signed [31:0] band_one;
   logic [2:0] product_index;
-  logic [23:0] partial;
+  logic [19:0] partial_low;
+  logic [19:0] partial_high;
   logic [15:0] chunk;
   logic [7:0] ratio_byte;
   logic [63:0] addend;
   logic [63:0] product;
-  logic low_carry;
+  logic [1:0] add_step;
+  logic add_carry;
+  logic [18:0] difference_low;
   logic signed [35:0] difference;
+  logic [35:0] deviation;
   logic flagged;
+
+  // Terms of the comparison. A negative band-0 change adds the expected change and a positive
+  // one subtracts it.
+  logic [35:0] band_one_wide;
+  logic [35:0] expected_term;
+
+  assign band_one_wide = 36'(band_one);
+  assign expected_term = negative ? {2'b0, product[63:30]} : ~{2'b0, product[63:30]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state         <= BAND_COLLECT;
-      bank          <= 1'b0;
-      seen          <= '0;
-      ok_previous   <= '0;
-      ok_current    <= '0;
-      entry         <= '0;
-      read_step     <= '0;
-      capture_step  <= '0;
-      capture_valid <= 1'b0;
-      first_now     <= '0;
-      second_now    <= '0;
-      first_before  <= '0;
-      second_before <= '0;
-      status_count  <= '0;
-      first_ok      <= 1'b0;
-      second_ok     <= 1'b0;
-      first_change  <= '0;
-      second_change <= '0;
-      compare       <= 1'b0;
-      negative      <= 1'b0;
-      magnitude     <= '0;
-      band_one      <= '0;
-      product_index <= '0;
-      partial       <= '0;
-      chunk         <= '0;
-      ratio_byte    <= '0;
-      addend        <= '0;
-      product       <= '0;
-      low_carry     <= 1'b0;
-      difference    <= '0;
-      flagged       <= 1'b0;
-      verdict_slip  <= '0;
+      state          <= BAND_COLLECT;
+      bank           <= 1'b0;
+      seen           <= '0;
+      ok_previous    <= '0;
+      ok_current     <= '0;
+      entry          <= '0;
+      partner        <= '0;
+      read_step      <= '0;
+      capture_step   <= '0;
+      capture_valid  <= 1'b0;
+      first_now      <= '0;
+      second_now     <= '0;
+      first_before   <= '0;
+      second_before  <= '0;
+      status_count   <= '0;
+      first_ok       <= 1'b0;
+      second_ok      <= 1'b0;
+      first_low      <= '0;
+      second_low     <= '0;
+      first_change   <= '0;
+      second_change  <= '0;
+      compare        <= 1'b0;
+      negative       <= 1'b0;
+      magnitude      <= '0;
+      band_one       <= '0;
+      product_index  <= '0;
+      partial_low    <= '0;
+      partial_high   <= '0;
+      chunk          <= '0;
+      ratio_byte     <= '0;
+      addend         <= '0;
+      product        <= '0;
+      add_step       <= '0;
+      add_carry      <= 1'b0;
+      difference_low <= '0;
+      difference     <= '0;
+      deviation      <= '0;
+      flagged        <= 1'b0;
+      verdict_slip   <= '0;
     end else begin
       capture_valid <= ram_re;
       capture_step  <= read_step;
@@ -244,12 +292,12 @@ module bk_integ_band
           default: second_before <= ram_rdata;
         endcase
       end
-      if (rsp_valid && rsp_reader == READER_BAND) begin
+      if (clean_valid && clean_reader == READER_BAND) begin
         status_count <= status_count + 2'd1;
         if (status_count == '0) begin
-          first_ok <= rsp_epoch_ok && rsp_epoch.valid && !rsp_epoch.dirty;
+          first_ok <= clean;
         end else begin
-          second_ok <= rsp_epoch_ok && rsp_epoch.valid && !rsp_epoch.dirty;
+          second_ok <= clean;
         end
       end
 
@@ -260,6 +308,7 @@ module bk_integ_band
           end
           if (band_valid && band_end) begin
             entry        <= '0;
+            partner      <= next_partner;
             ok_current   <= '0;
             verdict_slip <= '0;
             state        <= BAND_ENTRY;
@@ -287,14 +336,28 @@ module bk_integ_band
             state <= BAND_STATUS_WAIT;
           end
         end
+        // The low halves of the changes are formed while the status flags come in, and the high
+        // halves take their borrows in the next state
         BAND_STATUS_WAIT: begin
-          if (status_count == 2'd2 || (rsp_valid && rsp_reader == READER_BAND)) begin
+          first_low <= {1'b0, first_now[CHANGE_SPLIT-1:0]} - {1'b0, first_before[CHANGE_SPLIT-1:0]};
+          second_low <= {1'b0, second_now[CHANGE_SPLIT-1:0]} -
+              {1'b0, second_before[CHANGE_SPLIT-1:0]};
+          if (status_count == 2'd2 ||
+              (clean_valid && clean_reader == READER_BAND && status_count == 2'd1)) begin
             state <= BAND_DIFF;
           end
         end
         BAND_DIFF: begin
-          first_change <= first_now - first_before;
-          second_change <= second_now - second_before;
+          first_change <= {
+            first_now[REL_PHASE_W-1:CHANGE_SPLIT] - first_before[REL_PHASE_W-1:CHANGE_SPLIT] -
+                (REL_PHASE_W - CHANGE_SPLIT)'(first_low[CHANGE_SPLIT]),
+            first_low[CHANGE_SPLIT-1:0]
+          };
+          second_change <= {
+            second_now[REL_PHASE_W-1:CHANGE_SPLIT] - second_before[REL_PHASE_W-1:CHANGE_SPLIT] -
+                (REL_PHASE_W - CHANGE_SPLIT)'(second_low[CHANGE_SPLIT]),
+            second_low[CHANGE_SPLIT-1:0]
+          };
           ok_current[entry_index] <= first_ok;
           ok_current[partner_index] <= second_ok;
           compare <= first_ok && second_ok && first_history && second_history &&
@@ -329,44 +392,63 @@ module bk_integ_band
           product_index <= '0;
           state <= compare ? BAND_PRODUCT : BAND_NEXT;
         end
-        // The operands of each product are picked in the cycle before it, so that the multiplier
-        // starts from registers
+        // The operands of each product are picked in the cycle before it, so that the multipliers
+        // start from registers. The ratio byte is taken as two nibbles, which keeps each multiplier
+        // two adder rows deep, and the halves are joined in the next state.
         BAND_PRODUCT: begin
-          partial <= chunk * ratio_byte;
-          state   <= BAND_SHIFT;
+          partial_low  <= chunk * ratio_byte[3:0];
+          partial_high <= chunk * ratio_byte[7:4];
+          state        <= BAND_SHIFT;
         end
-        // The shifted partial is registered before the low add, which missed the clock with the
+        // The shifted partial is registered before the add, which missed the clock with the
         // shift in front of it
         BAND_SHIFT: begin
-          addend <= {40'b0, partial} << (16 * product_index[2] + 8 * product_index[1:0]);
-          state  <= BAND_ADD_LOW;
+          logic [23:0] partial;
+          partial = {partial_high, 4'b0} + 24'(partial_low);
+          addend    <= {40'b0, partial} << (16 * product_index[2] + 8 * product_index[1:0]);
+          add_step  <= '0;
+          add_carry <= 1'b0;
+          state     <= BAND_ADD;
         end
-        BAND_ADD_LOW: begin
-          logic [32:0] low_sum;
-          low_sum = {1'b0, product[31:0]} + {1'b0, addend[31:0]};
-          product[31:0] <= low_sum[31:0];
-          low_carry <= low_sum[32];
-          state <= BAND_ADD_HIGH;
-        end
-        BAND_ADD_HIGH: begin
-          logic [2:0] next_index;
+        // The 64-bit add takes four steps of 16 bits. The product and the addend rotate down by
+        // 16 bits a step, so every step adds the low words and the product is whole again after
+        // the fourth.
+        BAND_ADD: begin
+          logic [16:0] step_sum;
+          logic [ 2:0] next_index;
+          step_sum   = {1'b0, product[15:0]} + {1'b0, addend[15:0]} + 17'(add_carry);
           next_index = product_index + 3'd1;
-          product[63:32] <= product[63:32] + addend[63:32] + 32'(low_carry);
-          product_index <= next_index;
-          chunk <= next_index[2] ? magnitude[31:16] : magnitude[15:0];
-          ratio_byte <= band_ratio[8*next_index[1:0]+:8];
-          state <= product_index == 3'(PRODUCTS - 1) ? BAND_COMPARE : BAND_PRODUCT;
+          product <= {step_sum[15:0], product[63:16]};
+          addend <= {16'b0, addend[63:16]};
+          add_carry <= step_sum[16];
+          add_step <= add_step + 2'd1;
+          if (add_step == 2'd3) begin
+            product_index <= next_index;
+            chunk <= next_index[2] ? magnitude[31:16] : magnitude[15:0];
+            ratio_byte <= band_ratio[8*next_index[1:0]+:8];
+            state <= product_index == 3'(PRODUCTS - 1) ? BAND_COMPARE : BAND_PRODUCT;
+          end
         end
+        // The band-1 change less the expected one, as a sum with the expected change or its
+        // complement, in two halves of 18 bits
         BAND_COMPARE: begin
-          logic signed [35:0] expected;
-          expected = negative ? -$signed({2'b0, product[63:30]}) : $signed({2'b0, product[63:30]});
-          difference <= 36'(band_one) - expected;
+          difference_low <= {1'b0, band_one_wide[17:0]} + {1'b0, expected_term[17:0]} +
+              19'(!negative);
+          state <= BAND_COMPARE_HIGH;
+        end
+        BAND_COMPARE_HIGH: begin
+          difference <= {
+            band_one_wide[35:18] + expected_term[35:18] + 18'(difference_low[18]),
+            difference_low[17:0]
+          };
+          state <= BAND_MAGNITUDE;
+        end
+        BAND_MAGNITUDE: begin
+          deviation <= difference < 0 ? unsigned'(-difference) : unsigned'(difference);
           state <= BAND_FLAG;
         end
         BAND_FLAG: begin
-          logic [35:0] size;
-          size = difference < 0 ? unsigned'(-difference) : unsigned'(difference);
-          if (size > {4'b0, band_tol}) begin
+          if (deviation > {4'b0, band_tol}) begin
             flagged <= 1'b1;
             verdict_slip[first_slot] <= 1'b1;
             verdict_slip[second_slot] <= 1'b1;
@@ -378,8 +460,9 @@ module bk_integ_band
           if (32'(entry) == PAIRS - 1) begin
             state <= BAND_FINISH;
           end else begin
-            entry <= entry + 1'b1;
-            state <= BAND_ENTRY;
+            entry   <= next_entry;
+            partner <= next_partner;
+            state   <= BAND_ENTRY;
           end
         end
         BAND_FINISH: begin
@@ -393,21 +476,25 @@ module bk_integ_band
     end
   end
 
-  assign verdict_valid = state == BAND_FINISH;
-  assign flag_valid = state == BAND_NEXT && flagged;
-  assign flag_first = first_slave;
+  assign flag_valid  = state == BAND_NEXT && flagged;
+  assign flag_first  = first_slave;
   assign flag_second = second_slave;
 
-  logic unused_epoch_fields;
-  assign unused_epoch_fields = ^{rsp_epoch, band_slot[0], product[29:0], first_change[15:0],
-                                 second_change[15:0]};
+  logic unused_fields;
+  assign unused_fields = ^{band_slot[0], product[29:0], first_change[15:0], second_change[15:0]};
 
 `ifndef SYNTHESIS
   property p_verdict_after_end;
-    @(posedge clk) disable iff (!rst_n) verdict_valid |-> state == BAND_FINISH;
+    @(posedge clk) disable iff (!rst_n) verdict_valid == (state == BAND_FINISH);
   endproperty
   a_verdict_after_end :
   assert property (p_verdict_after_end);
+
+  property p_collect_copy;
+    @(posedge clk) disable iff (!rst_n) collecting == (state == BAND_COLLECT);
+  endproperty
+  a_collect_copy :
+  assert property (p_collect_copy);
 
   property p_phases_from_slaves;
     @(posedge clk) disable iff (!rst_n) ram_we |-> band_slot[0] && 32'(band_slot) < SLOTS;
@@ -416,8 +503,7 @@ module bk_integ_band
   assert property (p_phases_from_slaves);
 
   property p_status_pair;
-    @(posedge clk) disable iff (!rst_n) state == BAND_DIFF |-> status_count == 2'd2 ||
-        (rsp_valid && rsp_reader == READER_BAND);
+    @(posedge clk) disable iff (!rst_n) state == BAND_DIFF |-> status_count == 2'd2;
   endproperty
   a_status_pair :
   assert property (p_status_pair);

@@ -234,6 +234,7 @@ module bk_integ_events
       read_inflight <= 1'b0;
       out_entry     <= '0;
       out_count     <= '0;
+      event_valid   <= 1'b0;
     end else begin
       logic   [1:0] count_now;
       event_t [1:0] entries_now;
@@ -262,12 +263,12 @@ module bk_integ_events
         entries_now[count_now[0]] = taken;
         count_now = count_now + 2'd1;
       end
-      out_entry <= entries_now;
-      out_count <= count_now;
+      out_entry   <= entries_now;
+      out_count   <= count_now;
+      event_valid <= count_now != '0;
     end
   end
 
-  assign event_valid = out_count != '0;
   assign event_head = out_entry[0];
   assign event_pushed = push;
   assign event_dropped = (take && !push) || underflow_lost || overflow_lost;
@@ -331,6 +332,12 @@ module bk_integ_events
   endproperty
   a_valid_when_held :
   assert property (p_valid_when_held);
+
+  property p_valid_register;
+    @(posedge clk) disable iff (!rst_n) event_valid == (out_count != '0);
+  endproperty
+  a_valid_register :
+  assert property (p_valid_register);
 
   property p_pop_only_valid;
     @(posedge clk) disable iff (!rst_n) pop |-> event_valid;

@@ -86,6 +86,7 @@ module bk_integ_head
           seed_skip: rsp_live.seed_skip
       };
   logic take;
+  logic prep_busy;
   logic offer_free;
   logic move;
 
@@ -93,7 +94,7 @@ module bk_integ_head
   bk_loop_mode_e next_mode;
   bk_loop_mode_e next_rel_mode;
 
-  assign dump_ready = rst_n && prep_state == PREP_IDLE;
+  assign dump_ready = rst_n && !prep_busy;
   assign take = dump_valid && dump_ready;
   assign lookup_slot = dump.slot;
   assign flags_take = take;
@@ -109,6 +110,7 @@ module bk_integ_head
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prep_state         <= PREP_IDLE;
+      prep_busy          <= 1'b0;
       prep_dump          <= '0;
       prep_cfg           <= '0;
       prep_pair          <= 1'b0;
@@ -135,20 +137,25 @@ module bk_integ_head
           slave_bad   <= rsp_live_bad;
         end
       end
+      // The dump is loaded in every idle cycle, so the wide load does not wait for the valid. A
+      // flop of its own says that the head is out of idle, and drives that load and the ready.
+      if (!prep_busy) begin
+        prep_dump          <= dump;
+        prep_cfg           <= lookup_cfg;
+        prep_pair          <= dump.role == ROLE_MASTER;
+        prep_master_parity <= lookup_master_parity;
+        prep_slave_parity  <= dump.role == ROLE_MASTER && lookup_slave_parity;
+        prep_band_slip     <= dump.role == ROLE_MASTER && lookup_band_slip;
+        responses          <= '0;
+        slave_entry        <= '0;
+        slave_known        <= 1'b0;
+        slave_bad          <= 1'b0;
+      end
+      prep_busy <= !((prep_state == PREP_IDLE && !take) || move);
       case (prep_state)
         PREP_IDLE: begin
           if (take) begin
-            prep_dump          <= dump;
-            prep_cfg           <= lookup_cfg;
-            prep_pair          <= dump.role == ROLE_MASTER;
-            prep_master_parity <= lookup_master_parity;
-            prep_slave_parity  <= dump.role == ROLE_MASTER && lookup_slave_parity;
-            prep_band_slip     <= dump.role == ROLE_MASTER && lookup_band_slip;
-            responses          <= '0;
-            slave_entry        <= '0;
-            slave_known        <= 1'b0;
-            slave_bad          <= 1'b0;
-            prep_state         <= PREP_READ_MASTER;
+            prep_state <= PREP_READ_MASTER;
           end
         end
         PREP_READ_MASTER: begin
@@ -305,6 +312,12 @@ module bk_integ_head
   endproperty
   a_ctx_follows_take :
   assert property (p_ctx_follows_take);
+
+  property p_busy_copy;
+    @(posedge clk) disable iff (!rst_n) prep_busy == (prep_state != PREP_IDLE);
+  endproperty
+  a_busy_copy :
+  assert property (p_busy_copy);
 
   property p_responses_bounded;
     @(posedge clk) disable iff (!rst_n) responses <= 2'd2;

@@ -182,6 +182,21 @@ package bk_integ_pkg;
 
   localparam int unsigned STATUS_W = $bits(bk_status_entry_t);
 
+  // Even parity of a status entry in groups of 19 bits, which keeps each check tree short. The 13
+  // parity bits and the 243-bit entry fill the four macro columns of 64 bits exactly.
+  localparam int unsigned STATUS_PARITY_W = 13;
+  localparam int unsigned STATUS_GROUP_W = (STATUS_W + STATUS_PARITY_W - 1) / STATUS_PARITY_W;
+
+  function automatic logic [STATUS_PARITY_W-1:0] status_parity(input bk_status_entry_t entry);
+    logic [STATUS_PARITY_W*STATUS_GROUP_W-1:0] wide;
+    logic [STATUS_PARITY_W-1:0] p;
+    wide = (STATUS_PARITY_W * STATUS_GROUP_W)'(entry);
+    for (int g = 0; g < STATUS_PARITY_W; g++) begin
+      p[g] = ^wide[g*STATUS_GROUP_W+:STATUS_GROUP_W];
+    end
+    return p;
+  endfunction
+
   // Status table readers, highest priority first
   typedef enum logic [2:0] {
     READER_TAIL = 3'd0,
@@ -194,13 +209,36 @@ package bk_integ_pkg;
   localparam int unsigned NUM_READERS = 5;
 
   // Sample indices compared modulo 2^48: a at or before b
+  //
   // The sign of b - a is its top bit with the borrow from the bits below, and that borrow is a
-  // plain compare, which synthesis builds as a tree rather than as a subtractor's carry chain.
+  // plain compare. The compare is made of two halves, so that each is a short chain, and a test
+  // that spans two cycles registers the parts and joins them in the second.
+  localparam int unsigned ORDER_SPLIT = 24;
+
+  typedef struct packed {
+    logic top_differ;
+    logic high_less;
+    logic high_equal;
+    logic low_less;
+  } bk_order_parts_t;
+
+  function automatic bk_order_parts_t order_parts(input logic [SAMPLE_INDEX_W-1:0] a,
+                                                  input logic [SAMPLE_INDEX_W-1:0] b);
+    bk_order_parts_t p;
+    p.top_differ = b[SAMPLE_INDEX_W-1] ^ a[SAMPLE_INDEX_W-1];
+    p.high_less  = b[SAMPLE_INDEX_W-2:ORDER_SPLIT] < a[SAMPLE_INDEX_W-2:ORDER_SPLIT];
+    p.high_equal = b[SAMPLE_INDEX_W-2:ORDER_SPLIT] == a[SAMPLE_INDEX_W-2:ORDER_SPLIT];
+    p.low_less   = b[ORDER_SPLIT-1:0] < a[ORDER_SPLIT-1:0];
+    return p;
+  endfunction
+
+  function automatic logic parts_at_or_before(input bk_order_parts_t p);
+    return !(p.top_differ ^ (p.high_less || (p.high_equal && p.low_less)));
+  endfunction
+
   function automatic logic at_or_before(input logic [SAMPLE_INDEX_W-1:0] a,
                                         input logic [SAMPLE_INDEX_W-1:0] b);
-    logic borrow;
-    borrow = b[SAMPLE_INDEX_W-2:0] < a[SAMPLE_INDEX_W-2:0];
-    return !(b[SAMPLE_INDEX_W-1] ^ a[SAMPLE_INDEX_W-1] ^ borrow);
+    return parts_at_or_before(order_parts(a, b));
   endfunction
 
   // Position of the leading one, 0 for zero

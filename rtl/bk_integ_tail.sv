@@ -29,21 +29,25 @@ module bk_integ_tail
     input logic                            epoch_previous_valid,
     input logic       [SAMPLE_INDEX_W-1:0] epoch_previous,
 
-    output logic                          read_req,
-    output logic             [SLOT_W-1:0] read_slot,
-    input  logic                          rsp_valid,
-    input  bk_reader_e                    rsp_reader,
-    input  bk_status_entry_t              rsp_live,
-    input  logic                          rsp_live_ok,
+    output logic                                   read_req,
+    output logic             [         SLOT_W-1:0] read_slot,
+    input  logic                                   rsp_valid,
+    input  bk_reader_e                             rsp_reader,
+    input  bk_status_entry_t                       rsp_live,
+    input  logic                                   rsp_live_ok,
+    input  logic             [STATUS_PARITY_W-1:0] rsp_live_parity,
 
-    output logic                          write_valid,
-    output logic             [SLOT_W-1:0] write_slot,
-    output bk_status_entry_t              write_entry,
-    output logic                          write_copy,
-    output bk_status_entry_t              write_copy_entry,
-    output logic                          write_copy_known,
+    output logic                                   write_valid,
+    output logic             [         SLOT_W-1:0] write_slot,
+    output bk_status_entry_t                       write_entry,
+    output logic             [STATUS_PARITY_W-1:0] write_parity,
+    output logic                                   write_copy,
+    output bk_status_entry_t                       write_copy_entry,
+    output logic             [STATUS_PARITY_W-1:0] write_copy_parity,
+    output logic                                   write_copy_known,
 
     output logic              generation_lookup,
+    output logic              lookup_next,
     output logic [SLOT_W-1:0] generation_slot,
     input  logic [ GEN_W-1:0] current_generation,
 
@@ -68,7 +72,7 @@ module bk_integ_tail
     output logic              lost_value,
 
     output logic [31:0] slip_count,
-    output logic [31:0] parity_count
+    output logic [ 1:0] parity_added
 );
 
   typedef enum logic [3:0] {
@@ -114,13 +118,20 @@ module bk_integ_tail
   bk_ctx_t ctx;
   bk_status_entry_t master_old;
   logic master_known;
+  logic [STATUS_PARITY_W-1:0] master_old_parity;
   bk_status_entry_t slave_old;
   logic slave_known;
+  logic [STATUS_PARITY_W-1:0] slave_old_parity;
   logic after_epoch;
   logic master_stamp_before;
   logic slave_stamp_before;
-  logic [SAMPLE_INDEX_W-1:0] reacq_elapsed;
+  logic [16:0] elapsed_low;
+  logic [16:0] elapsed_middle;
+  logic [16:0] elapsed_middle_borrowed;
+  logic [15:0] elapsed_high;
+  logic [15:0] elapsed_high_borrowed;
   logic [31:0] reacq_delay_held;
+  logic [3:0] reacq_parts;
   logic reacq_due;
   logic restart_written;
   logic [GEN_W-1:0] read_generation;
@@ -134,7 +145,11 @@ module bk_integ_tail
   logic master_copy;
   logic slave_copy;
   logic [1:0] slips;
+  logic [31:0] slave_count_one;
+  logic [31:0] slave_count_two;
   logic reacq_request;
+  logic master_tracking;
+  logic master_lost;
   step_t master_done;
   logic accepted_done;
   step_t slave_done;
@@ -163,6 +178,7 @@ module bk_integ_tail
   end
 
   assign generation_lookup = state == TAIL_COMPARE;
+  assign lookup_next = state == TAIL_READ_SLAVE;
   assign generation_slot = ctx.slot;
   assign read_req = state == TAIL_READ_MASTER || (state == TAIL_READ_SLAVE && ctx.pair);
   assign read_slot = state == TAIL_READ_SLAVE ? ctx.slot + SLOT_W'(1) : ctx.slot;
@@ -392,11 +408,35 @@ module bk_integ_tail
   end
 
   // Epoch intervals of the job and its entries
+  //
+  // Each stamp test is split over two states: the halves of its compare are registered in the
+  // state that reads the stamp, and joined in the next one.
+  logic epoch_valid_held;
+  logic epoch_previous_valid_held;
+  bk_order_parts_t index_epoch_parts;
+  bk_order_parts_t index_previous_parts;
+  bk_order_parts_t master_epoch_parts;
+  bk_order_parts_t master_previous_parts;
+  bk_order_parts_t slave_epoch_parts;
+  bk_order_parts_t slave_previous_parts;
   logic after_previous;
   logic master_stamp_before_previous;
   logic slave_stamp_before_previous;
   logic master_fresh;
   logic slave_fresh;
+
+  assign slave_stamp_before = parts_at_or_before(slave_epoch_parts);
+  assign slave_stamp_before_previous = parts_at_or_before(slave_previous_parts);
+  assign master_copy = after_epoch && (!master_known || master_stamp_before);
+  assign slave_copy = after_epoch && (!slave_known || slave_stamp_before);
+
+  // A job starts the interval flags afresh when its dump lies in a later epoch interval than the
+  // entry's stamp. The dump can lie before the latest epoch when that epoch was taken while the
+  // job was in the chain, and then belongs to the interval ending there.
+  assign master_fresh = master_copy ||
+      (!after_epoch && after_previous && master_stamp_before_previous);
+  assign slave_fresh = slave_copy ||
+      (!after_epoch && after_previous && slave_stamp_before_previous);
 
   // New entries, copies and the slips of the job
 
@@ -409,14 +449,11 @@ module bk_integ_tail
     logic seed_step;
     bk_status_entry_t base;
 
-    master_valid = master_done.state == CH_TRACK;
-    slave_valid = ctx.pair && slave_done.state == SL_TRACK && master_done.state == CH_TRACK;
+    master_valid = master_tracking;
+    slave_valid = ctx.pair && slave_done.state == SL_TRACK && master_tracking;
     band = ctx.pair && ctx.band_slip;
     slips = 2'(band) + 2'(slave_done.slip);
     seed_step = ctx.rel_mode == LOOP_SEED && accepted_done;
-
-    master_copy = after_epoch && (!master_known || master_stamp_before);
-    slave_copy = after_epoch && (!slave_known || slave_stamp_before);
 
     base = master_old;
     master_was_valid = !ctx.master_restart && base.valid;
@@ -458,7 +495,11 @@ module bk_integ_tail
     slave_new.bit_sync = 1'b0;
     slave_new.sec_sync = 1'b0;
     slave_new.cn0 = job.slave.cn0;
-    slave_new.slip_count = base.slip_count + 32'(slips);
+    case (slips)
+      2'd0: slave_new.slip_count = base.slip_count;
+      2'd1: slave_new.slip_count = slave_count_one;
+      default: slave_new.slip_count = slave_count_two;
+    endcase
     slave_new.slip = (slave_fresh ? 1'b0 : base.slip) || slave_done.slip;
     slave_new.dirty = (slave_fresh ? 1'b0 : base.dirty) || !slave_valid || slips != '0 || seed_step;
     slave_new.locked = slave_valid;
@@ -478,7 +519,8 @@ module bk_integ_tail
   // A job whose generation is no longer the slot's current one comes after a restart was written
   // (a passing handoff or a host start). That restart answers the loss, and a request now would
   // start a second job whose handoff restarts the slot again during its pull-in, so none is made.
-  assign reacq_request = master_done.state == CH_LOST && !restart_written &&
+  assign reacq_due = reacq_parts[3] || reacq_parts[2] || (reacq_parts[1] && reacq_parts[0]);
+  assign reacq_request = master_lost && !restart_written &&
       (master_old.state != CH_LOST || reacq_due);
 
   // Schedule
@@ -490,30 +532,44 @@ module bk_integ_tail
       master_known                 <= 1'b0;
       slave_old                    <= '0;
       slave_known                  <= 1'b0;
+      master_old_parity            <= '0;
+      slave_old_parity             <= '0;
+      epoch_valid_held             <= 1'b0;
+      epoch_previous_valid_held    <= 1'b0;
+      index_epoch_parts            <= '0;
+      index_previous_parts         <= '0;
+      master_epoch_parts           <= '0;
+      master_previous_parts        <= '0;
+      slave_epoch_parts            <= '0;
+      slave_previous_parts         <= '0;
       after_epoch                  <= 1'b0;
       after_previous               <= 1'b0;
       master_stamp_before          <= 1'b0;
-      slave_stamp_before           <= 1'b0;
       master_stamp_before_previous <= 1'b0;
-      slave_stamp_before_previous  <= 1'b0;
-      master_fresh                 <= 1'b0;
-      slave_fresh                  <= 1'b0;
-      reacq_elapsed                <= '0;
+      elapsed_low                  <= '0;
+      elapsed_middle               <= '0;
+      elapsed_middle_borrowed      <= '0;
+      elapsed_high                 <= '0;
+      elapsed_high_borrowed        <= '0;
       reacq_delay_held             <= '0;
-      reacq_due                    <= 1'b0;
+      reacq_parts                  <= '0;
       restart_written              <= 1'b0;
       read_generation              <= '0;
       master_done                  <= '0;
+      master_tracking              <= 1'b0;
+      master_lost                  <= 1'b0;
       accepted_done                <= 1'b0;
       slave_done                   <= '0;
     end else begin
       if (rsp_valid && rsp_reader == READER_TAIL) begin
         if (state == TAIL_READ_SLAVE) begin
-          master_old   <= rsp_live;
-          master_known <= rsp_live_ok;
+          master_old        <= rsp_live;
+          master_known      <= rsp_live_ok;
+          master_old_parity <= rsp_live_parity;
         end else begin
-          slave_old   <= rsp_live;
-          slave_known <= rsp_live_ok;
+          slave_old        <= rsp_live;
+          slave_known      <= rsp_live_ok;
+          slave_old_parity <= rsp_live_parity;
         end
       end
       case (state)
@@ -528,75 +584,144 @@ module bk_integ_tail
             state <= TAIL_READ_MASTER;
           end
         end
-        TAIL_READ_MASTER: state <= TAIL_READ_SLAVE;
+        TAIL_READ_MASTER:  state <= TAIL_READ_SLAVE;
         TAIL_READ_SLAVE: begin
           if (!ctx.pair) begin
-            slave_old   <= '0;
-            slave_known <= 1'b0;
+            slave_old        <= '0;
+            slave_known      <= 1'b0;
+            slave_old_parity <= '0;
           end
           state <= TAIL_COMPARE;
         end
         TAIL_COMPARE: begin
-          after_epoch <= epoch_valid && !at_or_before(ctx.index, epoch_sample);
-          after_previous <= epoch_previous_valid && !at_or_before(ctx.index, epoch_previous);
-          master_stamp_before <= at_or_before(master_old.stamp, epoch_sample);
-          master_stamp_before_previous <= at_or_before(master_old.stamp, epoch_previous);
-          reacq_elapsed <= ctx.index - master_old.reacq_index;
+          epoch_valid_held <= epoch_valid;
+          epoch_previous_valid_held <= epoch_previous_valid;
+          index_epoch_parts <= order_parts(ctx.index, epoch_sample);
+          index_previous_parts <= order_parts(ctx.index, epoch_previous);
+          master_epoch_parts <= order_parts(master_old.stamp, epoch_sample);
+          master_previous_parts <= order_parts(master_old.stamp, epoch_previous);
+          // Samples since the last request, modulo 2^48, in 16-bit parts, each upper part
+          // also with a borrow taken
+          elapsed_low <= {1'b0, ctx.index[15:0]} - {1'b0, master_old.reacq_index[15:0]};
+          elapsed_middle <= {1'b0, ctx.index[31:16]} - {1'b0, master_old.reacq_index[31:16]};
+          elapsed_middle_borrowed <= {1'b0, ctx.index[31:16]} +
+              {1'b1, ~master_old.reacq_index[31:16]};
+          elapsed_high <= ctx.index[47:32] - master_old.reacq_index[47:32];
+          elapsed_high_borrowed <= ctx.index[47:32] + ~master_old.reacq_index[47:32];
           reacq_delay_held <= reacq_delay;
           state <= TAIL_MASTER;
         end
-        // The reacquisition test is read first in TAIL_WRITE_MASTER, so its subtraction and
-        // compare take a state each
+        // The reacquisition test is first read in TAIL_SLAVE, so its subtraction and the halves of
+        // its compare take a state each
         TAIL_MASTER: begin
-          reacq_due <= reacq_elapsed >= {16'b0, reacq_delay_held};
-          slave_stamp_before <= at_or_before(slave_old.stamp, epoch_sample);
-          slave_stamp_before_previous <= at_or_before(slave_old.stamp, epoch_previous);
+          logic [16:0] middle;
+          logic [15:0] high;
+          middle = elapsed_low[16] ? elapsed_middle_borrowed : elapsed_middle;
+          high   = middle[16] ? elapsed_high_borrowed : elapsed_high;
+          reacq_parts <= {
+            high != '0,
+            middle[15:0] > reacq_delay_held[31:16],
+            middle[15:0] == reacq_delay_held[31:16],
+            elapsed_low[15:0] >= reacq_delay_held[15:0]
+          };
+          after_epoch <= epoch_valid_held && !parts_at_or_before(index_epoch_parts);
+          after_previous <= epoch_previous_valid_held && !parts_at_or_before(index_previous_parts);
+          master_stamp_before <= parts_at_or_before(master_epoch_parts);
+          master_stamp_before_previous <= parts_at_or_before(master_previous_parts);
+          slave_epoch_parts <= order_parts(slave_old.stamp, epoch_sample);
+          slave_previous_parts <= order_parts(slave_old.stamp, epoch_previous);
           restart_written <= current_generation != ctx.generation;
           read_generation <= current_generation;
+          // The two states that the new entry and the request depend on are kept decoded
           master_done <= master_step;
+          master_tracking <= master_step.state == CH_TRACK;
+          master_lost <= master_step.state == CH_LOST;
           accepted_done <= accepted;
           state <= TAIL_SLAVE;
         end
-        // A job starts the interval flags afresh when its dump lies in a later epoch interval
-        // than the entry's stamp. The dump can lie before the latest epoch when that epoch was
-        // taken while the job was in the chain, and then belongs to the interval ending there.
         TAIL_SLAVE: begin
           slave_done <= slave_step;
-          master_fresh <= master_copy ||
-              (!after_epoch && after_previous && master_stamp_before_previous);
-          slave_fresh <= slave_copy ||
-              (!after_epoch && after_previous && slave_stamp_before_previous);
           state <= TAIL_WRITE_MASTER;
         end
         TAIL_WRITE_MASTER: state <= ctx.pair ? TAIL_WRITE_SLAVE : TAIL_IDLE;
-        TAIL_WRITE_SLAVE: state <= TAIL_IDLE;
-        default: state <= TAIL_IDLE;
+        TAIL_WRITE_SLAVE:  state <= TAIL_IDLE;
+        default:           state <= TAIL_IDLE;
       endcase
     end
   end
 
   // Status writes
-  always_comb begin
-    write_valid = state == TAIL_WRITE_MASTER || state == TAIL_WRITE_SLAVE;
-    if (state == TAIL_WRITE_SLAVE) begin
-      write_slot = ctx.slot + SLOT_W'(1);
-      write_entry = slave_new;
-      write_copy = slave_copy;
-      write_copy_entry = slave_old;
-      write_copy_known = slave_known;
+  //
+  // The write controls are registered in the state before each write, so the per-slot flags
+  // behind them decode a register. Each new entry's parity is also formed a state ahead, and an
+  // epoch copy takes the parity that its entry was read with.
+  logic write_slave;
+  logic [STATUS_PARITY_W-1:0] master_new_parity;
+  logic [STATUS_PARITY_W-1:0] slave_new_parity;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid       <= 1'b0;
+      write_slave       <= 1'b0;
+      write_slot        <= '0;
+      write_copy        <= 1'b0;
+      write_copy_known  <= 1'b0;
+      lost_value        <= 1'b0;
+      master_new_parity <= '0;
+      slave_new_parity  <= '0;
     end else begin
-      write_slot = ctx.slot;
-      write_entry = master_new;
-      write_copy = master_copy;
-      write_copy_entry = master_old;
-      write_copy_known = master_known;
+      write_valid <= state == TAIL_SLAVE || (state == TAIL_WRITE_MASTER && ctx.pair);
+      write_slave <= state == TAIL_WRITE_MASTER;
+      if (state == TAIL_SLAVE) begin
+        write_slot        <= ctx.slot;
+        write_copy        <= master_copy;
+        write_copy_known  <= master_known;
+        lost_value        <= master_lost;
+        master_new_parity <= status_parity(master_new);
+      end else begin
+        write_slot       <= ctx.slot + SLOT_W'(1);
+        write_copy       <= slave_copy;
+        write_copy_known <= slave_known;
+        lost_value       <= 1'b0;
+      end
+      if (state == TAIL_WRITE_MASTER) begin
+        slave_new_parity <= status_parity(slave_new);
+      end
     end
   end
 
+  assign write_entry = write_slave ? slave_new : master_new;
+  assign write_parity = write_slave ? slave_new_parity : master_new_parity;
+  assign write_copy_entry = write_slave ? slave_old : master_old;
+  assign write_copy_parity = write_slave ? slave_old_parity : master_old_parity;
+
   // Loop write-back and the update
-  assign loop_wb_valid  = state == TAIL_WRITE_MASTER;
-  assign loop_wb_slot   = ctx.slot;
+  //
+  // The write-back's slot is a copy of the job's, so the port has a register of its own.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_wb_valid <= 1'b0;
+      loop_wb_slot  <= '0;
+    end else begin
+      loop_wb_valid <= state == TAIL_SLAVE;
+      if (take) begin
+        loop_wb_slot <= lock_result.ctx.slot;
+      end
+    end
+  end
+
   assign loop_wb_accept = accepted_done;
+
+  // The update's apply index is summed in the slave step, ahead of the write
+  logic [SAMPLE_INDEX_W-1:0] apply_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_index <= '0;
+    end else if (state == TAIL_SLAVE) begin
+      apply_index <= ctx.index + SAMPLE_INDEX_W'(UPDATE_DELAY);
+    end
+  end
 
   always_comb begin
     logic full;
@@ -605,7 +730,7 @@ module bk_integ_tail
     update = '0;
     update.slot = ctx.slot;
     update.generation = ctx.generation;
-    update.apply_index = ctx.index + SAMPLE_INDEX_W'(UPDATE_DELAY);
+    update.apply_index = apply_index;
     update.seq = 1'b0;
     update.carr_freq = job.carr_freq;
     update.code_rate = job.code_rate;
@@ -619,7 +744,6 @@ module bk_integ_tail
 
   assign lost_valid = write_valid;
   assign lost_slot  = write_slot;
-  assign lost_value = state == TAIL_WRITE_MASTER && master_done.state == CH_LOST;
 
   // Events of the job, queued in order and offered one at a time
   always_comb begin
@@ -714,26 +838,29 @@ module bk_integ_tail
 
   // Counters
   //
-  // The parity sum is formed in TAIL_SLAVE from fields that are fixed for the job, and
-  // TAIL_WRITE_MASTER only loads it.
-  logic [31:0] parity_sum;
-
+  // The slave's slip counts one and two higher are formed in TAIL_SLAVE, and its new entry picks
+  // one by the job's slips. The failed checks of a job leave as a count one cycle after its
+  // write, and the unit adds them to its total.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      parity_sum <= '0;
+      slave_count_one <= '0;
+      slave_count_two <= '0;
     end else if (state == TAIL_SLAVE) begin
-      parity_sum <= parity_count + 32'(ctx.master_entry_bad) + 32'(ctx.pair && ctx.slave_entry_bad) +
-          32'(job.loop_state_error);
+      slave_count_one <= slave_old.slip_count + 32'd1;
+      slave_count_two <= slave_old.slip_count + 32'd2;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slip_count   <= '0;
-      parity_count <= '0;
-    end else if (state == TAIL_WRITE_MASTER) begin
-      slip_count   <= slip_count + 32'(ctx.pair ? slips : 2'd0);
-      parity_count <= parity_sum;
+      parity_added <= '0;
+    end else begin
+      if (state == TAIL_WRITE_MASTER) begin
+        slip_count <= slip_count + 32'(ctx.pair ? slips : 2'd0);
+      end
+      parity_added <= state == TAIL_WRITE_MASTER ? 2'(ctx.master_entry_bad) +
+          2'(ctx.pair && ctx.slave_entry_bad) + 2'(job.loop_state_error) : 2'd0;
     end
   end
 
@@ -771,6 +898,12 @@ module bk_integ_tail
   a_start_has_room :
   assert property (p_start_has_room);
 
+  property p_write_back_in_write;
+    @(posedge clk) disable iff (!rst_n) loop_wb_valid == (state == TAIL_WRITE_MASTER);
+  endproperty
+  a_write_back_in_write :
+  assert property (p_write_back_in_write);
+
   property p_update_only_accepted;
     @(posedge clk) disable iff (!rst_n) update_valid |-> loop_wb_valid && loop_wb_accept;
   endproperty
@@ -784,6 +917,21 @@ module bk_integ_tail
   endproperty
   a_no_update_when_coasting :
   assert property (p_no_update_when_coasting);
+
+  property p_apply_index;
+    @(posedge clk) disable iff (!rst_n) update_valid |-> apply_index == ctx.index + SAMPLE_INDEX_W'(
+        UPDATE_DELAY
+    );
+  endproperty
+  a_apply_index :
+  assert property (p_apply_index);
+
+  property p_master_decoded;
+    @(posedge clk) disable iff (!rst_n) master_tracking == (master_done.state == CH_TRACK) &&
+        master_lost == (master_done.state == CH_LOST);
+  endproperty
+  a_master_decoded :
+  assert property (p_master_decoded);
 
   property p_valid_slave_has_tracking_master;
     @(posedge clk) disable iff (!rst_n) state == TAIL_WRITE_SLAVE && write_entry.valid |->

@@ -16,6 +16,7 @@ module bk_integ_writer
     output logic    room,
 
     output logic              lookup_valid,
+    output logic              lookup_next,
     input  logic              lookup_grant,
     output logic [SLOT_W-1:0] lookup_slot,
     input  logic [ GEN_W-1:0] current_generation,
@@ -43,9 +44,10 @@ module bk_integ_writer
   assign room = level != 2'd2;
   assign update = queue[0];
   assign lookup_valid = state == WRITE_LOOKUP;
+  assign lookup_next = (state == WRITE_IDLE && level != '0) || (lookup_valid && !lookup_grant);
   assign lookup_slot = queue[0].slot;
   assign match = current_generation == queue[0].generation;
-  assign update_valid = state == WRITE_OFFER;
+
   assign pop = (state == WRITE_CHECK && !match) || (update_valid && update_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -74,6 +76,15 @@ module bk_integ_writer
         end
         default: ;
       endcase
+    end
+  end
+
+  // The offer's valid is a register beside the state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_valid <= 1'b0;
+    end else begin
+      update_valid <= (state == WRITE_CHECK && match) || (update_valid && !update_ready);
     end
   end
 
@@ -112,6 +123,26 @@ module bk_integ_writer
   end
 
 `ifndef SYNTHESIS
+  property p_lookup_next;
+    @(posedge clk) disable iff (!rst_n) lookup_next |=> lookup_valid && lookup_slot == $past(
+        lookup_slot
+    );
+  endproperty
+  a_lookup_next :
+  assert property (p_lookup_next);
+
+  property p_no_lookup_unless_next;
+    @(posedge clk) disable iff (!rst_n) !lookup_next |=> !lookup_valid;
+  endproperty
+  a_no_lookup_unless_next :
+  assert property (p_no_lookup_unless_next);
+
+  property p_offer_state;
+    @(posedge clk) disable iff (!rst_n) update_valid == (state == WRITE_OFFER);
+  endproperty
+  a_offer_state :
+  assert property (p_offer_state);
+
   property p_in_has_room;
     @(posedge clk) disable iff (!rst_n) in_valid |-> room;
   endproperty
