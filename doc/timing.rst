@@ -778,8 +778,8 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - status read into the between-band flags (the live status read to
        ``u_band.first_ok`` and ``u_band.second_ok``)
      - The status table registers the halves of the stamp compares and the
-       parity checks of each response, and gives the between-band check its
-       flag as of the epoch one cycle later. Each checked entry waits one
+       results of the parity checks of each response, and gives the
+       between-band check its flag as of the epoch one cycle later. Each checked entry waits one
        cycle more for its second flag.
    * - ``bk_integ``
      - between-band reads (``u_band.entry`` to ``u_status.copy_known_q`` and
