@@ -258,12 +258,8 @@ and to that neighbour, and ``bk_top`` uses none of them.
      - ``band_ready``
      - output delay 1,340.566 (share 405)
      - ``bk_meas`` ``band_ready`` input delay 555
-     - from ``u_band.state``
-   * - ``bk_integ``
-     - ``corr_status_slot``
-     - output delay 1,340.566 (share 405)
-     - ``bk_corr`` ``status_slot`` input delay 555
-     - the tail's state through the lookup select
+     - the collecting flag of ``u_band`` gated by the unit's reset, so
+       that the ready is low while the unit is in reset
    * - ``bk_integ``
      - ``corr_event``
      - input delay 485.566 (share 1,260)

@@ -141,7 +141,6 @@ set port_exceptions {
   {bk_code     receiver    acq_code_restart                   1275  bk_snap      replay_start}
   {bk_corr     receiver    acq_code_restart                   1275  {}           {}}
   {bk_integ    sender      band_ready                          405  bk_meas      band_ready}
-  {bk_integ    sender      corr_status_slot                    405  bk_corr      status_slot}
   {bk_integ    receiver    corr_event                         1260  bk_corr      event_out}
   {bk_corr     sender      state_error_valid                   455  bk_integ     state_error_valid}
   {bk_corr_lane sender     fifo_data                           455  {}           {}}
