@@ -1007,6 +1007,12 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - Responses come only in the record pass and its drain, so the pass
        picks the bank address and the response only enables the read. The
        first stage loads in every cycle and counts only with its valid.
+   * - ``bk_meas``
+     - lock time and epoch sums (``u_epoch.epoch_last`` to
+       ``u_build.lock_low`` and ``record``, ``u_epoch.epoch_index`` to
+       ``u_epoch.diff_high`` and ``sum_low``)
+     - The 24-bit halves are parallel-prefix (Kogge-Stone) adders, and the
+       low half's borrow or carry still goes to the high half a cycle later.
    * - ``bk_meas``, ``bk_acq`` and ``bk_fe``
      - ``event_out``, ``result_rsp`` and ``hist_read_data`` to their ports
      - These registers have no reset, which makes their flops faster.

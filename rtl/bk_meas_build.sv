@@ -78,6 +78,25 @@ module bk_meas_build
     logic band_slip;
   } tag_t;
 
+  // {carry, sum} of two HALF_W-bit words with the carries from a parallel prefix (Kogge-Stone).
+  // Synthesis builds these sums as ripple adders, which came close to the clock.
+  function automatic logic [HALF_W:0] prefix_add(input logic [HALF_W-1:0] a,
+                                                 input logic [HALF_W-1:0] b, input logic carry_in);
+    logic [HALF_W-1:0] generate_bits;
+    logic [HALF_W-1:0] propagate_bits;
+    generate_bits = a & b;
+    propagate_bits = a ^ b;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    // Downward within a level, so each node reads its partner from the level before
+    for (int unsigned distance = 1; distance < HALF_W; distance = distance * 2) begin
+      for (int unsigned k = HALF_W - 1; k >= distance; k--) begin
+        generate_bits[k]  = generate_bits[k] | (propagate_bits[k] & generate_bits[k-distance]);
+        propagate_bits[k] = propagate_bits[k] & propagate_bits[k-distance];
+      end
+    end
+    return {generate_bits[HALF_W-1], a ^ b ^ {generate_bits[HALF_W-2:0], carry_in}};
+  endfunction
+
   build_state_e state;
 
   // Slot walk
@@ -343,13 +362,24 @@ module bk_meas_build
         second_slot      <= first_slot;
         second_band_slip <= first_band_slip;
         second_snap      <= snap_data;
-        lock_low         <= {1'b0, epoch[HALF_W-1:0]} - {1'b0, first_status.lock_start[HALF_W-1:0]};
+        lock_low         <= difference_low;
       end
     end
   end
 
-  assign lock_high = epoch[SAMPLE_INDEX_W-1:HALF_W] -
-      second_status.lock_start[SAMPLE_INDEX_W-1:HALF_W] - HALF_W'(lock_low[HALF_W]);
+  // The top bit of lock_low is the borrow of the low half, as in a plain subtraction
+  logic [  HALF_W:0] low_sum;
+  logic [  HALF_W:0] difference_low;
+  logic [HALF_W-1:0] high_sum;
+
+  assign low_sum = prefix_add(epoch[HALF_W-1:0], ~first_status.lock_start[HALF_W-1:0], 1'b1);
+  assign difference_low = {!low_sum[HALF_W], low_sum[HALF_W-1:0]};
+  assign high_sum = HALF_W'(prefix_add(
+      epoch[SAMPLE_INDEX_W-1:HALF_W],
+      ~second_status.lock_start[SAMPLE_INDEX_W-1:HALF_W],
+      !lock_low[HALF_W]
+  ));
+  assign lock_high = high_sum;
 
   always_comb begin
     built = '0;

@@ -67,7 +67,49 @@ module bk_meas_epoch
   logic [SAMPLE_INDEX_W-1:0] build_index;
   logic build_armed;
 
+  // {carry, sum} of two HALF_W-bit words with the carries from a parallel prefix (Kogge-Stone).
+  // Synthesis builds these sums as ripple adders, which came close to the clock.
+  function automatic logic [HALF_W:0] prefix_add(input logic [HALF_W-1:0] a,
+                                                 input logic [HALF_W-1:0] b, input logic carry_in);
+    logic [HALF_W-1:0] generate_bits;
+    logic [HALF_W-1:0] propagate_bits;
+    generate_bits = a & b;
+    propagate_bits = a ^ b;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    // Downward within a level, so each node reads its partner from the level before
+    for (int unsigned distance = 1; distance < HALF_W; distance = distance * 2) begin
+      for (int unsigned k = HALF_W - 1; k >= distance; k--) begin
+        generate_bits[k]  = generate_bits[k] | (propagate_bits[k] & generate_bits[k-distance]);
+        propagate_bits[k] = propagate_bits[k] & propagate_bits[k-distance];
+      end
+    end
+    return {generate_bits[HALF_W-1], a ^ b ^ {generate_bits[HALF_W-2:0], carry_in}};
+  endfunction
+
   assign frame_end = frame_cycle == LAST_CYCLE;
+
+  // Sums of the seek and step states. The top bit of diff_low is the borrow of the low half, as
+  // in a plain subtraction.
+  logic [  HALF_W:0] low_difference;
+  logic [  HALF_W:0] difference_low;
+  logic [HALF_W-1:0] high_difference;
+  logic [  HALF_W:0] period_sum_low;
+  logic [HALF_W-1:0] period_sum_high;
+  logic [HALF_W-1:0] period_carried_high;
+
+  assign low_difference = prefix_add(epoch_index[HALF_W-1:0], ~sample_index[HALF_W-1:0], 1'b1);
+  assign difference_low = {!low_difference[HALF_W], low_difference[HALF_W-1:0]};
+  assign high_difference = HALF_W'(prefix_add(
+      epoch_index[SAMPLE_INDEX_W-1:HALF_W], ~index_high, !diff_low[HALF_W]
+  ));
+  assign period_sum_low = prefix_add(epoch_index[HALF_W-1:0], epoch_period[HALF_W-1:0], 1'b0);
+  assign period_sum_high = HALF_W'(prefix_add(
+      epoch_index[SAMPLE_INDEX_W-1:HALF_W], HALF_W'(epoch_period[31:HALF_W]), 1'b0
+  ));
+  assign period_carried_high = HALF_W'(prefix_add(
+      epoch_index[SAMPLE_INDEX_W-1:HALF_W], HALF_W'(epoch_period[31:HALF_W]), 1'b1
+  ));
+
   assign epoch_hit = frame_start && state == EPOCH_WAIT && sample_index == epoch_index;
 
   // The high half of the step is summed with and without the low half's carry beside the low
@@ -112,18 +154,16 @@ module bk_meas_epoch
       end else begin
         case (state)
           EPOCH_SEEK_DIFF: begin
-            diff_low <= {1'b0, epoch_index[HALF_W-1:0]} - {1'b0, sample_index[HALF_W-1:0]};
+            diff_low <= difference_low;
             index_high <= sample_index[SAMPLE_INDEX_W-1:HALF_W];
             state <= EPOCH_SEEK_HIGH;
           end
           EPOCH_SEEK_HIGH: begin
-            diff_high <= epoch_index[SAMPLE_INDEX_W-1:HALF_W] - index_high -
-                HALF_W'(diff_low[HALF_W]);
+            diff_high <= high_difference;
             low_beyond_one <= diff_low[HALF_W-1:1] != '0;
-            sum_low <= {1'b0, epoch_index[HALF_W-1:0]} + {1'b0, epoch_period[HALF_W-1:0]};
-            step_high <= epoch_index[SAMPLE_INDEX_W-1:HALF_W] + HALF_W'(epoch_period[31:HALF_W]);
-            step_carried <= epoch_index[SAMPLE_INDEX_W-1:HALF_W] +
-                HALF_W'(epoch_period[31:HALF_W]) + 1'b1;
+            sum_low <= period_sum_low;
+            step_high <= period_sum_high;
+            step_carried <= period_carried_high;
             state <= EPOCH_SEEK_TEST;
           end
           // The step is picked in the test cycle, so that the epoch index only ever loads a
@@ -138,10 +178,9 @@ module bk_meas_epoch
           end
           EPOCH_WAIT: begin
             if (epoch_hit) begin
-              sum_low <= {1'b0, epoch_index[HALF_W-1:0]} + {1'b0, epoch_period[HALF_W-1:0]};
-              step_high <= epoch_index[SAMPLE_INDEX_W-1:HALF_W] + HALF_W'(epoch_period[31:HALF_W]);
-              step_carried <= epoch_index[SAMPLE_INDEX_W-1:HALF_W] +
-                  HALF_W'(epoch_period[31:HALF_W]) + 1'b1;
+              sum_low <= period_sum_low;
+              step_high <= period_sum_high;
+              step_carried <= period_carried_high;
               step_stage <= 1'b1;
             end
             if (step_stage) begin
