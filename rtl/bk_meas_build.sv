@@ -336,6 +336,20 @@ module bk_meas_build
   assign snap_lane   = record_pass ? tag_head.lane : scan_lane;
   assign snap_offset = record_pass ? tag_head.offset : scan_offset;
 
+  // The top bit of lock_low is the borrow of the low half, as in a plain subtraction
+  logic [  HALF_W:0] low_sum;
+  logic [  HALF_W:0] difference_low;
+  logic [HALF_W-1:0] high_sum;
+
+  assign low_sum = prefix_add(epoch[HALF_W-1:0], ~first_status.lock_start[HALF_W-1:0], 1'b1);
+  assign difference_low = {!low_sum[HALF_W], low_sum[HALF_W-1:0]};
+  assign high_sum = HALF_W'(prefix_add(
+      epoch[SAMPLE_INDEX_W-1:HALF_W],
+      ~second_status.lock_start[SAMPLE_INDEX_W-1:HALF_W],
+      !lock_low[HALF_W]
+  ));
+  assign lock_high = high_sum;
+
   // Record pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,20 +380,6 @@ module bk_meas_build
       end
     end
   end
-
-  // The top bit of lock_low is the borrow of the low half, as in a plain subtraction
-  logic [  HALF_W:0] low_sum;
-  logic [  HALF_W:0] difference_low;
-  logic [HALF_W-1:0] high_sum;
-
-  assign low_sum = prefix_add(epoch[HALF_W-1:0], ~first_status.lock_start[HALF_W-1:0], 1'b1);
-  assign difference_low = {!low_sum[HALF_W], low_sum[HALF_W-1:0]};
-  assign high_sum = HALF_W'(prefix_add(
-      epoch[SAMPLE_INDEX_W-1:HALF_W],
-      ~second_status.lock_start[SAMPLE_INDEX_W-1:HALF_W],
-      !lock_low[HALF_W]
-  ));
-  assign lock_high = high_sum;
 
   always_comb begin
     built = '0;
