@@ -694,9 +694,14 @@ and the table says so. Otherwise no cycle that a port shows changes.
        runner-up candidate while the bin closes, so the result leaves from
        registers and no cycle changes.
    * - ``bk_corr``
-     - slave snapshot high word (stage 8) and relative low word (stage 6)
+     - slave snapshot high word (stage 8) and relative low and high words
+       (stage 6)
      - The halves of each sum are formed a stage ahead or for both carries,
-       so the later stage only adds the carry or selects.
+       so the later stage only adds the carry or selects. The top 16 bits of
+       the snapshot step by one at most, and the master registers both
+       neighbours of its own top bits in S7, so the slave only selects. The
+       relative high word also steps by one at most, and S5 registers both
+       of its neighbours.
    * - ``bk_corr``
      - lane ``flag_update``, ``commit_parity`` and ``commit_parity_slot``,
        from ``r6`` and ``r7`` through the master compare, the dump and
@@ -716,7 +721,77 @@ and the table says so. Otherwise no cycle that a port shows changes.
    * - ``bk_corr``
      - event output into ``bk_integ``
      - The output event register has no reset, which makes its flop faster.
-       It is read only while ``event_valid`` is high.
+       It is read only while ``event_valid`` is high. ``event_valid`` itself
+       comes from a copy of the internal valid in a flop without a reset,
+       which loads low while the unit is in reset and is masked by the
+       reset, so the port still falls as the reset asserts.
+   * - ``bk_corr``
+     - commit notice, ``u_config.commit_q`` to ``commit_written``
+     - The port has its own copy of the commit entry, loaded with it, so the
+       entry's loads in the lanes stay off the port. The copy is kept apart
+       in synthesis (``keep``).
+   * - ``bk_corr``
+     - ``commit_ready`` and ``restart_ready``
+     - Each port is a copy of the internal ready in a flop without a reset,
+       loaded low while the unit is in reset and masked by the reset, as for
+       ``event_valid``. The ports show the same values in every cycle.
+   * - ``bk_corr``
+     - update generation test (``u_config.update_q`` to ``record_seq``,
+       ``entry_seq``, ``stale_update`` and the update table's write enables)
+     - The update's lane, offset and slot (one-hot) are decoded as the entry
+       is taken, and every slot compares its own generation, so no
+       112-input select precedes the compare.
+   * - ``bk_corr``
+     - lane table checks (the state read to ``u_check.r2``, the update read
+       to ``u_check.r2_update_low``)
+     - S1 takes the parity of each 64-bit part of the state, config, update
+       and restart words (``part_parity``), and S2 joins the parts. Synthesis
+       builds a wide parity tree from chains of full adders, and the whole
+       tree missed the clock in either stage. The due tests are subtracted in S1 in
+       16-bit parts, each with its own borrow, and the high part both with
+       and without a borrow. S2 joins the borrows and picks the high part.
+   * - ``bk_corr``
+     - the master test of S3 (``r4`` valid to ``r4`` through the apply)
+     - S2 compares the offset of the visit in S3 with its own and registers
+       whether it is the slot's master, so S3 reads one flag.
+   * - ``bk_corr``
+     - secondary-code adjust of S3 (``u_check.r3`` to ``r4``)
+     - The secondary-code length of each config that the visit can end up
+       with (the active one, the parity reload, the pair commit and the own
+       commit) is looked up beside the decisions and travels with the config
+       through them, so no table lookup follows the config pick.
+   * - ``bk_corr``
+     - lane state write-back, ``r9`` to the state table's write data
+     - S8 takes the parity of the fields that the write-back keeps from
+       ``r8`` in 64-bit parts and registers them beside ``r9``. S9 adds the parity of the
+       accumulators and then picks in the same way as the word, so the wide
+       selects do not precede a parity tree.
+   * - ``bk_corr``
+     - active config write-back, ``u_end.flag_update`` to the config
+       table's write data
+     - S5 takes the parity of each candidate config in 64-bit parts, and S6
+       joins the parts of the config that the role test picks, because that
+       test drives the whole word.
+   * - ``bk_corr``
+     - Gold step of the lane code path (``r4`` to ``u_code.s5_lfsr1`` and
+       ``u_code.s5_lfsr2``)
+     - The fetch of chip 0 is found as chip n + 2 equal to the code length
+       in the low bits, which holds exactly when the wrapped index is zero,
+       and the wrapped index is summed beside chip n + 2. That test and the
+       count test of the first register (count + 1 equal to the reset
+       count) compare a sum without a carry chain (``sum_equals``). The code
+       fraction add takes its carry from a prefix network.
+   * - ``bk_corr``
+     - restart entry write, ``u_config.handoff_write`` to the lanes' restart
+       tables
+     - The parity of the entry is taken on the registered fields of the
+       handoff and of the commit and then picked, with the generation's
+       parity added last, so the source select does not precede the parity
+       tree.
+   * - ``bk_code``
+     - code response (``code_rsp``)
+     - The response word has no reset, and the register block reads it only
+       while ``code_rsp_valid`` is high.
    * - ``bk_loop``
      - CORDIC iterations, the sign of y into the operand selects of the
        next stage
@@ -928,9 +1003,15 @@ and the table says so. Otherwise no cycle that a port shows changes.
        select in S5.
    * - ``bk_corr_lane``
      - accumulators of S8 (``r8`` to ``r9_acc``)
-     - Each correlation term is a few bits wide, so only the low 16 bits of
-       an accumulator are added, and the low carry and the term's sign pick
-       the high half, its increment or its decrement.
+     - S7 registers each wipe sum and its negation, so the replica bit only
+       picks the term, and the accumulator add takes its carries from a
+       prefix network.
+   * - ``bk_corr_lane``
+     - wide sums of S4 and S7 (``r4`` to ``r5_carr_low`` and
+       ``r5_rel_inc``, ``r7`` and ``r8`` to ``r8_snap_low``)
+     - The carries come from a prefix network of generate and propagate
+       terms (``prefix_sum``). Synthesis built a plain add, and a carry
+       select of two halves too, as one ripple.
 
 Layout
 ------

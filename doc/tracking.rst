@@ -153,19 +153,24 @@ Stage  Work
 =====  ================================================================================
 S0     read the state, active config, shadow configs, update and restart tables, take
        the slot's flags and copy the frame
-S1     parity checks, low words of the due tests of the update and the restart,
-       generation check
-S2     high words of the due tests
+S1     differences of the due tests of the update and the restart in 16-bit parts
+       (the high part with and without a borrow), parity of each table word in
+       64-bit parts, generation check
+S2     parity checks, the borrows joined and the high parts picked, whether the
+       visit ahead is the slot's master
 S3     apply config, restart and update, with the period and secondary-code adjust
 S4     code fraction add, carrier add (low word), relative increment, early and late
        fractions, next chip index, Gold step, slave wipe phase, secondary chip
-S5     carrier add (high word), relative add (low word), epoch and dump decision,
-       code RAM read, carrier table lookup, commit and role decisions at the dump
-S6     chip from the RAM and its parity, chip window, replicas, relative add (high
-       word), wipe products, commits at the dump, flag updates, active config
+S5     carrier add (high word), relative add (low word, and both neighbours of the
+       high word), epoch and dump decision, code RAM read, carrier table lookup,
+       commit and role decisions at the dump, parity of the configs in parts
+S6     chip from the RAM and its parity, chip window, replicas, relative high word
+       picked, wipe products, commits at the dump, flag updates, active config
        write-back
-S7     code parity result, wipe sums, slave snapshot phase (low word)
-S8     accumulate, slave snapshot phase (high word)
+S7     code parity result, wipe sums and their negations, slave snapshot phase
+       (low word)
+S8     accumulate, slave snapshot phase (high word), parity of the kept state in
+       parts
 S9     dump into the lane FIFO, write-back of the state, snapshot
 =====  ================================================================================
 

@@ -243,16 +243,20 @@ module bk_code
       host_read <= 1'b0;
       host_lane <= '0;
       code_rsp_valid <= 1'b0;
-      code_rsp <= '0;
     end else begin
       host_taken <= host_done;
       host_read <= host_done && !host_write && host_mapped;
       host_lane <= host_lane_held;
       code_rsp_valid <= host_taken;
-      if (host_taken) begin
-        code_rsp.rdata <= host_read ? ram_rdata[host_lane][CODE_WORD_CHIPS-1:0] : '0;
-        code_rsp.parity_error <= host_read && ram_parity_error[host_lane];
-      end
+    end
+  end
+
+  // The response word has no reset, because a flop with one is too slow for the port. The register
+  // block reads it only while code_rsp_valid is high.
+  always_ff @(posedge clk) begin
+    if (host_taken) begin
+      code_rsp.rdata <= host_read ? ram_rdata[host_lane][CODE_WORD_CHIPS-1:0] : '0;
+      code_rsp.parity_error <= host_read && ram_parity_error[host_lane];
     end
   end
 

@@ -64,6 +64,11 @@ module bk_code_lane
   localparam int unsigned CHIP_BIT_W = $clog2(CODE_WORD_CHIPS);
   localparam int unsigned WORD_IN_CODE_W = $clog2(WORDS_PER_CODE);
 
+  // The count test uses the chip-width sum_equals
+  if (LFSR_W != CHIP_W) begin : g_bad_widths
+    $error("bk_code_lane needs LFSR_W equal to CHIP_W");
+  end
+
   // S4: code add, chip indices, Gold step, early and late fractions
   logic [CHIP_FRAC_W:0] frac_sum;
   logic [CHIP_W:0] chip_plus_one;
@@ -84,6 +89,7 @@ module bk_code_lane
   logic [LFSR_W-1:0] gold2_next;
   logic [LFSR_W-1:0] gold_count_next;
   logic [LFSR_W-1:0] count_plus_one;
+  logic count_restart;
   logic [LFSR_W-1:0] fill1;
   logic [LFSR_W-1:0] fill2;
   logic [LFSR_W-1:0] fill_count;
@@ -91,19 +97,21 @@ module bk_code_lane
   logic sec_chip;
   sec_entry_t sec_entry;
 
-  assign frac_sum = {1'b0, in_chip_frac} + {1'b0, in_code_rate};
+  assign frac_sum = prefix_sum({1'b0, in_chip_frac}, {1'b0, in_code_rate});
   assign chip_plus_one = {1'b0, in_chip} + 1'b1;
   assign chip_plus_two = {1'b0, in_chip} + (CHIP_W + 1)'(2);
   assign chip_wraps = chip_plus_one >= {1'b0, in_code_length};
   assign chip_next = frac_sum[CHIP_FRAC_W] ? (chip_wraps ? '0 : chip_plus_one[CHIP_W-1:0]) : in_chip;
 
-  always_comb begin
-    if (chip_plus_two >= {1'b0, in_code_length}) begin
-      fetch_index = CHIP_W'(chip_plus_two - {1'b0, in_code_length});
-    end else begin
-      fetch_index = chip_plus_two[CHIP_W-1:0];
-    end
-  end
+  // The wrapped index is summed beside chip n + 2 and its sign picks. The Gold step tests for the
+  // fetch of chip 0 as chip n + 2 equal to the length in the low bits, which holds exactly when
+  // fetch_index is zero, so the select of the Gold registers waits for no add or subtraction.
+  logic [CHIP_W+1:0] fetch_wrapped;
+  logic fetch_first;
+
+  assign fetch_wrapped = {1'b0, chip_plus_two} - {2'b0, in_code_length};
+  assign fetch_index = fetch_wrapped[CHIP_W+1] ? chip_plus_two[CHIP_W-1:0] : fetch_wrapped[CHIP_W-1:0];
+  assign fetch_first = sum_equals(in_chip, CHIP_W'(2), in_code_length);
 
   assign spacing_used = in_spacing > SPACING_W'(SPACING_MAX) ? 5'(SPACING_MAX) : 5'(in_spacing);
   assign half_spacing = (CHIP_FRAC_W + 1)'(spacing_used) << HALF_SHIFT;
@@ -117,15 +125,18 @@ module bk_code_lane
   assign init1 = in_lfsr1_init & mask;
   assign init2 = in_lfsr2_init & mask;
   assign count_plus_one = in_lfsr1_count + 1'b1;
+  assign count_restart = taps.reset_count != '0 && sum_equals(
+      in_lfsr1_count, CHIP_W'(1), taps.reset_count
+  );
 
   always_comb begin
-    if (fetch_index == '0) begin
+    if (fetch_first) begin
       gold1_next = init1;
       gold2_next = init2;
       gold_count_next = '0;
     end else begin
       gold2_next = lfsr_step(in_lfsr2, taps.taps2, mask, top);
-      if (taps.reset_count != '0 && count_plus_one == taps.reset_count) begin
+      if (count_restart) begin
         gold1_next = init1;
         gold_count_next = '0;
       end else begin
@@ -362,6 +373,13 @@ module bk_code_lane
   endproperty
   a_read_only_when_running :
   assert property (p_read_only_when_running);
+
+  property p_carry_free_tests;
+    @(posedge clk) disable iff (!rst_n) fetch_first == (fetch_index == '0) &&
+        count_restart == (taps.reset_count != '0 && count_plus_one == taps.reset_count);
+  endproperty
+  a_carry_free_tests :
+  assert property (p_carry_free_tests);
 
   property p_fetch_in_code;
     @(posedge clk) disable iff (!rst_n) in_valid && in_run && in_code_length > 2 |-> fetch_index < in_code_length;

@@ -22,6 +22,7 @@ module bk_corr_apply
 
   typedef struct packed {
     bk_slot_cfg_t cfg;
+    logic [SEC_LEN_W:0] sec_length;
     bk_role_e role;
     logic run;
     logic zero;
@@ -29,10 +30,12 @@ module bk_corr_apply
   } applied_t;
 
   // Role change rules of a config apply
-  function automatic applied_t apply_config(input applied_t now, input bk_slot_cfg_t next);
+  function automatic applied_t apply_config(input applied_t now, input bk_slot_cfg_t next,
+                                            input logic [SEC_LEN_W:0] next_sec_length);
     applied_t result;
     result = now;
     result.cfg = next;
+    result.sec_length = next_sec_length;
     result.role = next.role;
     unique case (next.role)
       ROLE_OFF: begin
@@ -84,7 +87,19 @@ module bk_corr_apply
   applied_t slot;
   slot_state_t st;
 
-  assign from_master = checked.offset[0] && master.valid && master.offset == checked.offset - 1'b1;
+  // Secondary-code lengths of the four configs a visit can end up with, looked up from the registers
+  // beside the decisions, because a lookup behind the config pick was late into the adjust
+  logic [SEC_LEN_W:0] active_sec_length;
+  logic [SEC_LEN_W:0] reload_sec_length;
+  logic [SEC_LEN_W:0] own_sec_length;
+  logic [SEC_LEN_W:0] pair_sec_length;
+
+  assign active_sec_length = {1'b0, sec_table[checked.active.sec_index].length};
+  assign reload_sec_length = {1'b0, sec_table[checked.reload.sec_index].length};
+  assign own_sec_length = {1'b0, sec_table[checked.own_shadow.sec_index].length};
+  assign pair_sec_length = {1'b0, sec_table[master.pair_shadow.sec_index].length};
+
+  assign from_master = checked.from_master;
   assign master_running = from_master && master.run_code && master.role == ROLE_MASTER;
   assign any_bad = checked.state_bad || checked.config_bad || checked.update_bad || checked.restart_bad;
   assign restart_applies = checked.flags.restart_pending && checked.restart_due && !checked.restart_bad;
@@ -99,6 +114,7 @@ module bk_corr_apply
     visit.snap = checked.snap;
 
     slot.cfg = checked.active;
+    slot.sec_length = active_sec_length;
     slot.role = checked.flags.role;
     slot.run = checked.flags.run;
     slot.zero = checked.flags.role == ROLE_OFF;
@@ -121,7 +137,7 @@ module bk_corr_apply
         events.shadow_bad = 1'b1;
         slot = turn_off(slot);
       end else begin
-        slot = apply_config(slot, checked.reload);
+        slot = apply_config(slot, checked.reload, reload_sec_length);
       end
     end
 
@@ -133,7 +149,7 @@ module bk_corr_apply
         events.table_id = any_bad ? events.table_id : TABLE_SHADOW;
         slot = turn_off(slot);
       end else begin
-        slot = apply_config(slot, master.pair_shadow);
+        slot = apply_config(slot, master.pair_shadow, pair_sec_length);
       end
     end
 
@@ -151,7 +167,7 @@ module bk_corr_apply
         events.table_id = any_bad ? events.table_id : TABLE_SHADOW;
         slot = turn_off(slot);
       end else begin
-        slot = apply_config(slot, checked.own_shadow);
+        slot = apply_config(slot, checked.own_shadow, own_sec_length);
         visit.pair_now = checked.flags.pair_pending && !checked.offset[0];
       end
     end
@@ -190,7 +206,7 @@ module bk_corr_apply
     // Loop update
     periods_target = '0;
     periods_sum = '0;
-    sec_length = {1'b0, sec_table[slot.cfg.sec_index].length};
+    sec_length = slot.sec_length;
     sec_sum = '0;
     if (checked.flags.update_pending) begin
       if (checked.update_bad) begin
@@ -297,6 +313,7 @@ module bk_corr_apply
     if (checked.valid) begin
       assert (!(visit.run_code && visit.run_slave));
       assert (!visit.run_slave || master_running);
+      assert (sec_length == {1'b0, sec_table[slot.cfg.sec_index].length});
       assert (!visit.fill || visit.run_code);
       assert (!visit.update_applied || visit.run_code);
       assert (!visit.set_back || st.generation + 1'b1 == checked.flags.generation);

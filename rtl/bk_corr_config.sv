@@ -75,6 +75,8 @@ module bk_corr_config
   logic restart_stepped;
   logic commit_take;
   logic restart_take;
+  logic commit_open;
+  logic restart_open;
   logic commit_clear;
   logic commit_direct;
   logic commit_go;
@@ -84,8 +86,8 @@ module bk_corr_config
   logic commit_parked_next;
   logic handoff_parked_next;
 
-  assign commit_take = commit_valid && commit_ready;
-  assign restart_take = restart_valid && restart_ready;
+  assign commit_take = commit_valid && commit_open;
+  assign restart_take = restart_valid && restart_open;
   assign commit_clear = !restart_valid && !restart_hold && !handoff_parked;
   assign commit_direct = commit_take && !commit.start && commit_clear;
   assign commit_go = commit_parked && commit_clear && !commit_held && !commit_stepped;
@@ -110,16 +112,16 @@ module bk_corr_config
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commit_ready   <= 1'b0;
-      restart_ready  <= 1'b0;
+      commit_open    <= 1'b0;
+      restart_open   <= 1'b0;
       commit_parked  <= 1'b0;
       handoff_parked <= 1'b0;
       commit_write   <= 1'b0;
       handoff_write  <= 1'b0;
       update_write   <= 1'b0;
     end else begin
-      commit_ready   <= !commit_parked_next;
-      restart_ready  <= !handoff_parked_next;
+      commit_open    <= !commit_parked_next;
+      restart_open   <= !handoff_parked_next;
       commit_parked  <= commit_parked_next;
       handoff_parked <= handoff_parked_next;
       commit_write   <= commit_direct || commit_go;
@@ -127,6 +129,26 @@ module bk_corr_config
       update_write   <= update_valid && update_ready;
     end
   end
+
+  // The ready ports are copies of the internal readies in flops without a reset, which are faster.
+  // Each copy loads low while the unit is in reset and the port is masked by the reset, so both
+  // ports fall as the reset asserts and rise in the same cycle as the internal readies.
+  logic commit_ready_copy;
+  logic restart_ready_copy;
+
+  always_ff @(posedge clk) begin
+    commit_ready_copy  <= rst_n && !commit_parked_next;
+    restart_ready_copy <= rst_n && !handoff_parked_next;
+  end
+
+  assign commit_ready  = commit_ready_copy && rst_n;
+  assign restart_ready = restart_ready_copy && rst_n;
+
+  // The update's lane, offset and one-hot slot are decoded as it is taken, so that its generation
+  // test and the writes it gates start from registers
+  logic [LANE_W-1:0] update_lane;
+  logic [SLOT_W-1:0] update_offset;
+  logic [ SLOTS-1:0] update_hit;
 
   always_ff @(posedge clk) begin
     if (commit_take) begin
@@ -137,6 +159,21 @@ module bk_corr_config
     end
     if (update_valid && update_ready) begin
       update_q <= update;
+      update_lane <= lane_of(update.slot, SLOTS_PER_LANE);
+      update_offset <= offset_of(update.slot, SLOTS_PER_LANE);
+      for (int unsigned i = 0; i < SLOTS; i++) begin
+        update_hit[i] <= 32'(update.slot) == i;
+      end
+    end
+  end
+
+  // The notice port has its own copy of the commit entry. The entry itself drives the shadow
+  // write data of every lane, and its inverters made the port late.
+  (* keep *) commit_t commit_notice;
+
+  always_ff @(posedge clk) begin
+    if (commit_take) begin
+      commit_notice <= commit;
     end
   end
 
@@ -145,8 +182,6 @@ module bk_corr_config
   logic [SLOT_W-1:0] commit_offset;
   logic [LANE_W-1:0] handoff_lane;
   logic [SLOT_W-1:0] handoff_offset;
-  logic [LANE_W-1:0] update_lane;
-  logic [SLOT_W-1:0] update_offset;
   logic restart_write;
   logic [LANE_W-1:0] restart_lane;
   logic [SLOT_W-1:0] restart_offset;
@@ -157,8 +192,6 @@ module bk_corr_config
   assign commit_offset = offset_of(commit_q.slot, SLOTS_PER_LANE);
   assign handoff_lane = lane_of(handoff_q.slot, SLOTS_PER_LANE);
   assign handoff_offset = offset_of(handoff_q.slot, SLOTS_PER_LANE);
-  assign update_lane = lane_of(update_q.slot, SLOTS_PER_LANE);
-  assign update_offset = offset_of(update_q.slot, SLOTS_PER_LANE);
   assign update_slot = update_q.slot;
 
   // The two restart sources never write in one cycle, because a commit waits for a handoff
@@ -178,9 +211,10 @@ module bk_corr_config
   logic [SLOTS-1:0][GEN_W-1:0] generation;
 
   logic restart_slot_valid;
-  logic update_slot_valid;
   logic commit_slot_valid;
   logic update_accepted;
+  logic [SLOTS-1:0] update_current;
+  logic [LANES-1:0] update_lane_accepted;
   logic [SLOT_INDEX_W-1:0] commit_index;
   logic [SLOT_INDEX_W-1:0] restart_index;
   logic [SLOT_INDEX_W-1:0] update_index;
@@ -191,23 +225,14 @@ module bk_corr_config
 
   assign commit_slot_valid = 32'(commit_q.slot) < SLOTS;
   assign restart_slot_valid = 32'(restart_slot) < SLOTS;
-  assign update_slot_valid = 32'(update_slot) < SLOTS;
   // Table reads select by equality, so no index can pass the end of a table of SLOTS entries
-  logic [GEN_W-1:0] update_slot_generation;
   logic [GEN_W-1:0] restart_slot_generation;
   logic restart_slot_pending;
-  logic update_slot_record;
 
   always_comb begin
-    update_slot_generation = '0;
     restart_slot_generation = '0;
     restart_slot_pending = 1'b0;
-    update_slot_record = 1'b0;
     for (int unsigned i = 0; i < SLOTS; i++) begin
-      if (update_index == SLOT_INDEX_W'(i)) begin
-        update_slot_generation = generation[i];
-        update_slot_record = record_seq[i];
-      end
       if (restart_index == SLOT_INDEX_W'(i)) begin
         restart_slot_generation = generation[i];
         restart_slot_pending = restart_pending[i];
@@ -215,9 +240,19 @@ module bk_corr_config
     end
   end
 
-  assign update_accepted = update_write && update_slot_valid &&
-      update_q.generation == update_slot_generation;
-  assign update_discard = update_write && !update_accepted;
+  // An update is accepted when its slot exists and still has the generation it was made for. A slot
+  // past the table has no hit bit, so it is never accepted.
+  always_comb begin
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      update_current[i] = update_hit[i] && update_q.generation == generation[i];
+    end
+    for (int unsigned l = 0; l < LANES; l++) begin
+      update_lane_accepted[l] = update_write && |update_current[l*SLOTS_PER_LANE+:SLOTS_PER_LANE];
+    end
+  end
+
+  assign update_accepted = |update_lane_accepted;
+  assign update_discard  = update_write && !update_accepted;
 
   // A restart that replaces a pending one keeps its generation, so the generation moves only once
   // per restart the lane has applied, however many are written in between
@@ -259,7 +294,7 @@ module bk_corr_config
 
   // Notices of the writes, straight from registers
   assign commit_written_valid = commit_write;
-  assign commit_written = commit_q;
+  assign commit_written = commit_notice;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,6 +309,17 @@ module bk_corr_config
       restart_written_generation <= restart_generation;
     end
   end
+
+  // Parity of the restart entry, taken on each source's registered fields and picked, because the
+  // source select drives the whole entry and the tree behind it was late into the restart tables
+  logic handoff_fields_parity;
+  logic commit_fields_parity;
+  logic restart_parity;
+
+  assign handoff_fields_parity = ^{handoff_q.apply_index, handoff_q.carr_freq, handoff_q.code_rate};
+  assign commit_fields_parity = ^{commit_q.apply_index, commit_q.first.carr_freq, commit_q.first.code_rate};
+  assign restart_parity = (handoff_write ? handoff_fields_parity : commit_fields_parity) ^
+      (^restart_generation);
 
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
@@ -294,6 +340,7 @@ module bk_corr_config
       entry_write[l].update.full_periods = update_q.full_periods;
       entry_write[l].restart_offset = restart_offset;
       entry_write[l].restart.generation = restart_generation;
+      entry_write[l].restart_parity = restart_parity;
       if (handoff_write) begin
         entry_write[l].restart.apply_index = handoff_q.apply_index;
         entry_write[l].restart.carr_freq   = handoff_q.carr_freq;
@@ -310,7 +357,7 @@ module bk_corr_config
         entry_write[l].shadow_odd_we  = commit_offset[0];
         entry_write[l].pair_shadow_we = commit_q.pair;
       end
-      entry_write[l].update_we = update_accepted && update_lane == LANE_W'(l);
+      entry_write[l].update_we = update_lane_accepted[l];
       entry_write[l].restart_we = restart_write && restart_slot_valid && restart_lane == LANE_W'(l);
     end
   end
@@ -373,7 +420,7 @@ module bk_corr_config
             commit_lane == LANE_W'(l) && commit_offset == visit_offset[j];
         hit_restart[l][j] = visit_valid[j] && restart_write && restart_slot_valid &&
             restart_lane == LANE_W'(l) && restart_offset == visit_offset[j];
-        hit_update[l][j] = visit_valid[j] && update_accepted && update_lane == LANE_W'(l) &&
+        hit_update[l][j] = visit_valid[j] && update_lane_accepted[l] &&
             update_offset == visit_offset[j];
       end
     end
@@ -466,8 +513,10 @@ module bk_corr_config
         restart_pending[restart_index] <= 1'b1;
         generation[restart_index] <= restart_generation;
       end
-      if (update_accepted) begin
-        entry_seq[update_index] <= ~update_slot_record;
+      for (int unsigned i = 0; i < SLOTS; i++) begin
+        if (update_write && update_current[i]) begin
+          entry_seq[i] <= ~record_seq[i];
+        end
       end
     end
   end
@@ -523,6 +572,40 @@ module bk_corr_config
   endproperty
   a_restart_held :
   assume property (p_restart_held);
+
+  property p_ready_copies;
+    @(posedge clk) disable iff (!rst_n) commit_ready == commit_open && restart_ready == restart_open;
+  endproperty
+  a_ready_copies :
+  assert property (p_ready_copies);
+
+  // The notice copy and the commit entry are loaded together
+  property p_notice_copy;
+    @(posedge clk) disable iff (!rst_n) commit_written_valid |-> commit_notice == commit_q;
+  endproperty
+  a_notice_copy :
+  assert property (p_notice_copy);
+
+  // The decoded update slot matches the entry
+  logic [LANE_W-1:0] update_lane_check;
+  logic [SLOT_W-1:0] update_offset_check;
+
+  assign update_lane_check   = lane_of(update_slot, SLOTS_PER_LANE);
+  assign update_offset_check = offset_of(update_slot, SLOTS_PER_LANE);
+
+  property p_update_decoded;
+    @(posedge clk) disable iff (!rst_n) update_write && 32'(update_slot) < SLOTS |->
+        update_hit == SLOTS'(1) << update_index && update_lane == update_lane_check &&
+        update_offset == update_offset_check;
+  endproperty
+  a_update_decoded :
+  assert property (p_update_decoded);
+
+  property p_update_past_table;
+    @(posedge clk) disable iff (!rst_n) update_write && 32'(update_slot) >= SLOTS |-> update_hit == '0;
+  endproperty
+  a_update_past_table :
+  assert property (p_update_past_table);
 
   property p_one_restart_write;
     @(posedge clk) disable iff (!rst_n) !(handoff_write && commit_write && commit_q.start);

@@ -140,9 +140,36 @@ module bk_corr_end
     end
   end
 
+  // The parity of each candidate config is taken in parts in S5 and picked in S6, because the role
+  // test that selects the config drives the whole word and a whole tree after it missed the clock.
+  // S5 leaves the configs of the visit unchanged.
+  localparam int unsigned CONFIG_PARTS = ($bits(bk_slot_cfg_t) + PARITY_PART_W - 1) / PARITY_PART_W;
+
+  logic [CONFIG_PARTS-1:0] cfg_parts6;
+  logic [CONFIG_PARTS-1:0] own_parts6;
+  logic [CONFIG_PARTS-1:0] pair_parts6;
+  logic end_parity6;
+
+  always_ff @(posedge clk) begin
+    cfg_parts6  <= CONFIG_PARTS'(part_parity(PARITY_WORD_W'(r5.cfg)));
+    own_parts6  <= CONFIG_PARTS'(part_parity(PARITY_WORD_W'(r5.own_shadow)));
+    pair_parts6 <= CONFIG_PARTS'(part_parity(PARITY_WORD_W'(r5.pair_shadow)));
+  end
+
+  always_comb begin
+    end_parity6 = ^cfg_parts6;
+    if (flag_update.role == ROLE_OFF) begin
+      end_parity6 = 1'b0;
+    end else if (own_apply6) begin
+      end_parity6 = ^own_parts6;
+    end else if (pair_apply6) begin
+      end_parity6 = ^pair_parts6;
+    end
+  end
+
   assign config_we = r6.valid;
   assign config_waddr = ADDR_W'(r6.offset);
-  assign config_wdata = {^end_cfg6, end_cfg6};
+  assign config_wdata = {end_parity6, end_cfg6};
 
 `ifndef SYNTHESIS
   // The registered flags belong to the visit in S6
@@ -153,6 +180,12 @@ module bk_corr_end
   endproperty
   a_flags_follow_visit :
   assert property (p_flags_follow_visit);
+
+  property p_config_parity;
+    @(posedge clk) disable iff (!rst_n) r6.valid |-> end_parity6 == ^end_cfg6;
+  endproperty
+  a_config_parity :
+  assert property (p_config_parity);
 
   // A role that a commit sets is the role of the config written with it
   property p_role_is_written;

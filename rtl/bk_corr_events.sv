@@ -80,6 +80,8 @@ module bk_corr_events
   logic found;
   logic [SOURCE_W-1:0] chosen;
   logic load;
+  logic offered;
+  logic offered_next;
   logic [DROP_STEP_W-1:0] drops;
   logic [DROP_STEP_W-1:0] drop_step;
 
@@ -95,7 +97,8 @@ module bk_corr_events
   end
 
   // The output register takes the first held event whenever it is empty or being taken
-  assign load = found && (!event_valid || event_ready);
+  assign load = found && (!offered || event_ready);
+  assign offered_next = load || (offered && !event_ready);
 
   always_comb begin
     drops = '0;
@@ -112,15 +115,11 @@ module bk_corr_events
       held_event <= '0;
       drop_count <= '0;
       drop_step <= '0;
-      event_valid <= 1'b0;
+      offered <= 1'b0;
     end else begin
-      drop_step  <= drops;
+      drop_step <= drops;
       drop_count <= drop_count + COUNT_W'(drop_step);
-      if (load) begin
-        event_valid <= 1'b1;
-      end else if (event_ready) begin
-        event_valid <= 1'b0;
-      end
+      offered <= offered_next;
       for (int unsigned i = 0; i < SOURCES; i++) begin
         if (load && chosen == SOURCE_W'(i)) begin
           held[i] <= 1'b0;
@@ -132,6 +131,16 @@ module bk_corr_events
       end
     end
   end
+
+  // The valid port is a copy of offered in a flop without a reset, which is faster. The copy loads low
+  // while the unit is in reset and the port is masked by the reset, so it falls as the reset asserts.
+  logic valid_copy;
+
+  always_ff @(posedge clk) begin
+    valid_copy <= rst_n && offered_next;
+  end
+
+  assign event_valid = valid_copy && rst_n;
 
   // The output event has no reset, because a flop with one is too slow for the port. The queue
   // reads it only while event_valid is high.
@@ -146,6 +155,12 @@ module bk_corr_events
   end
 
 `ifndef SYNTHESIS
+  property p_valid_copy;
+    @(posedge clk) disable iff (!rst_n) event_valid == offered;
+  endproperty
+  a_valid_copy :
+  assert property (p_valid_copy);
+
   property p_event_held;
     @(posedge clk) disable iff (!rst_n) event_valid && !event_ready |=> event_valid && $stable(
         event_out

@@ -300,14 +300,15 @@ module bk_corr_lane
   logic signed [CARR_FREQ_W:0] rel_inc4;
   // Only the top bits of the slave's phase fraction index the carrier table
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [CHIP_FRAC_W-1:0] slave_phase4;
+  logic [32:0] slave_phase4;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [PHASE_INDEX_W-1:0] phase_index4;
   logic [SAMPLES_W:0] samples_plus4;
 
-  assign carr_low4 = {1'b0, r4.st.carr_phase[31:0]} + {1'b0, r4.st.carr_freq};
-  assign rel_inc4 = (CARR_FREQ_W + 1)'(r4.st.rel_freq) + (CARR_FREQ_W + 1)'(r4.rel_step);
-  assign slave_phase4 = r5.st.carr_phase[31:0] + r4.st.rel_phase[31:0];
+  // Wide sums from here to S8 take their carries from a prefix network (prefix_sum)
+  assign carr_low4 = prefix_sum({1'b0, r4.st.carr_phase[31:0]}, {1'b0, r4.st.carr_freq});
+  assign rel_inc4 = prefix_sum((CARR_FREQ_W + 1)'(r4.st.rel_freq), (CARR_FREQ_W + 1)'(r4.rel_step));
+  assign slave_phase4 = prefix_sum({1'b0, r5.st.carr_phase[31:0]}, {1'b0, r4.st.rel_phase[31:0]});
   assign phase_index4 = r4.run_slave ? slave_phase4[31:26] : r4.st.carr_phase[31:26];
   assign samples_plus4 = {1'b0, r4.st.samples} + 1'b1;
 
@@ -328,8 +329,8 @@ module bk_corr_lane
 
   always_ff @(posedge clk) begin
     r5_carr_low <= carr_low4;
-    r5_carr_high_up <= r4.st.carr_phase[63:32] + 32'd1;
-    r5_carr_high_down <= r4.st.carr_phase[63:32] - 32'd1;
+    r5_carr_high_up <= prefix_add(r4.st.carr_phase[63:32], 32'd1);
+    r5_carr_high_down <= prefix_add(r4.st.carr_phase[63:32], 32'hffff_ffff);
     r5_rel_inc <= rel_inc4;
     r5_phase_index <= phase_index4;
     r5_samples_now <= samples_plus4[SAMPLES_W] ? SAMPLES_MAX : samples_plus4[SAMPLES_W-1:0];
@@ -404,6 +405,8 @@ module bk_corr_lane
   dump_info_t r6_dump;
   logic [32:0] r6_rel_low;
   logic r6_rel_inc_sign;
+  logic [15:0] r6_rel_high_up;
+  logic [15:0] r6_rel_high_down;
   logic signed [TRIG_W-1:0] r6_cos;
   logic signed [TRIG_W-1:0] r6_sin;
 
@@ -420,6 +423,8 @@ module bk_corr_lane
   always_ff @(posedge clk) begin
     r6_rel_low <= rel_low5;
     r6_rel_inc_sign <= r5_rel_inc[CARR_FREQ_W];
+    r6_rel_high_up <= r5.st.rel_phase[47:32] + 16'd1;
+    r6_rel_high_down <= r5.st.rel_phase[47:32] - 16'd1;
     r6_cos <= carrier_cos(r5_phase_index);
     r6_sin <= carrier_sin(r5_phase_index);
   end
@@ -437,12 +442,15 @@ module bk_corr_lane
   logic dump_here6;
   end_info_t end6;
 
-  assign rel_high6   = r6.st.rel_phase[47:32] + {16{r6_rel_inc_sign}} + 16'(r6_rel_low[32]);
+  // The high word moves by one at most, and both neighbours come from S5, so the low carry and the
+  // increment's sign only pick
+  assign rel_high6 = r6_rel_low[32] == r6_rel_inc_sign ? r6.st.rel_phase[47:32] :
+      r6_rel_low[32] ? r6_rel_high_up : r6_rel_high_down;
   assign product_ic6 = PRODUCT_W'(r6.sample.i) * PRODUCT_W'(r6_cos);
   assign product_qs6 = PRODUCT_W'(r6.sample.q) * PRODUCT_W'(r6_sin);
   assign product_qc6 = PRODUCT_W'(r6.sample.q) * PRODUCT_W'(r6_cos);
   assign product_is6 = PRODUCT_W'(r6.sample.i) * PRODUCT_W'(r6_sin);
-  assign rel_phase6  = {rel_high6, r6_rel_low[31:0]};
+  assign rel_phase6 = {rel_high6, r6_rel_low[31:0]};
 
   bk_corr_end #(
       .CFG(CFG)
@@ -501,13 +509,21 @@ module bk_corr_lane
   // S7: wipe sums, code results, slave snapshot low word
   visit_t r8;
   visit_t visit7;
+  logic [15:0] r8_carr_top_up;
+  logic [15:0] r8_carr_top_down;
   logic [32:0] snap_low7;
+  logic [16:0] snap_middle7;
+  logic [15:0] snap_top7;
   logic [31:0] snap_high7;
 
   // Both halves of the snapshot sum are formed here, and S8 only adds the low carry, because the
-  // three-input high sum in S8 missed the clock
-  assign snap_low7 = {1'b0, r8.st.carr_phase[31:0]} + {1'b0, r7.st.rel_phase[31:0]};
-  assign snap_high7 = r8.st.carr_phase[63:32] + {{16{r7.st.rel_phase[47]}}, r7.st.rel_phase[47:32]};
+  // three-input high sum in S8 missed the clock. The relative phase is 48 bits, so the top 16 bits
+  // of the carrier phase only step by one, and the master registers both neighbours a stage ahead.
+  assign snap_low7 = prefix_sum({1'b0, r8.st.carr_phase[31:0]}, {1'b0, r7.st.rel_phase[31:0]});
+  assign snap_middle7 = {1'b0, r8.st.carr_phase[47:32]} + {1'b0, r7.st.rel_phase[47:32]};
+  assign snap_top7 = snap_middle7[16] == r7.st.rel_phase[47] ? r8.st.carr_phase[63:48] :
+      snap_middle7[16] ? r8_carr_top_up : r8_carr_top_down;
+  assign snap_high7 = {snap_top7, snap_middle7[15:0]};
 
   always_comb begin
     visit7 = r7;
@@ -542,6 +558,8 @@ module bk_corr_lane
   end_info_t r8_end;
   logic signed [WIPE_W-1:0] r8_wipe_i;
   logic signed [WIPE_W-1:0] r8_wipe_q;
+  logic signed [WIPE_W:0] r8_wipe_i_negated;
+  logic signed [WIPE_W:0] r8_wipe_q_negated;
   logic r8_early;
   logic r8_prompt;
   logic r8_late;
@@ -564,11 +582,15 @@ module bk_corr_lane
   always_ff @(posedge clk) begin
     r8_wipe_i <= WIPE_W'(r7_product_ic) + WIPE_W'(r7_product_qs);
     r8_wipe_q <= WIPE_W'(r7_product_qc) - WIPE_W'(r7_product_is);
+    r8_wipe_i_negated <= -(WIPE_W + 1)'(r7_product_ic) - (WIPE_W + 1)'(r7_product_qs);
+    r8_wipe_q_negated <= (WIPE_W + 1)'(r7_product_is) - (WIPE_W + 1)'(r7_product_qc);
     r8_early <= code_early;
     r8_prompt <= r7.run_slave ? r7_master_prompt : code_prompt;
     r8_late <= code_late;
     r8_snap_low <= snap_low7;
     r8_snap_high <= snap_high7;
+    r8_carr_top_up <= r7.st.carr_phase[63:48] + 16'd1;
+    r8_carr_top_down <= r7.st.carr_phase[63:48] - 16'd1;
     r8_master.chip <= r8.st.chip;
     r8_master.chip_frac <= r8.st.chip_frac;
     r8_master.carr_freq <= r8.st.carr_freq;
@@ -583,42 +605,49 @@ module bk_corr_lane
   accs_t acc8;
   logic [31:0] snap_high8;
 
-  // The term is a few bits wide, so the high half of the accumulator only steps by one. The low
-  // half is added with the term, and its carry and the term's sign pick the high half, its
-  // increment or its decrement. A whole 32-bit add missed the clock.
-  function automatic logic signed [ACC_W-1:0] correlate(input logic signed [ACC_W-1:0] acc,
-                                                        input logic signed [WIPE_W-1:0] value,
-                                                        input logic replica);
+  // Both signs of each wipe sum come from S7, so the replica bit only selects the term. The sums of
+  // two 10-bit products cannot overflow 11 bits, so the S7 negation equals the negated sum.
+  function automatic logic signed [ACC_W-1:0] correlate(
+      input logic signed [ACC_W-1:0] acc, input logic signed [WIPE_W-1:0] value,
+      input logic signed [WIPE_W:0] negated, input logic replica);
     logic signed [WIPE_W:0] term;
-    logic [16:0] low;
-    logic [15:0] high;
-    term = replica ? -(WIPE_W + 1)'(value) : (WIPE_W + 1)'(value);
-    low  = {1'b0, acc[15:0]} + {1'b0, 16'(term)};
-    if (term[WIPE_W] == low[16]) high = acc[31:16];
-    else if (low[16]) high = acc[31:16] + 16'd1;
-    else high = acc[31:16] - 16'd1;
-    return {high, low[15:0]};
+    term = replica ? negated : (WIPE_W + 1)'(value);
+    return prefix_add(acc, 32'(term));
   endfunction
 
   always_comb begin
     acc8 = r8.st.acc;
     if (!r8.blank && r8.run_code) begin
-      acc8.early_i  = correlate(r8.st.acc.early_i, r8_wipe_i, r8_early);
-      acc8.early_q  = correlate(r8.st.acc.early_q, r8_wipe_q, r8_early);
-      acc8.prompt_i = correlate(r8.st.acc.prompt_i, r8_wipe_i, r8_prompt);
-      acc8.prompt_q = correlate(r8.st.acc.prompt_q, r8_wipe_q, r8_prompt);
-      acc8.late_i   = correlate(r8.st.acc.late_i, r8_wipe_i, r8_late);
-      acc8.late_q   = correlate(r8.st.acc.late_q, r8_wipe_q, r8_late);
+      acc8.early_i  = correlate(r8.st.acc.early_i, r8_wipe_i, r8_wipe_i_negated, r8_early);
+      acc8.early_q  = correlate(r8.st.acc.early_q, r8_wipe_q, r8_wipe_q_negated, r8_early);
+      acc8.prompt_i = correlate(r8.st.acc.prompt_i, r8_wipe_i, r8_wipe_i_negated, r8_prompt);
+      acc8.prompt_q = correlate(r8.st.acc.prompt_q, r8_wipe_q, r8_wipe_q_negated, r8_prompt);
+      acc8.late_i   = correlate(r8.st.acc.late_i, r8_wipe_i, r8_wipe_i_negated, r8_late);
+      acc8.late_q   = correlate(r8.st.acc.late_q, r8_wipe_q, r8_wipe_q_negated, r8_late);
     end else if (!r8.blank && r8.run_slave) begin
-      acc8.prompt_i = correlate(r8.st.acc.prompt_i, r8_wipe_i, r8_prompt);
-      acc8.prompt_q = correlate(r8.st.acc.prompt_q, r8_wipe_q, r8_prompt);
+      acc8.prompt_i = correlate(r8.st.acc.prompt_i, r8_wipe_i, r8_wipe_i_negated, r8_prompt);
+      acc8.prompt_q = correlate(r8.st.acc.prompt_q, r8_wipe_q, r8_wipe_q_negated, r8_prompt);
     end
   end
 
-  assign snap_high8 = r8_snap_high + 32'(r8_snap_low[32]);
+  assign snap_high8 = prefix_add(r8_snap_high, 32'(r8_snap_low[32]));
+
+  // The parity of the state that S9 keeps, everything but the accumulators and the two marks that
+  // a dump clears, is taken here from r8 in parts, because the whole tree in S9 missed the clock
+  localparam int unsigned KEPT_PARTS = ($bits(slot_state_t) + PARITY_PART_W - 1) / PARITY_PART_W;
+
+  slot_state_t kept8;
+
+  always_comb begin
+    kept8 = r8.st;
+    kept8.acc = '0;
+    kept8.degraded = 1'b0;
+    kept8.restarted = 1'b0;
+  end
 
   dump_info_t r9_dump;
   end_info_t r9_end;
+  logic [KEPT_PARTS-1:0] r9_kept_parts;
   accs_t r9_acc;
   logic [CARR_PHASE_W-1:0] r9_slave_phase;
   logic [CHIP_W-1:0] r9_master_chip;
@@ -631,10 +660,12 @@ module bk_corr_lane
       r9 <= '0;
       r9_dump <= '0;
       r9_end <= '0;
+      r9_kept_parts <= '0;
     end else begin
       r9 <= r8;
       r9_dump <= r8_dump;
       r9_end <= r8_end;
+      r9_kept_parts <= KEPT_PARTS'(part_parity(PARITY_WORD_W'(kept8)));
     end
   end
 
@@ -662,6 +693,7 @@ module bk_corr_lane
       .r8_offset          (r8.offset),
       .r9_dump            (r9_dump),
       .r9_end             (r9_end),
+      .r9_kept_parts      (r9_kept_parts),
       .r9_acc             (r9_acc),
       .r9_slave_phase     (r9_slave_phase),
       .r9_master_chip     (r9_master_chip),
@@ -697,6 +729,37 @@ module bk_corr_lane
   endproperty
   a_slave_snapshot_chip :
   assert property (p_slave_snapshot_chip);
+
+  property p_relative_high_neighbours;
+    @(posedge clk) disable iff (!rst_n)
+        r6_rel_high_up == r6.st.rel_phase[47:32] + 16'd1 &&
+        r6_rel_high_down == r6.st.rel_phase[47:32] - 16'd1;
+  endproperty
+  a_relative_high_neighbours :
+  assert property (p_relative_high_neighbours);
+
+  property p_carrier_top_neighbours;
+    @(posedge clk) disable iff (!rst_n)
+        r8_carr_top_up == r8.st.carr_phase[63:48] + 16'd1 &&
+        r8_carr_top_down == r8.st.carr_phase[63:48] - 16'd1;
+  endproperty
+  a_carrier_top_neighbours :
+  assert property (p_carrier_top_neighbours);
+
+  property p_negated_wipe;
+    @(posedge clk) disable iff (!rst_n)
+        r8_wipe_i_negated == -(WIPE_W + 1)'(r8_wipe_i) && r8_wipe_q_negated == -(WIPE_W + 1)'(r8_wipe_q);
+  endproperty
+  a_negated_wipe :
+  assert property (p_negated_wipe);
+
+  // The master flag that S2 formed matches the visit now in S4
+  property p_from_master;
+    @(posedge clk) disable iff (!rst_n) r3.valid |->
+        r3.from_master == (r3.offset[0] && r4.valid && r4.offset == r3.offset - 1'b1);
+  endproperty
+  a_from_master :
+  assert property (p_from_master);
 
   // The state is written back before the slot is read again
   property p_write_before_read;

@@ -123,6 +123,7 @@ package bk_corr_pkg;
     logic restart_we;
     logic [SLOT_W-1:0] restart_offset;
     restart_entry_t restart;
+    logic restart_parity;
   } entry_write_t;
 
   // A visit after its tables are read and checked (S2)
@@ -154,6 +155,7 @@ package bk_corr_pkg;
     logic [LATE_DETAIL_W-1:0] late_samples;
     logic update_current;
     logic restart_due;
+    logic from_master;
   } checked_t;
 
   // A visit from S3 on: what it runs on and what it still has to decide
@@ -288,6 +290,56 @@ package bk_corr_pkg;
     logic [3:0] n;
     n = length < 4'd2 ? 4'd2 : (length > 4'(LFSR_W) ? 4'(LFSR_W) : length);
     return LFSR_W'(32'd1 << (n - 1));
+  endfunction
+
+  // Parity of each 64-bit part of a word of up to 576 bits. Wide parity trees are split this way
+  // across a register, because synthesis builds them from chains of full adders that miss the clock.
+  localparam int unsigned PARITY_PART_W = 64;
+  localparam int unsigned PARITY_PARTS = 9;
+  localparam int unsigned PARITY_WORD_W = PARITY_PART_W * PARITY_PARTS;
+
+  function automatic logic [PARITY_PARTS-1:0] part_parity(input logic [PARITY_WORD_W-1:0] word);
+    logic [PARITY_PARTS-1:0] parts;
+    for (int unsigned p = 0; p < PARITY_PARTS; p++) begin
+      parts[p] = ^word[p*PARITY_PART_W+:PARITY_PART_W];
+    end
+    return parts;
+  endfunction
+
+  // 33-bit sum with its carries formed by a prefix network of generate and propagate terms. Synthesis
+  // builds a plain add, and a carry select too, as one ripple, which misses the clock in the lanes.
+  function automatic logic [32:0] prefix_sum(input logic [32:0] a, input logic [32:0] b);
+    logic [32:0] generate_bits;
+    logic [32:0] propagate_bits;
+    logic [32:0] sum;
+    generate_bits  = a & b;
+    propagate_bits = a ^ b;
+    for (int unsigned distance = 1; distance < 33; distance = distance * 2) begin
+      for (int unsigned i = 32; i >= distance; i--) begin
+        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-distance]);
+        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-distance];
+      end
+    end
+    sum = a ^ b;
+    for (int unsigned i = 1; i < 33; i++) begin
+      sum[i] = sum[i] ^ generate_bits[i-1];
+    end
+    return sum;
+  endfunction
+
+  function automatic logic [31:0] prefix_add(input logic [31:0] a, input logic [31:0] b);
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [32:0] sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    sum = prefix_sum({1'b0, a}, {1'b0, b});
+    return sum[31:0];
+  endfunction
+
+  // Whether a + b equals c in CHIP_W bits, without a carry chain: the carries that c implies must be
+  // those that a and b make
+  function automatic logic sum_equals(input logic [CHIP_W-1:0] a, input logic [CHIP_W-1:0] b,
+                                      input logic [CHIP_W-1:0] c);
+    return (a ^ b ^ c) == CHIP_W'(((a & b) | ((a | b) & ~c)) << 1);
   endfunction
 
   function automatic logic [1:0] code_parity(input logic [CODE_WORD_CHIPS-1:0] chips);

@@ -12,7 +12,8 @@ module bk_corr_retire
     parameter type dump_t = bk_dump_t,
     parameter type snapshot_t = bk_snapshot_t,
     localparam int unsigned ADDR_W = $clog2(SLOTS_PER_LANE),
-    localparam int unsigned STATE_W = $bits(slot_state_t) + 1
+    localparam int unsigned STATE_W = $bits(slot_state_t) + 1,
+    localparam int unsigned KEPT_PARTS = ($bits(slot_state_t) + PARITY_PART_W - 1) / PARITY_PART_W
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -26,6 +27,7 @@ module bk_corr_retire
     input  logic        [        SLOT_W-1:0] r8_offset,
     input  dump_info_t                       r9_dump,
     input  end_info_t                        r9_end,
+    input  logic        [    KEPT_PARTS-1:0] r9_kept_parts,
     input  accs_t                            r9_acc,
     input  logic        [  CARR_PHASE_W-1:0] r9_slave_phase,
     input  logic        [        CHIP_W-1:0] r9_master_chip,
@@ -171,9 +173,28 @@ module bk_corr_retire
     end
   end
 
+  // The parity of the word written back starts from the parities of its kept fields, which S8
+  // formed, and is then picked the way write9 is, so the wide selects do not precede a parity tree
+  logic parity9;
+
+  always_comb begin
+    parity9 = ^r9_kept_parts;
+    if (!r9_dump.dump) begin
+      parity9 = parity9 ^ (^r9_acc) ^ r9.st.degraded ^ r9.st.restarted;
+    end
+    if (!r9.run_code && !r9.run_slave && !r9.hold) begin
+      parity9 = 1'b0;
+    end
+    if (r9_end.zero) begin
+      parity9 = 1'b0;
+    end else if (r9_end.slave_init) begin
+      parity9 = ~(^r9_end.rel_freq);
+    end
+  end
+
   assign state_we = r9.valid;
   assign state_waddr = ADDR_W'(r9.offset);
-  assign state_wdata = {^write9, write9};
+  assign state_wdata = {parity9, write9};
 
   // Snapshots leave through a register
   snapshot_t snapshot_next;
@@ -215,6 +236,12 @@ module bk_corr_retire
   end
 
 `ifndef SYNTHESIS
+  property p_write_parity;
+    @(posedge clk) disable iff (!rst_n) r9.valid |-> parity9 == ^write9;
+  endproperty
+  a_write_parity :
+  assert property (p_write_parity);
+
   property p_overrun_slot_is_dump_slot;
     @(posedge clk) disable iff (!rst_n) overrun_slot == record9.slot;
   endproperty

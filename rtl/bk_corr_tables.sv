@@ -143,7 +143,7 @@ module bk_corr_tables
       .rdata(restart_rdata),
       .we   (entry_write.restart_we),
       .waddr(ADDR_W'(entry_write.restart_offset)),
-      .wdata({^entry_write.restart, entry_write.restart})
+      .wdata({entry_write.restart_parity, entry_write.restart})
   );
 
 `ifndef SYNTHESIS
@@ -154,6 +154,13 @@ module bk_corr_tables
   endproperty
   a_one_own_copy :
   assert property (p_one_own_copy);
+
+  property p_restart_parity;
+    @(posedge clk) disable iff (!rst_n) entry_write.restart_we |->
+        entry_write.restart_parity == ^entry_write.restart;
+  endproperty
+  a_restart_parity :
+  assert property (p_restart_parity);
 
   property p_pair_beside_master;
     @(posedge clk) disable iff (!rst_n) entry_write.pair_shadow_we |-> entry_write.shadow_even_we;
