@@ -735,10 +735,43 @@ and the table says so. Otherwise no cycle that a port shows changes.
        word when a packet is taken and counts it up per word.
    * - ``bk_lock``
      - lock pipeline stages 2, 3 and 5
-     - The distance below the mean is split over stages 1 and 2, and the
-       old deviation's leading one is found on the row as read. Stage 3
-       holds the power levels' table part and the upper part for either
-       carry. The shifts of the PLI and magnitude means move to stage 4.
+     - The distance below the mean is the reverse magnitude difference of
+       stage 2, clamped at zero, and its leading one is found on the two
+       halves of that difference beside their borrows. The old deviation's
+       leading one is found on the row as read. Stage 3 holds the power
+       levels' table part and the upper part for either carry. The shifts
+       of the PLI and magnitude means move to stage 4.
+   * - ``bk_lock``
+     - row RAM read into stage 2 (the row parity)
+     - Stage 1 takes the parity of the row as read in 32 parts. Stage 2
+       finishes it and clears a row that fails, and it forces the means to
+       start and the power test off, as for a reset row. ``parity_count``
+       still counts in the cycle the part leaves stage 2.
+   * - ``bk_lock``
+     - row error to ``parity_count``
+     - The count plus one is formed apart from the late row error, which
+       only picks between the two.
+   * - ``bk_lock``
+     - ``slave_issue`` to ``u_part.stage[1]``
+     - The PLI and the frequency test are found in stage 1 from the
+       registered part instead of behind the part select.
+   * - ``bk_lock``
+     - sync front end of stage 5 (``u_part.stage[5]`` PLI average to the
+       histogram and window bits)
+     - Stage 4 takes the phase lock and PLI drop flags from the new PLI
+       average, so stage 5 starts from their registers. The symbol sum
+       adds its low half in stage 4 and its high half in stage 5. The
+       magnitude mean's add in stage 4 is a carry select of two 16-bit
+       halves.
+   * - ``bk_lock``
+     - row write of stage 13 (the stored parity)
+     - The parity of the finished row is registered in stage 12.
+   * - ``bk_lock``
+     - packet close (``u_part.stage[11]`` slot to ``u_nav.number``)
+     - ``bk_lock_nav`` reads the bank and packet number of a close a cycle
+       ahead, from the slot in stage 10, so the close only counts up and
+       flips. When the slot in stage 11 closes in that cycle and is the
+       same slot, its new values are taken instead of the read.
    * - ``bk_lock``
      - ``thresholds`` into stage 6
      - The threshold words are registered on entry, so ``bk_lock`` sees a
@@ -839,11 +872,10 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - The sum is a carry select of two 16-bit halves.
    * - ``bk_lock``
      - threshold shifts of the means (``limits`` to ``u_part.stage[4]`` and
-       ``u_part.stage[6]``)
+       ``u_part.stage[5]``)
      - The step is shifted by both the threshold shift and the start shift,
-       and their compare only selects. The mean update has its own copy of
-       the deviation shift register, loaded in the same cycle as the
-       threshold words.
+       and their compare only selects. The deviation step's shift is picked
+       in stage 3, so stage 4 shifts by one register.
    * - ``bk_lock``
      - magnitude of the mean difference (``u_part.stage[3]`` to
        ``u_part.stage[4]``)
@@ -904,9 +936,9 @@ and the table says so. Otherwise no cycle that a port shows changes.
    * - ``bk_lock``
      - deviation mean of stage 5 (``u_part.stage[5]`` start shift to the
        row deviation of stage 6)
-     - Stage 4 picks the smaller of the deviation shift threshold and the
-       start shift into a register, so stage 5 shifts by that register
-       alone, and the add is a carry select of two 16-bit halves.
+     - The deviation step is subtracted in two halves, the low one in
+       stage 3 and the high one in stage 4, which also shifts it. Stage 5
+       only adds, as a carry select of two 16-bit halves.
    * - ``bk_acqq``
      - handoff sums (``u_handoff.state`` to ``u_handoff.base``,
        ``u_handoff.target``, ``u_handoff.apply_index`` and the low halves)

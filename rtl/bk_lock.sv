@@ -55,19 +55,13 @@ module bk_lock
 
   // Threshold words, registered at the port because they feed deep compares in the pipeline. A
   // write takes effect one cycle later, which software cannot tell from a write a cycle later.
-  //
-  // The deviation shift has a second register for the mean update alone, loaded in the same cycle,
-  // so the flop in front of that shifter drives nothing else. keep holds the two apart.
   bk_limits_t limits;
-  (* keep *) logic [3:0] mean_dev_shift;
 
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
-      limits         <= unpack_limits('0);
-      mean_dev_shift <= unpack_limits('0).dev_shift;
+      limits <= unpack_limits('0);
     end else begin
-      limits         <= unpack_limits(thresholds[8:0]);
-      mean_dev_shift <= unpack_limits(thresholds[8:0]).dev_shift;
+      limits <= unpack_limits(thresholds[8:0]);
     end
   end
 
@@ -142,6 +136,7 @@ module bk_lock
   logic [63:0] word_data;
   logic close_valid;
   logic [SLOT_W-1:0] close_slot;
+  logic [SLOT_W-1:0] close_slot_ahead;
   logic [5:0] close_count;
   logic [SAMPLE_INDEX_W-1:0] close_index;
   logic [7:0] close_dumps;
@@ -234,7 +229,6 @@ module bk_lock
       .issue_valid      (issue_valid),
       .issue            (issue),
       .limits           (limits),
-      .mean_dev_shift   (mean_dev_shift),
       .sec_table        (sec_table),
       .done_valid       (done_valid),
       .done_tag         (done_tag),
@@ -253,6 +247,7 @@ module bk_lock
       .word_data        (word_data),
       .close_valid      (close_valid),
       .close_slot       (close_slot),
+      .close_slot_ahead (close_slot_ahead),
       .close_count      (close_count),
       .close_index      (close_index),
       .close_dumps      (close_dumps),
@@ -393,30 +388,38 @@ module bk_lock
       .CFG     (CFG),
       .record_t(record_t)
   ) u_nav (
-      .clk           (clk),
-      .rst_n         (unit_rst_n),
-      .word_valid    (word_valid),
-      .word_slot     (word_slot),
-      .word_index    (word_index),
-      .word_data     (word_data),
-      .close_valid   (close_valid),
-      .close_slot    (close_slot),
-      .close_count   (close_count),
-      .close_index   (close_index),
-      .close_dumps   (close_dumps),
-      .close_bit_sync(close_bit_sync),
-      .close_sec_sync(close_sec_sync),
-      .nav_valid     (nav_valid),
-      .nav_ready     (nav_ready),
-      .nav_packet    (nav_packet),
-      .drop_count    (nav_drop_count)
+      .clk             (clk),
+      .rst_n           (unit_rst_n),
+      .word_valid      (word_valid),
+      .word_slot       (word_slot),
+      .word_index      (word_index),
+      .word_data       (word_data),
+      .close_valid     (close_valid),
+      .close_slot      (close_slot),
+      .close_slot_ahead(close_slot_ahead),
+      .close_count     (close_count),
+      .close_index     (close_index),
+      .close_dumps     (close_dumps),
+      .close_bit_sync  (close_bit_sync),
+      .close_sec_sync  (close_sec_sync),
+      .nav_valid       (nav_valid),
+      .nav_ready       (nav_ready),
+      .nav_packet      (nav_packet),
+      .drop_count      (nav_drop_count)
   );
+
+  // Row parity count
+  // The count plus one is formed apart from the row error, which arrives late from the parity tree
+  // and then only picks. keep stops synthesis from folding the error into the carry chain.
+  (* keep *) logic [31:0] parity_count_next;
+
+  assign parity_count_next = parity_count + 32'd1;
 
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
       parity_count <= '0;
     end else if (row_error) begin
-      parity_count <= parity_count + 32'd1;
+      parity_count <= parity_count_next;
     end
   end
 

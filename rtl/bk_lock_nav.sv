@@ -21,6 +21,7 @@ module bk_lock_nav
 
     input logic                      close_valid,
     input logic [        SLOT_W-1:0] close_slot,
+    input logic [        SLOT_W-1:0] close_slot_ahead,
     input logic [               5:0] close_count,
     input logic [SAMPLE_INDEX_W-1:0] close_index,
     input logic [               7:0] close_dumps,
@@ -110,8 +111,26 @@ module bk_lock_nav
   logic [15:0] close_number;
 
   assign word_bank = 32'(word_slot) < SLOTS ? bank[word_slot[SLOT_INDEX_W-1:0]] : 1'b0;
-  assign close_bank = 32'(close_slot) < SLOTS ? bank[close_slot[SLOT_INDEX_W-1:0]] : 1'b0;
-  assign close_number = 32'(close_slot) < SLOTS ? number[close_slot[SLOT_INDEX_W-1:0]] : '0;
+
+  // The bank and number of a close are read a cycle ahead, from the slot one stage before the
+  // close, to keep the slot select off the path into the number registers. A close of that same
+  // slot in the cycle of the read hands on its own new values instead.
+  logic ahead_hit;
+
+  assign ahead_hit = close_valid && 32'(close_slot) < SLOTS && close_slot == close_slot_ahead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_bank   <= 1'b0;
+      close_number <= '0;
+    end else if (ahead_hit) begin
+      close_bank   <= !close_bank;
+      close_number <= close_number + 16'd1;
+    end else begin
+      close_bank <= 32'(close_slot_ahead) < SLOTS ? bank[close_slot_ahead[SLOT_INDEX_W-1:0]] : 1'b0;
+      close_number <= 32'(close_slot_ahead) < SLOTS ? number[close_slot_ahead[SLOT_INDEX_W-1:0]] : '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (word_valid) begin
@@ -276,6 +295,14 @@ module bk_lock_nav
   assign nav_valid = build_state == BUILD_OFFER;
 
 `ifndef SYNTHESIS
+  property p_close_read_ahead;
+    @(posedge clk) disable iff (!rst_n) close_valid |->
+        close_bank == (32'(close_slot) < SLOTS ? bank[close_slot[SLOT_INDEX_W-1:0]] : 1'b0) &&
+        close_number == (32'(close_slot) < SLOTS ? number[close_slot[SLOT_INDEX_W-1:0]] : '0);
+  endproperty
+  a_close_read_ahead :
+  assert property (p_close_read_ahead);
+
   property p_offer_held;
     @(posedge clk) disable iff (!rst_n) nav_valid && !nav_ready |=> nav_valid && $stable(
         nav_packet

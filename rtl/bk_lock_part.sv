@@ -20,7 +20,6 @@ module bk_lock_part
     input bk_lock_part_t issue,
 
     input bk_limits_t                       limits,
-    input logic       [                3:0] mean_dev_shift,
     input sec_entry_t [NUM_SEC_ENTRIES-1:0] sec_table,
 
     output logic                            done_valid,
@@ -42,6 +41,7 @@ module bk_lock_part
 
     output logic                      close_valid,
     output logic [        SLOT_W-1:0] close_slot,
+    output logic [        SLOT_W-1:0] close_slot_ahead,
     output logic [               5:0] close_count,
     output logic [SAMPLE_INDEX_W-1:0] close_index,
     output logic [               7:0] close_dumps,
@@ -57,6 +57,8 @@ module bk_lock_part
   localparam logic signed [15:0] SOFT_MAX = 16'sd127;
   localparam int unsigned CN0_OFFSET = 17443;
   localparam logic [7:0] WINDOW_MAX = 8'd128;
+  localparam int unsigned SYM_HALF_W = SYM_SUM_W / 2;
+  localparam int unsigned PARITY_PARTS = 32;
 
   // Lock row
   typedef struct packed {
@@ -119,7 +121,6 @@ module bk_lock_part
     logic signed [16:0] pli_step;
     logic signed [32:0] mag_step;
     logic first_means;
-    logic [16:0] below_low;
     logic [31:0] below;
     logic [4:0] lead_below;
     logic [4:0] lead_old_n;
@@ -132,8 +133,10 @@ module bk_lock_part
     logic frozen;
     logic pli_frozen;
     logic [31:0] abs_diff;
+    logic [16:0] dev_low;
     logic signed [32:0] dev_step;
     logic [3:0] dev_shift;
+    logic [31:0] dev_shifted;
     logic phase_lock;
     logic pli_drop;
     logic [4:0] lead_new_a;
@@ -164,6 +167,7 @@ module bk_lock_part
     logic [7:0] miss;
     logic [7:0] edge_rem;
     logic symbol_end;
+    logic [SYM_HALF_W:0] sym_low;
     logic signed [SYM_SUM_W-1:0] sym_value;
     logic [7:0] sym_dumps_new;
     logic [2:0] dumps_log;
@@ -182,6 +186,9 @@ module bk_lock_part
     logic [5:0] close_count;
     logic [SAMPLE_INDEX_W-1:0] close_index;
     logic [7:0] close_dumps;
+    logic row_parity;
+    logic slot_known;
+    logic [PARITY_PARTS-1:0] parity_parts;
   } work_t;
 
   work_t stage[1:STAGES];
@@ -216,7 +223,7 @@ module bk_lock_part
 
   always_comb begin
     write_row.row = stage[STAGES].row;
-    write_row.parity = ^stage[STAGES].row;
+    write_row.parity = stage[STAGES].row_parity;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -288,6 +295,29 @@ module bk_lock_part
     return {low[16] ? high_borrow : high, low[15:0]};
   endfunction
 
+  // The leading one of a - b, or zero where b is the larger. It is found on each half of the
+  // difference beside the borrows, and the low borrow then picks between the high half's two forms.
+  function automatic logic [4:0] lead_of_difference(input logic [31:0] a, input logic [31:0] b);
+    logic [16:0] low;
+    logic [16:0] high;
+    logic [16:0] high_borrow;
+    logic [ 4:0] lead_low;
+    logic [ 3:0] lead_high;
+    logic [ 3:0] lead_high_borrow;
+    logic [ 4:0] lead_plain;
+    logic [ 4:0] lead_borrowed;
+    low = subtract_select(a[15:0], b[15:0], 1'b0);
+    high = subtract_select(a[31:16], b[31:16], 1'b0);
+    high_borrow = subtract_select(a[31:16], b[31:16], 1'b1);
+    lead_low = lead_one({16'b0, low[15:0]});
+    lead_high = 4'(lead_one({16'b0, high[15:0]}));
+    lead_high_borrow = 4'(lead_one({16'b0, high_borrow[15:0]}));
+    lead_plain = high[16] ? '0 : high[15:0] != '0 ? {1'b1, lead_high} : lead_low;
+    lead_borrowed = high_borrow[16] ? '0 :
+        high_borrow[15:0] != '0 ? {1'b1, lead_high_borrow} : lead_low;
+    return low[16] ? lead_borrowed : lead_plain;
+  endfunction
+
   // A 32-bit sum from a low 16-bit half and the high half for either carry, side by side
   function automatic logic [31:0] sum_select(input logic [31:0] a, input logic [31:0] b);
     logic [16:0] low;
@@ -297,6 +327,16 @@ module bk_lock_part
     high = a[31:16] + b[31:16];
     high_carry = a[31:16] + b[31:16] + 16'd1;
     return {low[16] ? high_carry : high, low[15:0]};
+  endfunction
+
+  // Parities of the stored row in parts of nearly equal width
+  function automatic logic [PARITY_PARTS-1:0] row_parity_parts(input stored_row_t stored);
+    logic [PARITY_PARTS-1:0] parts;
+    parts = '0;
+    for (int i = 0; i < $bits(stored_row_t); i++) begin
+      parts[i%PARITY_PARTS] ^= stored[i];
+    end
+    return parts;
   endfunction
 
   // A power level: the log of the deviation plus a threshold. The table part of the log arrives
@@ -324,34 +364,40 @@ module bk_lock_part
     };
   endfunction
 
-  // Discriminator index, PLI and the signs
+  // Part entry
   always_comb begin
-    logic [16:0] abs_disc;
-    logic [16:0] abs_freq;
-    logic [16:0] scaled;
     next[1] = '0;
     next[1].in = issue;
-    abs_disc = issue.disc < 0 ? -{issue.disc[15], issue.disc} : {issue.disc[15], issue.disc};
-    abs_freq = issue.freq_disc < 0 ? -{issue.freq_disc[15], issue.freq_disc} :
-        {issue.freq_disc[15], issue.freq_disc};
-    scaled = issue.slave ? abs_disc >> 9 : abs_disc >> 8;
-    next[1].pli = pli_table(scaled > 17'd63 ? 6'd63 : scaled[5:0]);
-    next[1].freq_ok = abs_freq <= {1'b0, limits.freq_lock};
-    next[1].sign = issue.prompt_i[ACC_W-1];
   end
 
   // Row parity, reset and the flush of an open packet
+  // The PLI and the signs are found here from the registered part, away from the part select,
+  // whose select line drives every bit of the part.
   always_comb begin
     work_t w;
-    logic  slot_known;
+    logic slot_known;
+    logic [16:0] abs_disc;
+    logic [16:0] abs_freq;
+    logic [16:0] scaled;
     w = stage[1];
+    abs_disc = w.in.disc < 0 ? -{w.in.disc[15], w.in.disc} : {w.in.disc[15], w.in.disc};
+    abs_freq = w.in.freq_disc < 0 ? -{w.in.freq_disc[15], w.in.freq_disc} :
+        {w.in.freq_disc[15], w.in.freq_disc};
+    scaled = w.in.slave ? abs_disc >> 9 : abs_disc >> 8;
+    w.pli = pli_table(scaled > 17'd63 ? 6'd63 : scaled[5:0]);
+    w.freq_ok = abs_freq <= {1'b0, limits.freq_lock};
+    w.sign = w.in.prompt_i[ACC_W-1];
+
+    // The parity is taken in parts here and finished in the next stage, which clears a row that
+    // fails it. The row as read then meets no parity tree on its way to this stage's flops.
     slot_known = 32'(stage[1].in.slot) < SLOTS ? known[stage[1].in.slot[SLOT_INDEX_W-1:0]] : 1'b0;
-    w.row_bad = slot_known && (^read_row) != 1'b0;
-    w.reset = w.in.restart || !slot_known || w.row_bad;
-    w.flush = !w.in.slave && slot_known && !w.row_bad && read_row.row.packet_count != '0 &&
+    w.slot_known = slot_known;
+    w.parity_parts = row_parity_parts(read_row);
+    w.reset = w.in.restart || !slot_known;
+    w.flush = !w.in.slave && slot_known && read_row.row.packet_count != '0 &&
         (w.in.restart || w.in.head_state != CH_TRACK);
-    w.old_bit_sync = slot_known && !w.row_bad && read_row.row.bit_sync;
-    w.old_sec_sync = slot_known && !w.row_bad && read_row.row.sec_sync;
+    w.old_bit_sync = slot_known && read_row.row.bit_sync;
+    w.old_sec_sync = slot_known && read_row.row.sec_sync;
     w.row = w.reset ? '0 : read_row.row;
     if (w.reset && w.flush) begin
       w.row.packet_count = read_row.row.packet_count;
@@ -359,36 +405,45 @@ module bk_lock_part
       w.row.packet_index = read_row.row.packet_index;
       w.row.packet_dumps = read_row.row.packet_dumps;
     end
-    // The leading one is found on the row as read, beside the parity tree, and only then picked
-    // by the reset, which waits for that tree
-    w.lead_old_n = w.reset ? '0 : lead_one(read_row.row.dev);
 
-    // The amount by which the magnitude fell below its mean is split over two stages, because
-    // the whole subtraction behind the row RAM read missed the clock. This half is taken from the
-    // row as read, beside the parity tree. A reset row has count 0, so its power test is off
-    // whatever the subtraction gives.
-    w.below_low = subtract_select(read_row.row.mag[15:0], w.in.mag[15:0], 1'b0);
+    // A cleared row has count 0 and takes no power test, so the old deviation's leading one
+    // needs no reset
+    w.lead_old_n = lead_one(read_row.row.dev);
     next[2] = w;
   end
 
   // Differences and power test levels
+  logic row_bad_now;
+
+  assign row_bad_now = stage[2].slot_known && (^stage[2].parity_parts) != 1'b0;
+
   always_comb begin
     work_t w;
-    logic [16:0] below_high;
     w = stage[2];
-    below_high = subtract_select(w.row.mag[31:16], w.in.mag[31:16], w.below_low[16]);
-    w.below = below_high[16] ? '0 : {below_high[15:0], w.below_low[15:0]};
+    w.row_bad = row_bad_now;
     w.pli_diff = 17'(w.pli) - 17'(w.row.pli_avg);
     w.mag_diff = $signed(difference_select(w.in.mag, w.row.mag));
 
-    // The reverse difference is formed here too, so that the next stage's magnitude only selects
+    // The reverse difference is also the distance below the mean
     w.mag_negated = $signed(difference_select(w.row.mag, w.in.mag));
+    w.below = w.mag_negated < 0 ? '0 : w.mag_negated[31:0];
+    w.lead_below = lead_of_difference(w.row.mag, w.in.mag);
     w.first_means = w.row.count == '0 || w.in.periods != w.row.avg_periods;
-    w.lead_below = lead_one(w.below);
     w.drop_level = level_sum(w.row.dev, w.lead_old_n, limits.power_drop);
     w.ok_level = level_sum(w.row.dev, w.lead_old_n, limits.power_ok);
     w.power_test = ({1'b0, w.row.count} >> limits.dev_shift) != '0;
     w.start_shift = floor_log2_9({1'b0, w.row.count} + 9'd1);
+
+    // Clear a row that failed its parity. The sums above are then unused, because a cleared row
+    // starts its means and takes no power test.
+    if (w.row_bad) begin
+      w.row = '0;
+      w.first_means = 1'b1;
+      w.power_test = 1'b0;
+      w.flush = 1'b0;
+      w.old_bit_sync = 1'b0;
+      w.old_sec_sync = 1'b0;
+    end
     next[3] = w;
   end
 
@@ -413,6 +468,11 @@ module bk_lock_part
     magnitude = w.mag_diff < 0 ? unsigned'(w.mag_negated) : unsigned'(w.mag_diff);
     w.abs_diff = magnitude[32] ? '1 : magnitude[31:0];
 
+    // The deviation step is formed for every part over this stage and the next, and is used only
+    // where the mean update takes it. It steps by the smaller of the threshold and start shifts.
+    w.dev_low = {1'b0, w.abs_diff[15:0]} - {1'b0, w.row.dev[15:0]};
+    w.dev_shift = limits.dev_shift < w.start_shift ? limits.dev_shift : w.start_shift;
+
     // The mean steps are shifted here so that the next stage only adds
     w.pli_step = w.pli_diff >>> limits.pli_shift;
     mag_by_limit = w.mag_diff >>> limits.mag_shift;
@@ -424,7 +484,14 @@ module bk_lock_part
   // Smoothed PLI, magnitude mean and frequency count
   always_comb begin
     work_t w;
+    logic [16:0] dev_high;
     w = stage[4];
+    dev_high = {1'b0, w.abs_diff[31:16]} - {1'b0, w.row.dev[31:16]} - 17'(w.dev_low[16]);
+    w.dev_step = $signed({dev_high, w.dev_low[15:0]});
+    w.dev_shifted = 32'(w.dev_step >>> w.dev_shift);
+
+    // The symbol sum takes its low half here and its high half in the next stage
+    w.sym_low = {1'b0, w.row.sym_sum[SYM_HALF_W-1:0]} + {1'b0, w.in.prompt_i[SYM_HALF_W-1:0]};
 
     // A slave's relative phase before its seed step is not the one it will track, so its PLI
     // average starts again at the first dump after the step and the skipped dump.
@@ -446,8 +513,7 @@ module bk_lock_part
         w.row.count = 8'd1;
         w.row.avg_periods = w.in.periods;
       end else begin
-        w.row.mag   = 32'($signed({1'b0, w.row.mag}) + w.mag_step);
-        w.dev_step  = $signed({1'b0, w.abs_diff}) - $signed({1'b0, w.row.dev});
+        w.row.mag   = sum_select(w.row.mag, w.mag_step[31:0]);
         w.row.count = w.row.count == 8'hFF ? w.row.count : w.row.count + 8'd1;
       end
       if (!w.in.slave) begin
@@ -459,9 +525,10 @@ module bk_lock_part
       end
     end
 
-    // The deviation mean steps by the smaller of the threshold shift and the start shift, picked
-    // here so that the next stage shifts by one register.
-    w.dev_shift = mean_dev_shift < w.start_shift ? mean_dev_shift : w.start_shift;
+    // The lock flags are taken from the new PLI average here, because the phase lock drives most
+    // of the next stage's sync front end
+    w.phase_lock = w.row.pli_started && w.row.pli_avg >= limits.pli_lock;
+    w.pli_drop = w.row.pli_started && w.row.pli_avg < limits.pli_drop;
     next[5] = w;
   end
 
@@ -472,19 +539,19 @@ module bk_lock_part
     logic [5:0] count_now;
     logic [HIST_BINS-1:0][HIST_BIN_W-1:0] histogram;
     logic [SYNC_BITS-1:0] window;
-    logic [31:0] dev_shifted;
+    logic [SYM_SUM_W-SYM_HALF_W-1:0] prompt_high;
+    logic [SYM_SUM_W-SYM_HALF_W-1:0] sym_high;
     w = stage[5];
     bin = '0;
     count_now = '0;
     histogram = '0;
     window = '0;
+    prompt_high = (SYM_SUM_W - SYM_HALF_W)'(w.in.prompt_i >>> SYM_HALF_W);
+    sym_high = '0;
 
-    dev_shifted = 32'(w.dev_step >>> w.dev_shift);
     if (!w.frozen && !w.first_means) begin
-      w.row.dev = sum_select(w.row.dev, dev_shifted);
+      w.row.dev = sum_select(w.row.dev, w.dev_shifted);
     end
-    w.phase_lock = w.row.pli_started && w.row.pli_avg >= limits.pli_lock;
-    w.pli_drop = w.row.pli_started && w.row.pli_avg < limits.pli_drop;
     w.lead_new_a = lead_one(w.row.mag);
     w.lead_s = lead_one({10'b0, w.in.samples});
 
@@ -544,7 +611,9 @@ module bk_lock_part
 
       // Symbol sum and phase
       if (w.started) begin
-        w.sym_value = w.row.sym_sum + SYM_SUM_W'(w.in.prompt_i);
+        sym_high = w.row.sym_sum[SYM_SUM_W-1:SYM_HALF_W] + prompt_high +
+            (SYM_SUM_W - SYM_HALF_W)'(w.sym_low[SYM_HALF_W]);
+        w.sym_value = {sym_high, w.sym_low[SYM_HALF_W-1:0]};
         w.sym_dumps_new = w.row.sym_dumps == 8'hFF ? w.row.sym_dumps : w.row.sym_dumps + 8'd1;
         w.edge_rem = w.row.edge_phase + 8'(w.in.periods);
         w.symbol_end = w.edge_rem >= w.row.sym_len;
@@ -776,6 +845,9 @@ module bk_lock_part
     end else begin
       w.sec_adjust = '0;
     end
+
+    // The row is final here, so its parity is registered ahead of the write
+    w.row_parity = ^w.row;
     next[13] = w;
   end
 
@@ -814,7 +886,7 @@ module bk_lock_part
   assign done_epoch_adjust = stage[STAGES].epoch_adjust;
   assign done_sec_adjust = stage[STAGES].sec_adjust;
 
-  assign row_error = stage_valid[2] && stage[2].row_bad;
+  assign row_error = stage_valid[2] && row_bad_now;
 
   assign word_valid = stage_valid[11] && stage[11].word_write;
   assign word_slot = stage[11].in.slot;
@@ -822,6 +894,7 @@ module bk_lock_part
   assign word_data = stage[11].word_data;
   assign close_valid = stage_valid[11] && stage[11].close;
   assign close_slot = stage[11].in.slot;
+  assign close_slot_ahead = stage[10].in.slot;
   assign close_count = stage[11].close_count;
   assign close_index = stage[11].close_index;
   assign close_dumps = stage[11].close_dumps;
@@ -842,6 +915,13 @@ module bk_lock_part
   endproperty
   a_slave_no_packets :
   assert property (p_slave_no_packets);
+
+  property p_write_parity;
+    @(posedge clk) disable iff (!rst_n) stage_valid[STAGES] |-> stage[STAGES].row_parity == ^stage[
+        STAGES].row;
+  endproperty
+  a_write_parity :
+  assert property (p_write_parity);
 
   property p_packet_count_bounded;
     @(posedge clk) disable iff (!rst_n) stage_valid[STAGES] |-> stage[STAGES].row.packet_count <
