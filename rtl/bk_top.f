@@ -78,4 +78,5 @@ rtl/bk_host_regs_global.sv
 rtl/bk_host_regs_dma.sv
 rtl/bk_host_regs_acq.sv
 rtl/bk_host_regs.sv
+rtl/bk_glue.sv
 rtl/bk_top.sv

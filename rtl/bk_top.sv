@@ -68,10 +68,10 @@ module bk_top
     $error("bk_top builds with 28 slots per lane, or 4 for tests; got %0d", SLOTS_PER_LANE);
   end
 
-  // Reset release
+  // Reset release and parity total
   //
-  // The core synchronizer has a last stage for each unit and one for the glue register, so no
-  // reset net runs from one flop to every unit across the die.
+  // Each unit has its own copy of the core reset release, so no reset net runs from one flop to
+  // every unit across the die.
   localparam int unsigned RESET_FE = 0;
   localparam int unsigned RESET_HOST = 1;
   localparam int unsigned RESET_CORR = 2;
@@ -83,24 +83,29 @@ module bk_top
   localparam int unsigned RESET_SNAP = 8;
   localparam int unsigned RESET_ACQ = 9;
   localparam int unsigned RESET_ACQQ = 10;
-  localparam int unsigned RESET_GLUE = 11;
-  localparam int unsigned RESET_READERS = 12;
+  localparam int unsigned RESET_READERS = 11;
 
   logic [RESET_READERS-1:0] core_rst_n;
   logic fe_side_rst_n;
+  logic [bk_corr_pkg::COUNT_W-1:0] state_parity_count;
+  logic [31:0] lock_parity_count;
+  logic [31:0] integ_parity_count;
+  logic [31:0] parity_total;
 
-  bk_reset_copies #(
-      .COPIES(RESET_READERS)
-  ) u_core_reset (
-      .clk      (clk),
-      .rst_n_in (rst_n),
-      .rst_n_out(core_rst_n)
-  );
-
-  bk_reset_sync u_fe_reset (
-      .clk      (fe_clk),
-      .rst_n_in (fe_rst_n),
-      .rst_n_out(fe_side_rst_n)
+  bk_glue #(
+      .UNIT_RESETS (RESET_READERS),
+      .CORR_COUNT_W(bk_corr_pkg::COUNT_W)
+  ) u_glue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fe_clk            (fe_clk),
+      .fe_rst_n          (fe_rst_n),
+      .unit_rst_n        (core_rst_n),
+      .fe_side_rst_n     (fe_side_rst_n),
+      .corr_parity_count (state_parity_count),
+      .lock_parity_count (lock_parity_count),
+      .integ_parity_count(integ_parity_count),
+      .parity_total      (parity_total)
   );
 
   // Sample ingress
@@ -414,7 +419,6 @@ module bk_top
   logic [bk_corr_pkg::COUNT_W-1:0] overrun_count;
   logic [bk_corr_pkg::COUNT_W-1:0] late_count;
   logic [bk_corr_pkg::COUNT_W-1:0] discard_count;
-  logic [bk_corr_pkg::COUNT_W-1:0] state_parity_count;
   logic [bk_corr_pkg::COUNT_W-1:0] code_parity_count;
   logic [bk_corr_pkg::COUNT_W-1:0] corr_event_drop_count;
   logic acq_copy_start;
@@ -538,7 +542,6 @@ module bk_top
   logic nav_ready;
   bk_record_t nav_packet;
   logic [31:0] nav_drop_count;
-  logic [31:0] lock_parity_count;
   logic reacq_valid;
   logic reacq_ready;
   bk_reacq_t reacq;
@@ -567,7 +570,6 @@ module bk_top
   bk_event_t dma_event;
   logic [31:0] event_drop_count;
   logic [31:0] slip_count;
-  logic [31:0] integ_parity_count;
   logic [31:0] integ_discard_count;
   logic [31:0] acq_job_count;
   logic [31:0] handoff_count;
@@ -728,27 +730,6 @@ module bk_top
   );
 
   assign status_rsp = SLOT_STATUS_W'(host_status_rsp);
-
-  // Parity errors of the three units. Each count is registered as it arrives and the sum is
-  // registered again, so neither the unit outputs nor the host registers see the adder.
-  logic [31:0] corr_parity_held;
-  logic [31:0] lock_parity_held;
-  logic [31:0] integ_parity_held;
-  logic [31:0] parity_total;
-
-  always_ff @(posedge clk or negedge core_rst_n[RESET_GLUE]) begin
-    if (!core_rst_n[RESET_GLUE]) begin
-      corr_parity_held  <= '0;
-      lock_parity_held  <= '0;
-      integ_parity_held <= '0;
-      parity_total      <= '0;
-    end else begin
-      corr_parity_held  <= 32'(state_parity_count);
-      lock_parity_held  <= lock_parity_count;
-      integ_parity_held <= integ_parity_count;
-      parity_total      <= corr_parity_held + lock_parity_held + integ_parity_held;
-    end
-  end
 
   // Unit counters, in the order of the counter registers
   always_comb begin

@@ -6,6 +6,10 @@
 // synchronous use of an asynchronous reset. Resets are the only nets named *rst_n.
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
 
+// The same holds for the last stage of the core reset synchronizer, whose copies leave bk_glue as
+// the units' resets and which lint names by that register.
+lint_off -rule SYNCASYNCNET -file "*rtl/bk_reset_copies.sv" -match "*last_q*"
+
 // bk_pkg holds the constants and helpers of every unit, and one build uses only some of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/bk_pkg.sv"
 
