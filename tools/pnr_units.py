@@ -8,10 +8,6 @@ import re
 import sys
 from pathlib import Path
 
-# bk_top's own glue (the reset synchronizers and the parity count registers) is laid out in no run,
-# which the known issues list
-GLUE = {"bk_reset_copies", "bk_reset_sync"}
-
 
 def main():
     repo = Path(__file__).resolve().parent.parent
@@ -24,6 +20,10 @@ def main():
     if not instances:
         failures.append("found no instance in rtl/bk_top.sv")
 
+    # bk_top itself is wiring between its instances, so it must hold no register of its own
+    if re.search(r"^\s*always_(ff|latch)\b", top_text, re.MULTILINE):
+        failures.append("rtl/bk_top.sv holds registers of its own, which no layout run covers")
+
     # Units that synthesis keeps with their own ports, which adds bk_code inside bk_corr
     synth_text = (repo / "tools" / "synth.sh").read_text()
     found = re.search(r'if \[ "\$top" = bk_top \]; then\s+units="([^"]+)"', synth_text)
@@ -31,12 +31,11 @@ def main():
         failures.append("found no unit list for bk_top in tools/synth.sh")
     kept = set(found.group(1).split()) if found else set()
 
-    units = (instances - GLUE) | kept
+    units = instances | kept
     for unit in sorted(units):
         print(f"{unit:14} {'in this run' if unit in laid_out else 'MISSING'}")
         if unit not in laid_out:
             failures.append(f"{unit} is not laid out in this run")
-    print(f"{'bk_top glue':14} in no run ({', '.join(sorted(instances & GLUE))} and its own registers)")
 
     for failure in failures:
         print(f"FAIL: {failure}")

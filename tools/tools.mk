@@ -10,7 +10,7 @@ export POPPY THREADS
 # Units laid out alone, smallest first. bk_corr is laid out as one of its four lanes and, last, whole
 # at the test size; bk_acq at the segment size that syn/config.mk gives. make pnr fails unless the
 # list holds every unit of bk_top.
-PNR_UNITS ?= bk_fe bk_host_dma bk_host_regs bk_snap bk_meas bk_acqq bk_loop bk_lock bk_integ bk_code \
+PNR_UNITS ?= bk_glue bk_fe bk_host_dma bk_host_regs bk_snap bk_meas bk_acqq bk_loop bk_lock bk_integ bk_code \
   bk_corr_lane bk_acq bk_corr
 
 tool-check:
