@@ -6,7 +6,7 @@
 // registered as they arrive and their sum is registered again, so neither the unit outputs nor the
 // host registers see the adder.
 module bk_glue #(
-    parameter int unsigned UNIT_RESETS = 11,
+    parameter int unsigned UNIT_RESETS  = 11,
     parameter int unsigned CORR_COUNT_W = 32
 ) (
     input logic clk,
@@ -65,8 +65,9 @@ module bk_glue #(
 
 `ifndef SYNTHESIS
   a_total_of_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      parity_total == $past(corr_parity_held + lock_parity_held + integ_parity_held));
+  assert property (@(posedge clk) disable iff (!rst_n) parity_total == $past(
+      corr_parity_held + lock_parity_held + integ_parity_held
+  ));
 
   a_units_release_together :
   assert property (@(posedge clk) disable iff (!rst_n) unit_rst_n == '0 || unit_rst_n == '1);
