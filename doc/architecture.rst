@@ -40,7 +40,10 @@ Clocks and the sample frame
 
 The core clock runs at 572.88 MHz, exactly 28 times the 20.46 MHz sample
 clock, and both come from one reference. Each clock domain has its own
-active-low asynchronous reset, released through a reset synchronizer.
+active-low asynchronous reset, released through a reset synchronizer. Both
+synchronizers sit in bk_glue, together with the registers that sum the parity
+counts for ``STATE_PARITY_COUNT``, so that bk_top itself holds only wiring
+and every register of the design lies in a unit that is laid out.
 
 The synchronized core reset does not fan out to the units' registers
 directly. Every unit takes it at its ``rst_n`` port into a registered reset

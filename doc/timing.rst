@@ -14,11 +14,10 @@ The design is timed in pieces. ``make synth`` synthesizes the whole of
 out each unit alone as its own top, because the whole design is far past
 the size of a single layout run, then proves each routed netlist equal to
 its RTL (``make equiv`` alone) and runs the test-size netlist of ``bk_top``
-in the four-state simulator (``make gate`` alone). The top-level glue is
-wiring but for the last stages of the core reset synchronizer and the
-registers that take and sum the parity counts of ``bk_corr``, ``bk_lock``
-and ``bk_integ`` for the counter registers. No layout run holds the glue
-(see Layout).
+in the four-state simulator (``make gate`` alone). ``bk_top`` itself is
+wiring. The reset synchronizers and the registers that take and sum the
+parity counts of ``bk_corr``, ``bk_lock`` and ``bk_integ`` for the counter
+registers sit in ``bk_glue``, which is laid out like the other units.
 
 Constraints
 -----------
@@ -353,8 +352,8 @@ from that flop (architecture, Clocks and the sample frame). The stage adds
 one cycle to each unit's reset, which the architecture specification
 counts.
 
-The core synchronizer at ``bk_top`` (``bk_reset_copies``) builds its last
-stage once for each unit and once for the glue registers, all behind one
+The core synchronizer in ``bk_glue`` (``bk_reset_copies``) builds its last
+stage once for each unit and once for the parity registers beside it, all behind one
 first stage, so each net from the synchronizer drives a single flop and no
 reset net runs from one flop to every unit across the die. The copies load the same first-stage
 value in the same cycle, so every unit still leaves reset together. They
@@ -989,9 +988,9 @@ and the table says so. Otherwise no cycle that a port shows changes.
        is incremented and written in the next cycle, so a late count shows
        the event two cycles after the queue takes it. An event for the slot
        that is being counted takes the new count.
-   * - ``bk_integ`` and glue
+   * - ``bk_integ`` and ``bk_glue``
      - parity counts into the counters of ``bk_host_regs``
-     - Both sums are registered, and the glue registers each unit's count
+     - Both sums are registered, and ``bk_glue`` registers each unit's count
        as it arrives before it sums them, so ``STATE_PARITY_COUNT`` shows a
        failed check up to five cycles after it.
    * - ``bk_integ``
@@ -1060,11 +1059,11 @@ and the table says so. Otherwise no cycle that a port shows changes.
      - Each record is registered as it arrives, and the burst takes the
        registered copy. A grant follows a cycle in which the record was
        offered and not taken, so the copy equals the port.
-   * - glue
+   * - ``bk_glue``
      - synchronized core reset into each unit's reset stage (``rst_n`` to
        ``u_reset_stage.stage_q``)
-     - The synchronizer has a last stage for each unit and one for the glue
-       (see Resets and the reset stage).
+     - The synchronizer has a last stage for each unit and one for the
+       parity registers (see Resets and the reset stage).
    * - ``bk_meas``
      - epoch step (``u_epoch.state`` to ``u_epoch.epoch_index``)
      - The 48-bit step is formed in the test cycle into ``next_stepped``,
@@ -1348,8 +1347,11 @@ size, and ``bk_corr`` in parts, one of them at a reduced size.
    * - ``bk_acq``
      - the unit alone
      - 64 of its 512 PEs (``NUM_PE 64``)
-   * - ``bk_top`` glue
-     - none
+   * - ``bk_glue``
+     - the unit alone
+     - product size
+   * - ``bk_top``
+     - none, it is wiring between the units
      - not laid out
 
 ``bk_acq`` is laid out with a chain of 64 PEs, an eighth of the product
@@ -1365,12 +1367,11 @@ remain. It is the only run that contains the shared blocks. The
 product-size ``bk_corr`` is therefore covered by ``bk_corr_lane``,
 ``bk_code`` and this run together.
 
-The glue of ``bk_top`` (the reset copies, the sample-side reset
-synchronizer and the parity count registers, 324 cells and 143 registers in
-``make synth``) is in no layout run, and ``bk_top`` itself is not laid out.
-Its paths are timed only by the full-size synthesis estimate. The README
-lists this among the known issues. ``syn/config.mk`` keeps the test size for
-a run of ``bk_top``.
+``bk_top`` holds no register of its own, only the wiring between the
+units, and the first part of ``make pnr`` (see Release check) fails if it
+ever holds one. The wires between
+the units are covered by the port budgets above. ``syn/config.mk`` keeps
+the test size for a run of ``bk_top``.
 
 Release check
 ~~~~~~~~~~~~~
@@ -1380,7 +1381,8 @@ part runs whatever the parts before it gave, so one run shows every
 failure, and a summary at the end names each failing part and unit.
 
 1. Every unit of ``bk_top`` must be in ``PNR_UNITS``. These are the units
-   that ``bk_top`` instantiates and ``bk_code``. The reset glue is left out.
+   that ``bk_top`` instantiates and ``bk_code``, and ``bk_top`` must hold
+   no register of its own.
 2. Each unit is laid out and checked as below. A unit that fails is
    reported, and the run goes on to the next unit.
 3. Each routed netlist is proved equal to its RTL (see Equivalence).

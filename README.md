@@ -79,7 +79,6 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt`, where `
 them as expected failures.
 
 - Under the port loads and drivers the full-size synthesis estimate misses the clock by 49.0 ps, on the address decode of `bk_host_regs` (`u_bus.word_addr` to `global_read_q`), and lists 101 paths within 50 ps of the clock, most of them a unit's output flop and its port buffer. Every unit's layout closes at both corners, `bk_host_regs` with 54.8 ps of WC setup (`doc/timing.rst`, Full-size synthesis).
-- The glue of `bk_top` (reset copies, the sample-side reset synchronizer and the parity count registers, 324 cells in `make synth`) is in no layout run, and `bk_top` is not laid out whole, so those paths are timed only by the full-size synthesis estimate (`doc/timing.rst`, Layout).
 - Layout counts the core ports from the clock at one register of the unit, the first by name, so that register's skew to the rest moves every port's share by tens of picoseconds (`doc/timing.rst`, Clocks of the port delays).
 - `integ_blockage` misses one slave of 56 (slot 47) at its first blocked dump, and `top_track blockage_short` goes invalid one dump late (`doc/integrity.rst`, Limits).
 - The power tests wait `2**DEV_SHIFT` dumps after a restart or a change of integration (32 long dumps after a switch to 20 periods) and pass noise once a slot's means have learnt it. In that time a slot is judged by its phase-lock average alone, and a master or single that leaves TRACK on it comes back only if that average climbs over `PLI_LOCK` before `LOSS_DUMPS` bad dumps in a row, which takes four clean dumps from the bottom with `PLI_SHIFT` 1 and 36 with the default 4 (`doc/integrity.rst`, Limits).
