@@ -273,11 +273,29 @@ module bk_integ_events
   assign event_pushed = push;
   assign event_dropped = (take && !push) || underflow_lost || overflow_lost;
 
+  // Drop count
+  // The sums are formed from the count alone, and the late take and push only pick one. Built as
+  // one add, the carry-in from the source arbitration missed the clock in the whole design.
+  logic [ 1:0] drop_step;
+  (* keep *)logic [31:0] drop_plus_one;
+  (* keep *)logic [31:0] drop_plus_two;
+  (* keep *)logic [31:0] drop_plus_three;
+
+  assign drop_step = 2'(take && !push) + 2'(underflow_lost) + 2'(overflow_lost);
+  assign drop_plus_one = drop_count + 32'd1;
+  assign drop_plus_two = drop_count + 32'd2;
+  assign drop_plus_three = drop_count + 32'd3;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_count <= '0;
     end else begin
-      drop_count <= drop_count + 32'(take && !push) + 32'(underflow_lost) + 32'(overflow_lost);
+      case (drop_step)
+        2'd1: drop_count <= drop_plus_one;
+        2'd2: drop_count <= drop_plus_two;
+        2'd3: drop_count <= drop_plus_three;
+        default: ;
+      endcase
     end
   end
 
@@ -288,6 +306,11 @@ module bk_integ_events
   endproperty
   a_taken_queued_or_counted :
   assert property (p_taken_queued_or_counted);
+
+  a_drop_count_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_count == $past(
+      drop_count + 32'(drop_step)
+  ));
 
   property p_level_bounded;
     @(posedge clk) disable iff (!rst_n) level <= LEVEL_W'(DEPTH);
