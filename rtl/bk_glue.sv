@@ -3,8 +3,8 @@
 // The core reset synchronizer builds its last stage once for each unit and once for the parity
 // registers here, so every unit leaves reset on the same edge and no reset net crosses the die.
 // The sample-side reset has its own synchronizer. The parity counts of the three units are
-// registered as a sum and a carry word as they arrive and added in the next cycle, so neither the
-// unit outputs nor the host registers see the adder.
+// registered as they arrive and their sum is registered again, so neither the unit outputs nor the
+// host registers see the adder.
 module bk_glue #(
     parameter int unsigned UNIT_RESETS  = 11,
     parameter int unsigned CORR_COUNT_W = 32
@@ -45,36 +45,28 @@ module bk_glue #(
   );
 
   // Parity total
-  // The three counts are reduced to a sum and a carry word as they arrive, and the total is one
-  // add of those two registers through a prefix network. Synthesis built the three-row add as a
-  // ripple of full adders, which missed the clock in the whole design.
-  logic [31:0] corr_count;
-  logic [31:0] partial_sum;
-  logic [31:0] partial_carry;
-
-  assign corr_count = 32'(corr_parity_count);
+  logic [31:0] corr_parity_held;
+  logic [31:0] lock_parity_held;
+  logic [31:0] integ_parity_held;
 
   always_ff @(posedge clk or negedge glue_rst_n) begin
     if (!glue_rst_n) begin
-      partial_sum   <= '0;
-      partial_carry <= '0;
-      parity_total  <= '0;
+      corr_parity_held  <= '0;
+      lock_parity_held  <= '0;
+      integ_parity_held <= '0;
+      parity_total      <= '0;
     end else begin
-      partial_sum <= corr_count ^ lock_parity_count ^ integ_parity_count;
-      partial_carry <= {
-        (corr_count[30:0] & lock_parity_count[30:0]) |
-            (corr_count[30:0] & integ_parity_count[30:0]) |
-            (lock_parity_count[30:0] & integ_parity_count[30:0]),
-        1'b0
-      };
-      parity_total <= bk_corr_pkg::prefix_add(partial_sum, partial_carry);
+      corr_parity_held  <= 32'(corr_parity_count);
+      lock_parity_held  <= lock_parity_count;
+      integ_parity_held <= integ_parity_count;
+      parity_total      <= corr_parity_held + lock_parity_held + integ_parity_held;
     end
   end
 
 `ifndef SYNTHESIS
-  a_total_of_partials :
+  a_total_of_held :
   assert property (@(posedge clk) disable iff (!rst_n) parity_total == $past(
-      partial_sum + partial_carry
+      corr_parity_held + lock_parity_held + integ_parity_held
   ));
 
   a_units_release_together :
