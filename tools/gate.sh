@@ -29,7 +29,7 @@ else
   fi
   echo "$commit" > "$work/netlist_commit.txt"
   echo "netlist from commit $commit"
-  units="bk_glue bk_fe bk_code bk_corr bk_loop bk_lock bk_integ bk_meas bk_host_dma bk_host_regs bk_snap bk_acq bk_acqq"
+  units="bk_fe bk_code bk_corr bk_loop bk_lock bk_integ bk_meas bk_host_dma bk_host_regs bk_snap bk_acq bk_acqq"
   units="$units bk_corr_lane bk_code_lane bk_acq_pe bk_loop_sum bk_ram_1r1w bk_ram_1rw"
   (
     cd "$repo" &&

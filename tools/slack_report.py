@@ -27,7 +27,6 @@ ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$")
 
 # Instances of bk_top and the units kept inside them
 UNITS = {
-    "u_glue": "bk_glue",
     "u_fe": "bk_fe",
     "u_host": "bk_host_regs",
     "u_corr": "bk_corr",

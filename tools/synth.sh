@@ -38,7 +38,7 @@ case $size in
 esac
 units=""
 if [ "$top" = bk_top ]; then
-  units="bk_glue bk_fe bk_code bk_corr bk_loop bk_lock bk_integ bk_meas bk_host_dma bk_host_regs bk_snap bk_acq bk_acqq"
+  units="bk_fe bk_code bk_corr bk_loop bk_lock bk_integ bk_meas bk_host_dma bk_host_regs bk_snap bk_acq bk_acqq"
 fi
 
 mkdir -p "$out_dir"

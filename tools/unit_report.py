@@ -46,7 +46,7 @@ def main():
         return 1
 
     # Each kept unit has a section of its own cells; bk_code sits inside bk_corr, and the section of
-    # bk_top holds only the wiring between the units
+    # bk_top is flattened with bk_glue, its reset release and parity total
     units = [name for name in sections if name not in ("bk_top", "design hierarchy")]
     rows = []
     for name in units + ["bk_top"]:
@@ -55,7 +55,7 @@ def main():
         area = sum(value[1] for value in leaf.values())
         registers = sum(value[0] for cell, value in leaf.items() if REGISTER.match(cell))
         macros = {cell: value[0] for cell, value in leaf.items() if MACRO.match(cell)}
-        label = "bk_top (wiring)" if name == "bk_top" else name
+        label = "bk_top (bk_glue)" if name == "bk_top" else name
         rows.append((label, count, registers, area, macros))
 
     total = (sum(row[1] for row in rows), sum(row[2] for row in rows), sum(row[3] for row in rows))
