@@ -482,7 +482,7 @@ module bk_host_dma
   assert property (p_take_by_ring);
 
   property p_write_grant;
-    @(posedge clk) disable iff (!unit_rst_n) take_issue |-> grant_write_q == grant_q;
+    @(posedge clk) disable iff (!unit_rst_n) grant_write_q == (grant_drop_q ? '0 : grant_q);
   endproperty
   a_write_grant :
   assert property (p_write_grant);

@@ -626,6 +626,14 @@ module bk_host_dma_formal
       32'(dut.outstanding) == 32'(dut.g_ring[0].u_ring.outstanding) +
       32'(dut.g_ring[1].u_ring.outstanding) + 32'(dut.g_ring[2].u_ring.outstanding));
 
+  // Induction lemmas: the flops that repeat the beat count and the grant
+  l_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) dut.m_axi_wlast == (dut.beat == 3'd7));
+
+  l_write_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dut.grant_write_q == (dut.grant_drop_q ? 3'd0 : dut.grant_q));
+
   c_responses_out_of_order :
   cover property (@(posedge clk) disable iff (!rst_n)
       b_handshake && m_axi_bid == 4'd2 && queue_count[0] != '0 && queue_count[1] != '0);
