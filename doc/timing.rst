@@ -386,9 +386,10 @@ unit boundaries that the top-level benches watch. Note that ``bk_code`` sits
 inside ``bk_corr``, and its figures are not part of the ``bk_corr`` row.
 
 The units come out of ``make synth`` as follows, with cells counted without
-the macros:
+the macros. Synthesis keeps each unit with its ports but ``bk_glue``, which
+it flattens into ``bk_top`` (see Paths fixed in the RTL):
 
-.. list-table:: Full-size synthesis by unit (``make synth`` at ``9aa9f4a``)
+.. list-table:: Full-size synthesis by unit (``make synth`` at ``75f300f``)
    :header-rows: 1
    :widths: 22 14 14 14 36
 
@@ -398,74 +399,74 @@ the macros:
      - Area (µm²)
      - Macros
    * - ``bk_host_dma``
-     - 6,460
-     - 2,716
-     - 1,235
+     - 6,486
+     - 2,720
+     - 1,237
      - none
    * - ``bk_host_regs``
-     - 35,268
-     - 9,442
-     - 5,962
+     - 35,772
+     - 9,578
+     - 6,089
      - none
    * - ``bk_meas``
-     - 11,794
-     - 3,575
-     - 3,556
+     - 11,503
+     - 3,574
+     - 3,550
      - 20 fakeregfile_32x46
    * - ``bk_lock``
-     - 43,663
-     - 13,781
-     - 15,439
+     - 43,423
+     - 13,825
+     - 15,435
      - 37 fakeregfile_64x64
    * - ``bk_acqq``
-     - 25,980
-     - 5,687
-     - 4,651
+     - 27,582
+     - 6,145
+     - 4,926
      - 4 fakeregfile_64x64
    * - ``bk_fe``
-     - 33,004
-     - 8,915
-     - 5,543
+     - 33,199
+     - 8,948
+     - 5,562
      - none
    * - ``bk_integ``
-     - 45,795
-     - 11,227
-     - 12,138
+     - 46,759
+     - 11,554
+     - 12,289
      - 4 fakeregfile_32x46, 18 fakeregfile_64x64
    * - ``bk_acq``
-     - 472,265
-     - 106,937
-     - 69,413
+     - 489,823
+     - 107,035
+     - 69,628
      - 2 fakeregfile_64x64
    * - ``bk_code``
-     - 17,015
+     - 16,905
      - 4,358
-     - 12,744
+     - 12,738
      - 28 fakeram7_256x34
    * - ``bk_corr``
-     - 282,831
-     - 87,443
-     - 57,148
+     - 287,712
+     - 88,475
+     - 57,875
      - 124 fakeregfile_32x46
    * - ``bk_loop``
-     - 35,660
-     - 7,934
-     - 8,756
+     - 36,629
+     - 8,166
+     - 8,934
      - 42 fakeregfile_32x46
    * - ``bk_snap``
-     - 8,387
-     - 2,016
-     - 23,268
+     - 8,385
+     - 2,017
+     - 23,266
      - 8 fakeram7_256x256
-   * - ``bk_top`` glue
-     - 324
+   * - ``bk_top`` with ``bk_glue``
+     - 329
      - 143
      - 75
      - none
    * - Total
-     - 1,018,446
-     - 264,174
-     - 219,928
+     - 1,044,507
+     - 266,538
+     - 221,604
      - 287
 
 Synthesis gives two kinds of slack, and on this design they differ by a
@@ -474,10 +475,11 @@ lot:
 * The estimate of the layout counts wire load from the placed area, a clock
   tree and the buffers that layout will put on wide nets and ports. With the
   units kept apart, it also budgets each unit's ports, so a crossing path is
-  split between the two units. Its slack on ``clk`` is the clock verdict of
-  ``make synth``, which passes only if the estimate meets the clock. For
-  each unit it also lists the four latest paths of each kind (from a port or
-  a register, to a port or a register).
+  split between the two units. For each unit it lists the four latest paths
+  of each kind (from a port or a register, to a port or a register). The
+  whole design is timed again with the estimate's wires, and the clock
+  verdict of ``make synth`` is the lower of the two slacks. The target
+  passes only if the verdict meets the clock.
 * The path report before repair takes ideal clocks and leaves every net as
   synthesis built it, so an inverter that drives fifty loads shows a slew
   of several nanoseconds. It lists every endpoint below 100 ps.
@@ -488,69 +490,57 @@ because one path misses it by far, and when a line of the constraints is
 skipped. ``build/synth/slack.rpt`` holds the verdict and both lists, grouped
 by unit and by start and end register.
 
-The estimate moves by tens of picoseconds between runs of nearly the same
-design, and the whole design reads worse than the same run's figures for
-each unit. The latest path of the whole is often one that the units'
-figures do not list at all. We therefore fix paths from the list of every
-endpoint near the clock rather than from the latest path of one run, and a
-path needs some margin in its unit's figures before the whole can pass.
+Synthesis builds each unit just fast enough by the unit's own estimate, and
+the timing of the whole reads some tens of picoseconds worse, so the latest
+path of the whole is often one that the units' figures put above zero. A
+path therefore needs margin in its unit's figures before the whole can
+pass. The same inputs give the same netlist at any thread count, so a
+commit's verdict repeats.
 
 The slack of ``make synth`` at WC under the port loads and drivers is as
 follows:
 
-.. list-table:: Full-size slack at WC (``make synth`` at ``9aa9f4a``)
+.. list-table:: Full-size slack at WC (``make synth`` at ``75f300f``)
    :header-rows: 1
    :widths: 45 55
 
    * - Figure
      - Value
    * - Slack by the estimate of the layout, ``clk`` (the clock verdict)
-     - -49.0 ps, missed
+     - 37.0 ps, met
    * - Latest path of the whole
-     - ``bk_host_regs`` ``u_bus.word_addr`` to ``global_read_q``, the
-       register address into the global read mux
+     - ``bk_integ`` ``u_tail.job`` to ``u_tail.apply_index``
    * - Estimate paths listed, below 100 ps, below 50 ps
-     - 156, 115, 101
+     - 156, 94, 76
    * - Worst estimate path of the units' figures
-     - -92.8 ps, ``bk_corr`` ``u_config.commit_q`` to the
-       ``commit_written`` port
+     - -40.7 ps, ``bk_acq`` ``u_head.search_ready`` to the
+       ``search_ready`` port
    * - Worst slack before repair
-     - -1,624.3 ps, ``bk_corr`` lane ``r9`` into ``u_events.drop_step``
+     - -1,668.2 ps, behind the wide fan-out of a correlator lane's ``r9``
    * - Endpoints before repair below 100 ps, below 50 ps, negative
-     - 10,447, 8,242, 6,718
+     - 2,310, 1,875, 1,277
 
 The estimate paths below 100 ps spread over slack as follows:
 
-.. list-table:: Estimate paths below 100 ps (``make synth`` at ``9aa9f4a``)
+.. list-table:: Estimate paths below 100 ps (``make synth`` at ``75f300f``)
    :header-rows: 1
    :widths: 50 50
 
    * - Slack (ps)
      - Paths
-   * - -100 to -50
-     - 3
    * - -50 to 0
-     - 50
-   * - 0 to 50
      - 48
+   * - 0 to 50
+     - 28
    * - 50 to 100
-     - 14
+     - 18
 
 The worst endpoints before repair sit behind a few nets with large fan-out,
 such as a correlator lane's ``r9`` offset or a bit of the integrity head's
 job register (``u_head.loop_job_dump``), which drives the address pins of
-the loop's state macros. Layout buffers such nets, and the estimate does not list
-them. Because of such nets the counts before repair move by several
+the loop's state macros. Layout buffers such nets, and the estimate does not
+list them. Because of such nets the counts before repair move by several
 hundred from one run to the next.
-
-The clock verdict is a timing of the whole design, and its latest path is
-often one that the units' figures put well above zero. Under the port loads
-the estimate misses the clock by 49.0 ps, on the address decode of
-``bk_host_regs``, and the commit output of ``bk_corr`` and the host register
-block's AXI4-Lite valid outputs are the worst paths of the units' figures.
-Each unit's layout closes these paths with margin (``bk_host_regs`` at
-54.8 ps and the whole ``bk_corr`` at 22.6 ps of WC setup, see Results), so
-the miss is one of the estimate, which is not the sign-off figure.
 
 The units' figures time a crossing path in two parts, one in each unit,
 and the estimate gives each part a share of the period before the units
@@ -559,43 +549,13 @@ first register, the sending unit's share of a path that starts at a flop is
 only a little more than the delay that the estimate expects of that flop
 and its port buffer. A flop in a large unit drives a longer wire to its
 port than that, so these paths read a few tens of picoseconds below zero
-whatever kind of flop drives them. The DMA engine's record inputs show the
-other case. Since the records are registered straight at the port, the
-record outputs of ``bk_meas`` and ``bk_lock`` no longer appear in the
-figures. The part inside ``bk_host_dma`` reads 9.9 ps, because the record of
-``bk_acqq`` comes from logic on its flops and takes most of the period.
-
-The 101 paths that ``make synth`` lists below 50 ps fall in these groups:
-
-* A flop and its port buffer, with logic behind the port in the receiving
-  unit: the written commit, the event output and the restart and commit
-  readies of ``bk_corr``, the AXI4-Lite valid outputs and the ``sec_table``
-  output of ``bk_host_regs``, the result outputs of ``bk_acq``, ``wlast``
-  and the write address of ``bk_host_dma``, the status response of
-  ``bk_integ``, the loop result of ``bk_loop`` (``out``), the loop ready
-  and result of ``bk_lock``, the histogram count of ``bk_fe``, the capture
-  outputs of ``bk_acqq``, the code response of ``bk_code``, the event
-  outputs and status request of ``bk_meas`` and the replay outputs of
-  ``bk_snap``, from -92.8 ps to 35.5 ps. The commit notice of ``bk_corr``
-  into ``bk_integ`` reads -7.9 ps on the wire between them.
-* Inputs that ``bk_corr`` passes to ``bk_code`` (the acquisition copy and
-  restart, and the tap table), -7.0 ps.
-* The AXI4-Lite and AXI4 handshakes between the ports of ``bk_top`` and
-  the host units, 5.0 ps to 11.0 ps.
-* Paths inside units: the host register block's address decode
-  (``u_bus.word_addr`` to ``global_read_q`` and ``u_global.scratch``), a
-  correlator lane's code address and slave snapshot (``u_code.s5_code_index``
-  to the code unit's ``lane_addr``, ``r7`` to ``r8_snap_high``), the lock's
-  stages (``u_part.stage[5]`` to ``u_part.stage[6]``, ``slave_issue`` to
-  ``u_part.stage[1]``), the tail's status writes and stamp test of
-  ``bk_integ``, the between-band check (``u_band.addend`` to
-  ``u_band.product``, the live status read to ``u_band.second_ok``), the
-  queue's job build (``u_build.job`` and ``winner`` to ``part``,
-  ``u_build.job`` to ``search_job``) and the loop's state read into
-  ``ctx_rel``, from -48.7 ps to 48.5 ps. The DMA's record registers, the
-  record build of ``bk_meas``, the queue's commit into its configuration
-  macros, the result request of ``bk_acq`` and the capture frequency into
-  the job of ``bk_acqq`` start at a port, from -7.3 ps to 48.5 ps.
+whatever kind of flop drives them, while the whole path meets the clock.
+All 48 estimate paths below zero are of this kind: a flop and its port
+buffer (the readies, valids and counts of the units, from -40.7 ps), the
+commit notice of ``bk_corr`` on the wire into ``bk_integ`` (-7.9 ps), and
+inputs that ``bk_corr`` passes to ``bk_code`` (the tap table and the lanes'
+code address, -9.9 and -6.5 ps). No path inside a unit is listed below
+zero.
 
 Paths fixed in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -988,6 +948,18 @@ and the table says so. Otherwise no cycle that a port shows changes.
        is incremented and written in the next cycle, so a late count shows
        the event two cycles after the queue takes it. An event for the slot
        that is being counted takes the new count.
+   * - ``bk_glue``
+     - parity sum (``corr_parity_held`` to ``parity_total``)
+     - Synthesis flattens ``bk_glue`` into ``bk_top``, where these registers
+       sat before. Kept as a module of its own, it was built with a ripple
+       add that met its own estimate and missed the clock in the whole
+       design, also when the sum was written as a prefix network.
+   * - ``bk_integ``
+     - tail events into the drop count (``u_tail.events_pending`` to
+       ``u_events.drop_count``)
+     - The count plus one, two and three are formed from the count alone
+       (kept apart from the add), and the take and push of the cycle only
+       pick one. The count steps in the same cycle as before.
    * - ``bk_integ`` and ``bk_glue``
      - parity counts into the counters of ``bk_host_regs``
      - Both sums are registered, and ``bk_glue`` registers each unit's count
