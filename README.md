@@ -52,8 +52,10 @@ the ports and registers), the test plan in `doc/testplan.rst`, the review findin
 ## Measured results
 
 Figures from seed 1 on the test build (4 slots per lane) unless the row says otherwise. Each row
-gives the commit that measured it. The RTL of the units in question is the same at every commit
-named here unless the row says "earlier RTL".
+gives the commit that measured it. Rows at a commit before `75f300f` were measured before the
+units were retimed for the clock, so their figures are stale. The tests of `make test` named there
+still check their targets in CI, but the long tests (`make test-long`) were not run on the present
+RTL.
 
 | Target or feature | Figure | Commit | Measured by |
 | --- | --- | --- | --- |
@@ -67,7 +69,7 @@ named here unless the row says "earlier RTL".
 | Each acquisition pass within 1,024 cycles beyond its replayed samples; 2,046 hypotheses, 21 bins, 4 ms under 1.5 million cycles (512 PEs) | 590 cycles after a 510-hypothesis pass, 592 after a 512-hypothesis pass; the search 1,461,270 cycles, every bin equal to the exhaustive model | `742c207`; the search `433b39f`, earlier RTL | `make test BENCH=acq_product TESTCASE=acq_product_pass`, `make test-long BENCH=acq_product TESTCASE=acq_target_search` |
 | Acquisition, handoff and recovery without software | handoff master in TRACK 12,799 samples after the restart, slave 17,279; a master shaded to LOST back in TRACK 12,799 samples after its reacquisition's restart; the same winner at IF 0, +2.5, -2.5 and +4.5 MHz | `d98ba82`, earlier RTL | `make test BENCH=top_acq TESTCASE=acq_handoff_memory` (and `recovery_master_lost`), `make test-long BENCH=top_acq TESTCASE=acq_capture_if` |
 | Parity error on a pending restart entry, and on a state word's generation, of a tracking master | LOST with reason 7, reacquired and back in TRACK (restart entry: master at sample 47,226, slave 51,706; state word: master 50,071, slave 54,746), every dump, update, record and event equal to the model | `ecb7c91`, `77819a3`, earlier RTL | `make test BENCH=top_acq TESTCASE=restart_parity_recovery` (and `state_generation_recovery`) |
-| Clock 572.88 MHz at the slow corner, full size, under the port loads and drivers | missed by 49.0 ps on the synthesis estimate, on the address decode of `bk_host_regs` (listed below); 101 estimate paths within 50 ps of the clock; 1,018,446 cells, 264,174 registers, 287 macros | `9aa9f4a` | `make synth` |
+| Clock 572.88 MHz at the slow corner, full size, under the port loads and drivers | met with 37.0 ps to spare by the synthesis estimate of the whole design; no path inside a unit below zero in the units' figures; 1,044,507 cells, 266,538 registers, 287 macros | `75f300f` | `make synth` |
 | Layout of each unit alone under the port budgets, loads and drivers, WC and BC | all thirteen tops close at WC and BC with every net routed and no router or antenna violation, the closest being `bk_code` at WC setup (18.2 ps), the whole `bk_corr` at WC setup (22.6 ps) and `bk_meas` at WC hold (10.5 ps); every routed netlist proved equal to its RTL; `bk_acq` at 64 PEs and the whole `bk_corr` at 4 slots per lane, `bk_top` not laid out (`doc/timing.rst`, Layout). Of these layouts only `bk_host_dma` and `bk_fe` have been run again with the check of clocks, port delays and untimed endpoints (at `296e12b`, passed with the same slacks) | `bk_integ` at `9aa9f4a`, the other units at `76e8d7e`, where their RTL was the same but for comments | `make layout` (then named `make pnr`), `make equiv` |
 | Gate level, test-size netlist | reset from unknown state passes (2,000 cycles, no unknown control output); the pair test replayed on the netlist passes (5 pair dumps equal to the model, 77 handshakes in step; 545,516 cells) | `9aa9f4a` | `make gate` |
 | Line and branch coverage, 90% each, and every cover point, over the CI tests | lines 6,717 of 6,786 (99.0%), branches 2,630 of 2,701 (97.4%), 87 of 87 cover points reached | `14941b9` | `make coverage` |
@@ -78,7 +80,7 @@ named here unless the row says "earlier RTL".
 Failing tests stay in the suite and are listed in `dv/known_issues.txt`, where `make test` reports
 them as expected failures.
 
-- Under the port loads and drivers the full-size synthesis estimate misses the clock by 49.0 ps, on the address decode of `bk_host_regs` (`u_bus.word_addr` to `global_read_q`), and lists 101 paths within 50 ps of the clock, most of them a unit's output flop and its port buffer. Every unit's layout closes at both corners, `bk_host_regs` with 54.8 ps of WC setup (`doc/timing.rst`, Full-size synthesis).
+- The long tests (`make test-long`), the four-state runs of every bench (`make test-4state`) and the measured figures of the results table other than synthesis and layout were not run again after the units were retimed for the clock; `make test-4state` ran for `loop` only, and passed.
 - Layout counts the core ports from the clock at one register of the unit, the first by name, so that register's skew to the rest moves every port's share by tens of picoseconds (`doc/timing.rst`, Clocks of the port delays).
 - `integ_blockage` misses one slave of 56 (slot 47) at its first blocked dump, and `top_track blockage_short` goes invalid one dump late (`doc/integrity.rst`, Limits).
 - The power tests wait `2**DEV_SHIFT` dumps after a restart or a change of integration (32 long dumps after a switch to 20 periods) and pass noise once a slot's means have learnt it. In that time a slot is judged by its phase-lock average alone, and a master or single that leaves TRACK on it comes back only if that average climbs over `PLI_LOCK` before `LOSS_DUMPS` bad dumps in a row, which takes four clean dumps from the bottom with `PLI_SHIFT` 1 and 36 with the default 4 (`doc/integrity.rst`, Limits).
