@@ -1478,15 +1478,14 @@ and M7 vertical), because some units have several thousand port bits.
 Results
 ~~~~~~~
 
-Each row is one run of the layout and layout checks of its top, which
-``make layout PNR_UNITS=<top>`` runs now and which ran as
-``make pnr PNR_UNITS=<top>`` at the commits named, and one run of
-``make equiv PNR_UNITS=<top>`` on the netlist that it routed. Cells are the
-standard cells of the final layout with tap cells and without fill, area is
-theirs (the macros are counted apart), and slack is the worst over the
+Every row comes from one run of ``make pnr`` at ``75f300f`` on a clean
+checkout, after ``make synth``, with the default ``PNR_UNITS``. The run's
+layout checks, equivalence proofs and gate-level runs all passed. Cells are
+the standard cells of the final layout with tap cells and without fill, area
+is theirs (the macros are counted apart), and slack is the worst over the
 unit's paths.
 
-.. list-table:: Routed units under the port budgets (``make layout PNR_UNITS=<top>``, ``make equiv PNR_UNITS=<top>``)
+.. list-table:: Routed units under the port budgets (``make pnr`` at ``75f300f``)
    :header-rows: 1
    :widths: 16 8 8 6 7 7 7 7 8 7 9 10
 
@@ -1502,180 +1501,186 @@ unit's paths.
      - Checks
      - Equivalence
      - Commit
-   * - ``bk_fe``
-     - 37,886
-     - 5,898
+   * - ``bk_glue``
+     - 595
+     - 91
      - 0
-     - 88.5
-     - 29.8
-     - 222.7
-     - 25.5
-     - 0
-     - pass
-     - equal
-     - ``76e8d7e``
-   * - ``bk_host_dma``
-     - 9,631
-     - 1,465
-     - 0
-     - 111.1
-     - 15.8
-     - 238.2
-     - 16.8
-     - 0
-     - pass
-     - equal
-     - ``76e8d7e``
-   * - ``bk_host_regs``
-     - 52,637
-     - 7,412
-     - 0
-     - 54.8
-     - 38.4
-     - 210.9
-     - 28.9
-     - 0
-     - pass
-     - equal
-     - ``76e8d7e``
-   * - ``bk_snap``
-     - 14,676
-     - 1,542
-     - 8
-     - 141.4
-     - 27.3
-     - 238.4
-     - 21.3
-     - 0
-     - pass
-     - equal
-     - ``76e8d7e``
-   * - ``bk_meas``
-     - 19,053
-     - 2,352
-     - 20
-     - 88.0
-     - 10.5
-     - 224.9
-     - 15.8
-     - 0
-     - pass
-     - equal
-     - ``76e8d7e``
-   * - ``bk_acqq``
-     - 32,535
-     - 4,142
-     - 4
-     - 33.8
-     - 29.4
-     - 198.4
-     - 27.4
-     - 0
-     - pass
-     - equal
-     - ``76e8d7e``
-   * - ``bk_loop``
-     - 50,284
-     - 6,079
-     - 42
-     - 55.2
-     - 36.8
-     - 209.1
-     - 23.0
-     - 0
-     - pass
-     - equal
-     - ``76e8d7e``
-   * - ``bk_lock``
-     - 64,395
-     - 8,104
-     - 37
-     - 111.1
-     - 18.5
-     - 235.3
-     - 16.5
-     - 0
-     - pass
-     - equal
-     - ``76e8d7e``
-   * - ``bk_integ``
-     - 65,673
-     - 8,893
-     - 22
-     - 34.2
-     - 16.2
-     - 197.0
-     - 12.8
-     - 0
-     - pass
-     - equal
-     - ``9aa9f4a``
-   * - ``bk_code``
-     - 30,686
-     - 3,159
-     - 28
-     - 18.2
-     - 41.6
-     - 133.4
-     - 31.5
-     - 0
-     - pass
-     - equal
-     - ``76e8d7e``
-   * - ``bk_corr_lane`` (one lane)
-     - 89,118
-     - 12,645
-     - 31
-     - 61.0
+     - 83.7
+     - 21.7
+     - 249.7
      - 24.3
-     - 210.8
-     - 14.1
      - 0
      - pass
      - equal
-     - ``76e8d7e``
-   * - ``bk_acq`` (64 PEs)
-     - 71,077
-     - 9,959
-     - 2
-     - 77.6
-     - 20.0
-     - 213.1
-     - 12.3
+     - ``75f300f``
+   * - ``bk_fe``
+     - 39,005
+     - 5,956
+     - 0
+     - 95.7
+     - 29.3
+     - 233.6
+     - 26.0
      - 0
      - pass
      - equal
-     - ``76e8d7e``
-   * - ``bk_corr`` (4 slots per lane)
-     - 305,601
-     - 46,062
+     - ``75f300f``
+   * - ``bk_host_dma``
+     - 9,744
+     - 1,470
+     - 0
+     - 86.2
+     - 9.4
+     - 225.8
+     - 11.9
+     - 0
+     - pass
+     - equal
+     - ``75f300f``
+   * - ``bk_host_regs``
+     - 52,659
+     - 7,463
+     - 0
+     - 69.7
+     - 30.1
+     - 213.4
+     - 22.4
+     - 0
+     - pass
+     - equal
+     - ``75f300f``
+   * - ``bk_snap``
+     - 15,391
+     - 1,565
+     - 8
+     - 147.4
+     - 36.3
+     - 239.7
+     - 14.6
+     - 0
+     - pass
+     - equal
+     - ``75f300f``
+   * - ``bk_meas``
+     - 17,826
+     - 2,318
+     - 20
+     - 74.2
+     - 14.8
+     - 217.2
+     - 13.0
+     - 0
+     - pass
+     - equal
+     - ``75f300f``
+   * - ``bk_acqq``
+     - 34,248
+     - 4,435
+     - 4
+     - 103.8
+     - 20.1
+     - 235.4
+     - 21.6
+     - 0
+     - pass
+     - equal
+     - ``75f300f``
+   * - ``bk_loop``
+     - 52,360
+     - 6,287
+     - 42
+     - 105.3
+     - 39.8
+     - 235.9
+     - 22.9
+     - 0
+     - pass
+     - equal
+     - ``75f300f``
+   * - ``bk_lock``
+     - 63,823
+     - 8,106
+     - 37
+     - 109.3
+     - 16.7
+     - 234.8
+     - 9.1
+     - 0
+     - pass
+     - equal
+     - ``75f300f``
+   * - ``bk_integ``
+     - 66,617
+     - 8,983
+     - 22
+     - 47.4
+     - 10.0
+     - 220.4
+     - 16.4
+     - 0
+     - pass
+     - equal
+     - ``75f300f``
+   * - ``bk_code``
+     - 31,087
+     - 3,151
      - 28
-     - 22.6
-     - 25.2
-     - 186.6
-     - 14.0
+     - 32.7
+     - 41.8
+     - 148.7
+     - 32.1
      - 0
      - pass
      - equal
-     - ``76e8d7e``
+     - ``75f300f``
+   * - ``bk_corr_lane``
+     - 88,892
+     - 12,683
+     - 31
+     - 14.0
+     - 15.0
+     - 183.4
+     - 15.5
+     - 0
+     - pass
+     - equal
+     - ``75f300f``
+   * - ``bk_acq``
+     - 73,844
+     - 10,043
+     - 2
+     - 59.8
+     - 41.8
+     - 212.0
+     - 23.3
+     - 0
+     - pass
+     - equal
+     - ``75f300f``
+   * - ``bk_corr``
+     - 311,682
+     - 46,800
+     - 28
+     - 42.8
+     - 25.8
+     - 198.7
+     - 11.9
+     - 0
+     - pass
+     - equal
+     - ``75f300f``
 
-Every row was laid out at the commit it names, whose RTL of that unit,
-constraints and settings differ from the current ones at most in comments.
-Each ran under the port loads and drivers, with the core ports counted from
-a register's clock pin at each corner (see Clocks of the port delays), and
-with the settings of Floorplan settings.
+Each unit ran under the port loads and drivers, with the core ports counted
+from a register's clock pin at each corner (see Clocks of the port delays),
+with the settings of Floorplan settings, and under the check of clocks, port
+delays and untimed endpoints of the final timing.
 
-All thirteen runs close at both corners with every net routed and no router
-or antenna violation. The closest figures are ``bk_code`` at WC setup
-(18.2 ps), the whole ``bk_corr`` at WC setup (22.6 ps, test size) and
-``bk_meas`` at WC hold (10.5 ps).
-
-These runs were made before the layout check read the clocks, port delays
-and untimed endpoints of the final timing. Only ``bk_host_dma`` and
-``bk_fe`` have been laid out again since, with that check, by
-``make layout PNR_UNITS="bk_host_dma bk_fe"`` at ``296e12b``. Both passed
-with the slacks of their rows. The other eleven layouts have not been run
-with the new check, and no full ``make pnr`` has been run yet.
+All fourteen runs close at both corners with every net routed and no router
+or antenna violation. The closest figures are ``bk_corr_lane`` at WC setup
+(14.0 ps), ``bk_code`` at WC setup (32.7 ps), ``bk_host_dma`` at WC hold
+(9.4 ps) and ``bk_lock`` at BC hold (9.1 ps). Commits after ``75f300f``
+change no RTL but an assertion of ``bk_host_dma`` (inside the simulation-only
+block that synthesis does not read), the mutant table and documents.
 
 Equivalence
 -----------
