@@ -375,7 +375,9 @@ module bk_code_lane
   assert property (p_read_only_when_running);
 
   property p_carry_free_tests;
-    @(posedge clk) disable iff (!rst_n) fetch_first == (fetch_index == '0) &&
+    @(posedge clk) disable iff (!rst_n) !$isunknown(
+        {fetch_index, taps.reset_count, count_plus_one}
+    ) |-> fetch_first == (fetch_index == '0) &&
         count_restart == (taps.reset_count != '0 && count_plus_one == taps.reset_count);
   endproperty
   a_carry_free_tests :

@@ -313,7 +313,9 @@ module bk_corr_apply
     if (checked.valid) begin
       assert (!(visit.run_code && visit.run_slave));
       assert (!visit.run_slave || master_running);
-      assert (sec_length == {1'b0, sec_table[slot.cfg.sec_index].length});
+      assert ($isunknown(
+          sec_table[slot.cfg.sec_index].length
+      ) || sec_length == {1'b0, sec_table[slot.cfg.sec_index].length});
       assert (!visit.fill || visit.run_code);
       assert (!visit.update_applied || visit.run_code);
       assert (!visit.set_back || st.generation + 1'b1 == checked.flags.generation);

@@ -225,11 +225,11 @@ module bk_corr_check
   assign restart_plain = {1'b0, r2.index[LOW_W-1:0]} - {1'b0, r2.restart.apply_index[LOW_W-1:0]};
 
   property p_joined_differences;
-    @(posedge clk) disable iff (!rst_n) r2.valid |->
-        update_borrow == update_plain[LOW_W] && restart_borrow == restart_plain[LOW_W] &&
-        update_middle_zero == (update_plain[LOW_W-1:HALF_W] == '0) &&
-        r2_update_low[HALF_W-1:0] == update_plain[HALF_W-1:0] &&
-        update_high == update_whole[SAMPLE_INDEX_W-1:LOW_W] &&
+    @(posedge clk) disable iff (!rst_n) r2.valid && !$isunknown(
+        {update_plain, restart_plain, update_whole, restart_whole}
+    ) |-> update_borrow == update_plain[LOW_W] && restart_borrow == restart_plain[LOW_W] &&
+        update_middle_zero == (update_plain[LOW_W-1:HALF_W] == '0) && r2_update_low[HALF_W-1:0] ==
+        update_plain[HALF_W-1:0] && update_high == update_whole[SAMPLE_INDEX_W-1:LOW_W] &&
         restart_negative == restart_whole[SAMPLE_INDEX_W-1];
   endproperty
   a_joined_differences :

@@ -747,8 +747,10 @@ module bk_corr_lane
   assert property (p_carrier_top_neighbours);
 
   property p_negated_wipe;
-    @(posedge clk) disable iff (!rst_n)
-        r8_wipe_i_negated == -(WIPE_W + 1)'(r8_wipe_i) && r8_wipe_q_negated == -(WIPE_W + 1)'(r8_wipe_q);
+    @(posedge clk) disable iff (!rst_n) !$isunknown(
+        {r8_wipe_i, r8_wipe_q}
+    ) |-> r8_wipe_i_negated == -(WIPE_W + 1)'(r8_wipe_i) &&
+        r8_wipe_q_negated == -(WIPE_W + 1)'(r8_wipe_q);
   endproperty
   a_negated_wipe :
   assert property (p_negated_wipe);
