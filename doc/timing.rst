@@ -1480,7 +1480,7 @@ Results
 
 Every row comes from one run of ``make pnr`` at ``75f300f`` on a clean
 checkout, after ``make synth``, with the default ``PNR_UNITS``. The run's
-layout checks, equivalence proofs and gate-level runs all passed. Cells are
+coverage check, layout checks and equivalence proofs all passed. Cells are
 the standard cells of the final layout with tap cells and without fill, area
 is theirs (the macros are counted apart), and slack is the worst over the
 unit's paths.
@@ -1679,8 +1679,13 @@ All fourteen runs close at both corners with every net routed and no router
 or antenna violation. The closest figures are ``bk_corr_lane`` at WC setup
 (14.0 ps), ``bk_code`` at WC setup (32.7 ps), ``bk_host_dma`` at WC hold
 (9.4 ps) and ``bk_lock`` at BC hold (9.1 ps). Commits after ``75f300f``
-change no RTL but an assertion of ``bk_host_dma`` (inside the simulation-only
-block that synthesis does not read), the mutant table and documents.
+change no RTL but simulation-only assertions of ``bk_host_dma``,
+``bk_corr`` and ``bk_code`` (which synthesis does not read), the mutant
+table and documents. In that ``make pnr`` run the gate-level part failed,
+because four of the correlator's retimed checks compared unreset data words
+that start unknown in the four-state RTL replay. The checks now hold only
+where their operands are known, and ``make gate`` passes at ``bc3365a``
+(below). The whole ``make pnr`` was not run again at that commit.
 
 Equivalence
 -----------
@@ -1744,14 +1749,14 @@ concurrent assertion that fails in the RTL replay fails ``make gate``.
 
 ``make gate`` gave these results:
 
-.. list-table:: Gate-level runs (``make gate THREADS=4``, netlist of commit ``9aa9f4a``)
+.. list-table:: Gate-level runs (``make gate``, netlist of commit ``bc3365a``)
    :header-rows: 1
    :widths: 45 55
 
    * - Run
      - Result
    * - Synthesis at the test size
-     - 545,516 cells, 161,998 registers, 123,542 µm²
+     - 556,062 cells, 164,482 registers, 125,122 µm²
    * - Reset from unknown state: both resets held for 64 core cycles from
        time zero, then 2,000 core cycles watched with idle ports
      - pass, no control output unknown in any watched cycle

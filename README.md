@@ -70,8 +70,8 @@ RTL.
 | Acquisition, handoff and recovery without software | handoff master in TRACK 12,799 samples after the restart, slave 17,279; a master shaded to LOST back in TRACK 12,799 samples after its reacquisition's restart; the same winner at IF 0, +2.5, -2.5 and +4.5 MHz | `d98ba82`, earlier RTL | `make test BENCH=top_acq TESTCASE=acq_handoff_memory` (and `recovery_master_lost`), `make test-long BENCH=top_acq TESTCASE=acq_capture_if` |
 | Parity error on a pending restart entry, and on a state word's generation, of a tracking master | LOST with reason 7, reacquired and back in TRACK (restart entry: master at sample 47,226, slave 51,706; state word: master 50,071, slave 54,746), every dump, update, record and event equal to the model | `ecb7c91`, `77819a3`, earlier RTL | `make test BENCH=top_acq TESTCASE=restart_parity_recovery` (and `state_generation_recovery`) |
 | Clock 572.88 MHz at the slow corner, full size, under the port loads and drivers | met with 37.0 ps to spare by the synthesis estimate of the whole design; no path inside a unit below zero in the units' figures; 1,044,507 cells, 266,538 registers, 287 macros | `75f300f` | `make synth` |
-| Layout of each unit alone under the port budgets, loads and drivers, WC and BC | all fourteen tops (every unit, `bk_acq` at 64 PEs, `bk_corr_lane` and the whole `bk_corr` at 4 slots per lane) close at WC and BC with every net routed, no router or antenna violation and the specified clocks and port delays; the closest are `bk_corr_lane` at WC setup (14.0 ps) and `bk_lock` at BC hold (9.1 ps); every routed netlist proved equal to its RTL; `bk_top` is wiring (`doc/timing.rst`, Layout) | `75f300f` | `make pnr` |
-| Gate level, test-size netlist | reset from unknown state passes (2,000 cycles, no unknown control output); the pair test replayed on the netlist passes (5 pair dumps equal to the model, 77 handshakes in step; 545,516 cells) | `9aa9f4a` | `make gate` |
+| Layout of each unit alone under the port budgets, loads and drivers, WC and BC | all fourteen tops (every unit, `bk_acq` at 64 PEs, `bk_corr_lane` and the whole `bk_corr` at 4 slots per lane) close at WC and BC with every net routed, no router or antenna violation and the specified clocks and port delays; the closest are `bk_corr_lane` at WC setup (14.0 ps) and `bk_lock` at BC hold (9.1 ps); every routed netlist proved equal to its RTL; `bk_top` is wiring (`doc/timing.rst`, Layout) | `75f300f` | `make pnr` (its gate-level part failed there on four-state assertions, mended at `bc3365a`, see the gate row) |
+| Gate level, test-size netlist | reset from unknown state passes (2,000 cycles, no unknown control output); the pair test replayed on the RTL and on the netlist passes (5 pair dumps equal to the model, 77 handshakes in step; 556,062 cells) | `bc3365a` | `make gate` |
 | Line and branch coverage, 90% each, and every cover point, over the CI tests | lines 6,717 of 6,786 (99.0%), branches 2,630 of 2,701 (97.4%), 87 of 87 cover points reached | `14941b9` | `make coverage` |
 | CI within half an hour on 8 cores and under 9,000 s of processor time | 844 s and 5,662 s of processor time on 8 cores with an empty HOME and nothing else running: lint 14 s (15 s of processor time), elaboration 2 s (2 s), tests 545 s (4,314 s; 238 passed and the 3 listed expected failures), proofs and their four-state checkers 192 s (363 s) beside the planted faults 274 s (960 s; 28 killed, 2 equivalent), coverage report 4 s (4 s) | `14941b9` | `.ci/run` |
 
